@@ -1,0 +1,40 @@
+# Sandpoint-HN build targets. Tool-specific commands live in tools/tools.mk.
+
+BUILDS ?= large small
+OUT ?= build/ci
+JOBS ?= $(shell nproc)
+
+include tools/tools.mk
+
+.PHONY: all lint test test-unit test-top elab model clean
+
+all: lint test elab
+
+lint:
+	@for b in $(BUILDS); do \
+	  echo "lint $$b: verilator"; \
+	  verilator --lint-only -Wall rtl/lint_waivers.vlt -f rtl/sph_$$b.f --top-module sph_top || exit 1; \
+	  echo "lint $$b: slang"; \
+	  slang -q -f rtl/sph_$$b.f --top sph_top || exit 1; \
+	done
+
+test:
+	dv/bin/run_tests --out $(OUT) --jobs $(JOBS) --builds "$(BUILDS)"
+
+test-unit:
+	dv/bin/run_tests --out $(OUT) --jobs $(JOBS) --builds "$(BUILDS)" --only unit
+
+test-top:
+	dv/bin/run_tests --out $(OUT) --jobs $(JOBS) --builds "$(BUILDS)" --only top
+
+elab:
+	@for b in $(BUILDS); do \
+	  echo "elab $$b"; \
+	  $(ELAB_CHECK) -f rtl/sph_$$b.f || exit 1; \
+	done
+
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf build

@@ -1,0 +1,9 @@
+`verilator_config
+// Both build configurations declare package sph_cfg_pkg; the file names say which build
+lint_off -rule DECLFILENAME -file "*/sph_cfg_*_pkg.sv"
+// Package constants and helper functions are shared by units that each use part of them
+lint_off -rule UNUSEDPARAM -file "*/sph_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/sph_cfg_*_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/sph_pkg.sv"
+// Assertions disable on the asynchronous reset, which Verilator counts as a synchronous use
+lint_off -rule SYNCASYNCNET
