@@ -1,0 +1,4 @@
++incdir+rtl/include
+rtl/pkg/sph_pkg.sv
+rtl/front/sph_hazard.sv
+dv/unit/hazard/tb_hazard.sv

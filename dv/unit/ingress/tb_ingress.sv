@@ -1,0 +1,845 @@
+// Front end testbench: ingress and hazard unit against models of the links and units around them
+module tb_ingress;
+
+  import sph_cfg_pkg::*;
+  import sph_pkg::*;
+
+  localparam int unsigned MAX_CYCLES = 400_000;
+  localparam int unsigned MAX_TXN_PER_AGENT = 6;
+  localparam int unsigned LINK_UP_DELAY = 20;
+
+  typedef logic [SF_LINE_W-1:0] cam_line_t;
+
+  // Request as the agents track it
+  typedef struct {
+    req_flit_t flit;
+    bit        retried;
+  } agent_req_t;
+
+  // Tracker as the engine model tracks it
+  typedef struct {
+    bit        busy;
+    bit        looked_up;
+    int        hold;
+    trk_req_t  req;
+    cam_line_t line;
+  } engine_trk_t;
+
+  typedef struct {
+    bit         flush;
+    agent_t     agent;
+    txn_t       txn;
+    line_addr_t line;
+    bit         decided;
+  } evict_rec_t;
+
+  logic clk;
+  logic rst_n;
+  logic link_up;
+
+  // Links
+  logic req_valid;
+  req_flit_t req_flit;
+  logic req_credit;
+  logic rsp_in_valid;
+  rsp_in_flit_t rsp_in_flit;
+  logic rsp_in_credit;
+  logic dat_in_valid;
+  dat_in_flit_t dat_in_flit;
+  logic dat_in_credit;
+
+  // Engine
+  logic [NUM_TRACKERS-1:0] trk_free;
+  logic alloc_valid;
+  tracker_t alloc_tracker;
+  trk_req_t alloc_req;
+  logic alloc_active;
+  logic spec_issued_valid;
+  tracker_t spec_issued_tracker;
+  logic absorb_valid;
+  absorb_t absorb;
+  logic rsp_out_valid;
+  rsp_in_flit_t rsp_out;
+  logic snoop_data_valid;
+  snoop_data_t snoop_data;
+
+  // Snoop filter, memory, data buffer
+  logic lane_ready;
+  logic lane_lk_valid;
+  sf_lookup_t lane_lk;
+  logic lane_rmw_valid;
+  sf_rmw_t lane_rmw;
+  logic spec_valid;
+  mem_rd_t spec;
+  logic spec_ready;
+  logic wb_free_valid;
+  wb_t wb_free_entry;
+  logic wb_alloc_valid;
+  line_addr_t wb_alloc_line;
+  logic wb_data_valid;
+  wb_t wb_data_entry;
+  logic wb_data_beat;
+  data_t wb_data;
+  logic link_wr_valid;
+  tracker_t link_wr_slot;
+  logic link_wr_beat;
+  data_t link_wr_data;
+
+  // Hazard wiring
+  logic hz_r_search_valid;
+  line_addr_t hz_r_search_line;
+  logic hz_r_busy;
+  logic hz_r_insert_valid;
+  hid_t hz_r_insert_hid;
+  logic hz_e_search_valid;
+  line_addr_t hz_e_search_line;
+  logic hz_e_busy;
+  hid_t hz_e_hid;
+  logic wake_valid;
+  hid_t wake_hid;
+  logic release_valid;
+  hid_t release_hid;
+
+  logic io_valid;
+  logic io_ready;
+  trk_req_t io_req;
+  logic ctl_valid;
+  logic ctl_ready;
+  rsp_out_flit_t ctl;
+  logic err_valid;
+  err_event_t err;
+
+  sph_ingress dut (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .link_up_i            (link_up),
+      .spec_enable_i        (1'b1),
+      .req_valid_i          (req_valid),
+      .req_flit_i           (req_flit),
+      .req_credit_o         (req_credit),
+      .rsp_in_valid_i       (rsp_in_valid),
+      .rsp_in_flit_i        (rsp_in_flit),
+      .rsp_in_credit_o      (rsp_in_credit),
+      .dat_in_valid_i       (dat_in_valid),
+      .dat_in_flit_i        (dat_in_flit),
+      .dat_in_credit_o      (dat_in_credit),
+      .trk_free_i           (trk_free),
+      .alloc_valid_o        (alloc_valid),
+      .alloc_tracker_o      (alloc_tracker),
+      .alloc_req_o          (alloc_req),
+      .alloc_active_o       (alloc_active),
+      .spec_issued_valid_o  (spec_issued_valid),
+      .spec_issued_tracker_o(spec_issued_tracker),
+      .absorb_valid_o       (absorb_valid),
+      .absorb_o             (absorb),
+      .rsp_in_valid_o       (rsp_out_valid),
+      .rsp_in_o             (rsp_out),
+      .snoop_data_valid_o   (snoop_data_valid),
+      .snoop_data_o         (snoop_data),
+      .lane_ready_i         (lane_ready),
+      .lane_lk_valid_o      (lane_lk_valid),
+      .lane_lk_o            (lane_lk),
+      .lane_rmw_valid_o     (lane_rmw_valid),
+      .lane_rmw_o           (lane_rmw),
+      .spec_valid_o         (spec_valid),
+      .spec_o               (spec),
+      .spec_ready_i         (spec_ready),
+      .wb_free_valid_i      (wb_free_valid),
+      .wb_free_entry_i      (wb_free_entry),
+      .wb_alloc_valid_o     (wb_alloc_valid),
+      .wb_alloc_line_o      (wb_alloc_line),
+      .wb_data_valid_o      (wb_data_valid),
+      .wb_data_entry_o      (wb_data_entry),
+      .wb_data_beat_o       (wb_data_beat),
+      .wb_data_o            (wb_data),
+      .link_wr_valid_o      (link_wr_valid),
+      .link_wr_slot_o       (link_wr_slot),
+      .link_wr_beat_o       (link_wr_beat),
+      .link_wr_data_o       (link_wr_data),
+      .hz_r_search_valid_o  (hz_r_search_valid),
+      .hz_r_search_line_o   (hz_r_search_line),
+      .hz_r_busy_i          (hz_r_busy),
+      .hz_r_insert_valid_o  (hz_r_insert_valid),
+      .hz_r_insert_hid_o    (hz_r_insert_hid),
+      .hz_e_search_valid_o  (hz_e_search_valid),
+      .hz_e_search_line_o   (hz_e_search_line),
+      .hz_e_busy_i          (hz_e_busy),
+      .hz_e_hid_i           (hz_e_hid),
+      .wake_valid_i         (wake_valid),
+      .wake_hid_i           (wake_hid),
+      .io_valid_i           (io_valid),
+      .io_ready_o           (io_ready),
+      .io_i                 (io_req),
+      .ctl_valid_o          (ctl_valid),
+      .ctl_ready_i          (ctl_ready),
+      .ctl_o                (ctl),
+      .err_valid_o          (err_valid),
+      .err_o                (err)
+  );
+
+  sph_hazard u_hazard (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .r_search_valid_i  (hz_r_search_valid),
+      .r_search_line_i   (hz_r_search_line),
+      .r_busy_o          (hz_r_busy),
+      .r_insert_valid_i  (hz_r_insert_valid),
+      .r_insert_hid_i    (hz_r_insert_hid),
+      .e_search_valid_i  (hz_e_search_valid),
+      .e_search_line_i   (hz_e_search_line),
+      .e_busy_o          (hz_e_busy),
+      .e_active_hid_o    (hz_e_hid),
+      .claim_valid_i     (1'b0),
+      .claim_ready_o     (),
+      .claim_hid_i       ('0),
+      .claim_line_i      ('0),
+      .claim_done_valid_o(),
+      .claim_done_busy_o (),
+      .claim_done_hid_o  (),
+      .release_valid_i   (release_valid),
+      .release_hid_i     (release_hid),
+      .wake_valid_o      (wake_valid),
+      .wake_hid_o        (wake_hid)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Knobs
+  int unsigned seed;
+  int unsigned pct_lane_ready, pct_spec_ready, pct_wb_free, pct_ctl_ready, pct_send;
+  int unsigned hold_min, hold_max, free_delay;
+  bit generate_on;
+  line_addr_t pool[$];
+
+  // Agent side
+  agent_req_t outstanding[NUM_AGENTS][txn_t];
+  int unsigned grants[NUM_AGENTS];
+  int unsigned next_txn[NUM_AGENTS];
+  req_flit_t req_send_q[$];
+  dat_in_flit_t dat_send_q[$];
+  rsp_in_flit_t rsp_send_q[$];
+  rsp_in_flit_t rsp_expect_q[$];
+  trk_req_t io_q[$];
+  trk_req_t io_expect_q[$];
+  int unsigned io_txn;
+  int req_credits, rsp_credits, dat_credits;
+
+  // Units around the front end
+  engine_trk_t trk[NUM_TRACKERS];
+  logic [NUM_TRACKERS-1:0] free_pipe[4];
+  tracker_t wait_list[cam_line_t][$];
+  evict_rec_t evicts[$];
+  int snoop_expect_q[$];
+  bit flush_beat1_due;
+  wb_t flush_wb_entry;
+
+  int unsigned errors, cycle;
+  int unsigned errors_expected, n_err_events, n_resets;
+  agent_t error_agent;
+  int unsigned n_alloc, n_retry, n_resend_grant, n_resent, n_wait, n_woken, n_spec, n_absorb;
+  int unsigned n_rmw, n_dropack, n_snoop, n_rsp, n_slot_writes, n_io;
+
+  function automatic cam_line_t cam(line_addr_t line);
+    return line[LINE_ADDR_W-1:SLICE_BITS];
+  endfunction
+
+  function automatic void fail(string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+  endfunction
+
+  function automatic void build_pool(int unsigned size);
+    line_addr_t line;
+    pool.delete();
+    for (int i = 0; i < size; i++) begin
+      line = '0;
+      line[SLICE_BITS+:SF_INDEX_W] = SF_INDEX_W'(i * 5);
+      line[LINE_ADDR_W-1-:SF_TAG_W] = SF_TAG_W'(i + 1);
+      pool.push_back(line);
+    end
+  endfunction
+
+  function automatic int count_outstanding();
+    int total = 0;
+    for (int a = 0; a < NUM_AGENTS; a++) total += outstanding[a].num();
+    return total;
+  endfunction
+
+  // New traffic from the agents and the fabric
+  function automatic void generate_traffic();
+    req_flit_t flit;
+    dat_in_flit_t beat;
+    rsp_in_flit_t rsp;
+    agent_t agent;
+    int busy[$];
+
+    if (!generate_on) return;
+    agent = agent_t'($urandom_range(NUM_AGENTS - 1));
+    if ($urandom_range(99) < 40 && outstanding[agent].num() < MAX_TXN_PER_AGENT) begin
+      flit = '0;
+      unique case ($urandom_range(
+          9
+      ))
+        0, 1, 2: flit.op = REQ_FETCH_SHARED;
+        3, 4:    flit.op = REQ_FETCH_OWNED;
+        5:       flit.op = REQ_UPGRADE;
+        6:       flit.op = REQ_ATOMIC;
+        default: flit.op = REQ_DROP;
+      endcase
+      flit.src = agent;
+      do begin
+        flit.txn = txn_t'(next_txn[agent]++);
+      end while (outstanding[agent].exists(
+          flit.txn
+      ));
+      flit.line = pool[$urandom_range(pool.size()-1)];
+      flit.operand = {$urandom, $urandom};
+      outstanding[agent][flit.txn] = '{flit: flit, retried: 0};
+      req_send_q.push_back(flit);
+      if (flit.op == REQ_DROP) begin
+        evicts.push_back('{flush: 0, agent: agent, txn: flit.txn, line: flit.line, decided: 0
+                         });
+      end
+    end
+
+    // I/O bridge accesses
+    if ($urandom_range(99) < 3 && io_q.size() < 2) begin
+      trk_req_t io;
+      io = '0;
+      io.op = $urandom_range(1) ? HOP_IO_WRITE : HOP_IO_READ;
+      io.txn = txn_t'(io_txn++);
+      io.line = pool[$urandom_range(pool.size()-1)];
+      io_q.push_back(io);
+    end
+
+    // Flushes and snoop data
+    if ($urandom_range(99) < 8 && dat_send_q.size() < 8) begin
+      beat = '0;
+      beat.op = DIN_FLUSH;
+      beat.src = agent_t'($urandom_range(NUM_AGENTS - 1));
+      beat.txn = txn_t'($urandom);
+      beat.state = ST_M;
+      beat.line = pool[$urandom_range(pool.size()-1)];
+      beat.data = {8{$urandom}};
+      dat_send_q.push_back(beat);
+      evicts.push_back('{flush: 1, agent: beat.src, txn: beat.txn, line: beat.line, decided: 0
+                       });
+      beat.beat = 1'b1;
+      beat.data = ~beat.data;
+      dat_send_q.push_back(beat);
+    end else if ($urandom_range(99) < 6 && dat_send_q.size() < 8) begin
+      for (int t = 0; t < NUM_TRACKERS; t++) if (trk[t].busy) busy.push_back(t);
+      if (busy.size() != 0) begin
+        beat = '0;
+        beat.op = DIN_SNOOP_DATA;
+        beat.src = agent_t'($urandom_range(NUM_AGENTS - 1));
+        beat.hid = hid_t'(busy[$urandom_range(busy.size()-1)]);
+        beat.state = ST_O;
+        beat.data = {8{$urandom}};
+        dat_send_q.push_back(beat);
+        beat.beat = 1'b1;
+        dat_send_q.push_back(beat);
+      end
+    end
+
+    if ($urandom_range(99) < 20) begin
+      rsp = '0;
+      rsp.op = rin_op_e'($urandom_range(2));
+      rsp.src = agent_t'($urandom_range(NUM_AGENTS - 1));
+      rsp.hid = hid_t'($urandom_range(NUM_HOME_IDS - 1));
+      rsp_send_q.push_back(rsp);
+    end
+  endfunction
+
+  // An agent resends once it holds both a retry and a grant
+  function automatic void resend_retried();
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      if (grants[a] == 0) continue;
+      foreach (outstanding[a][txn]) begin
+        if (outstanding[a][txn].retried && !outstanding[a][txn].flit.resend) begin
+          req_flit_t flit;
+          flit = outstanding[a][txn].flit;
+          flit.resend = 1'b1;
+          outstanding[a][txn].flit.resend = 1'b1;
+          req_send_q.push_back(flit);
+          grants[a]--;
+          n_resent++;
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // Inputs for the coming cycle
+  task automatic drive();
+    int ready[$];
+    req_valid = 1'b0;
+    dat_in_valid = 1'b0;
+    rsp_in_valid = 1'b0;
+    if (link_up && req_credits > 0 && req_send_q.size() != 0 && $urandom_range(99) < pct_send) begin
+      req_valid = 1'b1;
+      req_flit  = req_send_q.pop_front();
+      req_credits--;
+    end
+    // the two beats of a packet go out back to back
+    if (link_up && dat_send_q.size() != 0 && dat_credits > 0 &&
+        (dat_send_q[0].beat || (dat_credits >= 2 && $urandom_range(
+            99
+        ) < pct_send))) begin
+      dat_in_valid = 1'b1;
+      dat_in_flit  = dat_send_q.pop_front();
+      dat_credits--;
+    end
+    if (link_up && rsp_credits > 0 && rsp_send_q.size() != 0) begin
+      rsp_in_valid = 1'b1;
+      rsp_in_flit  = rsp_send_q.pop_front();
+      rsp_credits--;
+      rsp_expect_q.push_back(rsp_in_flit);
+    end
+
+    io_valid = (io_q.size() != 0);
+    if (io_valid) io_req = io_q[0];
+    lane_ready = ($urandom_range(99) < pct_lane_ready);
+    spec_ready = ($urandom_range(99) < pct_spec_ready);
+    wb_free_valid = ($urandom_range(99) < pct_wb_free);
+    wb_free_entry = wb_t'($urandom);
+    ctl_ready = ($urandom_range(99) < pct_ctl_ready);
+    trk_free = free_pipe[free_delay];
+
+    // one release a cycle, from a tracker that has done its lookup and its work
+    release_valid = 1'b0;
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      if (trk[t].busy && trk[t].looked_up && trk[t].hold == 0) ready.push_back(t);
+    end
+    if (ready.size() != 0) begin
+      release_valid = 1'b1;
+      release_hid   = hid_t'(ready[$urandom_range(ready.size()-1)]);
+    end
+  endtask
+
+  // Outputs of this cycle against the models
+  task automatic check();
+    tracker_t  t;
+    cam_line_t line;
+
+    // credits
+    if (!link_up && (req_credit || rsp_in_credit || dat_in_credit)) fail("credit while link down");
+    if (req_credit) req_credits++;
+    if (rsp_in_credit) rsp_credits++;
+    if (dat_in_credit) dat_credits++;
+    if (req_credits > REQ_LINK_DEPTH || rsp_credits > RSP_LINK_DEPTH ||
+        dat_credits > DAT_LINK_DEPTH) begin
+      fail("more credits than buffer slots");
+    end
+
+    // release first, then lane E, then lane R
+    if (release_valid) begin
+      t = tracker_t'(release_hid);
+      line = trk[t].line;
+      if (wait_list[line][0] != t) fail($sformatf("tracker %0d released but not active", t));
+      void'(wait_list[line].pop_front());
+      if (wait_list[line].size() == 0) wait_list.delete(line);
+      trk[t].busy = 1'b0;
+      trk[t].looked_up = 1'b0;
+    end
+
+    // lane E cycle 2
+    if (absorb_valid || lane_rmw_valid) begin
+      int index = -1;
+      line_addr_t eline;
+      agent_t eagent;
+      eline  = absorb_valid ? 'x : lane_rmw.line;
+      eagent = absorb_valid ? absorb.agent : lane_rmw.agent;
+      foreach (evicts[i]) begin
+        if (!evicts[i].decided && evicts[i].agent == eagent &&
+            evicts[i].flush == (absorb_valid ? absorb.flush : lane_rmw.flush) &&
+            (absorb_valid || evicts[i].line == eline)) begin
+          index = i;
+          break;
+        end
+      end
+      if (index < 0) begin
+        fail("eviction outcome without an eviction");
+      end else begin
+        line = cam(evicts[index].line);
+        evicts[index].decided = 1'b1;
+        if (absorb_valid) begin
+          n_absorb++;
+          if (!wait_list.exists(line) || wait_list[line][0] != tracker_t'(absorb.hid)) begin
+            fail($sformatf("absorb by %0d is not the active entry", absorb.hid));
+          end
+        end else begin
+          n_rmw++;
+          if (wait_list.exists(line)) fail("read-modify-write on a busy line");
+        end
+      end
+    end
+    if (absorb_valid && lane_rmw_valid) fail("absorb and read-modify-write together");
+
+    // lane R cycle 2
+    if (alloc_valid) begin
+      req_flit_t flit;
+      t = alloc_tracker;
+      n_alloc++;
+      if (trk[t].busy) fail($sformatf("tracker %0d allocated twice", t));
+      if (alloc_req.op inside {HOP_IO_READ, HOP_IO_WRITE}) begin
+        n_io++;
+        if (io_expect_q.size() == 0 || io_expect_q[0] != alloc_req) begin
+          fail("I/O allocation out of order");
+        end else begin
+          void'(io_expect_q.pop_front());
+        end
+      end else if (!outstanding[alloc_req.agent].exists(alloc_req.txn)) begin
+        fail("allocation for no outstanding request");
+      end else begin
+        flit = outstanding[alloc_req.agent][alloc_req.txn].flit;
+        if (alloc_req.line != flit.line || alloc_req.operand != flit.operand) begin
+          fail("allocated request differs from the flit");
+        end
+        outstanding[alloc_req.agent].delete(alloc_req.txn);
+      end
+      line = cam(alloc_req.line);
+      trk[t] = '{
+          busy: 1,
+          looked_up: 0,
+          hold: $urandom_range(hold_max, hold_min),
+          req: alloc_req,
+          line: line
+      };
+      if (alloc_active != !wait_list.exists(line)) begin
+        fail($sformatf(
+             "tracker %0d active %b, line busy %b", t, alloc_active, wait_list.exists(line)));
+      end
+      wait_list[line].push_back(t);
+      if (!alloc_active) n_wait++;
+    end
+
+    // lookups: a new active request or the oldest waiter of a line
+    if (lane_lk_valid) begin
+      t = tracker_t'(lane_lk.hid);
+      if (!trk[t].busy || trk[t].looked_up) fail($sformatf("lookup for tracker %0d", t));
+      if (!wait_list.exists(trk[t].line) || wait_list[trk[t].line][0] != t) begin
+        fail($sformatf("lookup for tracker %0d, which is not its line's oldest", t));
+      end
+      if (!(alloc_valid && alloc_tracker == t)) n_woken++;
+      if (lane_lk.alloc != (trk[t].req.op inside {HOP_FETCH_SHARED, HOP_FETCH_OWNED, HOP_UPGRADE}))
+          begin
+        fail("lookup alloc bit");
+      end
+      trk[t].looked_up = 1'b1;
+    end
+    if (alloc_valid && alloc_active && !(lane_lk_valid && lane_lk.hid == hid_t'(alloc_tracker)))
+        begin
+      fail("active allocation without its lookup");
+    end
+    if (spec_valid) begin
+      n_spec++;
+      if (!lane_lk_valid || spec.tracker != tracker_t'(lane_lk.hid) || !spec_ready ||
+          !(trk[spec.tracker].req.op inside {HOP_FETCH_SHARED, HOP_FETCH_OWNED, HOP_ATOMIC})) begin
+        fail("speculative read");
+      end
+    end
+    if (spec_issued_valid != spec_valid) fail("spec issued");
+
+    // write-back entry takes both flush beats
+    if (link_wr_valid) n_slot_writes++;
+    if (flush_beat1_due) begin
+      if (!wb_data_valid || !wb_data_beat || wb_data_entry != flush_wb_entry) begin
+        fail("second flush beat to the write-back entry");
+      end
+      flush_beat1_due = 1'b0;
+    end else if (wb_alloc_valid) begin
+      if (!wb_free_valid || !wb_data_valid || wb_data_beat || wb_data_entry != wb_free_entry) begin
+        fail("first flush beat to the write-back entry");
+      end
+      flush_beat1_due = 1'b1;
+      flush_wb_entry  = wb_free_entry;
+    end else if (wb_data_valid) begin
+      fail("write-back data without a flush");
+    end
+
+    // response link passes straight through
+    if (rsp_out_valid) begin
+      n_rsp++;
+      if (rsp_expect_q.size() == 0 || rsp_out != rsp_expect_q[0]) fail("response flit");
+      else void'(rsp_expect_q.pop_front());
+    end
+
+    // control stream
+    if (ctl_valid && ctl_ready) begin
+      unique case (ctl.op)
+        ROUT_RETRY: begin
+          n_retry++;
+          if (!outstanding[ctl.dst].exists(ctl.txn)) fail("retry for nothing outstanding");
+          else if (outstanding[ctl.dst][ctl.txn].flit.resend) fail("resent request retried");
+          else if (outstanding[ctl.dst][ctl.txn].retried) fail("request retried twice");
+          else outstanding[ctl.dst][ctl.txn].retried = 1'b1;
+        end
+        ROUT_RESEND: begin
+          n_resend_grant++;
+          grants[ctl.dst]++;
+        end
+        ROUT_DROP_ACK: begin
+          int index = -1;
+          n_dropack++;
+          foreach (evicts[i]) begin
+            if (evicts[i].decided && evicts[i].agent == ctl.dst && evicts[i].txn == ctl.txn &&
+                evicts[i].line == ctl.line) begin
+              index = i;
+              break;
+            end
+          end
+          if (index < 0) begin
+            fail("drop-ack for no decided eviction");
+          end else begin
+            if (!evicts[index].flush) outstanding[ctl.dst].delete(ctl.txn);
+            evicts.delete(index);
+          end
+        end
+        default: fail("upgraded on the control stream");
+      endcase
+    end
+
+    if (io_valid && io_ready) io_expect_q.push_back(io_q.pop_front());
+
+    if (err_valid) begin
+      if (errors_expected == 0 || err.class_ != ERR_PROTOCOL || err.agent != error_agent) begin
+        fail($sformatf("error event class %0d agent %0d", err.class_, err.agent));
+      end else begin
+        errors_expected--;
+        n_err_events++;
+      end
+    end
+  endtask
+
+  // Snoop data header after both beats are written
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (snoop_data_valid) begin
+        n_snoop++;
+        if (snoop_expect_q.size() == 0 || int'(snoop_data.hid) != snoop_expect_q[0]) begin
+          fail("snoop data header");
+        end else begin
+          void'(snoop_expect_q.pop_front());
+        end
+      end
+    end
+  end
+
+  // Flush slot writes follow the absorb in the next two cycles
+  int absorb_age  [$];
+  int absorb_hid_q[$];
+  always @(negedge clk) begin
+    if (rst_n) begin
+      bit flush_write_now;
+      flush_write_now = 1'b0;
+      foreach (absorb_age[i]) absorb_age[i]++;
+      if (absorb_age.size() != 0 && absorb_age[0] >= 1) begin
+        flush_write_now = 1'b1;
+        if (!link_wr_valid || int'(link_wr_slot) != absorb_hid_q[0] ||
+            link_wr_beat != (absorb_age[0] == 2)) begin
+          fail($sformatf(
+               "flush beat %0d for tracker %0d missing", absorb_age[0] - 1, absorb_hid_q[0]));
+        end
+        if (absorb_age[0] == 2) begin
+          void'(absorb_age.pop_front());
+          void'(absorb_hid_q.pop_front());
+        end
+      end
+      if (absorb_valid && absorb.flush && absorb.hid < hid_t'(NUM_TRACKERS)) begin
+        absorb_age.push_back(0);
+        absorb_hid_q.push_back(int'(absorb.hid));
+      end
+      // snoop data writes: beat 0 then beat 1, then the header two cycles later
+      if (link_wr_valid && !flush_write_now) begin
+        if (!link_wr_beat) snoop_expect_q.push_back(int'(link_wr_slot));
+      end
+    end
+  end
+
+  task automatic step();
+    drive();
+    @(negedge clk);
+    check();
+    resend_retried();
+    generate_traffic();
+    for (int i = 3; i > 0; i--) free_pipe[i] = free_pipe[i-1];
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      free_pipe[0][t] = !trk[t].busy;
+      if (trk[t].busy && trk[t].looked_up && trk[t].hold > 0) trk[t].hold--;
+    end
+    @(posedge clk);
+    #1;
+    cycle++;
+  endtask
+
+  // Reset with traffic in flight. The partners are reset with the home, so
+  // every model drops its state and the credits start again from zero.
+  task automatic reset_mid_traffic();
+    @(negedge clk);
+    rst_n = 1'b0;
+    link_up = 1'b0;
+    req_valid = 1'b0;
+    dat_in_valid = 1'b0;
+    rsp_in_valid = 1'b0;
+    io_valid = 1'b0;
+    release_valid = 1'b0;
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      outstanding[a].delete();
+      grants[a] = 0;
+    end
+    req_send_q.delete();
+    dat_send_q.delete();
+    rsp_send_q.delete();
+    rsp_expect_q.delete();
+    io_q.delete();
+    io_expect_q.delete();
+    wait_list.delete();
+    evicts.delete();
+    snoop_expect_q.delete();
+    absorb_age.delete();
+    absorb_hid_q.delete();
+    flush_beat1_due = 1'b0;
+    req_credits = 0;
+    rsp_credits = 0;
+    dat_credits = 0;
+    for (int i = 0; i < 4; i++) free_pipe[i] = '1;
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      trk[t] = '{busy: 0, looked_up: 0, hold: 0, req: '0, line: '0};
+    end
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    repeat (LINK_UP_DELAY) step();
+    link_up = 1'b1;
+    n_resets++;
+  endtask
+
+  initial begin
+    repeat (MAX_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: no end after %0d cycles", MAX_CYCLES);
+  end
+
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_ingress: seed %0d, %0d agents, %0d trackers", seed, NUM_AGENTS, NUM_TRACKERS);
+
+    errors = 0;
+    cycle = 0;
+    errors_expected = 0;
+    n_err_events = 0;
+    n_resets = 0;
+    error_agent = '0;
+    req_credits = 0;
+    rsp_credits = 0;
+    dat_credits = 0;
+    generate_on = 1'b0;
+    flush_beat1_due = 1'b0;
+    for (int i = 0; i < 4; i++) free_pipe[i] = '1;
+    for (int t = 0; t < NUM_TRACKERS; t++)
+    trk[t] = '{busy: 0, looked_up: 0, hold: 0, req: '0, line: '0};
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      grants[a]   = 0;
+      next_txn[a] = 0;
+    end
+    io_txn = 0;
+    io_valid = 0;
+    io_req = '0;
+    req_valid = 0;
+    rsp_in_valid = 0;
+    dat_in_valid = 0;
+    req_flit = '0;
+    rsp_in_flit = '0;
+    dat_in_flit = '0;
+    release_valid = 0;
+    release_hid = '0;
+    link_up = 1'b0;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+
+    // link stays down for a while, and nothing may come back
+    repeat (LINK_UP_DELAY) step();
+    link_up = 1'b1;
+
+    // phases: normal load, trackers scarce and slow (retries), one hot line, and
+    // a reset in the middle of the retry-heavy load
+    for (int phase = 0; phase < 4; phase++) begin
+      build_pool(phase == 2 ? 1 : 6);
+      pct_lane_ready = (phase == 0) ? 90 : 70;
+      pct_spec_ready = 70;
+      pct_wb_free = 80;
+      pct_ctl_ready = (phase == 1) ? 60 : 90;
+      pct_send = 80;
+      hold_min = (phase == 1) ? 30 : 2;
+      hold_max = (phase == 1) ? 120 : 30;
+      free_delay = (phase == 3) ? 1 : phase;
+      if (phase == 3) begin
+        hold_min = 30;
+        hold_max = 120;
+        pct_ctl_ready = 60;
+        generate_on = 1'b1;
+        repeat (3000) step();
+        reset_mid_traffic();
+        hold_min = 2;
+        hold_max = 30;
+        pct_ctl_ready = 90;
+      end
+      generate_on = 1'b1;
+      repeat (6000) step();
+      generate_on = 1'b0;
+      while ((count_outstanding() != 0 || evicts.size() != 0 || req_send_q.size() != 0 ||
+              dat_send_q.size() != 0 || wait_list.num() != 0 || io_q.size() != 0 ||
+              io_expect_q.size() != 0) && cycle < MAX_CYCLES - 1000) begin
+        step();
+      end
+      repeat (40) step();
+      if (count_outstanding() != 0 || evicts.size() != 0 || wait_list.num() != 0) begin
+        fail("traffic left after drain");
+      end
+      $display("phase %0d done at cycle %0d", phase, cycle);
+    end
+
+    // a resend without a grant is reported and served as a new request
+    begin
+      req_flit_t flit;
+      error_agent = '0;
+      flit = '0;
+      flit.op = REQ_FETCH_SHARED;
+      flit.src = error_agent;
+      flit.txn = txn_t'(next_txn[error_agent]++);
+      flit.line = pool[0];
+      if (grants[error_agent] != 0) fail("agent still holds a grant");
+      outstanding[error_agent][flit.txn] = '{flit: flit, retried: 0};
+      flit.resend = 1'b1;
+      req_send_q.push_back(flit);
+      errors_expected = 1;
+      while ((count_outstanding() != 0 || wait_list.num() != 0) && cycle < MAX_CYCLES - 1000) begin
+        step();
+      end
+      repeat (10) step();
+      if (errors_expected != 0) fail("no error event for a resend without a grant");
+    end
+
+    $display("allocs %0d waits %0d woken %0d spec %0d retries %0d grants %0d resent %0d", n_alloc,
+             n_wait, n_woken, n_spec, n_retry, n_resend_grant, n_resent);
+    $display("I/O accesses %0d, resets in traffic %0d", n_io, n_resets);
+    $display("absorbs %0d rmw %0d drop-acks %0d snoop data %0d responses %0d slot writes %0d",
+             n_absorb, n_rmw, n_dropack, n_snoop, n_rsp, n_slot_writes);
+    if (n_retry == 0 || n_resent == 0 || n_wait == 0 || n_woken == 0 || n_absorb == 0 ||
+        n_rmw == 0 || n_snoop == 0 || n_io == 0) begin
+      fail("a cover point was not reached");
+    end
+    if (req_credits != REQ_LINK_DEPTH || dat_credits != DAT_LINK_DEPTH ||
+        rsp_credits != RSP_LINK_DEPTH) begin
+      fail($sformatf("credits at the end %0d %0d %0d", req_credits, dat_credits, rsp_credits));
+    end
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,23 @@
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 12
+
+[engines]
+prove: abc pdr
+bmc: smtbmc bitwuzla
+
+[script]
+read_slang -DFORMAL -I rtl/include formal/hazard/sph_cfg_formal_pkg.sv rtl/pkg/sph_pkg.sv rtl/front/sph_hazard.sv formal/hazard/sph_hazard_formal.sv --top sph_hazard_formal
+prep -top sph_hazard_formal
+
+[files]
+rtl/include/sph_assert.svh ../../rtl/include/sph_assert.svh
+rtl/pkg/sph_pkg.sv ../../rtl/pkg/sph_pkg.sv
+rtl/front/sph_hazard.sv ../../rtl/front/sph_hazard.sv
+formal/hazard/sph_cfg_formal_pkg.sv sph_cfg_formal_pkg.sv
+formal/hazard/sph_hazard_formal.sv sph_hazard_formal.sv

@@ -1,0 +1,487 @@
+// Front end of the home slice. It buffers the three inbound links and returns
+// their credits, feeds requests through lane R and evictions through lane E,
+// writes snoop data into the trackers' data slots and passes responses on to
+// the engine. Retry, resend and drop-ack flits leave through one control stream.
+module sph_ingress
+  import sph_cfg_pkg::*;
+  import sph_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic link_up_i,
+    input logic spec_enable_i,
+
+    // Request link
+    input  logic      req_valid_i,
+    input  req_flit_t req_flit_i,
+    output logic      req_credit_o,
+
+    // Response link in
+    input  logic         rsp_in_valid_i,
+    input  rsp_in_flit_t rsp_in_flit_i,
+    output logic         rsp_in_credit_o,
+
+    // Data link in
+    input  logic         dat_in_valid_i,
+    input  dat_in_flit_t dat_in_flit_i,
+    output logic         dat_in_credit_o,
+
+    // Protocol engine
+    input  logic         [NUM_TRACKERS-1:0] trk_free_i,
+    output logic                            alloc_valid_o,
+    output tracker_t                        alloc_tracker_o,
+    output trk_req_t                        alloc_req_o,
+    output logic                            alloc_active_o,
+    output logic                            spec_issued_valid_o,
+    output tracker_t                        spec_issued_tracker_o,
+    output logic                            absorb_valid_o,
+    output absorb_t                         absorb_o,
+    output logic                            rsp_in_valid_o,
+    output rsp_in_flit_t                    rsp_in_o,
+    output logic                            snoop_data_valid_o,
+    output snoop_data_t                     snoop_data_o,
+
+    // Snoop filter
+    input  logic       lane_ready_i,
+    output logic       lane_lk_valid_o,
+    output sf_lookup_t lane_lk_o,
+    output logic       lane_rmw_valid_o,
+    output sf_rmw_t    lane_rmw_o,
+
+    // Memory master
+    output logic       spec_valid_o,
+    output mem_rd_t    spec_o,
+    input  logic       spec_ready_i,
+    input  logic       wb_free_valid_i,
+    input  wb_t        wb_free_entry_i,
+    output logic       wb_alloc_valid_o,
+    output line_addr_t wb_alloc_line_o,
+    output logic       wb_data_valid_o,
+    output wb_t        wb_data_entry_o,
+    output logic       wb_data_beat_o,
+    output data_t      wb_data_o,
+
+    // Data buffer link write port
+    output logic     link_wr_valid_o,
+    output tracker_t link_wr_slot_o,
+    output logic     link_wr_beat_o,
+    output data_t    link_wr_data_o,
+
+    // Hazard unit
+    output logic       hz_r_search_valid_o,
+    output line_addr_t hz_r_search_line_o,
+    input  logic       hz_r_busy_i,
+    output logic       hz_r_insert_valid_o,
+    output hid_t       hz_r_insert_hid_o,
+    output logic       hz_e_search_valid_o,
+    output line_addr_t hz_e_search_line_o,
+    input  logic       hz_e_busy_i,
+    input  hid_t       hz_e_hid_i,
+    input  logic       wake_valid_i,
+    input  hid_t       wake_hid_i,
+
+    // I/O bridge
+    input  logic     io_valid_i,
+    output logic     io_ready_o,
+    input  trk_req_t io_i,
+
+    // Control stream to the response router
+    output logic          ctl_valid_o,
+    input  logic          ctl_ready_i,
+    output rsp_out_flit_t ctl_o,
+
+    output logic       err_valid_o,
+    output err_event_t err_o
+);
+
+  `include "sph_assert.svh"
+
+  localparam int unsigned REQ_COUNT_W = $clog2(REQ_LINK_DEPTH + 1);
+  localparam int unsigned RSP_COUNT_W = $clog2(RSP_LINK_DEPTH + 1);
+  localparam int unsigned DAT_COUNT_W = $clog2(DAT_LINK_DEPTH + 1);
+  localparam int unsigned NUM_CTL_SOURCES = 3;
+  localparam int unsigned NUM_ERR_SOURCES = 3;
+
+  // Link buffers
+  logic req_full, req_empty, req_pop;
+  req_flit_t req_head;
+  logic [REQ_COUNT_W-1:0] req_count;
+  logic rsp_full, rsp_empty;
+  logic [RSP_COUNT_W-1:0] rsp_count;
+  logic dat_full, dat_empty, dat_pop;
+  dat_in_flit_t dat_head;
+  logic [DAT_COUNT_W-1:0] dat_count;
+  logic dat_two;
+
+  // Lanes and grants
+  logic lane_r_pop, lane_e_pop;
+  logic new_avail, res_avail, take_new, take_res;
+  tracker_t new_tracker, res_tracker;
+  logic refuse_valid, io_refuse, res_use_valid, io_res_use;
+  agent_t refuse_agent, res_use_agent;
+  agent_vec_t res_held;
+  logic io_res_held;
+
+  logic lane_e_dat_pop;
+  logic dbuf_busy;
+  logic slot_wr_valid;
+  tracker_t slot_wr_tracker;
+  logic slot_wr_beat;
+  data_t slot_wr_data;
+
+  // Snoop data
+  logic snp_start;
+  logic snp_beat1_q;
+  logic snp_in_range_q;
+  snoop_data_t snp_header_q;
+  logic snp_done_q;
+  logic stray_beat;
+  logic snp_error;
+
+  // Control stream
+  logic retry_valid, dropack_valid, resend_valid;
+  rsp_out_flit_t retry_flit, dropack_flit;
+  agent_t resend_agent;
+  logic [NUM_CTL_SOURCES-1:0] ctl_request, ctl_grant;
+  logic [$clog2(NUM_CTL_SOURCES)-1:0] ctl_index;
+  logic ctl_any;
+  logic ctl_load;
+  rsp_out_flit_t ctl_next;
+
+  // Errors
+  logic r_err_valid, e_err_valid;
+  err_event_t r_err, e_err;
+  logic [NUM_ERR_SOURCES-1:0] err_new_valid;
+  logic [NUM_ERR_SOURCES-1:0] err_pending_q;
+  logic [NUM_ERR_SOURCES-1:0] err_drain;
+  err_event_t err_new[NUM_ERR_SOURCES];
+  err_event_t err_held_q[NUM_ERR_SOURCES];
+
+  // Request link buffer
+  sph_fifo #(
+      .WIDTH($bits(req_flit_t)),
+      .DEPTH(REQ_LINK_DEPTH)
+  ) u_req_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (req_valid_i && link_up_i),
+      .data_i (req_flit_i),
+      .full_o (req_full),
+      .pop_i  (req_pop),
+      .data_o (req_head),
+      .empty_o(req_empty),
+      .count_o(req_count)
+  );
+
+  sph_ingress_credit #(
+      .DEPTH(REQ_LINK_DEPTH)
+  ) u_req_credit (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .link_up_i   (link_up_i),
+      .slot_freed_i(req_pop),
+      .credit_o    (req_credit_o)
+  );
+
+  assign req_pop = lane_r_pop || lane_e_pop;
+
+  // Response link buffer, drained one flit a cycle
+  sph_fifo #(
+      .WIDTH($bits(rsp_in_flit_t)),
+      .DEPTH(RSP_LINK_DEPTH)
+  ) u_rsp_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (rsp_in_valid_i && link_up_i),
+      .data_i (rsp_in_flit_i),
+      .full_o (rsp_full),
+      .pop_i  (!rsp_empty),
+      .data_o (rsp_in_o),
+      .empty_o(rsp_empty),
+      .count_o(rsp_count)
+  );
+
+  sph_ingress_credit #(
+      .DEPTH(RSP_LINK_DEPTH)
+  ) u_rsp_credit (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .link_up_i   (link_up_i),
+      .slot_freed_i(!rsp_empty),
+      .credit_o    (rsp_in_credit_o)
+  );
+
+  assign rsp_in_valid_o = !rsp_empty;
+
+  // Data link buffer
+  sph_fifo #(
+      .WIDTH($bits(dat_in_flit_t)),
+      .DEPTH(DAT_LINK_DEPTH)
+  ) u_dat_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (dat_in_valid_i && link_up_i),
+      .data_i (dat_in_flit_i),
+      .full_o (dat_full),
+      .pop_i  (dat_pop),
+      .data_o (dat_head),
+      .empty_o(dat_empty),
+      .count_o(dat_count)
+  );
+
+  sph_ingress_credit #(
+      .DEPTH(DAT_LINK_DEPTH)
+  ) u_dat_credit (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .link_up_i   (link_up_i),
+      .slot_freed_i(dat_pop),
+      .credit_o    (dat_in_credit_o)
+  );
+
+  // A packet is only started once both of its beats are queued
+  assign dat_two = dat_count >= DAT_COUNT_W'(2);
+
+  // Request lane
+  sph_ingress_lane_r u_lane_r (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .spec_enable_i        (spec_enable_i),
+      .lane_ready_i         (lane_ready_i),
+      .head_valid_i         (!req_empty && req_head.op != REQ_DROP),
+      .head_i               (req_head),
+      .head_pop_o           (lane_r_pop),
+      .io_valid_i           (io_valid_i),
+      .io_ready_o           (io_ready_o),
+      .io_i                 (io_i),
+      .wake_valid_i         (wake_valid_i),
+      .wake_hid_i           (wake_hid_i),
+      .new_avail_i          (new_avail),
+      .new_tracker_i        (new_tracker),
+      .res_avail_i          (res_avail),
+      .res_tracker_i        (res_tracker),
+      .take_new_o           (take_new),
+      .take_res_o           (take_res),
+      .refuse_valid_o       (refuse_valid),
+      .refuse_agent_o       (refuse_agent),
+      .io_refuse_o          (io_refuse),
+      .res_held_i           (res_held),
+      .io_res_held_i        (io_res_held),
+      .res_use_valid_o      (res_use_valid),
+      .res_use_agent_o      (res_use_agent),
+      .io_res_use_o         (io_res_use),
+      .hz_search_valid_o    (hz_r_search_valid_o),
+      .hz_search_line_o     (hz_r_search_line_o),
+      .hz_busy_i            (hz_r_busy_i),
+      .hz_insert_valid_o    (hz_r_insert_valid_o),
+      .hz_insert_hid_o      (hz_r_insert_hid_o),
+      .alloc_valid_o        (alloc_valid_o),
+      .alloc_tracker_o      (alloc_tracker_o),
+      .alloc_req_o          (alloc_req_o),
+      .alloc_active_o       (alloc_active_o),
+      .spec_issued_valid_o  (spec_issued_valid_o),
+      .spec_issued_tracker_o(spec_issued_tracker_o),
+      .lane_lk_valid_o      (lane_lk_valid_o),
+      .lane_lk_o            (lane_lk_o),
+      .spec_valid_o         (spec_valid_o),
+      .spec_o               (spec_o),
+      .spec_ready_i         (spec_ready_i),
+      .retry_valid_o        (retry_valid),
+      .retry_o              (retry_flit),
+      .retry_pop_i          (ctl_load && ctl_grant[0]),
+      .err_valid_o          (r_err_valid),
+      .err_o                (r_err)
+  );
+
+  sph_ingress_grant u_grant (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .trk_free_i     (trk_free_i),
+      .new_avail_o    (new_avail),
+      .new_tracker_o  (new_tracker),
+      .res_avail_o    (res_avail),
+      .res_tracker_o  (res_tracker),
+      .take_new_i     (take_new),
+      .take_res_i     (take_res),
+      .refuse_valid_i (refuse_valid),
+      .refuse_agent_i (refuse_agent),
+      .io_refuse_i    (io_refuse),
+      .res_held_o     (res_held),
+      .io_res_held_o  (io_res_held),
+      .res_use_valid_i(res_use_valid),
+      .res_use_agent_i(res_use_agent),
+      .io_res_use_i   (io_res_use),
+      .resend_valid_o (resend_valid),
+      .resend_agent_o (resend_agent),
+      .resend_pop_i   (ctl_load && ctl_grant[2])
+  );
+
+  // Eviction lane
+  sph_ingress_lane_e u_lane_e (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .lane_ready_i     (lane_ready_i),
+      .drop_valid_i     (!req_empty && req_head.op == REQ_DROP),
+      .drop_i           (req_head),
+      .drop_pop_o       (lane_e_pop),
+      .flush_valid_i    (!dat_empty && dat_head.op == DIN_FLUSH && !dat_head.beat && dat_two),
+      .dat_head_i       (dat_head),
+      .dat_pop_o        (lane_e_dat_pop),
+      .dbuf_busy_o      (dbuf_busy),
+      .wb_free_valid_i  (wb_free_valid_i),
+      .wb_free_entry_i  (wb_free_entry_i),
+      .wb_alloc_valid_o (wb_alloc_valid_o),
+      .wb_alloc_line_o  (wb_alloc_line_o),
+      .wb_data_valid_o  (wb_data_valid_o),
+      .wb_data_entry_o  (wb_data_entry_o),
+      .wb_data_beat_o   (wb_data_beat_o),
+      .wb_data_o        (wb_data_o),
+      .hz_search_valid_o(hz_e_search_valid_o),
+      .hz_search_line_o (hz_e_search_line_o),
+      .hz_busy_i        (hz_e_busy_i),
+      .hz_hid_i         (hz_e_hid_i),
+      .absorb_valid_o   (absorb_valid_o),
+      .absorb_o         (absorb_o),
+      .lane_rmw_valid_o (lane_rmw_valid_o),
+      .lane_rmw_o       (lane_rmw_o),
+      .slot_wr_valid_o  (slot_wr_valid),
+      .slot_wr_tracker_o(slot_wr_tracker),
+      .slot_wr_beat_o   (slot_wr_beat),
+      .slot_wr_data_o   (slot_wr_data),
+      .dropack_valid_o  (dropack_valid),
+      .dropack_o        (dropack_flit),
+      .dropack_pop_i    (ctl_load && ctl_grant[1]),
+      .err_valid_o      (e_err_valid),
+      .err_o            (e_err)
+  );
+
+  // Snoop data goes straight to the slot of its home id
+  assign snp_start = !dat_empty && dat_head.op == DIN_SNOOP_DATA && !dat_head.beat && dat_two &&
+      !snp_beat1_q && !lane_e_dat_pop && !dbuf_busy;
+  assign stray_beat = !dat_empty && dat_head.beat && !snp_beat1_q && !lane_e_dat_pop;
+  assign dat_pop = lane_e_dat_pop || snp_start || snp_beat1_q || stray_beat;
+  assign snp_error = (snp_start && dat_head.hid >= hid_t'(NUM_TRACKERS)) ||
+      (snp_beat1_q && (dat_head.op != DIN_SNOOP_DATA || !dat_head.beat)) || stray_beat;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_beat1_q <= 1'b0;
+      snp_done_q <= 1'b0;
+      snoop_data_valid_o <= 1'b0;
+      link_wr_valid_o <= 1'b0;
+    end else begin
+      snp_beat1_q <= snp_start;
+      snp_done_q <= snp_beat1_q && snp_in_range_q;
+      snoop_data_valid_o <= snp_done_q;
+      link_wr_valid_o <= slot_wr_valid || (snp_start && dat_head.hid < hid_t'(NUM_TRACKERS)) ||
+          (snp_beat1_q && snp_in_range_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (snp_start) begin
+      snp_header_q   <= '{hid: dat_head.hid, agent: dat_head.src, state: dat_head.state};
+      snp_in_range_q <= dat_head.hid < hid_t'(NUM_TRACKERS);
+    end
+    snoop_data_o <= snp_header_q;
+    if (slot_wr_valid) begin
+      link_wr_slot_o <= slot_wr_tracker;
+      link_wr_beat_o <= slot_wr_beat;
+      link_wr_data_o <= slot_wr_data;
+    end else begin
+      link_wr_slot_o <= tracker_t'(snp_start ? dat_head.hid : snp_header_q.hid);
+      link_wr_beat_o <= snp_beat1_q;
+      link_wr_data_o <= dat_head.data;
+    end
+  end
+
+  // Control stream
+  assign ctl_request = {resend_valid, dropack_valid, retry_valid};
+  assign ctl_load = ctl_any && (!ctl_valid_o || ctl_ready_i);
+
+  sph_rr_arb #(
+      .N(NUM_CTL_SOURCES)
+  ) u_ctl_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (ctl_request),
+      .update_i     (ctl_load),
+      .grant_o      (ctl_grant),
+      .grant_index_o(ctl_index),
+      .grant_valid_o(ctl_any)
+  );
+
+  always_comb begin
+    unique case (ctl_index)
+      2'd0: ctl_next = retry_flit;
+      2'd1: ctl_next = dropack_flit;
+      default: ctl_next = '{op: ROUT_RESEND, dst: resend_agent, txn: '0, hid: '0, line: '0};
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_valid_o <= 1'b0;
+    end else if (ctl_load) begin
+      ctl_valid_o <= 1'b1;
+    end else if (ctl_ready_i) begin
+      ctl_valid_o <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctl_load) begin
+      ctl_o <= ctl_next;
+    end
+  end
+
+  // Errors. Each source holds one event until the output takes it, so events
+  // that meet in a cycle go out one after the other.
+  assign err_new_valid = {snp_error, e_err_valid, r_err_valid};
+  assign err_new[0] = r_err;
+  assign err_new[1] = e_err;
+  assign err_new[2] = '{
+          class_: ERR_PROTOCOL,
+          set: line_index(dat_head.line),
+          way: '0,
+          line: dat_head.line,
+          agent: dat_head.src
+      };
+  assign err_drain = err_pending_q & (~err_pending_q + 1'b1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_pending_q <= '0;
+      err_valid_o   <= 1'b0;
+    end else begin
+      err_pending_q <= (err_pending_q & ~err_drain) | err_new_valid;
+      err_valid_o   <= (err_pending_q != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < NUM_ERR_SOURCES; i++) begin
+      if (err_new_valid[i]) begin
+        err_held_q[i] <= err_new[i];
+      end
+      if (err_drain[i]) begin
+        err_o <= err_held_q[i];
+      end
+    end
+  end
+
+  `SPH_ASSERT(no_req_while_down_a, !(req_valid_i && !link_up_i), clk_i, rst_ni)
+  `SPH_ASSERT(no_rsp_while_down_a, !(rsp_in_valid_i && !link_up_i), clk_i, rst_ni)
+  `SPH_ASSERT(no_dat_while_down_a, !(dat_in_valid_i && !link_up_i), clk_i, rst_ni)
+  `SPH_ASSERT(req_credit_respected_a, !(req_valid_i && req_full), clk_i, rst_ni)
+  `SPH_ASSERT(rsp_credit_respected_a, !(rsp_in_valid_i && rsp_full), clk_i, rst_ni)
+  `SPH_ASSERT(dat_credit_respected_a, !(dat_in_valid_i && dat_full), clk_i, rst_ni)
+  `SPH_ASSERT(snoop_hid_tracker_a, snp_start |-> (dat_head.hid < hid_t'(NUM_TRACKERS)), clk_i,
+              rst_ni)
+  `SPH_ASSERT(dbuf_port_free_a, !(slot_wr_valid && (snp_start || snp_beat1_q)), clk_i, rst_ni)
+  `SPH_ASSERT(one_data_owner_a, !(lane_e_dat_pop && (snp_start || snp_beat1_q)), clk_i, rst_ni)
+  `SPH_ASSERT(req_count_range_a, req_count <= REQ_COUNT_W'(REQ_LINK_DEPTH), clk_i, rst_ni)
+  `SPH_ASSERT(rsp_never_full_a, rsp_count <= RSP_COUNT_W'(1), clk_i, rst_ni)
+  `SPH_ASSERT_STABLE(ctl_stable_a, ctl_valid_o, ctl_ready_i, ctl_o, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,351 @@
+// Request lane. One operation a cycle is picked in cycle 1 (woken waiter, then
+// I/O bridge, then the request link head) and either refused with a retry or
+// given a tracker and searched in the hazard unit. In cycle 2 the tracker is
+// allocated, and a request on an idle line or a woken waiter issues its lookup
+// and, for reads, its speculative memory read.
+module sph_ingress_lane_r
+  import sph_cfg_pkg::*;
+  import sph_pkg::*;
+#(
+    parameter int unsigned RETRY_DEPTH = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic spec_enable_i,
+    input logic lane_ready_i,
+
+    // Request link head, drops excluded
+    input  logic      head_valid_i,
+    input  req_flit_t head_i,
+    output logic      head_pop_o,
+
+    // I/O bridge
+    input  logic     io_valid_i,
+    output logic     io_ready_o,
+    input  trk_req_t io_i,
+
+    // Woken waiters from the hazard unit
+    input logic wake_valid_i,
+    input hid_t wake_hid_i,
+
+    // Tracker picks and reservations
+    input  logic       new_avail_i,
+    input  tracker_t   new_tracker_i,
+    input  logic       res_avail_i,
+    input  tracker_t   res_tracker_i,
+    output logic       take_new_o,
+    output logic       take_res_o,
+    output logic       refuse_valid_o,
+    output agent_t     refuse_agent_o,
+    output logic       io_refuse_o,
+    input  agent_vec_t res_held_i,
+    input  logic       io_res_held_i,
+    output logic       res_use_valid_o,
+    output agent_t     res_use_agent_o,
+    output logic       io_res_use_o,
+
+    // Hazard unit R port
+    output logic       hz_search_valid_o,
+    output line_addr_t hz_search_line_o,
+    input  logic       hz_busy_i,
+    output logic       hz_insert_valid_o,
+    output hid_t       hz_insert_hid_o,
+
+    // Protocol engine
+    output logic     alloc_valid_o,
+    output tracker_t alloc_tracker_o,
+    output trk_req_t alloc_req_o,
+    output logic     alloc_active_o,
+    output logic     spec_issued_valid_o,
+    output tracker_t spec_issued_tracker_o,
+
+    // Snoop filter and memory master
+    output logic       lane_lk_valid_o,
+    output sf_lookup_t lane_lk_o,
+    output logic       spec_valid_o,
+    output mem_rd_t    spec_o,
+    input  logic       spec_ready_i,
+
+    // Retry flits
+    output logic          retry_valid_o,
+    output rsp_out_flit_t retry_o,
+    input  logic          retry_pop_i,
+
+    output logic       err_valid_o,
+    output err_event_t err_o
+);
+
+  `include "sph_assert.svh"
+
+  localparam int unsigned RETRY_COUNT_W = $clog2(RETRY_DEPTH + 1);
+
+  typedef struct packed {
+    home_op_e   op;
+    line_addr_t line;
+  } wait_rec_t;
+
+  function automatic logic legal_request(req_op_e op);
+    return op inside {REQ_FETCH_SHARED, REQ_FETCH_OWNED, REQ_UPGRADE, REQ_ATOMIC};
+  endfunction
+
+  function automatic home_op_e home_op(req_op_e op);
+    home_op_e result;
+    unique case (op)
+      REQ_FETCH_OWNED: result = HOP_FETCH_OWNED;
+      REQ_UPGRADE:     result = HOP_UPGRADE;
+      REQ_ATOMIC:      result = HOP_ATOMIC;
+      default:         result = HOP_FETCH_SHARED;
+    endcase
+    return result;
+  endfunction
+
+  // The resend flag has been dealt with by the time the request is copied
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic trk_req_t link_request(req_flit_t flit);
+    trk_req_t req;
+    req.op = home_op(flit.op);
+    req.agent = flit.src;
+    req.txn = flit.txn;
+    req.line = flit.line;
+    req.atomic_op = flit.atomic_op;
+    req.atomic_wide = flit.atomic_wide;
+    req.atomic_word = flit.atomic_word;
+    req.operand = flit.operand;
+    req.compare = flit.compare;
+    return req;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Woken waiters and the requests they carry
+  logic [NUM_TRACKERS-1:0] wake_pending_q, wake_pending_d;
+  logic [NUM_TRACKERS-1:0] wake_grant;
+  tracker_t wake_index;
+  logic wake_any;
+  wait_rec_t wait_rec_q[NUM_TRACKERS];
+
+  // Cycle 1 decision
+  logic take_wake;
+  logic take_io;
+  logic io_has_tracker;
+  logic link_turn;
+  logic link_bad;
+  logic link_reserved;
+  logic link_resend_error;
+  logic link_take_res;
+  logic link_take_new;
+  logic link_retry;
+  logic retry_room;
+  logic take_alloc;
+  tracker_t take_tracker;
+  trk_req_t take_req;
+  trk_req_t woken_req;
+
+  // Cycle 2 state
+  logic s2_alloc_q;
+  logic s2_wake_q;
+  logic s2_retry_q;
+  tracker_t s2_tracker_q;
+  trk_req_t s2_req_q;
+  logic s2_lookup;
+  logic s2_spec_candidate;
+
+  rsp_out_flit_t retry_push;
+  logic retry_full;
+  logic retry_empty;
+  logic [RETRY_COUNT_W-1:0] retry_count;
+
+  logic err_valid_d;
+  err_event_t err_d;
+
+  sph_rr_arb #(
+      .N(NUM_TRACKERS)
+  ) u_wake_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (wake_pending_q),
+      .update_i     (take_wake),
+      .grant_o      (wake_grant),
+      .grant_index_o(wake_index),
+      .grant_valid_o(wake_any)
+  );
+
+  // Arbitration
+  assign io_has_tracker = io_res_held_i || new_avail_i;
+  assign take_wake = wake_any && lane_ready_i;
+  assign take_io = !wake_any && io_valid_i && io_has_tracker && lane_ready_i;
+  assign link_turn = !wake_any && !(io_valid_i && io_has_tracker) && head_valid_i;
+
+  assign link_bad = !legal_request(head_i.op);
+  assign link_reserved = head_i.resend && res_held_i[head_i.src];
+  assign link_resend_error = head_i.resend && !res_held_i[head_i.src];
+  assign retry_room = (32'(retry_count) + 32'(s2_retry_q)) < RETRY_DEPTH;
+
+  assign link_take_res = link_turn && !link_bad && link_reserved && lane_ready_i;
+  assign link_take_new = link_turn && !link_bad && !link_reserved && new_avail_i && lane_ready_i;
+  assign link_retry = link_turn && !link_bad && !link_reserved && !new_avail_i && retry_room;
+
+  assign head_pop_o = link_turn && (link_bad || link_take_res || link_take_new || link_retry);
+  assign io_ready_o = take_io;
+  assign io_refuse_o = io_valid_i && !io_has_tracker;
+
+  // Tracker for the chosen operation
+  always_comb begin
+    take_new_o   = 1'b0;
+    take_res_o   = 1'b0;
+    io_res_use_o = 1'b0;
+    if (take_io) begin
+      take_res_o   = io_res_held_i;
+      take_new_o   = !io_res_held_i;
+      io_res_use_o = io_res_held_i;
+    end else begin
+      take_res_o = link_take_res;
+      take_new_o = link_take_new;
+    end
+  end
+
+  assign take_alloc = take_new_o || take_res_o;
+  assign take_tracker = take_res_o ? res_tracker_i : new_tracker_i;
+  assign take_req = take_io ? io_i : link_request(head_i);
+
+  always_comb begin
+    woken_req = '0;
+    woken_req.op = wait_rec_q[wake_index].op;
+    woken_req.line = wait_rec_q[wake_index].line;
+  end
+
+  assign res_use_valid_o = link_take_res;
+  assign res_use_agent_o = head_i.src;
+  assign refuse_valid_o = link_retry;
+  assign refuse_agent_o = head_i.src;
+
+  assign hz_search_valid_o = take_alloc;
+  assign hz_search_line_o = take_req.line;
+
+  // Wait-list bookkeeping
+  always_comb begin
+    wake_pending_d = wake_pending_q;
+    if (take_wake) begin
+      wake_pending_d = wake_pending_d & ~wake_grant;
+    end
+    if (wake_valid_i) begin
+      wake_pending_d[tracker_t'(wake_hid_i)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_alloc_q) begin
+      wait_rec_q[s2_tracker_q] <= '{op: s2_req_q.op, line: s2_req_q.line};
+    end
+  end
+
+  // Cycle 1 to 2
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_pending_q <= '0;
+      s2_alloc_q <= 1'b0;
+      s2_wake_q <= 1'b0;
+      s2_retry_q <= 1'b0;
+    end else begin
+      wake_pending_q <= wake_pending_d;
+      s2_alloc_q <= take_alloc;
+      s2_wake_q <= take_wake;
+      s2_retry_q <= link_retry;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_wake) begin
+      s2_tracker_q <= wake_index;
+      s2_req_q <= woken_req;
+    end else if (take_alloc || link_retry) begin
+      s2_tracker_q <= take_tracker;
+      s2_req_q <= take_req;
+    end
+  end
+
+  // Cycle 2 issue
+  assign hz_insert_valid_o = s2_alloc_q;
+  assign hz_insert_hid_o = hid_t'(s2_tracker_q);
+
+  assign alloc_valid_o = s2_alloc_q;
+  assign alloc_tracker_o = s2_tracker_q;
+  assign alloc_req_o = s2_req_q;
+  assign alloc_active_o = !hz_busy_i;
+
+  assign s2_lookup = (s2_alloc_q && !hz_busy_i) || s2_wake_q;
+  assign lane_lk_valid_o = s2_lookup;
+  assign lane_lk_o.hid = hid_t'(s2_tracker_q);
+  assign lane_lk_o.line = s2_req_q.line;
+  assign lane_lk_o.alloc = s2_req_q.op inside {HOP_FETCH_SHARED, HOP_FETCH_OWNED, HOP_UPGRADE};
+
+  // The speculative read is only offered when the AR slot can take it, so it
+  // is never held over to a later cycle.
+  assign s2_spec_candidate = s2_lookup && spec_enable_i &&
+      (s2_req_q.op inside {HOP_FETCH_SHARED, HOP_FETCH_OWNED, HOP_ATOMIC});
+  assign spec_valid_o = s2_spec_candidate && spec_ready_i;
+  assign spec_o.tracker = s2_tracker_q;
+  assign spec_o.line = s2_req_q.line;
+  assign spec_issued_valid_o = spec_valid_o;
+  assign spec_issued_tracker_o = s2_tracker_q;
+
+  // Retry flits
+  assign retry_push = '{
+          op: ROUT_RETRY,
+          dst: s2_req_q.agent,
+          txn: s2_req_q.txn,
+          hid: '0,
+          line: s2_req_q.line
+      };
+
+  sph_fifo #(
+      .WIDTH($bits(rsp_out_flit_t)),
+      .DEPTH(RETRY_DEPTH)
+  ) u_retry_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (s2_retry_q),
+      .data_i (retry_push),
+      .full_o (retry_full),
+      .pop_i  (retry_pop_i),
+      .data_o (retry_o),
+      .empty_o(retry_empty),
+      .count_o(retry_count)
+  );
+
+  assign retry_valid_o = !retry_empty;
+
+  // Protocol errors on the request link
+  always_comb begin
+    err_valid_d = head_pop_o && (link_bad || link_resend_error);
+    err_d = '0;
+    err_d.class_ = ERR_PROTOCOL;
+    err_d.set = line_index(head_i.line);
+    err_d.line = head_i.line;
+    err_d.agent = head_i.src;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_o <= 1'b0;
+    end else begin
+      err_valid_o <= err_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    err_o <= err_d;
+  end
+
+  `SPH_ASSERT(retry_no_overflow_a, !(s2_retry_q && retry_full), clk_i, rst_ni)
+  `SPH_ASSERT(one_operation_a, $onehot0({take_wake, take_io, head_pop_o}), clk_i, rst_ni)
+  `SPH_ASSERT(wake_is_tracker_a, wake_valid_i |-> (wake_hid_i < hid_t'(NUM_TRACKERS)), clk_i,
+              rst_ni)
+  `SPH_ASSERT(wake_not_pending_a, wake_valid_i |-> !wake_pending_q[tracker_t'(wake_hid_i)], clk_i,
+              rst_ni)
+  `SPH_ASSERT(reserved_pick_ready_a, link_take_res |-> res_avail_i, clk_i, rst_ni)
+  `SPH_ASSERT(lookup_ready_a, (take_wake || take_alloc) |-> lane_ready_i, clk_i, rst_ni)
+  `SPH_ASSERT(spec_only_on_lookup_a, spec_valid_o |-> lane_lk_valid_o, clk_i, rst_ni)
+  `SPH_ASSERT_STABLE(io_stable_a, io_valid_i, io_ready_o, io_i, clk_i, rst_ni)
+
+endmodule
