@@ -1,0 +1,1455 @@
+// Memory master, data buffer and response router against a reference of memory versions
+module tb_mem;
+
+  import sph_cfg_pkg::*;
+  import sph_pkg::*;
+
+  localparam longint MAX_CYCLES = 600_000;
+  localparam int unsigned STALL_LIMIT = 20_000;
+  localparam int unsigned POOL_MAX = 16;
+
+  typedef logic [2*DATA_W-1:0] line_data_t;
+  typedef logic [AXI_STRB_W*BEATS_PER_LINE-1:0] line_strobe_t;
+
+  typedef struct {
+    longint     cycle;
+    line_data_t value;
+  } version_t;
+
+  typedef enum int {
+    T_IDLE,
+    T_SPEC,
+    T_READ,
+    T_CHECK,
+    T_COMP,
+    T_MW_FILL,
+    T_MW_SEND,
+    T_MW_WAIT
+  } tracker_state_e;
+
+  typedef struct {
+    tracker_state_e state;
+    line_addr_t     line;
+    longint         accept;
+    bit             accepted;
+    bit             ar_seen;
+    int             drop_mode;
+    bit             dropped;
+    int             beats;
+    bit             error;
+    line_data_t     rdata;
+    line_data_t     slot;
+    int             links;
+  } tracker_rec_t;
+
+  // A write-back as the reference sees it
+  typedef struct {
+    line_addr_t   line;
+    longint       alloc;
+    bit           copy;
+    int           entry;
+    bit           issued;
+    line_data_t   data;
+    line_strobe_t strobe;
+  } write_rec_t;
+
+  typedef struct {
+    longint due;
+    wb_t    entry;
+    logic   beat;
+    data_t  data;
+  } wb_beat_t;
+
+  typedef struct {
+    tracker_t slot;
+    logic     beat;
+    data_t    data;
+  } link_beat_t;
+
+  typedef struct {
+    comp_req_t  comp;
+    line_data_t data;
+  } fill_exp_t;
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  int errors;
+
+  // DUT signals
+  logic spec_valid;
+  logic spec_ready;
+  mem_rd_t spec;
+  logic rd_valid;
+  logic rd_ready;
+  mem_rd_t rd;
+  logic rd_done_valid;
+  tracker_t rd_done_tracker;
+  logic rd_done_error;
+  logic [NUM_TRACKERS-1:0] rd_drop;
+  logic wb_free_valid;
+  wb_t wb_free_entry;
+  logic wb_alloc_valid;
+  line_addr_t wb_alloc_line;
+  logic wb_data_valid;
+  wb_t wb_data_entry;
+  logic wb_data_beat;
+  data_t wb_data;
+  logic mw_valid;
+  logic mw_ready;
+  mem_wr_t mw;
+  logic mw_done_valid;
+  tracker_t mw_done_tracker;
+  logic err_valid;
+  err_event_t err;
+
+  logic dbuf_wr_valid;
+  logic dbuf_wr_drop;
+  logic dbuf_wr_ready;
+  tracker_t dbuf_wr_slot;
+  logic dbuf_wr_beat;
+  data_t dbuf_wr_data;
+  logic dbuf_rd_valid;
+  logic dbuf_rd_ready;
+  tracker_t dbuf_rd_slot;
+  logic dbuf_rd_data_valid;
+  logic dbuf_rd_data_beat;
+  data_t dbuf_rd_data;
+
+  logic link_wr_valid;
+  tracker_t link_wr_slot;
+  logic link_wr_beat;
+  data_t link_wr_data;
+  logic fill_rd_valid;
+  logic fill_rd_ready;
+  tracker_t fill_rd_slot;
+  logic fill_data_valid;
+  logic fill_data_beat;
+  data_t fill_data;
+
+  logic link_up;
+  logic ctl_valid;
+  logic ctl_ready;
+  rsp_out_flit_t ctl;
+  logic comp_valid;
+  logic comp_ready;
+  comp_req_t comp;
+  logic rsp_out_valid;
+  rsp_out_flit_t rsp_out_flit;
+  logic rsp_out_credit;
+  logic dat_out_valid;
+  dat_out_flit_t dat_out_flit;
+  logic dat_out_credit;
+
+  logic [AXI_ID_W-1:0] awid;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic awvalid;
+  logic awready;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+  logic wlast;
+  logic wvalid;
+  logic wready;
+  logic [AXI_ID_W-1:0] bid;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready;
+  logic [AXI_ID_W-1:0] arid;
+  logic [AXI_ADDR_W-1:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic [3:0] arcache;
+  logic [2:0] arprot;
+  logic arvalid;
+  logic arready;
+  logic [AXI_ID_W-1:0] rid;
+  logic [AXI_DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic rvalid;
+  logic rready;
+
+  sph_mem_axi u_mem (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .spec_valid_i        (spec_valid),
+      .spec_ready_o        (spec_ready),
+      .spec_i              (spec),
+      .rd_valid_i          (rd_valid),
+      .rd_ready_o          (rd_ready),
+      .rd_i                (rd),
+      .rd_done_valid_o     (rd_done_valid),
+      .rd_done_tracker_o   (rd_done_tracker),
+      .rd_done_error_o     (rd_done_error),
+      .rd_drop_i           (rd_drop),
+      .wb_free_valid_o     (wb_free_valid),
+      .wb_free_entry_o     (wb_free_entry),
+      .wb_alloc_valid_i    (wb_alloc_valid),
+      .wb_alloc_line_i     (wb_alloc_line),
+      .wb_data_valid_i     (wb_data_valid),
+      .wb_data_entry_i     (wb_data_entry),
+      .wb_data_beat_i      (wb_data_beat),
+      .wb_data_i           (wb_data),
+      .mw_valid_i          (mw_valid),
+      .mw_ready_o          (mw_ready),
+      .mw_i                (mw),
+      .mw_done_valid_o     (mw_done_valid),
+      .mw_done_tracker_o   (mw_done_tracker),
+      .err_valid_o         (err_valid),
+      .err_o               (err),
+      .dbuf_wr_valid_o     (dbuf_wr_valid),
+      .dbuf_wr_drop_o      (dbuf_wr_drop),
+      .dbuf_wr_ready_i     (dbuf_wr_ready),
+      .dbuf_wr_slot_o      (dbuf_wr_slot),
+      .dbuf_wr_beat_o      (dbuf_wr_beat),
+      .dbuf_wr_data_o      (dbuf_wr_data),
+      .dbuf_rd_valid_o     (dbuf_rd_valid),
+      .dbuf_rd_ready_i     (dbuf_rd_ready),
+      .dbuf_rd_slot_o      (dbuf_rd_slot),
+      .dbuf_rd_data_valid_i(dbuf_rd_data_valid),
+      .dbuf_rd_data_beat_i (dbuf_rd_data_beat),
+      .dbuf_rd_data_i      (dbuf_rd_data),
+      .m_axi_awid_o        (awid),
+      .m_axi_awaddr_o      (awaddr),
+      .m_axi_awlen_o       (awlen),
+      .m_axi_awsize_o      (awsize),
+      .m_axi_awburst_o     (awburst),
+      .m_axi_awcache_o     (awcache),
+      .m_axi_awprot_o      (awprot),
+      .m_axi_awvalid_o     (awvalid),
+      .m_axi_awready_i     (awready),
+      .m_axi_wdata_o       (wdata),
+      .m_axi_wstrb_o       (wstrb),
+      .m_axi_wlast_o       (wlast),
+      .m_axi_wvalid_o      (wvalid),
+      .m_axi_wready_i      (wready),
+      .m_axi_bid_i         (bid),
+      .m_axi_bresp_i       (bresp),
+      .m_axi_bvalid_i      (bvalid),
+      .m_axi_bready_o      (bready),
+      .m_axi_arid_o        (arid),
+      .m_axi_araddr_o      (araddr),
+      .m_axi_arlen_o       (arlen),
+      .m_axi_arsize_o      (arsize),
+      .m_axi_arburst_o     (arburst),
+      .m_axi_arcache_o     (arcache),
+      .m_axi_arprot_o      (arprot),
+      .m_axi_arvalid_o     (arvalid),
+      .m_axi_arready_i     (arready),
+      .m_axi_rid_i         (rid),
+      .m_axi_rdata_i       (rdata),
+      .m_axi_rresp_i       (rresp),
+      .m_axi_rlast_i       (rlast),
+      .m_axi_rvalid_i      (rvalid),
+      .m_axi_rready_o      (rready)
+  );
+
+  sph_data_buf u_buf (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .link_wr_valid_i  (link_wr_valid),
+      .link_wr_slot_i   (link_wr_slot),
+      .link_wr_beat_i   (link_wr_beat),
+      .link_wr_data_i   (link_wr_data),
+      .mem_wr_valid_i   (dbuf_wr_valid),
+      .mem_wr_drop_i    (dbuf_wr_drop),
+      .mem_wr_ready_o   (dbuf_wr_ready),
+      .mem_wr_slot_i    (dbuf_wr_slot),
+      .mem_wr_beat_i    (dbuf_wr_beat),
+      .mem_wr_data_i    (dbuf_wr_data),
+      .fill_rd_valid_i  (fill_rd_valid),
+      .fill_rd_ready_o  (fill_rd_ready),
+      .fill_rd_slot_i   (fill_rd_slot),
+      .fill_data_valid_o(fill_data_valid),
+      .fill_data_beat_o (fill_data_beat),
+      .fill_data_o      (fill_data),
+      .mw_rd_valid_i    (dbuf_rd_valid),
+      .mw_rd_ready_o    (dbuf_rd_ready),
+      .mw_rd_slot_i     (dbuf_rd_slot),
+      .mw_data_valid_o  (dbuf_rd_data_valid),
+      .mw_data_beat_o   (dbuf_rd_data_beat),
+      .mw_data_o        (dbuf_rd_data)
+  );
+
+  sph_rsp_router u_router (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .link_up_i        (link_up),
+      .ctl_valid_i      (ctl_valid),
+      .ctl_ready_o      (ctl_ready),
+      .ctl_i            (ctl),
+      .comp_valid_i     (comp_valid),
+      .comp_ready_o     (comp_ready),
+      .comp_i           (comp),
+      .fill_rd_valid_o  (fill_rd_valid),
+      .fill_rd_ready_i  (fill_rd_ready),
+      .fill_rd_slot_o   (fill_rd_slot),
+      .fill_data_valid_i(fill_data_valid),
+      .fill_data_beat_i (fill_data_beat),
+      .fill_data_i      (fill_data),
+      .rsp_out_valid_o  (rsp_out_valid),
+      .rsp_out_flit_o   (rsp_out_flit),
+      .rsp_out_credit_i (rsp_out_credit),
+      .dat_out_valid_o  (dat_out_valid),
+      .dat_out_flit_o   (dat_out_flit),
+      .dat_out_credit_i (dat_out_credit)
+  );
+
+  tb_mem_slave u_slave (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .awid_i   (awid),
+      .awaddr_i (awaddr),
+      .awlen_i  (awlen),
+      .awsize_i (awsize),
+      .awburst_i(awburst),
+      .awvalid_i(awvalid),
+      .awready_o(awready),
+      .wdata_i  (wdata),
+      .wstrb_i  (wstrb),
+      .wlast_i  (wlast),
+      .wvalid_i (wvalid),
+      .wready_o (wready),
+      .bid_o    (bid),
+      .bresp_o  (bresp),
+      .bvalid_o (bvalid),
+      .bready_i (bready),
+      .arid_i   (arid),
+      .araddr_i (araddr),
+      .arlen_i  (arlen),
+      .arsize_i (arsize),
+      .arburst_i(arburst),
+      .arvalid_i(arvalid),
+      .arready_o(arready),
+      .rid_o    (rid),
+      .rdata_o  (rdata),
+      .rresp_o  (rresp),
+      .rlast_o  (rlast),
+      .rvalid_o (rvalid),
+      .rready_i (rready)
+  );
+
+  // Clock and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MAX_CYCLES) begin
+      $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+  end
+
+  // Reference state
+
+  tracker_rec_t trackers[NUM_TRACKERS];
+  version_t versions[line_addr_t][$];
+  write_rec_t writes[$];
+  int aw_order[$];
+  int w_beat;
+
+  line_addr_t pool[POOL_MAX];
+  int pool_size;
+
+  mem_rd_t rd_q[$];
+  tracker_t spec_q[$];
+  line_addr_t flush_line_q[$];
+  line_data_t flush_data_q[$];
+  wb_beat_t wb_beat_q[$];
+  link_beat_t link_q[$];
+  mem_wr_t mw_q[$];
+  comp_req_t comp_q[$];
+  rsp_out_flit_t ctl_q[$];
+
+  fill_exp_t fill_exp[$];
+  comp_req_t upg_exp[$];
+  rsp_out_flit_t ctl_exp[$];
+  int dat_beat_seen;
+  int expect_ar;
+  bit ar_waiting;
+  bit beat0_with_alloc;
+  int r_stalls;
+  int latency_checks;
+  logic [NUM_TRACKERS-1:0] drop_bits;
+  longint dat_first;
+  longint dat_last;
+
+  err_event_t err_exp[$];
+  err_event_t err_seen[$];
+
+  // Credits the link partners have handed out and owe
+  int rsp_credit_init;
+  int dat_credit_init;
+  int rsp_credit_given;
+  int dat_credit_given;
+  int rsp_flits;
+  int dat_flits;
+  int rsp_owed;
+  int dat_owed;
+  int credit_delay_max;
+
+  // Traffic knobs
+  bit traffic;
+  int start_pct;
+  int spec_pct;
+  int read_pct;
+  int drop_pct;
+  int flush_pct;
+  int ctl_pct;
+  int upgraded_pct;
+  int partial_pct;
+  bit overwrite_after_mw;
+
+  int reads_done;
+  int fills_checked;
+  int mw_done_count;
+  int flushes_done;
+  longint last_progress;
+
+  function automatic line_data_t random_line_data();
+    line_data_t data;
+    for (int w = 0; w < 2 * DATA_W / 32; w++) begin
+      data[w*32+:32] = $urandom();
+    end
+    return data;
+  endfunction
+
+  function automatic line_addr_t random_line();
+    line_addr_t line;
+    line = {$urandom(), $urandom()};
+    return line;
+  endfunction
+
+  function automatic line_strobe_t random_strobe();
+    line_strobe_t strobe;
+    if ($urandom_range(99) < partial_pct) begin
+      strobe = {$urandom(), $urandom()};
+    end else begin
+      strobe = '1;
+    end
+    return strobe;
+  endfunction
+
+  function automatic line_data_t merge(line_data_t old, line_data_t data, line_strobe_t strobe);
+    line_data_t result;
+    result = old;
+    for (int b = 0; b < AXI_STRB_W * BEATS_PER_LINE; b++) begin
+      if (strobe[b]) result[b*8+:8] = data[b*8+:8];
+    end
+    return result;
+  endfunction
+
+  function automatic void fail(string message);
+    $error("cycle %0d: %s", cycle, message);
+    errors++;
+  endfunction
+
+  function automatic void note_version(line_addr_t line, line_data_t value);
+    version_t version;
+    if (!versions.exists(line)) begin
+      version.cycle = -1;
+      version.value = u_slave.initial_data(line);
+      versions[line].push_back(version);
+    end
+    version.cycle = cycle;
+    version.value = value;
+    versions[line].push_back(version);
+  endfunction
+
+  function automatic line_data_t last_value(line_addr_t line);
+    if (!versions.exists(line)) return u_slave.initial_data(line);
+    return versions[line][versions[line].size()-1].value;
+  endfunction
+
+  // Index of the newest version a read accepted in this cycle must see
+  function automatic int first_visible(line_addr_t line, longint accept);
+    int index;
+    index = 0;
+    if (!versions.exists(line)) return 0;
+    for (int v = 0; v < versions[line].size(); v++) begin
+      if (versions[line][v].cycle < accept) index = v;
+    end
+    return index;
+  endfunction
+
+  function automatic int version_index(line_addr_t line, line_data_t value);
+    if (!versions.exists(line)) return -1;
+    for (int v = 0; v < versions[line].size(); v++) begin
+      if (versions[line][v].value == value) return v;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit version_ok(line_addr_t line, longint accept, line_data_t value);
+    if (!versions.exists(line)) return value == u_slave.initial_data(line);
+    for (int v = first_visible(line, accept); v < versions[line].size(); v++) begin
+      if (versions[line][v].value == value) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void reset_reference();
+    drop_bits  = '0;
+    expect_ar  = -1;
+    ar_waiting = 1'b0;
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      trackers[t] = '{state: T_IDLE, default: 0};
+    end
+    versions.delete();
+    writes.delete();
+    aw_order.delete();
+    w_beat = 0;
+    rd_q.delete();
+    spec_q.delete();
+    flush_line_q.delete();
+    flush_data_q.delete();
+    wb_beat_q.delete();
+    link_q.delete();
+    mw_q.delete();
+    comp_q.delete();
+    ctl_q.delete();
+    fill_exp.delete();
+    upg_exp.delete();
+    ctl_exp.delete();
+    dat_beat_seen = 0;
+    err_exp.delete();
+    err_seen.delete();
+    rsp_credit_given = 0;
+    dat_credit_given = 0;
+    rsp_flits = 0;
+    dat_flits = 0;
+    rsp_owed = 0;
+    dat_owed = 0;
+    u_slave.clear();
+  endfunction
+
+  function automatic err_event_t axi_error(err_class_e class_, line_addr_t line);
+    err_event_t event_;
+    event_ = '{class_: class_, set: line_index(line), way: '0, line: line, agent: '0};
+    return event_;
+  endfunction
+
+  // Monitors, on the rising edge
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      monitor_latency();
+      monitor_inputs();
+      monitor_axi();
+      monitor_outputs();
+    end
+  end
+
+  task automatic monitor_inputs();
+    // A speculative offer lasts one cycle, and a refused one becomes a normal read
+    if (spec_valid) begin
+      tracker_t t;
+      t = spec.tracker;
+      if (spec_ready) begin
+        trackers[t].accepted = 1'b1;
+        trackers[t].accept = cycle;
+        trackers[t].state = T_READ;
+      end else begin
+        rd_q.push_back(spec);
+        trackers[t].state = T_READ;
+      end
+    end
+    if (rd_valid && rd_ready) begin
+      trackers[rd.tracker].accepted = 1'b1;
+      trackers[rd.tracker].accept   = cycle;
+      void'(rd_q.pop_front());
+    end
+    if ((spec_valid && spec_ready) || (rd_valid && rd_ready)) begin
+      tracker_t t;
+      t = (spec_valid && spec_ready) ? spec.tracker : rd.tracker;
+      if (trackers[t].drop_mode == 3) start_drop(t);
+      if (trackers[t].drop_mode == 4) begin
+        trackers[t].dropped = 1'b1;
+        drop_bits[t] = 1'b1;
+      end
+      if (spec_valid && spec_ready && rd_valid && rd_ready && trackers[rd.tracker].drop_mode == 3) begin
+        start_drop(rd.tracker);
+      end
+      if (spec_valid && spec_ready && rd_valid && rd_ready && trackers[rd.tracker].drop_mode == 4) begin
+        trackers[rd.tracker].dropped = 1'b1;
+        drop_bits[rd.tracker] = 1'b1;
+      end
+    end
+
+    // Write-back allocation by lane E, flushes before copies in one cycle
+    if (wb_alloc_valid) begin
+      write_rec_t write;
+      line_data_t data;
+      longint due;
+      data = flush_data_q.pop_front();
+      void'(flush_line_q.pop_front());
+      write = '{
+          line: wb_alloc_line,
+          alloc: cycle,
+          copy: 1'b0,
+          entry: int'(wb_free_entry),
+          issued: 1'b0,
+          data: data,
+          strobe: '1
+      };
+      if (find_entry(int'(wb_free_entry)) >= 0) begin
+        fail($sformatf("entry %0d allocated twice", wb_free_entry));
+      end
+      writes.push_back(write);
+      note_version(wb_alloc_line, data);
+      due = cycle + 1 + $urandom_range(6);
+      if (!beat0_with_alloc) begin
+        wb_beat_q.push_back('{due: due, entry: wb_free_entry, beat: 1'b0, data: data[DATA_W-1:0]
+                            });
+      end
+      wb_beat_q.push_back('{due: due + $urandom_range(3), entry: wb_free_entry, beat: 1'b1,
+                          data: data[2*DATA_W-1:DATA_W]});
+    end
+    if (mw_valid && mw_ready) begin
+      write_rec_t write;
+      tracker_t   t;
+      t = mw.tracker;
+      write = '{
+          line: mw.line,
+          alloc: cycle,
+          copy: 1'b1,
+          entry: -1,
+          issued: 1'b0,
+          data: trackers[t].slot,
+          strobe: mw.strobe
+      };
+      writes.push_back(write);
+      note_version(mw.line, merge(last_value(mw.line), trackers[t].slot, mw.strobe));
+      void'(mw_q.pop_front());
+      trackers[t].state = T_MW_WAIT;
+    end
+    if (wb_data_valid && !beat0_with_alloc) begin
+      void'(wb_beat_q.pop_front());
+    end
+    if (link_wr_valid) begin
+      trackers[link_wr_slot].links--;
+      void'(link_q.pop_front());
+    end
+    if (comp_valid && comp_ready) begin
+      void'(comp_q.pop_front());
+    end
+    if (ctl_valid && ctl_ready) begin
+      ctl_exp.push_back(ctl);
+      void'(ctl_q.pop_front());
+    end
+  endtask
+
+  function automatic int find_entry(int entry);
+    for (int i = 0; i < writes.size(); i++) begin
+      if (writes[i].entry == entry) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic int find_write(line_addr_t line, bit unissued);
+    for (int i = 0; i < writes.size(); i++) begin
+      if (writes[i].line == line && !(unissued && writes[i].issued)) return i;
+    end
+    return -1;
+  endfunction
+
+  // With the AR queue empty a read with no write ahead of it is on AR in
+  // the next cycle
+  task automatic monitor_latency();
+    if (expect_ar >= 0) begin
+      if (!arvalid || int'(arid) != expect_ar) begin
+        fail($sformatf("read of tracker %0d not on AR one cycle after acceptance", expect_ar));
+      end
+      expect_ar = -1;
+    end
+    if (!arvalid && ((spec_valid && spec_ready) || (rd_valid && rd_ready))) begin
+      tracker_t t;
+      bit waiting;
+      t = (spec_valid && spec_ready) ? spec.tracker : rd.tracker;
+      waiting = (spec_valid && spec_ready && rd_valid && rd_ready);
+      foreach (writes[i]) if (writes[i].line == trackers[t].line) waiting = 1'b1;
+      for (int other = 0; other < NUM_TRACKERS; other++) begin
+        if (other != int'(t) && trackers[other].accepted && !trackers[other].ar_seen) begin
+          waiting = 1'b1;
+        end
+      end
+      if (!waiting) begin
+        expect_ar = int'(t);
+        latency_checks++;
+      end
+    end
+  endtask
+
+  task automatic monitor_axi();
+    // No read starts on AR while a write of its line is open on AXI
+    if (arvalid && !ar_waiting) begin
+      line_addr_t line;
+      line = line_addr_t'(araddr >> LINE_OFFSET_W);
+      foreach (writes[i]) begin
+        if (writes[i].issued && writes[i].line == line) begin
+          fail($sformatf("read of line %h starts while its write is open", line));
+        end
+      end
+    end
+    ar_waiting = arvalid && !arready;
+
+    // A read must not pass a write of its line allocated before it
+    if (arvalid && arready) begin
+      tracker_t   t;
+      line_addr_t line;
+      t = tracker_t'(arid);
+      line = line_addr_t'(araddr >> LINE_OFFSET_W);
+      if (32'(arid) >= NUM_TRACKERS || !trackers[t].accepted || trackers[t].ar_seen) begin
+        fail($sformatf("AR for tracker %0d without a read", arid));
+      end else if (line != trackers[t].line) begin
+        fail($sformatf("AR for tracker %0d line %h, expected %h", t, line, trackers[t].line));
+      end
+      trackers[t].ar_seen = 1'b1;
+      for (int i = 0; i < writes.size(); i++) begin
+        if (writes[i].line == line && writes[i].alloc < trackers[t].accept) begin
+          fail($sformatf(
+               "AR of tracker %0d passes the write of line %h allocated at %0d",
+               t,
+               line,
+               writes[i].alloc
+               ));
+        end
+      end
+    end
+
+    if (rvalid && !rready) r_stalls++;
+    if (rvalid && rready) begin
+      tracker_t t;
+      t = tracker_t'(rid);
+      if (32'(rid) >= NUM_TRACKERS || !trackers[t].ar_seen || trackers[t].beats > 1) begin
+        fail($sformatf("R beat for tracker %0d without AR", rid));
+      end else begin
+        trackers[t].rdata[trackers[t].beats*DATA_W+:DATA_W] = rdata;
+        if (rresp[1]) trackers[t].error = 1'b1;
+        if (rlast != (trackers[t].beats == 1))
+          fail($sformatf("RLAST on beat %0d", trackers[t].beats));
+        trackers[t].beats++;
+      end
+    end
+
+    // Drop between the two beats reaching the slot
+    if (dbuf_wr_valid && dbuf_wr_ready && !dbuf_wr_drop && !dbuf_wr_beat &&
+        trackers[dbuf_wr_slot].drop_mode == 2) begin
+      start_drop(dbuf_wr_slot);
+    end
+
+    // Writes of one line go out one at a time, in allocation order
+    if (awvalid && awready) begin
+      line_addr_t line;
+      int index;
+      line  = line_addr_t'(awaddr >> LINE_OFFSET_W);
+      index = find_write(line, 1'b0);
+      if (index < 0) begin
+        fail($sformatf("AW for line %h with no write pending", line));
+      end else if (writes[index].issued) begin
+        fail($sformatf("second write of line %h on AXI", line));
+      end else begin
+        if (!writes[index].copy && writes[index].entry != int'(awid)) begin
+          fail($sformatf("AW id %0d for the write in entry %0d", awid, writes[index].entry));
+        end
+        if (writes[index].copy) begin
+          if (find_entry(int'(awid)) >= 0) fail($sformatf("AW id %0d already in use", awid));
+          writes[index].entry = int'(awid);
+        end
+        writes[index].issued = 1'b1;
+        aw_order.push_back(int'(awid));
+      end
+    end
+
+    if (wvalid && wready) begin
+      int index;
+      index = -1;
+      foreach (writes[i]) if (writes[i].issued && writes[i].entry == aw_order[0]) index = i;
+      if (aw_order.size() == 0 || index < 0) begin
+        fail("W beat without AW");
+      end else begin
+        for (int b = 0; b < AXI_STRB_W; b++) begin
+          int byte_index;
+          byte_index = w_beat * AXI_STRB_W + b;
+          if (wstrb[b] != writes[index].strobe[byte_index]) begin
+            fail($sformatf("W strobe of byte %0d of line %h", byte_index, writes[index].line));
+            break;
+          end
+          if (wstrb[b] && wdata[b*8+:8] != writes[index].data[byte_index*8+:8]) begin
+            fail($sformatf("W data of byte %0d of line %h", byte_index, writes[index].line));
+            break;
+          end
+        end
+        if (w_beat == 1) begin
+          void'(aw_order.pop_front());
+          w_beat = 0;
+        end else begin
+          w_beat = 1;
+        end
+      end
+    end
+
+    if (bvalid && bready) begin
+      int index;
+      index = -1;
+      foreach (writes[i]) if (writes[i].issued && writes[i].entry == int'(bid)) index = i;
+      if (index < 0) begin
+        fail($sformatf("B for entry %0d with no write", bid));
+      end else begin
+        if (bresp[1]) err_exp.push_back(axi_error(ERR_AXI_WRITE, writes[index].line));
+        writes.delete(index);
+        flushes_done++;
+        last_progress = cycle;
+      end
+    end
+  endtask
+
+  task automatic monitor_outputs();
+    if (rd_done_valid) begin
+      tracker_t t;
+      t = rd_done_tracker;
+      if (trackers[t].state != T_READ || trackers[t].beats != 2) begin
+        fail($sformatf("read done for tracker %0d after %0d beats", t, trackers[t].beats));
+      end else begin
+        if (rd_done_error != trackers[t].error)
+          fail($sformatf("read error flag of tracker %0d", t));
+        if (trackers[t].error) err_exp.push_back(axi_error(ERR_AXI_READ, trackers[t].line));
+        if (!version_ok(trackers[t].line, trackers[t].accept, trackers[t].rdata)) begin
+          fail($sformatf(
+               "tracker %0d read stale data of line %h (accepted %0d, version %0d of %0d)",
+               t,
+               trackers[t].line,
+               trackers[t].accept,
+               version_index(
+                   trackers[t].line, trackers[t].rdata
+               ),
+               first_visible(
+                   trackers[t].line, trackers[t].accept
+               )
+               ));
+        end
+        if (!trackers[t].dropped) trackers[t].slot = trackers[t].rdata;
+        trackers[t].state = T_CHECK;
+        // A bare drop leaves the slot undefined, so it is not read back
+        if (trackers[t].drop_mode == 4) begin
+          drop_bits[t] = 1'b0;
+          trackers[t].state = T_IDLE;
+        end
+        reads_done++;
+        last_progress = cycle;
+      end
+    end
+
+    if (mw_done_valid) begin
+      tracker_t t;
+      t = mw_done_tracker;
+      if (trackers[t].state != T_MW_WAIT) begin
+        fail($sformatf("copy done for tracker %0d without a copy", t));
+      end else begin
+        // Scribble over the slot to catch a copy that is reported early
+        if (overwrite_after_mw) begin
+          line_data_t junk;
+          junk = random_line_data();
+          queue_link(t, junk);
+        end
+        trackers[t].state = T_IDLE;
+        mw_done_count++;
+        last_progress = cycle;
+      end
+    end
+
+    if (err_valid) err_seen.push_back(err);
+
+    // Data link: packets in completion order, beats back to back
+    if (dat_out_valid) begin
+      if (dat_first < 0) dat_first = cycle;
+      dat_last = cycle;
+      dat_flits++;
+      dat_owed++;
+      if (dat_flits > dat_credit_given) fail("data flit without a credit");
+      if (fill_exp.size() == 0) begin
+        fail("unexpected data flit");
+      end else begin
+        fill_exp_t expected;
+        expected = fill_exp[0];
+        if (dat_out_flit.beat != logic'(dat_beat_seen)) fail("data beats out of order");
+        if (dat_out_flit.op != (expected.comp.kind == COMP_ATOMIC_OLD ? DOUT_ATOMIC_OLD : DOUT_FILL) ||
+            dat_out_flit.dst != expected.comp.dst || dat_out_flit.txn != expected.comp.txn ||
+            dat_out_flit.hid != hid_t'(expected.comp.tracker) ||
+            dat_out_flit.state != expected.comp.state || dat_out_flit.line != expected.comp.line) begin
+          fail($sformatf("data flit header for tracker %0d", expected.comp.tracker));
+        end
+        if (dat_out_flit.data != expected.data[dat_beat_seen*DATA_W+:DATA_W]) begin
+          fail($sformatf("data flit %0d of tracker %0d", dat_beat_seen, expected.comp.tracker));
+        end
+        if (dat_beat_seen == 1) begin
+          tracker_t t;
+          t = expected.comp.tracker;
+          void'(fill_exp.pop_front());
+          dat_beat_seen = 0;
+          if (trackers[t].state == T_COMP) begin
+            drop_bits[t] = 1'b0;
+            trackers[t].state = T_IDLE;
+          end
+          fills_checked++;
+          last_progress = cycle;
+        end else begin
+          dat_beat_seen = 1;
+        end
+      end
+    end else if (dat_beat_seen == 1) begin
+      fail("data packet split");
+      dat_beat_seen = 0;
+    end
+
+    if (rsp_out_valid) begin
+      rsp_flits++;
+      rsp_owed++;
+      if (rsp_flits > rsp_credit_given) fail("response flit without a credit");
+      if (rsp_out_flit.op == ROUT_UPGRADED) begin
+        if (upg_exp.size() == 0) begin
+          fail("unexpected upgraded flit");
+        end else begin
+          comp_req_t expected;
+          expected = upg_exp.pop_front();
+          if (rsp_out_flit.dst != expected.dst || rsp_out_flit.txn != expected.txn ||
+              rsp_out_flit.hid != hid_t'(expected.tracker) || rsp_out_flit.line != expected.line) begin
+            fail("upgraded flit fields");
+          end
+        end
+      end else begin
+        if (ctl_exp.size() == 0) begin
+          fail("unexpected control flit");
+        end else if (rsp_out_flit != ctl_exp.pop_front()) begin
+          fail("control flit changed or reordered");
+        end
+      end
+    end
+  endtask
+
+  // Drivers, on the falling edge
+
+  function automatic void queue_link(tracker_t t, line_data_t data);
+    link_q.push_back('{slot: t, beat: 1'b0, data: data[DATA_W-1:0]});
+    link_q.push_back('{slot: t, beat: 1'b1, data: data[2*DATA_W-1:DATA_W]});
+    trackers[t].links += 2;
+    trackers[t].slot = data;
+  endfunction
+
+  // An absorbed flush: the drop flag goes up, then the data lands in the slot
+  function automatic void start_drop(tracker_t t);
+    line_data_t marker;
+    if (trackers[t].dropped || trackers[t].state != T_READ) return;
+    marker = random_line_data();
+    trackers[t].dropped = 1'b1;
+    drop_bits[t] = 1'b1;
+    queue_link(t, marker);
+  endfunction
+
+  function automatic void push_comp(tracker_t t, comp_kind_e kind);
+    comp_req_t request;
+    request = '{
+        tracker: t,
+        kind: kind,
+        dst: agent_t'($urandom()),
+        txn: txn_t'($urandom()),
+        state: state_e'($urandom_range(4)),
+        line: trackers[t].line
+    };
+    comp_q.push_back(request);
+    if (kind == COMP_UPGRADED) upg_exp.push_back(request);
+    else fill_exp.push_back('{comp: request, data: trackers[t].slot});
+  endfunction
+
+  function automatic void start_read(tracker_t t, line_addr_t line, bit speculative, int drop_mode);
+    trackers[t] = '{
+        state: speculative ? T_SPEC : T_READ,
+        line: line,
+        drop_mode: drop_mode,
+        slot: trackers[t].slot,
+        default: 0
+    };
+    if (speculative) spec_q.push_back(t);
+    else rd_q.push_back('{tracker: t, line: line});
+  endfunction
+
+  function automatic void start_copy(tracker_t t, line_addr_t line);
+    trackers[t] = '{state: T_MW_FILL, line: line, slot: trackers[t].slot, default: 0};
+    queue_link(t, random_line_data());
+  endfunction
+
+  function automatic void queue_flush(line_addr_t line);
+    flush_line_q.push_back(line);
+    flush_data_q.push_back(random_line_data());
+  endfunction
+
+  // Per-tracker steps and random new work
+  task automatic step_trackers();
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      case (trackers[t].state)
+        T_READ: begin
+          if (trackers[t].drop_mode == 1 && trackers[t].accepted && $urandom_range(99) < 5) begin
+            start_drop(tracker_t'(t));
+          end
+        end
+        T_CHECK: begin
+          if (trackers[t].links == 0) begin
+            push_comp(tracker_t'(t), $urandom_range(1) ? COMP_FILL : COMP_ATOMIC_OLD);
+            trackers[t].state = T_COMP;
+          end
+        end
+        T_MW_FILL: begin
+          if (trackers[t].links == 0) begin
+            mw_q.push_back('{tracker: tracker_t'(t), line: trackers[t].line,
+                           strobe: random_strobe()});
+            trackers[t].state = T_MW_SEND;
+          end
+        end
+        T_IDLE: begin
+          if (traffic && trackers[t].links == 0 && $urandom_range(999) < start_pct) begin
+            line_addr_t line;
+            line = pool[$urandom_range(pool_size-1)];
+            if ($urandom_range(99) < read_pct) begin
+              int drop_mode;
+              drop_mode = 0;
+              if ($urandom_range(99) < drop_pct) drop_mode = $urandom_range(1, 3);
+              start_read(tracker_t'(t), line, $urandom_range(99) < spec_pct, drop_mode);
+            end else begin
+              start_copy(tracker_t'(t), line);
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
+    if (traffic && $urandom_range(999) < flush_pct) begin
+      queue_flush(pool[$urandom_range(pool_size-1)]);
+    end
+    if (traffic && $urandom_range(999) < ctl_pct) begin
+      ctl_q.push_back('{op: rout_op_e'($urandom_range(1, 3)), dst: agent_t'($urandom()),
+                      txn: txn_t'($urandom()), hid: hid_t'($urandom()), line: random_line()});
+    end
+    if (traffic && $urandom_range(999) < upgraded_pct) begin
+      // Upgraded completions never touch the slot, so any idle tracker will do
+      int t;
+      t = $urandom_range(NUM_TRACKERS - 1);
+      if (trackers[t].state == T_IDLE) push_comp(tracker_t'(t), COMP_UPGRADED);
+    end
+  endtask
+
+  task automatic drive();
+    rd_drop <= drop_bits;
+    spec_valid <= 1'b0;
+    rd_valid <= 1'b0;
+    wb_alloc_valid <= 1'b0;
+    wb_data_valid <= 1'b0;
+    mw_valid <= 1'b0;
+    link_wr_valid <= 1'b0;
+    comp_valid <= 1'b0;
+    ctl_valid <= 1'b0;
+    rsp_out_credit <= 1'b0;
+    dat_out_credit <= 1'b0;
+
+    if (spec_q.size() != 0) begin
+      tracker_t t;
+      t = spec_q.pop_front();
+      spec_valid <= 1'b1;
+      spec <= '{tracker: t, line: trackers[t].line};
+    end
+    if (rd_q.size() != 0) begin
+      rd_valid <= 1'b1;
+      rd <= rd_q[0];
+    end
+    // Lane E sends beat 0 of a flush with its allocation when the beat is in hand
+    beat0_with_alloc = 1'b0;
+    if (flush_line_q.size() != 0 && wb_free_valid && $urandom_range(3) != 0) begin
+      wb_alloc_valid <= 1'b1;
+      wb_alloc_line  <= flush_line_q[0];
+      if (!(wb_beat_q.size() != 0 && wb_beat_q[0].due <= cycle) && $urandom_range(1)) begin
+        beat0_with_alloc = 1'b1;
+        wb_data_valid <= 1'b1;
+        wb_data_entry <= wb_free_entry;
+        wb_data_beat <= 1'b0;
+        wb_data <= flush_data_q[0][DATA_W-1:0];
+      end
+    end
+    if (wb_beat_q.size() != 0 && wb_beat_q[0].due <= cycle) begin
+      wb_data_valid <= 1'b1;
+      wb_data_entry <= wb_beat_q[0].entry;
+      wb_data_beat <= wb_beat_q[0].beat;
+      wb_data <= wb_beat_q[0].data;
+    end
+    if (mw_q.size() != 0) begin
+      mw_valid <= 1'b1;
+      mw <= mw_q[0];
+    end
+    if (link_q.size() != 0) begin
+      link_wr_valid <= 1'b1;
+      link_wr_slot  <= link_q[0].slot;
+      link_wr_beat  <= link_q[0].beat;
+      link_wr_data  <= link_q[0].data;
+    end
+    if (comp_q.size() != 0) begin
+      comp_valid <= 1'b1;
+      comp <= comp_q[0];
+    end
+    if (ctl_q.size() != 0) begin
+      ctl_valid <= 1'b1;
+      ctl <= ctl_q[0];
+    end
+
+    // Link partners: the initial credits, then one back per flit after a delay
+    if (link_up) begin
+      if (rsp_credit_given < rsp_credit_init || (rsp_owed > 0 && $urandom_range(
+              credit_delay_max
+          ) == 0)) begin
+        rsp_out_credit <= 1'b1;
+        rsp_credit_given++;
+        if (rsp_credit_given > rsp_credit_init) rsp_owed--;
+      end
+      if (dat_credit_given < dat_credit_init || (dat_owed > 0 && $urandom_range(
+              credit_delay_max
+          ) == 0)) begin
+        dat_out_credit <= 1'b1;
+        dat_credit_given++;
+        if (dat_credit_given > dat_credit_init) dat_owed--;
+      end
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n) step_trackers();
+    drive();
+  end
+
+  // Test sequence
+
+  function automatic void set_pool(int size);
+    line_addr_t base;
+    pool_size = size;
+    base = random_line();
+    for (int i = 0; i < size; i++) begin
+      // Neighbouring lines differ in the slice and index bits too
+      pool[i] = base ^ line_addr_t'(i * 37) ^ (line_addr_t'(i) << 30);
+    end
+  endfunction
+
+  function automatic void default_knobs();
+    traffic = 1'b0;
+    start_pct = 40;
+    spec_pct = 50;
+    read_pct = 70;
+    drop_pct = 20;
+    flush_pct = 60;
+    ctl_pct = 50;
+    upgraded_pct = 20;
+    partial_pct = 50;
+    overwrite_after_mw = 1'b1;
+    credit_delay_max = 4;
+    u_slave.ar_ready_pct = 80;
+    u_slave.aw_ready_pct = 80;
+    u_slave.w_ready_pct = 80;
+    u_slave.r_valid_pct = 80;
+    u_slave.b_valid_pct = 80;
+    u_slave.latency_min = 5;
+    u_slave.latency_max = 60;
+    u_slave.read_error_pct = 0;
+    u_slave.write_error_pct = 0;
+    u_slave.hold_aw = 1'b0;
+  endfunction
+
+  function automatic bit all_idle();
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      if (trackers[t].state != T_IDLE) return 1'b0;
+    end
+    return rd_q.size() == 0 && spec_q.size() == 0 && flush_line_q.size() == 0 &&
+        wb_beat_q.size() == 0 && link_q.size() == 0 && mw_q.size() == 0 &&
+        comp_q.size() == 0 && ctl_q.size() == 0 && writes.size() == 0 &&
+        fill_exp.size() == 0 && upg_exp.size() == 0 && ctl_exp.size() == 0;
+  endfunction
+
+  task automatic drain(string phase);
+    traffic = 1'b0;
+    last_progress = cycle;
+    while (!all_idle()) begin
+      @(posedge clk);
+      if (cycle - last_progress > STALL_LIMIT) begin
+        $fatal(1, "%s: no progress for %0d cycles (writes %0d, fills %0d)", phase, STALL_LIMIT,
+               writes.size(), fill_exp.size());
+      end
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
+  // Memory ends up holding the newest version of every line, and every
+  // expected error event was seen once
+  task automatic check_phase(string phase);
+    foreach (versions[line]) begin
+      if (u_slave.peek(line) != last_value(line)) begin
+        fail($sformatf("%s: memory of line %h differs from the last write", phase, line));
+      end
+    end
+    while (err_exp.size() != 0) begin
+      err_event_t expected;
+      int found;
+      expected = err_exp.pop_front();
+      found = -1;
+      foreach (err_seen[i]) if (found < 0 && err_seen[i] == expected) found = i;
+      if (found < 0) fail($sformatf("%s: missing error event for line %h", phase, expected.line));
+      else err_seen.delete(found);
+    end
+    if (err_seen.size() != 0)
+      fail($sformatf("%s: %0d unexpected error events", phase, err_seen.size()));
+    if (u_slave.errors != 0)
+      fail($sformatf("%s: memory model saw %0d faults", phase, u_slave.errors));
+    $display(
+        "%s: done at cycle %0d, reads %0d (%0d timed), fills %0d, copies %0d, writes %0d, errors %0d",
+        phase, cycle, reads_done, latency_checks, fills_checked, mw_done_count, flushes_done,
+        errors);
+  endtask
+
+  task automatic do_reset(int cycles);
+    rst_n   <= 1'b0;
+    link_up <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    reset_reference();
+    @(negedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic bring_link_up(int delay);
+    repeat (delay) @(posedge clk);
+    @(negedge clk);
+    link_up <= 1'b1;
+  endtask
+
+  // Reads of lines with a write-back still waiting for B
+  task automatic test_read_after_write();
+    line_addr_t line;
+    default_knobs();
+    set_pool(2);
+    line = pool[0];
+    u_slave.latency_min = 150;
+    u_slave.latency_max = 200;
+    queue_flush(line);
+    while (writes.size() != 1) @(negedge clk);
+    start_read(0, line, 1'b1, 0);
+    start_read(1, line, 1'b0, 0);
+    start_read(2, pool[1], 1'b1, 0);
+    queue_flush(line);
+    repeat (3) @(negedge clk);
+    start_read(3, line, 1'b0, 0);
+    drain("read after write");
+    check_phase("read after write");
+  endtask
+
+  // A write-back allocated behind a queued read of its line waits for that
+  // read's AR handshake
+  task automatic test_read_ahead_of_write();
+    default_knobs();
+    set_pool(2);
+    u_slave.ar_ready_pct = 0;
+    u_slave.latency_min  = 300;
+    u_slave.latency_max  = 300;
+    repeat (3) @(negedge clk);
+    start_read(tracker_t'(0), pool[0], 1'b0, 0);
+    start_read(tracker_t'(1), pool[1], 1'b0, 0);
+    repeat (6) @(negedge clk);
+    queue_flush(pool[1]);
+    start_copy(tracker_t'(2), pool[1]);
+    repeat (60) @(negedge clk);
+    u_slave.ar_ready_pct = 100;
+    drain("read ahead of write");
+    check_phase("read ahead of write");
+  endtask
+
+  // Back-to-back writes of one line, flushes and copies mixed
+  task automatic test_write_after_write();
+    default_knobs();
+    set_pool(3);
+    partial_pct = 100;
+    for (int i = 0; i < 6; i++) begin
+      queue_flush(pool[0]);
+      start_copy(tracker_t'(i), pool[i%2]);
+    end
+    repeat (40) @(negedge clk);
+    start_read(tracker_t'(8), pool[0], 1'b0, 0);
+    start_read(tracker_t'(9), pool[1], 1'b1, 0);
+    drain("write after write");
+    check_phase("write after write");
+  endtask
+
+  // Reads dropped at acceptance and between their two beats
+  task automatic test_drop();
+    default_knobs();
+    set_pool(8);
+    u_slave.r_valid_pct = 30;
+    for (int t = 0; t < 6; t++) begin
+      start_read(tracker_t'(t), pool[t], t % 2 == 0, 2);
+    end
+    start_read(tracker_t'(6), pool[6], 1'b1, 3);
+    start_read(tracker_t'(7), pool[7], 1'b0, 3);
+    drain("drop");
+    check_phase("drop");
+  endtask
+
+  // With AW held the buffer fills, refuses more, then drains
+  task automatic test_buffer_full();
+    int allocated;
+    default_knobs();
+    set_pool(4);
+    u_slave.hold_aw = 1'b1;
+    for (int i = 0; i < WB_ENTRIES + 4; i++) queue_flush(pool[i%4]);
+    repeat (200) @(negedge clk);
+    allocated = 0;
+    foreach (writes[i]) allocated++;
+    if (allocated != WB_ENTRIES || wb_free_valid || mw_ready) begin
+      fail($sformatf("buffer full: %0d entries allocated, free %0d", allocated, wb_free_valid));
+    end
+    start_read(tracker_t'(0), pool[0], 1'b1, 0);
+    repeat (100) @(negedge clk);
+    if (trackers[0].ar_seen) fail("read issued while its line was stuck in the full buffer");
+    u_slave.hold_aw = 1'b0;
+    drain("buffer full");
+    check_phase("buffer full");
+  endtask
+
+  // Back-to-back fills must fill the data link
+  task automatic test_fill_rate();
+    longint first;
+    longint last;
+    int count;
+    default_knobs();
+    credit_delay_max = 0;
+    count = (NUM_TRACKERS < 32) ? NUM_TRACKERS : 32;
+    for (int t = 0; t < count; t++) begin
+      trackers[t].line = random_line();
+      queue_link(tracker_t'(t), random_line_data());
+    end
+    while (link_q.size() != 0) @(negedge clk);
+    repeat (4) @(negedge clk);
+    dat_first = -1;
+    for (int t = 0; t < count; t++) begin
+      push_comp(tracker_t'(t), COMP_FILL);
+      trackers[t].state = T_COMP;
+    end
+    while (fill_exp.size() != 0) @(negedge clk);
+    first = dat_first;
+    last  = dat_last;
+    if (last - first + 1 != 2 * count) begin
+      fail($sformatf("%0d fills took %0d cycles", count, last - first + 1));
+    end
+    drain("fill rate");
+    check_phase("fill rate");
+  endtask
+
+  // R beats stream at one a cycle into the slots, dropped reads included
+  task automatic test_read_rate();
+    int count;
+    default_knobs();
+    u_slave.ar_ready_pct = 100;
+    u_slave.r_valid_pct = 100;
+    u_slave.latency_min = 30;
+    u_slave.latency_max = 30;
+    count = (NUM_TRACKERS < 32) ? NUM_TRACKERS : 32;
+    for (int t = 0; t < count; t++) begin
+      start_read(tracker_t'(t), random_line(), t % 2 == 0, (t % 3 == 0) ? 4 : 0);
+    end
+    r_stalls = 0;
+    drain("read rate");
+    if (r_stalls != 0) fail($sformatf("RREADY low for %0d beats with the slots idle", r_stalls));
+    check_phase("read rate");
+  endtask
+
+  task automatic run_random(string phase, int cycles, int pool_lines);
+    default_knobs();
+    set_pool(pool_lines);
+    u_slave.ar_ready_pct = $urandom_range(30, 100);
+    u_slave.aw_ready_pct = $urandom_range(30, 100);
+    u_slave.w_ready_pct = $urandom_range(30, 100);
+    u_slave.r_valid_pct = $urandom_range(30, 100);
+    u_slave.b_valid_pct = $urandom_range(30, 100);
+    u_slave.latency_max = $urandom_range(5, 120);
+    credit_delay_max = $urandom_range(0, 8);
+    traffic = 1'b1;
+    repeat (cycles) @(negedge clk);
+    drain(phase);
+    check_phase(phase);
+  endtask
+
+  task automatic run_errors();
+    default_knobs();
+    set_pool(6);
+    u_slave.read_error_pct = 30;
+    u_slave.write_error_pct = 30;
+    traffic = 1'b1;
+    repeat (3000) @(negedge clk);
+    drain("errors");
+    check_phase("errors");
+  endtask
+
+  // Reset in mid-traffic, then a read offered in the first cycle after it
+  task automatic test_reset();
+    default_knobs();
+    set_pool(6);
+    traffic = 1'b1;
+    repeat (1500) @(negedge clk);
+    traffic = 1'b0;
+    rst_n   <= 1'b0;
+    link_up <= 1'b0;
+    repeat (3) @(posedge clk);
+    reset_reference();
+    start_read(tracker_t'(0), random_line(), 1'b1, 0);
+    start_read(tracker_t'(1), random_line(), 1'b0, 0);
+    queue_flush(random_line());
+    @(negedge clk);
+    rst_n <= 1'b1;
+    // The partners come back with the fewest credits that still move a packet
+    rsp_credit_init = 1;
+    dat_credit_init = 2;
+    bring_link_up(5);
+    drain("reset");
+    check_phase("reset");
+    run_random("after reset, one packet of credit", 5000, 6);
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_mem: seed %0d, %0d trackers", seed, NUM_TRACKERS);
+    cycle = 0;
+    errors = 0;
+    rsp_credit_init = 4;
+    dat_credit_init = 8;
+    default_knobs();
+    rst_n = 1'b0;
+    do_reset(5);
+    bring_link_up(10);
+
+    test_read_after_write();
+    test_read_ahead_of_write();
+    test_write_after_write();
+    test_drop();
+    test_buffer_full();
+    test_fill_rate();
+    test_read_rate();
+    run_random("random small pool", 40_000, 4);
+    run_random("random large pool", 40_000, POOL_MAX);
+    run_errors();
+    test_reset();
+
+    if (errors != 0) $fatal(1, "tb_mem: %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

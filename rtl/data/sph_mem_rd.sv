@@ -1,0 +1,438 @@
+// Read side of the memory master. Every tracker has at most one read. A read
+// enters the AR queue only when no write-back of its line is pending, and
+// otherwise waits in a per-tracker table for the B responses it needs, then
+// comes back through a round-robin stage that checks again. R beats are
+// routed by RID to the tracker's data slot, and the read is reported done
+// after its last beat.
+module sph_mem_rd
+  import sph_cfg_pkg::*;
+  import sph_pkg::*;
+#(
+    parameter  int unsigned AR_DEPTH     = 2,
+    localparam int unsigned FLIGHT_READS = AR_DEPTH + 3,
+    localparam int unsigned AR_COUNT_W   = $clog2(AR_DEPTH + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Speculative reads, cycle 2
+    input  logic    spec_valid_i,
+    output logic    spec_ready_o,
+    input  mem_rd_t spec_i,
+
+    // Normal reads
+    input  logic    rd_valid_i,
+    output logic    rd_ready_o,
+    input  mem_rd_t rd_i,
+
+    output logic     rd_done_valid_o,
+    output tracker_t rd_done_tracker_o,
+    output logic     rd_done_error_o,
+
+    input logic [NUM_TRACKERS-1:0] rd_drop_i,
+
+    // Pending write-backs
+    input line_addr_t                  wb_line_i   [WB_ENTRIES],
+    input logic       [WB_ENTRIES-1:0] wb_pending_i,
+    input logic       [WB_ENTRIES-1:0] wb_done_i,
+
+    // Reads that may reach AR before a write-back allocated now
+    output line_addr_t                    flight_line_o [FLIGHT_READS],
+    output logic       [FLIGHT_READS-1:0] flight_valid_o,
+    output logic       [  AR_COUNT_W-1:0] ar_backlog_o,
+    output logic                          ar_pop_o,
+
+    // Data slot writes
+    output logic     dbuf_wr_valid_o,
+    output logic     dbuf_wr_drop_o,
+    input  logic     dbuf_wr_ready_i,
+    output tracker_t dbuf_wr_slot_o,
+    output logic     dbuf_wr_beat_o,
+    output data_t    dbuf_wr_data_o,
+
+    // Read error events
+    output logic       err_valid_o,
+    input  logic       err_ready_i,
+    output err_event_t err_o,
+
+    // AXI read channels
+    output logic [  AXI_ID_W-1:0] m_axi_arid_o,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr_o,
+    output logic [           7:0] m_axi_arlen_o,
+    output logic [           2:0] m_axi_arsize_o,
+    output logic [           1:0] m_axi_arburst_o,
+    output logic [           3:0] m_axi_arcache_o,
+    output logic [           2:0] m_axi_arprot_o,
+    output logic                  m_axi_arvalid_o,
+    input  logic                  m_axi_arready_i,
+    input  logic [  AXI_ID_W-1:0] m_axi_rid_i,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata_i,
+    input  logic [           1:0] m_axi_rresp_i,
+    input  logic                  m_axi_rlast_i,
+    input  logic                  m_axi_rvalid_i,
+    output logic                  m_axi_rready_o
+);
+
+  `include "sph_assert.svh"
+
+  localparam int unsigned R_DEPTH = 2;
+
+  typedef logic [WB_ENTRIES-1:0] wb_vec_t;
+  typedef logic [NUM_TRACKERS-1:0] tracker_vec_t;
+
+  typedef struct packed {
+    tracker_t   tracker;
+    line_addr_t line;
+  } ar_entry_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [1:0]          resp;
+    logic                last;
+    data_t               data;
+  } r_entry_t;
+
+  logic active_q;
+
+  // Per-tracker read table
+  line_addr_t line_q[NUM_TRACKERS];
+  wb_vec_t wait_q[NUM_TRACKERS];
+  tracker_vec_t parked_q;
+  tracker_vec_t outstanding_q;
+  tracker_vec_t error_q;
+
+  // Release stage
+  logic release_valid_q;
+  tracker_t release_tracker_q;
+  line_addr_t release_line_q;
+  logic release_starved_q;
+  tracker_vec_t eligible;
+  tracker_vec_t release_grant;
+  tracker_t release_index;
+  logic release_any;
+  logic release_load;
+  logic release_repark;
+
+  // AR queue, shifting toward the head
+  logic [AR_DEPTH-1:0] ar_valid_q;
+  logic [AR_DEPTH-1:0] ar_valid_d;
+  ar_entry_t ar_slot_q[AR_DEPTH];
+  ar_entry_t ar_slot_d[AR_DEPTH];
+  logic ar_push;
+  logic ar_pop;
+  ar_entry_t ar_push_entry;
+  logic ar_full;
+  logic [AR_COUNT_W-1:0] ar_count_d;
+
+  wb_vec_t spec_match;
+  wb_vec_t rd_match;
+  wb_vec_t release_match;
+  logic spec_take;
+  logic spec_push;
+  logic release_push;
+  logic rd_take;
+  logic rd_push;
+
+  // R queue
+  logic r_full;
+  logic r_empty;
+  logic r_pop;
+  r_entry_t r_head;
+  tracker_t r_tracker;
+  logic r_drop;
+  logic r_error;
+  logic r_done;
+
+  logic done_valid_q;
+  tracker_t done_tracker_q;
+  logic done_error_q;
+
+  logic err_valid_q;
+  err_event_t err_q;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Queue occupancy is only needed as full and empty here
+  logic [$clog2(R_DEPTH+1)-1:0] r_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // Write-back compares, at acceptance and again at release
+  always_comb begin
+    for (int e = 0; e < WB_ENTRIES; e++) begin
+      spec_match[e] = wb_pending_i[e] && !wb_done_i[e] && (wb_line_i[e] == spec_i.line);
+      rd_match[e] = wb_pending_i[e] && !wb_done_i[e] && (wb_line_i[e] == rd_i.line);
+      release_match[e] = wb_pending_i[e] && !wb_done_i[e] && (wb_line_i[e] == release_line_q);
+    end
+  end
+
+  // AR queue input. A speculative read has first claim because its ready may
+  // only depend on the queue state. When a released read loses to one, we
+  // refuse the next speculative read to keep the table from starving.
+  assign spec_ready_o = active_q && !ar_full && !release_starved_q;
+  assign rd_ready_o = active_q;
+
+  assign spec_take = spec_valid_i && spec_ready_o;
+  assign spec_push = spec_take && spec_match == '0;
+  assign release_repark = release_valid_q && release_match != '0;
+  assign release_push = release_valid_q && !release_repark && !ar_full && !spec_push;
+  assign rd_take = rd_valid_i && rd_ready_o;
+  assign rd_push = rd_take && !ar_full && !spec_push && !release_valid_q && rd_match == '0;
+  assign ar_push = spec_push || release_push || rd_push;
+  assign ar_pop = ar_valid_q[0] && m_axi_arready_i;
+
+  always_comb begin
+    if (spec_push) begin
+      ar_push_entry = '{tracker: spec_i.tracker, line: spec_i.line};
+    end else if (release_push) begin
+      ar_push_entry = '{tracker: release_tracker_q, line: release_line_q};
+    end else begin
+      ar_push_entry = '{tracker: rd_i.tracker, line: rd_i.line};
+    end
+  end
+
+  always_comb begin
+    ar_valid_d = ar_valid_q;
+    ar_slot_d  = ar_slot_q;
+    if (ar_pop) begin
+      for (int i = 0; i < AR_DEPTH - 1; i++) begin
+        ar_valid_d[i] = ar_valid_q[i+1];
+        ar_slot_d[i]  = ar_slot_q[i+1];
+      end
+      ar_valid_d[AR_DEPTH-1] = 1'b0;
+    end
+    if (ar_push) begin
+      for (int i = AR_DEPTH - 1; i >= 0; i--) begin
+        if (!ar_valid_d[i] && (i == 0 || ar_valid_d[i-1])) begin
+          ar_valid_d[i] = 1'b1;
+          ar_slot_d[i]  = ar_push_entry;
+        end
+      end
+    end
+    ar_count_d = '0;
+    for (int i = 0; i < AR_DEPTH; i++) begin
+      ar_count_d = ar_count_d + AR_COUNT_W'(ar_valid_d[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= '0;
+    end else begin
+      ar_valid_q <= ar_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ar_slot_q <= ar_slot_d;
+  end
+
+  assign ar_full = ar_valid_q[AR_DEPTH-1];
+
+  assign m_axi_arvalid_o = ar_valid_q[0];
+  assign m_axi_arid_o = AXI_ID_W'(ar_slot_q[0].tracker);
+  assign m_axi_araddr_o = {ar_slot_q[0].line, LINE_OFFSET_W'(0)};
+  assign m_axi_arlen_o = 8'(BEATS_PER_LINE - 1);
+  assign m_axi_arsize_o = 3'($clog2(AXI_STRB_W));
+  assign m_axi_arburst_o = 2'b01;
+  assign m_axi_arcache_o = 4'b0011;
+  assign m_axi_arprot_o = 3'b000;
+
+  // Reads past their write-back check, for a write-back allocated now. The
+  // offered reads are listed whether or not they get in, which only costs a
+  // write at most AR_DEPTH handshakes of delay.
+  always_comb begin
+    for (int i = 0; i < AR_DEPTH; i++) begin
+      flight_line_o[i]  = ar_slot_q[i].line;
+      flight_valid_o[i] = ar_valid_q[i];
+    end
+    flight_line_o[AR_DEPTH] = spec_i.line;
+    flight_valid_o[AR_DEPTH] = spec_take;
+    flight_line_o[AR_DEPTH+1] = rd_i.line;
+    flight_valid_o[AR_DEPTH+1] = rd_take;
+    flight_line_o[AR_DEPTH+2] = release_line_q;
+    flight_valid_o[AR_DEPTH+2] = release_valid_q;
+  end
+
+  assign ar_backlog_o = ar_count_d;
+  assign ar_pop_o = ar_pop;
+
+  // Table
+  always_comb begin
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      eligible[t] = parked_q[t] && (wait_q[t] & ~wb_done_i) == '0;
+    end
+  end
+
+  assign release_load = !release_valid_q || release_push || release_repark;
+
+  sph_rr_arb #(
+      .N(NUM_TRACKERS)
+  ) u_release_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (eligible),
+      .update_i     (release_load),
+      .grant_o      (release_grant),
+      .grant_index_o(release_index),
+      .grant_valid_o(release_any)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (spec_take) begin
+      line_q[spec_i.tracker] <= spec_i.line;
+    end
+    if (rd_take) begin
+      line_q[rd_i.tracker] <= rd_i.line;
+    end
+    if (release_load) begin
+      release_line_q <= line_q[release_index];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int t = 0; t < NUM_TRACKERS; t++) begin
+        wait_q[t] <= '0;
+      end
+      parked_q <= '0;
+      outstanding_q <= '0;
+      error_q <= '0;
+      release_valid_q <= 1'b0;
+      release_tracker_q <= '0;
+      release_starved_q <= 1'b0;
+    end else begin
+      for (int t = 0; t < NUM_TRACKERS; t++) begin
+        wait_q[t] <= wait_q[t] & ~wb_done_i;
+      end
+      if (release_load && release_any) begin
+        parked_q <= parked_q & ~release_grant;
+      end
+      if (spec_take && !spec_push) begin
+        parked_q[spec_i.tracker] <= 1'b1;
+        wait_q[spec_i.tracker]   <= spec_match;
+      end
+      if (rd_take && !rd_push) begin
+        parked_q[rd_i.tracker] <= 1'b1;
+        wait_q[rd_i.tracker]   <= rd_match;
+      end
+      if (release_repark) begin
+        parked_q[release_tracker_q] <= 1'b1;
+        wait_q[release_tracker_q]   <= release_match;
+      end
+      if (release_load) begin
+        release_valid_q   <= release_any;
+        release_tracker_q <= release_index;
+      end
+      release_starved_q <= release_valid_q && !release_repark && !release_push;
+
+      if (spec_take) begin
+        outstanding_q[spec_i.tracker] <= 1'b1;
+      end
+      if (rd_take) begin
+        outstanding_q[rd_i.tracker] <= 1'b1;
+      end
+      if (r_pop && r_head.last) begin
+        outstanding_q[r_tracker] <= 1'b0;
+      end
+
+      if (r_pop) begin
+        error_q[r_tracker] <= !r_head.last && r_error;
+      end
+    end
+  end
+
+  // R queue, with RREADY from its registered occupancy
+  sph_fifo #(
+      .WIDTH($bits(r_entry_t)),
+      .DEPTH(R_DEPTH)
+  ) u_r_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (m_axi_rvalid_i && m_axi_rready_o),
+      .data_i ({m_axi_rid_i, m_axi_rresp_i, m_axi_rlast_i, m_axi_rdata_i}),
+      .full_o (r_full),
+      .pop_i  (r_pop),
+      .data_o (r_head),
+      .empty_o(r_empty),
+      .count_o(r_count)
+  );
+
+  assign m_axi_rready_o = active_q && !r_full;
+
+  assign r_tracker = tracker_t'(r_head.id);
+  assign r_drop = rd_drop_i[r_tracker];
+  assign r_error = r_head.resp[1];
+  assign r_done = r_head.last;
+
+  // A last beat with an error needs room for its event
+  assign dbuf_wr_valid_o = !r_empty && !(r_done && err_valid_q && !err_ready_i);
+  assign dbuf_wr_drop_o = r_drop;
+  assign dbuf_wr_slot_o = r_tracker;
+  assign dbuf_wr_beat_o = r_head.last;
+  assign dbuf_wr_data_o = r_head.data;
+  assign r_pop = dbuf_wr_valid_o && (dbuf_wr_ready_i || r_drop);
+
+  // Done and error reports
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+      done_tracker_q <= '0;
+      done_error_q <= 1'b0;
+      err_valid_q <= 1'b0;
+      err_q <= '0;
+    end else begin
+      done_valid_q <= r_pop && r_done;
+      if (r_pop && r_done) begin
+        done_tracker_q <= r_tracker;
+        done_error_q   <= r_error || error_q[r_tracker];
+      end
+      if (err_valid_q && err_ready_i) begin
+        err_valid_q <= 1'b0;
+      end
+      if (r_pop && r_done && (r_error || error_q[r_tracker])) begin
+        err_valid_q <= 1'b1;
+        err_q <= '{
+            class_: ERR_AXI_READ,
+            set: line_index(line_q[r_tracker]),
+            way: '0,
+            line: line_q[r_tracker],
+            agent: '0
+        };
+      end
+    end
+  end
+
+  assign rd_done_valid_o = done_valid_q;
+  assign rd_done_tracker_o = done_tracker_q;
+  assign rd_done_error_o = done_error_q;
+  assign err_valid_o = err_valid_q;
+  assign err_o = err_q;
+
+  // Assertions
+  `SPH_ASSERT(spec_not_outstanding_a, spec_take |-> !outstanding_q[spec_i.tracker], clk_i, rst_ni)
+  `SPH_ASSERT(rd_not_outstanding_a, rd_take |-> !outstanding_q[rd_i.tracker], clk_i, rst_ni)
+  `SPH_ASSERT(spec_rd_distinct_a, (spec_take && rd_take) |-> (spec_i.tracker != rd_i.tracker),
+              clk_i, rst_ni)
+  `SPH_ASSERT(r_outstanding_a, !r_empty |-> outstanding_q[r_tracker], clk_i, rst_ni)
+  `SPH_ASSERT(rid_in_range_a,
+              (m_axi_rvalid_i && m_axi_rready_o) |-> (32'(m_axi_rid_i) < NUM_TRACKERS), clk_i,
+              rst_ni)
+  `SPH_ASSERT_STABLE(rd_stable_a, rd_valid_i, rd_ready_o, rd_i, clk_i, rst_ni)
+  `SPH_ASSERT_STABLE(ar_stable_a, m_axi_arvalid_o, m_axi_arready_i, {m_axi_arid_o, m_axi_araddr_o},
+                     clk_i, rst_ni)
+  `SPH_ASSERT_STABLE(err_stable_a, err_valid_o, err_ready_i, err_o, clk_i, rst_ni)
+  `SPH_ASSERT(release_parked_a, release_valid_q |-> !parked_q[release_tracker_q], clk_i, rst_ni)
+  `SPH_ASSERT(ar_queue_packed_a, ar_valid_q[AR_DEPTH-1] |-> ar_valid_q[0], clk_i, rst_ni)
+  `SPH_ASSERT_KNOWN(spec_valid_known_a, spec_valid_i, clk_i, rst_ni)
+  `SPH_ASSERT_KNOWN(rd_valid_known_a, rd_valid_i, clk_i, rst_ni)
+  `SPH_ASSERT_KNOWN(rvalid_known_a, m_axi_rvalid_i, clk_i, rst_ni)
+  `SPH_ASSERT_KNOWN(arready_known_a, m_axi_arready_i, clk_i, rst_ni)
+
+endmodule

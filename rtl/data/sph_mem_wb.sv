@@ -1,0 +1,636 @@
+// Write-back buffer of the memory master. Lane E allocates an entry for a
+// flush and sends its beats, and a tracker-sourced write takes an entry and
+// has its data slot copied in. An entry is written to memory once its data is
+// complete and every older entry for the same line has had its B response,
+// and it frees at its own B. Nothing here waits on the rest of the slice, so
+// the buffer always drains.
+module sph_mem_wb
+  import sph_cfg_pkg::*;
+  import sph_pkg::*;
+#(
+    parameter  int unsigned AR_DEPTH     = 2,
+    localparam int unsigned FLIGHT_READS = AR_DEPTH + 3,
+    localparam int unsigned AR_COUNT_W   = $clog2(AR_DEPTH + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Entry allocation by lane E
+    output logic       wb_free_valid_o,
+    output wb_t        wb_free_entry_o,
+    input  logic       wb_alloc_valid_i,
+    input  line_addr_t wb_alloc_line_i,
+
+    // Flush beats
+    input logic  wb_data_valid_i,
+    input wb_t   wb_data_entry_i,
+    input logic  wb_data_beat_i,
+    input data_t wb_data_i,
+
+    // Tracker-sourced writes
+    input  logic     mw_valid_i,
+    output logic     mw_ready_o,
+    input  mem_wr_t  mw_i,
+    output logic     mw_done_valid_o,
+    output tracker_t mw_done_tracker_o,
+
+    // Data slot reads for the copies
+    output logic     dbuf_rd_valid_o,
+    input  logic     dbuf_rd_ready_i,
+    output tracker_t dbuf_rd_slot_o,
+    input  logic     dbuf_rd_data_valid_i,
+    input  logic     dbuf_rd_data_beat_i,
+    input  data_t    dbuf_rd_data_i,
+
+    // Reads that may reach AR before a write allocated now
+    input line_addr_t                    flight_line_i [FLIGHT_READS],
+    input logic       [FLIGHT_READS-1:0] flight_valid_i,
+    input logic       [  AR_COUNT_W-1:0] ar_backlog_i,
+    input logic                          ar_pop_i,
+
+    // Pending entries, for the read side
+    output line_addr_t                  wb_line_o   [WB_ENTRIES],
+    output logic       [WB_ENTRIES-1:0] wb_pending_o,
+    output logic       [WB_ENTRIES-1:0] wb_done_o,
+
+    // Write error events
+    output logic       err_valid_o,
+    input  logic       err_ready_i,
+    output err_event_t err_o,
+
+    // AXI write channels
+    output logic [  AXI_ID_W-1:0] m_axi_awid_o,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr_o,
+    output logic [           7:0] m_axi_awlen_o,
+    output logic [           2:0] m_axi_awsize_o,
+    output logic [           1:0] m_axi_awburst_o,
+    output logic [           3:0] m_axi_awcache_o,
+    output logic [           2:0] m_axi_awprot_o,
+    output logic                  m_axi_awvalid_o,
+    input  logic                  m_axi_awready_i,
+    output logic [AXI_DATA_W-1:0] m_axi_wdata_o,
+    output logic [AXI_STRB_W-1:0] m_axi_wstrb_o,
+    output logic                  m_axi_wlast_o,
+    output logic                  m_axi_wvalid_o,
+    input  logic                  m_axi_wready_i,
+    input  logic [  AXI_ID_W-1:0] m_axi_bid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the error bit of BRESP matters, as no exclusive access is issued
+    input  logic [           1:0] m_axi_bresp_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                  m_axi_bvalid_i,
+    output logic                  m_axi_bready_o
+);
+
+  `include "sph_assert.svh"
+
+  localparam int unsigned ROWS = WB_ENTRIES * BEATS_PER_LINE;
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned RAM_W = AXI_DATA_W + AXI_STRB_W;
+  localparam int unsigned COPY_DEPTH = 2;
+  localparam int unsigned AW_DEPTH = 2;
+  localparam int unsigned W_ORDER_DEPTH = 4;
+  localparam int unsigned W_DEPTH = 4;
+
+  typedef logic [WB_ENTRIES-1:0] wb_vec_t;
+  typedef logic [ROW_W-1:0] row_t;
+  typedef logic [AXI_STRB_W-1:0] strobe_t;
+
+  typedef struct packed {
+    strobe_t data_strobe;
+    data_t   data;
+  } row_data_t;
+
+  typedef struct packed {
+    wb_t                                  entry;
+    tracker_t                             tracker;
+    logic [AXI_STRB_W*BEATS_PER_LINE-1:0] strobe;
+  } copy_t;
+
+  typedef struct packed {
+    wb_t        entry;
+    line_addr_t line;
+  } aw_entry_t;
+
+  typedef struct packed {
+    logic      last;
+    row_data_t row;
+  } w_entry_t;
+
+  logic active_q;
+
+  // Entry state
+  line_addr_t line_q[WB_ENTRIES];
+  wb_vec_t older_q[WB_ENTRIES];
+  wb_vec_t pending_q;
+  wb_vec_t pending_d;
+  wb_vec_t complete_q;
+  wb_vec_t complete_d;
+  wb_vec_t issued_q;
+  wb_vec_t issued_d;
+  wb_vec_t done;
+
+  logic free_valid_q;
+  wb_t free_entry_q;
+  logic mw_free_valid_q;
+  logic [WB_W:0] free_count;
+  wb_t mw_entry_q;
+
+  wb_vec_t alloc_match;
+  wb_vec_t mw_match;
+  logic [AR_COUNT_W-1:0] ar_wait_q[WB_ENTRIES];
+  logic alloc_read_ahead;
+  logic mw_read_ahead;
+  logic mw_take;
+
+  // Copy engine
+  logic copy_full;
+  logic copy_empty;
+  copy_t copy_head;
+  logic copy_busy_q;
+  copy_t copy_q;
+  logic [BEATS_PER_LINE-1:0] hold_valid_q;
+  logic [BEATS_PER_LINE-1:0] written_q;
+  data_t hold_q[BEATS_PER_LINE];
+  logic copy_write;
+  logic copy_write_beat;
+  logic copy_finish;
+  logic mw_done_valid_q;
+  tracker_t mw_done_tracker_q;
+
+  // RAM ports
+  logic ram_wr_en;
+  row_t ram_wr_row;
+  row_data_t ram_wr_data;
+  logic ram_rd_en;
+  row_t ram_rd_row;
+  row_data_t ram_rd_data;
+
+  // Issue and W engine
+  wb_vec_t eligible;
+  wb_vec_t issue_grant;
+  wb_t issue_index;
+  logic issue_any;
+  logic issue;
+  logic aw_full;
+  logic aw_empty;
+  aw_entry_t aw_head;
+  logic order_full;
+  logic order_empty;
+  wb_t order_head;
+  logic w_beat_q;
+  logic w_read_q;
+  logic w_read_last_q;
+  logic w_full;
+  logic w_empty;
+  w_entry_t w_head;
+  logic [$clog2(W_DEPTH+1)-1:0] w_count;
+  logic w_read;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Queue occupancy is only needed as full and empty here
+  logic [$clog2(COPY_DEPTH+1)-1:0] copy_count;
+  logic [$clog2(AW_DEPTH+1)-1:0] aw_count;
+  logic [$clog2(W_ORDER_DEPTH+1)-1:0] order_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // B
+  logic b_valid_q;
+  wb_t b_entry_q;
+  logic b_error_q;
+  logic err_valid_q;
+  err_event_t err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // Same-line compares at allocation. A flush and a copy allocated in the
+  // same cycle are ordered flush first.
+  always_comb begin
+    for (int e = 0; e < WB_ENTRIES; e++) begin
+      alloc_match[e] = pending_q[e] && !done[e] && (line_q[e] == wb_alloc_line_i);
+      mw_match[e] = pending_q[e] && !done[e] && (line_q[e] == mw_i.line);
+    end
+    if (wb_alloc_valid_i && wb_alloc_line_i == mw_i.line) begin
+      mw_match[free_entry_q] = 1'b1;
+    end
+  end
+
+  assign done = b_valid_q ? (wb_vec_t'(1) << b_entry_q) : '0;
+
+  // A read already past its check must reach AR before this write's AW, or
+  // the two would be open on AXI together. The entry waits for as many AR
+  // handshakes as the AR queue will hold at the end of this cycle.
+  always_comb begin
+    alloc_read_ahead = 1'b0;
+    mw_read_ahead = 1'b0;
+    for (int i = 0; i < FLIGHT_READS; i++) begin
+      if (flight_valid_i[i] && flight_line_i[i] == wb_alloc_line_i) begin
+        alloc_read_ahead = 1'b1;
+      end
+      if (flight_valid_i[i] && flight_line_i[i] == mw_i.line) begin
+        mw_read_ahead = 1'b1;
+      end
+    end
+  end
+
+  assign mw_ready_o = active_q && mw_free_valid_q && !copy_full;
+  assign mw_take = mw_valid_i && mw_ready_o;
+
+  always_comb begin
+    pending_d = pending_q & ~done;
+    if (wb_alloc_valid_i) begin
+      pending_d[free_entry_q] = 1'b1;
+    end
+    if (mw_take) begin
+      pending_d[mw_entry_q] = 1'b1;
+    end
+  end
+
+  // Next free entries: lane E takes the lowest, copies the highest when
+  // at least two are free
+  always_comb begin
+    free_count = '0;
+    for (int e = 0; e < WB_ENTRIES; e++) begin
+      free_count = free_count + (WB_W + 1)'(!pending_d[e]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_valid_q <= 1'b0;
+      free_entry_q <= '0;
+      mw_free_valid_q <= 1'b0;
+      mw_entry_q <= '0;
+    end else begin
+      free_valid_q <= 1'b0;
+      free_entry_q <= '0;
+      mw_free_valid_q <= 1'b0;
+      mw_entry_q <= '0;
+      for (int e = WB_ENTRIES - 1; e >= 0; e--) begin
+        if (!pending_d[e]) begin
+          free_valid_q <= 1'b1;
+          free_entry_q <= wb_t'(e);
+        end
+      end
+      for (int e = 0; e < WB_ENTRIES; e++) begin
+        if (!pending_d[e]) begin
+          mw_entry_q <= wb_t'(e);
+        end
+      end
+      mw_free_valid_q <= (free_count >= 2);
+    end
+  end
+
+  assign wb_free_valid_o = free_valid_q;
+  assign wb_free_entry_o = free_entry_q;
+
+  always_ff @(posedge clk_i) begin
+    if (wb_alloc_valid_i) begin
+      line_q[free_entry_q] <= wb_alloc_line_i;
+    end
+    if (mw_take) begin
+      line_q[mw_entry_q] <= mw_i.line;
+    end
+  end
+
+  always_comb begin
+    complete_d = complete_q;
+    issued_d   = issued_q;
+    if (wb_alloc_valid_i) begin
+      complete_d[free_entry_q] = 1'b0;
+    end
+    if (mw_take) begin
+      complete_d[mw_entry_q] = 1'b0;
+    end
+    if (wb_data_valid_i && wb_data_beat_i) begin
+      complete_d[wb_data_entry_i] = 1'b1;
+    end
+    if (copy_finish) begin
+      complete_d[copy_q.entry] = 1'b1;
+    end
+    if (issue) begin
+      complete_d = complete_d & ~issue_grant;
+      issued_d   = issued_d | issue_grant;
+    end
+    if (b_valid_q) begin
+      issued_d[b_entry_q] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q  <= '0;
+      complete_q <= '0;
+      issued_q   <= '0;
+      for (int e = 0; e < WB_ENTRIES; e++) begin
+        older_q[e]   <= '0;
+        ar_wait_q[e] <= '0;
+      end
+    end else begin
+      pending_q  <= pending_d;
+      complete_q <= complete_d;
+      issued_q   <= issued_d;
+      for (int e = 0; e < WB_ENTRIES; e++) begin
+        older_q[e] <= older_q[e] & ~done;
+        if (ar_pop_i && ar_wait_q[e] != '0) begin
+          ar_wait_q[e] <= ar_wait_q[e] - 1'b1;
+        end
+      end
+      if (wb_alloc_valid_i) begin
+        older_q[free_entry_q]   <= alloc_match;
+        ar_wait_q[free_entry_q] <= alloc_read_ahead ? ar_backlog_i : '0;
+      end
+      if (mw_take) begin
+        older_q[mw_entry_q]   <= mw_match;
+        ar_wait_q[mw_entry_q] <= mw_read_ahead ? ar_backlog_i : '0;
+      end
+    end
+  end
+
+  assign wb_line_o = line_q;
+  assign wb_pending_o = pending_q;
+  assign wb_done_o = done;
+
+  // Copies of tracker slots
+  sph_fifo #(
+      .WIDTH($bits(copy_t)),
+      .DEPTH(COPY_DEPTH)
+  ) u_copy_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (mw_take),
+      .data_i ({mw_entry_q, mw_i.tracker, mw_i.strobe}),
+      .full_o (copy_full),
+      .pop_i  (dbuf_rd_valid_o && dbuf_rd_ready_i),
+      .data_o (copy_head),
+      .empty_o(copy_empty),
+      .count_o(copy_count)
+  );
+
+  assign dbuf_rd_valid_o = !copy_empty && !copy_busy_q;
+  assign dbuf_rd_slot_o = copy_head.tracker;
+
+  // Flush beats are always accepted and own the RAM write port, so we park
+  // copied beats in hold registers until the port is free
+  assign copy_write = !wb_data_valid_i && (hold_valid_q != '0);
+  assign copy_write_beat = !hold_valid_q[0];
+  assign copy_finish = copy_write && ((written_q | (2'b01 << copy_write_beat)) == '1);
+
+  always_ff @(posedge clk_i) begin
+    if (dbuf_rd_data_valid_i) begin
+      hold_q[dbuf_rd_data_beat_i] <= dbuf_rd_data_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_busy_q <= 1'b0;
+      copy_q <= '0;
+      hold_valid_q <= '0;
+      written_q <= '0;
+      mw_done_valid_q <= 1'b0;
+      mw_done_tracker_q <= '0;
+    end else begin
+      if (dbuf_rd_valid_o && dbuf_rd_ready_i) begin
+        copy_busy_q <= 1'b1;
+        copy_q <= copy_head;
+        written_q <= '0;
+      end
+      if (dbuf_rd_data_valid_i) begin
+        hold_valid_q[dbuf_rd_data_beat_i] <= 1'b1;
+      end
+      if (copy_write) begin
+        hold_valid_q[copy_write_beat] <= 1'b0;
+        written_q[copy_write_beat] <= 1'b1;
+      end
+      if (copy_finish) begin
+        copy_busy_q <= 1'b0;
+      end
+      mw_done_valid_q <= copy_finish;
+      if (copy_finish) begin
+        mw_done_tracker_q <= copy_q.tracker;
+      end
+    end
+  end
+
+  assign mw_done_valid_o   = mw_done_valid_q;
+  assign mw_done_tracker_o = mw_done_tracker_q;
+
+  // Buffer RAM, data and strobes side by side
+  always_comb begin
+    if (wb_data_valid_i) begin
+      ram_wr_en   = 1'b1;
+      ram_wr_row  = {wb_data_entry_i, wb_data_beat_i};
+      ram_wr_data = '{data_strobe: '1, data: wb_data_i};
+    end else begin
+      ram_wr_en = copy_write;
+      ram_wr_row = {copy_q.entry, copy_write_beat};
+      ram_wr_data = '{
+          data_strobe: copy_q.strobe[copy_write_beat*AXI_STRB_W+:AXI_STRB_W],
+          data: hold_q[copy_write_beat]
+      };
+    end
+  end
+
+  sph_ram_1r1w #(
+      .WIDTH(RAM_W),
+      .DEPTH(ROWS)
+  ) u_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (ram_wr_en),
+      .wr_addr_i(ram_wr_row),
+      .wr_data_i(ram_wr_data),
+      .rd_en_i  (ram_rd_en),
+      .rd_addr_i(ram_rd_row),
+      .rd_data_o(ram_rd_data)
+  );
+
+  // Issue: one write per line on AXI, and none beside a read of its line
+  always_comb begin
+    for (int e = 0; e < WB_ENTRIES; e++) begin
+      eligible[e] = complete_q[e] && (older_q[e] & ~done) == '0 && ar_wait_q[e] == '0;
+    end
+  end
+
+  assign issue = issue_any && !aw_full && !order_full;
+
+  sph_rr_arb #(
+      .N(WB_ENTRIES)
+  ) u_issue_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (eligible),
+      .update_i     (issue),
+      .grant_o      (issue_grant),
+      .grant_index_o(issue_index),
+      .grant_valid_o(issue_any)
+  );
+
+  sph_fifo #(
+      .WIDTH($bits(aw_entry_t)),
+      .DEPTH(AW_DEPTH)
+  ) u_aw_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (issue),
+      .data_i ({issue_index, line_q[issue_index]}),
+      .full_o (aw_full),
+      .pop_i  (m_axi_awvalid_o && m_axi_awready_i),
+      .data_o (aw_head),
+      .empty_o(aw_empty),
+      .count_o(aw_count)
+  );
+
+  assign m_axi_awvalid_o = !aw_empty;
+  assign m_axi_awid_o = AXI_ID_W'(aw_head.entry);
+  assign m_axi_awaddr_o = {aw_head.line, LINE_OFFSET_W'(0)};
+  assign m_axi_awlen_o = 8'(BEATS_PER_LINE - 1);
+  assign m_axi_awsize_o = 3'($clog2(AXI_STRB_W));
+  assign m_axi_awburst_o = 2'b01;
+  assign m_axi_awcache_o = 4'b0011;
+  assign m_axi_awprot_o = 3'b000;
+
+  // W beats follow the AW order
+  sph_fifo #(
+      .WIDTH(WB_W),
+      .DEPTH(W_ORDER_DEPTH)
+  ) u_order_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (issue),
+      .data_i (issue_index),
+      .full_o (order_full),
+      .pop_i  (w_read && w_beat_q),
+      .data_o (order_head),
+      .empty_o(order_empty),
+      .count_o(order_count)
+  );
+
+  // A RAM read is only started with room for its beat in the W queue
+  assign w_read = !order_empty && (32'(w_count) + 32'(w_read_q) < W_DEPTH);
+  assign ram_rd_en = w_read;
+  assign ram_rd_row = {order_head, w_beat_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_beat_q <= 1'b0;
+      w_read_q <= 1'b0;
+      w_read_last_q <= 1'b0;
+    end else begin
+      if (w_read) begin
+        w_beat_q <= !w_beat_q;
+      end
+      w_read_q <= w_read;
+      w_read_last_q <= w_beat_q;
+    end
+  end
+
+  sph_fifo #(
+      .WIDTH($bits(w_entry_t)),
+      .DEPTH(W_DEPTH)
+  ) u_w_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (w_read_q),
+      .data_i ({w_read_last_q, ram_rd_data}),
+      .full_o (w_full),
+      .pop_i  (m_axi_wvalid_o && m_axi_wready_i),
+      .data_o (w_head),
+      .empty_o(w_empty),
+      .count_o(w_count)
+  );
+
+  assign m_axi_wvalid_o = !w_empty;
+  assign m_axi_wdata_o  = w_head.row.data;
+  assign m_axi_wstrb_o  = w_head.row.data_strobe;
+  assign m_axi_wlast_o  = w_head.last;
+
+  // B frees the entry one cycle after the handshake. We hold off the next B
+  // while a write error event waits, so that no event is lost.
+  assign m_axi_bready_o = active_q && !err_valid_q && !(b_valid_q && b_error_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      b_entry_q <= '0;
+      b_error_q <= 1'b0;
+      err_valid_q <= 1'b0;
+      err_q <= '0;
+    end else begin
+      b_valid_q <= m_axi_bvalid_i && m_axi_bready_o;
+      if (m_axi_bvalid_i && m_axi_bready_o) begin
+        b_entry_q <= wb_t'(m_axi_bid_i);
+        b_error_q <= m_axi_bresp_i[1];
+      end
+      if (err_valid_q && err_ready_i) begin
+        err_valid_q <= 1'b0;
+      end
+      if (b_valid_q && b_error_q) begin
+        err_valid_q <= 1'b1;
+        err_q <= '{
+            class_: ERR_AXI_WRITE,
+            set: line_index(line_q[b_entry_q]),
+            way: '0,
+            line: line_q[b_entry_q],
+            agent: '0
+        };
+      end
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o = err_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic same_line_issued;
+  logic data_entry_open;
+  logic b_entry_issued;
+
+  // Beat 0 of a flush may come with its allocation
+  assign data_entry_open = (pending_q[wb_data_entry_i] ||
+                            (wb_alloc_valid_i && wb_data_entry_i == free_entry_q)) &&
+      !complete_q[wb_data_entry_i] && !issued_q[wb_data_entry_i];
+  assign b_entry_issued = (32'(m_axi_bid_i) < WB_ENTRIES) && issued_q[wb_t'(m_axi_bid_i)];
+
+  always_comb begin
+    same_line_issued = 1'b0;
+    for (int a = 0; a < WB_ENTRIES; a++) begin
+      for (int b = a + 1; b < WB_ENTRIES; b++) begin
+        if (issued_q[a] && issued_q[b] && line_q[a] == line_q[b]) begin
+          same_line_issued = 1'b1;
+        end
+      end
+    end
+  end
+`endif
+
+  `SPH_ASSERT(one_write_per_line_a, !same_line_issued, clk_i, rst_ni)
+  `SPH_ASSERT(alloc_free_a, wb_alloc_valid_i |-> wb_free_valid_o, clk_i, rst_ni)
+  `SPH_ASSERT(alloc_distinct_a, (wb_alloc_valid_i && mw_take) |-> (free_entry_q != mw_entry_q),
+              clk_i, rst_ni)
+  `SPH_ASSERT(data_allocated_a, wb_data_valid_i |-> data_entry_open, clk_i, rst_ni)
+  `SPH_ASSERT(b_issued_a, (m_axi_bvalid_i && m_axi_bready_o) |-> b_entry_issued, clk_i, rst_ni)
+  `SPH_ASSERT(copy_read_idle_a, dbuf_rd_data_valid_i |-> copy_busy_q, clk_i, rst_ni)
+  `SPH_ASSERT(no_w_overflow_a, w_read_q |-> !w_full, clk_i, rst_ni)
+  `SPH_ASSERT(issue_complete_a, issue |-> (issue_grant & ~complete_q) == '0, clk_i, rst_ni)
+  `SPH_ASSERT_STABLE(mw_stable_a, mw_valid_i, mw_ready_o, mw_i, clk_i, rst_ni)
+  `SPH_ASSERT_STABLE(dbuf_rd_stable_a, dbuf_rd_valid_o, dbuf_rd_ready_i, dbuf_rd_slot_o, clk_i,
+                     rst_ni)
+  `SPH_ASSERT_STABLE(aw_stable_a, m_axi_awvalid_o, m_axi_awready_i, {m_axi_awid_o, m_axi_awaddr_o},
+                     clk_i, rst_ni)
+  `SPH_ASSERT_STABLE(w_stable_a, m_axi_wvalid_o, m_axi_wready_i, {m_axi_wdata_o, m_axi_wstrb_o,
+                                                                  m_axi_wlast_o}, clk_i, rst_ni)
+  `SPH_ASSERT_STABLE(err_stable_a, err_valid_o, err_ready_i, err_o, clk_i, rst_ni)
+  `SPH_ASSERT_KNOWN(alloc_valid_known_a, wb_alloc_valid_i, clk_i, rst_ni)
+  `SPH_ASSERT_KNOWN(data_valid_known_a, wb_data_valid_i, clk_i, rst_ni)
+  `SPH_ASSERT_KNOWN(mw_valid_known_a, mw_valid_i, clk_i, rst_ni)
+  `SPH_ASSERT_KNOWN(bvalid_known_a, m_axi_bvalid_i, clk_i, rst_ni)
+
+endmodule
