@@ -1,0 +1,12 @@
+-Irtl/include
+rtl/pkg/sph_pkg.sv
+rtl/common/sph_fifo.sv
+rtl/common/sph_rr_arb.sv
+rtl/engine/sph_engine_pkg.sv
+rtl/engine/sph_engine_arb.sv
+rtl/engine/sph_decide.sv
+rtl/engine/sph_snoop_collect.sv
+rtl/engine/sph_snoop.sv
+rtl/engine/sph_tracker.sv
+rtl/engine/sph_tracker_array.sv
+dv/unit/engine/tb_engine.sv

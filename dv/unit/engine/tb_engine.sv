@@ -1,0 +1,1086 @@
+// Directed tests of the protocol engine at the tracker array's ports
+module tb_engine;
+
+  import sph_cfg_pkg::*;
+  import sph_pkg::*;
+
+  localparam int unsigned MEMORY_LATENCY = 12;
+  localparam int unsigned WATCHDOG_CYCLES = 20000;
+  localparam int unsigned PARTNER_CREDITS = 4;
+
+  logic clk;
+  logic rst_n;
+  logic link_up;
+  int unsigned cycle;
+  int unsigned failures;
+
+  // Front end
+  logic [NUM_TRACKERS-1:0] trk_free;
+  logic alloc_valid;
+  tracker_t alloc_tracker;
+  trk_req_t alloc_req;
+  logic alloc_active;
+  logic spec_issued_valid;
+  tracker_t spec_issued_tracker;
+  logic absorb_valid;
+  absorb_t absorb;
+  logic rsp_in_valid;
+  rsp_in_flit_t rsp_in;
+  logic snoop_data_valid;
+  snoop_data_t snoop_data;
+
+  // Snoop filter and hazard unit
+  logic lk_rsp_valid;
+  sf_lookup_rsp_t lk_rsp;
+  logic relk_valid;
+  logic relk_ready;
+  sf_lookup_t relk;
+  logic wr_valid;
+  logic wr_ready;
+  sf_write_t wr;
+  logic [SF_BANKS-1:0] wake;
+  logic release_valid;
+  hid_t release_hid;
+
+  // Memory master and router
+  logic rd_valid;
+  logic rd_ready;
+  mem_rd_t rd;
+  logic rd_done_valid;
+  tracker_t rd_done_tracker;
+  logic [NUM_TRACKERS-1:0] rd_drop;
+  logic mw_valid;
+  logic mw_ready;
+  mem_wr_t mw;
+  logic mw_done_valid;
+  tracker_t mw_done_tracker;
+  logic comp_valid;
+  logic comp_ready;
+  comp_req_t comp;
+
+  // Snoop link and errors
+  logic snp_valid;
+  snp_flit_t snp_flit;
+  logic snp_credit;
+  logic err_valid;
+  err_event_t err;
+
+  sph_tracker_array #(
+      .FREE_BOUND(5000)
+  ) dut (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .link_up_i            (link_up),
+      .trk_free_o           (trk_free),
+      .alloc_valid_i        (alloc_valid),
+      .alloc_tracker_i      (alloc_tracker),
+      .alloc_req_i          (alloc_req),
+      .alloc_active_i       (alloc_active),
+      .spec_issued_valid_i  (spec_issued_valid),
+      .spec_issued_tracker_i(spec_issued_tracker),
+      .absorb_valid_i       (absorb_valid),
+      .absorb_i             (absorb),
+      .rsp_in_valid_i       (rsp_in_valid),
+      .rsp_in_i             (rsp_in),
+      .snoop_data_valid_i   (snoop_data_valid),
+      .snoop_data_i         (snoop_data),
+      .lk_rsp_valid_i       (lk_rsp_valid),
+      .lk_rsp_i             (lk_rsp),
+      .relk_valid_o         (relk_valid),
+      .relk_ready_i         (relk_ready),
+      .relk_o               (relk),
+      .wr_valid_o           (wr_valid),
+      .wr_ready_i           (wr_ready),
+      .wr_o                 (wr),
+      .wake_i               (wake),
+      .release_valid_o      (release_valid),
+      .release_hid_o        (release_hid),
+      .rd_valid_o           (rd_valid),
+      .rd_ready_i           (rd_ready),
+      .rd_o                 (rd),
+      .rd_done_valid_i      (rd_done_valid),
+      .rd_done_tracker_i    (rd_done_tracker),
+      .rd_done_error_i      (1'b0),
+      .rd_drop_o            (rd_drop),
+      .mw_valid_o           (mw_valid),
+      .mw_ready_i           (mw_ready),
+      .mw_o                 (mw),
+      .mw_done_valid_i      (mw_done_valid),
+      .mw_done_tracker_i    (mw_done_tracker),
+      .comp_valid_o         (comp_valid),
+      .comp_ready_i         (comp_ready),
+      .comp_o               (comp),
+      .snp_valid_o          (snp_valid),
+      .snp_flit_o           (snp_flit),
+      .snp_credit_i         (snp_credit),
+      .err_valid_o          (err_valid),
+      .err_o                (err)
+  );
+
+  // Clock, cycle count and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no end after %0d cycles", cycle);
+    end
+  end
+
+  // Observed outputs, stamped with the cycle in which they were valid
+  typedef struct {
+    int unsigned cycle;
+    snp_flit_t   flit;
+  } snoop_seen_t;
+
+  typedef struct {
+    int unsigned cycle;
+    comp_req_t   comp;
+  } comp_seen_t;
+
+  typedef struct {
+    int unsigned cycle;
+    sf_write_t   write;
+  } write_seen_t;
+
+  typedef struct {
+    int unsigned cycle;
+    mem_rd_t     read;
+  } read_seen_t;
+
+  snoop_seen_t snoops[$];
+  comp_seen_t  comps [$];
+  write_seen_t writes[$];
+  read_seen_t  reads [$];
+
+  typedef struct {
+    int unsigned cycle;
+    mem_wr_t     write;
+  } mem_write_seen_t;
+
+  mem_write_seen_t mem_writes[$];
+  hid_t            releases  [$];
+  sf_lookup_t      relooks   [$];
+  err_event_t      errors    [$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (snp_valid) snoops.push_back('{cycle, snp_flit});
+      if (comp_valid && comp_ready) comps.push_back('{cycle, comp});
+      if (wr_valid && wr_ready) writes.push_back('{cycle, wr});
+      if (rd_valid && rd_ready) reads.push_back('{cycle, rd});
+      if (mw_valid && mw_ready) mem_writes.push_back('{cycle, mw});
+      if (release_valid) releases.push_back(release_hid);
+      if (relk_valid && relk_ready) relooks.push_back(relk);
+      if (err_valid) errors.push_back(err);
+    end
+  end
+
+  // Snoop link partner: initial credits after link-up, then one back per flit
+  int unsigned credits_owed;
+  int unsigned initial_credits;
+  logic credit_hold;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credits_owed <= 0;
+      initial_credits <= 0;
+      snp_credit <= 1'b0;
+    end else begin
+      snp_credit <= 1'b0;
+      if (link_up && initial_credits < PARTNER_CREDITS) begin
+        initial_credits <= initial_credits + 1;
+        snp_credit <= 1'b1;
+        credits_owed <= credits_owed + (snp_valid ? 1 : 0);
+      end else if (credit_hold) begin
+        credits_owed <= credits_owed + (snp_valid ? 1 : 0);
+      end else if (credits_owed + (snp_valid ? 1 : 0) > 0) begin
+        snp_credit   <= 1'b1;
+        credits_owed <= credits_owed + (snp_valid ? 1 : 0) - 1;
+      end
+    end
+  end
+
+  // Memory writes are done a few cycles after they are taken
+  int unsigned write_done_due;
+  tracker_t write_done_tracker;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_done_due <= 0;
+      write_done_tracker <= '0;
+    end else if (mw_valid && mw_ready) begin
+      write_done_due <= cycle + 4;
+      write_done_tracker <= mw.tracker;
+    end
+  end
+
+  assign mw_done_valid   = write_done_due != 0 && write_done_due == cycle;
+  assign mw_done_tracker = write_done_tracker;
+
+  // Random stalls on the outbound handshakes
+  logic stall_ports;
+
+  always @(negedge clk) begin
+    if (stall_ports) begin
+      relk_ready <= $urandom_range(0, 3) != 0;
+      rd_ready   <= $urandom_range(0, 3) != 0;
+      comp_ready <= $urandom_range(0, 3) != 0;
+      wr_ready   <= $urandom_range(0, 3) != 0;
+      mw_ready   <= $urandom_range(0, 3) != 0;
+    end
+  end
+
+  // Memory: every read, speculative or not, returns after a fixed latency
+  int unsigned read_due[NUM_TRACKERS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < NUM_TRACKERS; t++) read_due[t] <= 0;
+    end else begin
+      if (rd_valid && rd_ready) read_due[rd.tracker] <= cycle + MEMORY_LATENCY;
+      if (spec_issued_valid) read_due[spec_issued_tracker] <= cycle + MEMORY_LATENCY;
+    end
+  end
+
+  always_comb begin
+    rd_done_valid   = 1'b0;
+    rd_done_tracker = '0;
+    for (int t = NUM_TRACKERS - 1; t >= 0; t--) begin
+      if (read_due[t] != 0 && read_due[t] == cycle) begin
+        rd_done_valid   = 1'b1;
+        rd_done_tracker = tracker_t'(t);
+      end
+    end
+  end
+
+  // Drivers
+  task automatic step(int unsigned n = 1);
+    repeat (n) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic idle_inputs();
+    alloc_valid = 1'b0;
+    alloc_tracker = '0;
+    alloc_req = '0;
+    alloc_active = 1'b0;
+    spec_issued_valid = 1'b0;
+    spec_issued_tracker = '0;
+    absorb_valid = 1'b0;
+    absorb = '0;
+    rsp_in_valid = 1'b0;
+    rsp_in = '0;
+    snoop_data_valid = 1'b0;
+    snoop_data = '0;
+    lk_rsp_valid = 1'b0;
+    lk_rsp = '0;
+    wake = '0;
+  endtask
+
+  function automatic line_addr_t make_line(int unsigned n);
+    return line_addr_t'(n) << SLICE_BITS;
+  endfunction
+
+  function automatic sf_dir_t make_dir(logic owner_valid, int unsigned owner, agent_vec_t sharers);
+    dir_live_t live;
+    live = '0;
+    live.kind = DIR_EXACT;
+    live.owner_valid = owner_valid;
+    live.owner = agent_t'(owner);
+    live.sharers = sharers;
+    return dir_encode(live);
+  endfunction
+
+  function automatic sf_dir_t make_count_dir(logic owner_valid, int unsigned owner,
+                                             int unsigned count);
+    sf_dir_t dir;
+    dir = '0;
+    dir.kind = DIR_COUNT;
+    dir.owner_valid = owner_valid;
+    dir.owner = agent_t'(owner);
+    dir.sharers[AGENT_CNT_W-1:0] = agent_cnt_t'(count);
+    return dir;
+  endfunction
+
+  // Cycle 2 allocation, with a speculative read when asked
+  task automatic allocate(int unsigned tracker, home_op_e op, int unsigned agent, line_addr_t line,
+                          bit spec);
+    alloc_valid = 1'b1;
+    alloc_tracker = tracker_t'(tracker);
+    alloc_req = '0;
+    alloc_req.op = op;
+    alloc_req.agent = agent_t'(agent);
+    alloc_req.txn = txn_t'(tracker + 8'h40);
+    alloc_req.line = line;
+    alloc_active = 1'b1;
+    spec_issued_valid = spec;
+    spec_issued_tracker = tracker_t'(tracker);
+    step();
+    alloc_valid = 1'b0;
+    alloc_active = 1'b0;
+    spec_issued_valid = 1'b0;
+  endtask
+
+  task automatic lookup(int unsigned tracker, logic hit, sf_dir_t dir, logic park = 1'b0,
+                        logic need_victim = 1'b0);
+    lk_rsp_valid = 1'b1;
+    lk_rsp = '0;
+    lk_rsp.hid = hid_t'(tracker);
+    lk_rsp.hit = hit;
+    lk_rsp.way = way_t'(tracker % SF_WAYS);
+    lk_rsp.dir = dir;
+    lk_rsp.park = park;
+    lk_rsp.need_victim = need_victim;
+    step();
+    lk_rsp_valid = 1'b0;
+  endtask
+
+  task automatic answer(int unsigned tracker, rin_op_e op, int unsigned agent, state_e state);
+    rsp_in_valid = 1'b1;
+    rsp_in = '{op: op, src: agent_t'(agent), hid: hid_t'(tracker), state: state};
+    step();
+    rsp_in_valid = 1'b0;
+  endtask
+
+  task automatic send_snoop_data(int unsigned tracker, int unsigned agent, state_e state);
+    snoop_data_valid = 1'b1;
+    snoop_data = '{hid: hid_t'(tracker), agent: agent_t'(agent), state: state};
+    step();
+    snoop_data_valid = 1'b0;
+  endtask
+
+  task automatic evict(int unsigned tracker, int unsigned agent, logic flush, state_e state);
+    absorb_valid = 1'b1;
+    absorb = '0;
+    absorb.hid = hid_t'(tracker);
+    absorb.agent = agent_t'(agent);
+    absorb.flush = flush;
+    absorb.state = state;
+    step();
+    absorb_valid = 1'b0;
+  endtask
+
+  // Checks
+  task automatic check(bit condition, string what);
+    if (!condition) begin
+      failures++;
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  typedef enum {
+    SEEN_SNOOPS,
+    SEEN_COMPS,
+    SEEN_WRITES,
+    SEEN_READS,
+    SEEN_RELEASES,
+    SEEN_MEM_WRITES,
+    SEEN_RELOOKS
+  } seen_e;
+
+  function automatic int unsigned seen_count(seen_e which);
+    case (which)
+      SEEN_SNOOPS: return snoops.size();
+      SEEN_COMPS: return comps.size();
+      SEEN_WRITES: return writes.size();
+      SEEN_READS: return reads.size();
+      SEEN_RELEASES: return releases.size();
+      SEEN_MEM_WRITES: return mem_writes.size();
+      default: return relooks.size();
+    endcase
+  endfunction
+
+  task automatic wait_for(seen_e which, int unsigned wanted, string what, int unsigned limit = 400);
+    int unsigned waited;
+    waited = 0;
+    while (seen_count(
+        which
+    ) < wanted && waited < limit) begin
+      step();
+      waited++;
+    end
+    check(seen_count(which) >= wanted, {"timed out waiting for ", what});
+  endtask
+
+  task automatic clear_seen();
+    snoops.delete();
+    comps.delete();
+    writes.delete();
+    reads.delete();
+    mem_writes.delete();
+    releases.delete();
+    relooks.delete();
+    errors.delete();
+  endtask
+
+  task automatic expect_snoop(int unsigned index, snp_op_e op, int unsigned dst, int unsigned hid);
+    if (index >= snoops.size()) begin
+      check(0, $sformatf("snoop %0d missing", index));
+      return;
+    end
+    check(
+        snoops[index].flit.op == op && snoops[index].flit.dst == agent_t'(dst) &&
+          snoops[index].flit.hid == hid_t'(hid),
+        $sformatf(
+        "snoop %0d: expected op %0d to %0d hid %0d, seen op %0d to %0d hid %0d",
+        index,
+        op,
+        dst,
+        hid,
+        snoops[index].flit.op,
+        snoops[index].flit.dst,
+        snoops[index].flit.hid
+        ));
+  endtask
+
+  task automatic expect_comp(int unsigned tracker, comp_kind_e kind, int unsigned dst,
+                             state_e state);
+    wait_for(SEEN_COMPS, 1, "completion");
+    if (comps.size() == 0) return;
+    check(
+        comps[0].comp.tracker == tracker_t'(tracker) && comps[0].comp.kind == kind &&
+          comps[0].comp.dst == agent_t'(dst) && comps[0].comp.state == state,
+        $sformatf(
+        "completion: expected kind %0d to %0d state %0d, seen kind %0d to %0d state %0d",
+        kind,
+        dst,
+        state,
+        comps[0].comp.kind,
+        comps[0].comp.dst,
+        comps[0].comp.state
+        ));
+  endtask
+
+  // Completion write, release and free, with the entry compared field by field
+  task automatic expect_finish(int unsigned tracker, sf_dir_t expected);
+    dir_live_t seen_live;
+    dir_live_t expected_live;
+    wait_for(SEEN_WRITES, 1, "snoop filter write");
+    wait_for(SEEN_RELEASES, 1, "release");
+    if (writes.size() != 0) begin
+      seen_live = dir_decode(writes[writes.size()-1].write.dir);
+      expected_live = dir_decode(expected);
+      check(
+          writes[writes.size()-1].write.write && writes[writes.size()-1].write.hid == hid_t'(tracker),
+          "completion write missing its write flag or home id");
+      check(writes[writes.size()-1].write.dir.kind == expected.kind && seen_live == expected_live,
+            $sformatf(
+            "entry: expected kind %0d owner %0d/%0d sharers %h count %0d, seen kind %0d owner %0d/%0d sharers %h count %0d",
+            expected.kind,
+            expected_live.owner_valid,
+            expected_live.owner,
+            expected_live.sharers,
+            expected_live.count,
+            writes[writes.size()-1].write.dir.kind,
+            seen_live.owner_valid,
+            seen_live.owner,
+            seen_live.sharers,
+            seen_live.count
+            ));
+    end
+    if (releases.size() != 0) begin
+      check(releases[0] == hid_t'(tracker), "release of the wrong home id");
+    end
+    step(MEMORY_LATENCY + 4);
+    check(trk_free[tracker], "tracker not free at the end");
+    check(errors.size() == 0, "unexpected error event");
+  endtask
+
+  // Tests
+  task automatic test_shared_alone();
+    int unsigned start;
+    $display("test: fetch-shared of an uncached line");
+    clear_seen();
+    start = cycle;
+    allocate(5, HOP_FETCH_SHARED, 3, make_line(100), 1'b1);
+    lookup(5, 1'b0, '0);
+    expect_comp(5, COMP_FILL, 3, ST_E);
+    check(comps.size() != 0 && comps[0].cycle >= start + MEMORY_LATENCY,
+          "fill before the memory data");
+    check(snoops.size() == 0 && reads.size() == 0, "snoop or second read for an uncached line");
+    answer(5, RIN_DONE_ACK, 3, ST_I);
+    expect_finish(5, make_dir(1'b1, 3, '0));
+  endtask
+
+  task automatic test_shared_forward();
+    int unsigned decided;
+    $display("test: fetch-shared forwarded by the owner");
+    clear_seen();
+    allocate(1, HOP_FETCH_SHARED, 2, make_line(101), 1'b0);
+    step();
+    decided = cycle;
+    lookup(1, 1'b1, make_dir(1'b1, 7, '0));
+    wait_for(SEEN_SNOOPS, 1, "forward snoop");
+    expect_snoop(0, SNP_FWD_SHARED, 7, 1);
+    check(snoops.size() != 0 && snoops[0].cycle == decided + 2,
+          "forward snoop not two cycles after the decision");
+    check(snoops.size() != 0 && snoops[0].flit.requester == agent_t'(2),
+          "forward without requester");
+    answer(1, RIN_DONE_ACK, 2, ST_I);
+    answer(1, RIN_FWD_DONE, 7, ST_O);
+    step(2);
+    check(comps.size() == 0, "home completion for forwarded data");
+    expect_finish(1, make_dir(1'b1, 7, agent_vec_t'(1) << 2));
+  endtask
+
+  task automatic test_shared_forward_clean();
+    $display("test: fetch-shared forwarded by a clean owner, which keeps S");
+    clear_seen();
+    allocate(1, HOP_FETCH_SHARED, 6, make_line(117), 1'b1);
+    lookup(1, 1'b1, make_dir(1'b1, 0, '0));
+    wait_for(SEEN_SNOOPS, 1, "forward snoop");
+    expect_snoop(0, SNP_FWD_SHARED, 0, 1);
+    answer(1, RIN_FWD_DONE, 0, ST_S);
+    answer(1, RIN_DONE_ACK, 6, ST_I);
+    expect_finish(1, make_dir(1'b0, 0, (agent_vec_t'(1) << 0) | (agent_vec_t'(1) << 6)));
+  endtask
+
+  task automatic test_read_latency();
+    int unsigned decided;
+    $display("test: memory read one cycle after the decision");
+    clear_seen();
+    allocate(2, HOP_FETCH_SHARED, 4, make_line(102), 1'b0);
+    step();
+    decided = cycle;
+    lookup(2, 1'b1, make_dir(1'b0, 0, agent_vec_t'(1) << 6));
+    wait_for(SEEN_READS, 1, "memory read");
+    check(reads.size() != 0 && reads[0].cycle == decided + 1,
+          "read not one cycle after the decision");
+    check(reads.size() != 0 && reads[0].read.tracker == tracker_t'(2),
+          "read for the wrong tracker");
+    expect_comp(2, COMP_FILL, 4, ST_S);
+    answer(2, RIN_DONE_ACK, 4, ST_I);
+    expect_finish(2, make_dir(1'b0, 0, (agent_vec_t'(1) << 6) | (agent_vec_t'(1) << 4)));
+  endtask
+
+  task automatic test_owned_recall();
+    $display("test: fetch-owned with sharers and a dirty owner");
+    clear_seen();
+    allocate(3, HOP_FETCH_OWNED, 0, make_line(103), 1'b1);
+    lookup(3, 1'b1, make_dir(1'b1, 6, (agent_vec_t'(1) << 1) | (agent_vec_t'(1) << 4)));
+    wait_for(SEEN_SNOOPS, 3, "kill and recall snoops");
+    expect_snoop(0, SNP_KILL, 1, 3);
+    expect_snoop(1, SNP_KILL, 4, 3);
+    expect_snoop(2, SNP_RECALL, 6, 3);
+    check(rd_drop[3], "memory data not dropped under a recall");
+    answer(3, RIN_SNOOP_ACK, 1, ST_S);
+    send_snoop_data(3, 6, ST_M);
+    step(MEMORY_LATENCY);
+    check(comps.size() == 0, "fill before every kill was answered");
+    answer(3, RIN_SNOOP_ACK, 4, ST_S);
+    expect_comp(3, COMP_FILL, 0, ST_M);
+    answer(3, RIN_DONE_ACK, 0, ST_I);
+    expect_finish(3, make_dir(1'b1, 0, '0));
+  endtask
+
+  task automatic test_upgrade_in_place();
+    $display("test: upgrade from a listed sharer");
+    clear_seen();
+    allocate(4, HOP_UPGRADE, 2, make_line(104), 1'b1);
+    lookup(4, 1'b1, make_dir(1'b0, 0, (agent_vec_t'(1) << 2) | (agent_vec_t'(1) << 5)));
+    wait_for(SEEN_SNOOPS, 1, "kill");
+    expect_snoop(0, SNP_KILL, 5, 4);
+    step(3);
+    check(comps.size() == 0, "upgraded before the kill was answered");
+    answer(4, RIN_SNOOP_ACK, 5, ST_S);
+    expect_comp(4, COMP_UPGRADED, 2, ST_M);
+    answer(4, RIN_DONE_ACK, 2, ST_I);
+    expect_finish(4, make_dir(1'b1, 2, '0));
+  endtask
+
+  task automatic test_upgrade_from_owner();
+    $display("test: upgrade from the recorded owner kills only the sharers");
+    clear_seen();
+    allocate(4, HOP_UPGRADE, 3, make_line(125), 1'b0);
+    lookup(4, 1'b1, make_dir(1'b1, 3, '0));
+    expect_comp(4, COMP_UPGRADED, 3, ST_M);
+    check(snoops.size() == 0, "snoop for an owner alone with its line");
+    answer(4, RIN_DONE_ACK, 3, ST_I);
+    expect_finish(4, make_dir(1'b1, 3, '0));
+    clear_seen();
+    allocate(4, HOP_UPGRADE, 3, make_line(126), 1'b0);
+    lookup(4, 1'b1, make_dir(1'b1, 3, agent_vec_t'(1) << 6));
+    wait_for(SEEN_SNOOPS, 1, "kill of the sharer");
+    expect_snoop(0, SNP_KILL, 6, 4);
+    step(4);
+    check(snoops.size() == 1, "the upgrading owner was snooped");
+    answer(4, RIN_SNOOP_ACK, 6, ST_S);
+    expect_comp(4, COMP_UPGRADED, 3, ST_M);
+    answer(4, RIN_DONE_ACK, 3, ST_I);
+    expect_finish(4, make_dir(1'b1, 3, '0));
+  endtask
+
+  task automatic test_forward_flush_race();
+    $display("test: owner flushes while it owes the forward");
+    clear_seen();
+    allocate(6, HOP_FETCH_SHARED, 1, make_line(105), 1'b1);
+    lookup(6, 1'b1, make_dir(1'b1, 7, '0));
+    evict(6, 7, 1'b1, ST_M);
+    check(rd_drop[6], "flush did not drop memory data at once");
+    wait_for(SEEN_SNOOPS, 1, "forward snoop");
+    expect_snoop(0, SNP_FWD_SHARED, 7, 6);
+    answer(6, RIN_SNOOP_ACK, 7, ST_I);
+    expect_comp(6, COMP_FILL, 1, ST_S);
+    check(reads.size() == 0, "memory read although flush data was in the slot");
+    answer(6, RIN_DONE_ACK, 1, ST_I);
+    expect_finish(6, make_dir(1'b0, 0, agent_vec_t'(1) << 1));
+  endtask
+
+  task automatic test_absorb_before_decision();
+    $display("test: sharer drop absorbed before the lookup result");
+    clear_seen();
+    allocate(7, HOP_FETCH_SHARED, 0, make_line(106), 1'b1);
+    evict(7, 4, 1'b0, ST_S);
+    lookup(7, 1'b1, make_dir(1'b0, 0, agent_vec_t'(1) << 4));
+    expect_comp(7, COMP_FILL, 0, ST_E);
+    answer(7, RIN_DONE_ACK, 0, ST_I);
+    expect_finish(7, make_dir(1'b1, 0, '0));
+  endtask
+
+  task automatic test_requester_drop_before_write();
+    $display("test: requester drops its copy before the completion write");
+    clear_seen();
+    wr_ready = 1'b0;
+    allocate(8, HOP_FETCH_SHARED, 5, make_line(107), 1'b1);
+    lookup(8, 1'b1, make_dir(1'b0, 0, agent_vec_t'(1) << 3));
+    expect_comp(8, COMP_FILL, 5, ST_S);
+    answer(8, RIN_DONE_ACK, 5, ST_I);
+    step(3);
+    evict(8, 5, 1'b0, ST_S);
+    wr_ready = 1'b1;
+    expect_finish(8, make_dir(1'b0, 0, agent_vec_t'(1) << 3));
+  endtask
+
+  task automatic test_drop_at_release();
+    $display("test: sharer drop in the cycle the line would be released");
+    clear_seen();
+    wr_ready = 1'b0;
+    allocate(10, HOP_FETCH_SHARED, 2, make_line(118), 1'b1);
+    lookup(10, 1'b1, make_dir(1'b0, 0, agent_vec_t'(1) << 7));
+    expect_comp(10, COMP_FILL, 2, ST_S);
+    answer(10, RIN_DONE_ACK, 2, ST_I);
+    while (!wr_valid) step();
+    wr_ready = 1'b1;
+    step();
+    wr_ready = 1'b0;
+    evict(10, 7, 1'b0, ST_S);
+    step(2);
+    check(releases.size() == 0, "line released although its entry changed");
+    wr_ready = 1'b1;
+    check(writes.size() == 1, "first completion write missing");
+    writes.delete();
+    expect_finish(10, make_dir(1'b0, 0, agent_vec_t'(1) << 2));
+  endtask
+
+  task automatic test_park_and_relook();
+    $display("test: lookup that needs a victim gives its way back and looks up again");
+    clear_seen();
+    allocate(9, HOP_FETCH_OWNED, 1, make_line(108), 1'b1);
+    lookup(9, 1'b0, '0, 1'b0, 1'b1);
+    wait_for(SEEN_WRITES, 1, "way give-back");
+    check(writes.size() != 0 && !writes[0].write.write, "give-back carried a write");
+    step(4);
+    check(relooks.size() == 0, "looked up again before a wake");
+    wake[line_bank(make_line(108))] = 1'b1;
+    step();
+    wake = '0;
+    wait_for(SEEN_RELOOKS, 1, "relook");
+    check(relooks.size() != 0 && relooks[0].hid == hid_t'(9) && relooks[0].line == make_line(108),
+          "relook for the wrong line");
+    writes.delete();
+    lookup(9, 1'b0, '0);
+    expect_comp(9, COMP_FILL, 1, ST_M);
+    answer(9, RIN_DONE_ACK, 1, ST_I);
+    expect_finish(9, make_dir(1'b1, 1, '0));
+  endtask
+
+  task automatic test_unowed_answer();
+    $display("test: answer that nobody owes");
+    clear_seen();
+    answer(10, RIN_SNOOP_ACK, 3, ST_I);
+    step(3);
+    check(errors.size() == 1 && errors[0].class_ == ERR_PROTOCOL && errors[0].agent == agent_t'(3),
+          "no protocol error for an unowed answer");
+    errors.delete();
+  endtask
+
+  task automatic test_owned_forward();
+    $display("test: fetch-owned forwarded by a lone owner, memory read still in flight");
+    clear_seen();
+    allocate(13, HOP_FETCH_OWNED, 4, make_line(111), 1'b1);
+    lookup(13, 1'b1, make_dir(1'b1, 2, '0));
+    wait_for(SEEN_SNOOPS, 1, "forward-owned snoop");
+    expect_snoop(0, SNP_FWD_OWNED, 2, 13);
+    answer(13, RIN_FWD_DONE, 2, ST_I);
+    answer(13, RIN_DONE_ACK, 4, ST_I);
+    wait_for(SEEN_RELEASES, 1, "release");
+    check(!trk_free[13], "tracker freed before its speculative read returned");
+    check(comps.size() == 0, "home completion for forwarded data");
+    expect_finish(13, make_dir(1'b1, 4, '0));
+  endtask
+
+  task automatic test_recall_clean_owner();
+    $display("test: recalled owner had dropped a clean copy, so memory is read again");
+    clear_seen();
+    allocate(14, HOP_FETCH_OWNED, 1, make_line(112), 1'b1);
+    lookup(14, 1'b1, make_dir(1'b1, 3, agent_vec_t'(1) << 5));
+    evict(14, 3, 1'b0, ST_E);
+    wait_for(SEEN_SNOOPS, 2, "kill and recall");
+    expect_snoop(0, SNP_KILL, 5, 14);
+    expect_snoop(1, SNP_RECALL, 3, 14);
+    answer(14, RIN_SNOOP_ACK, 5, ST_S);
+    answer(14, RIN_SNOOP_ACK, 3, ST_I);
+    wait_for(SEEN_READS, 1, "memory read after the recall came back empty", 60);
+    check(!rd_drop[14] || reads.size() == 0, "memory read issued while its data would be dropped");
+    expect_comp(14, COMP_FILL, 1, ST_M);
+    check(
+        comps.size() != 0 && reads.size() != 0 && comps[0].cycle > reads[0].cycle + MEMORY_LATENCY - 1,
+        "fill before the second memory read returned");
+    answer(14, RIN_DONE_ACK, 1, ST_I);
+    expect_finish(14, make_dir(1'b1, 1, '0));
+  endtask
+
+  task automatic test_upgrade_not_listed();
+    $display("test: upgrade from an agent that lost its copy is served with data");
+    clear_seen();
+    allocate(0, HOP_UPGRADE, 6, make_line(113), 1'b1);
+    lookup(0, 1'b1, make_dir(1'b0, 0, agent_vec_t'(1) << 2));
+    wait_for(SEEN_SNOOPS, 1, "kill");
+    expect_snoop(0, SNP_KILL, 2, 0);
+    answer(0, RIN_SNOOP_ACK, 2, ST_S);
+    expect_comp(0, COMP_FILL, 6, ST_M);
+    answer(0, RIN_DONE_ACK, 6, ST_I);
+    expect_finish(0, make_dir(1'b1, 6, '0));
+  endtask
+
+  task automatic test_credit_stall();
+    $display("test: snoops wait while the link has no credits");
+    clear_seen();
+    credit_hold = 1'b1;
+    step(PARTNER_CREDITS + 2);
+    allocate(15, HOP_FETCH_OWNED, 0, make_line(114), 1'b1);
+    lookup(15, 1'b1, make_dir(
+           1'b1,
+           6,
+           (agent_vec_t'(1) << 1) | (agent_vec_t'(1) << 2) |
+                                       (agent_vec_t'(1) << 3) | (agent_vec_t'(1) << 4)
+           ));
+    step(20);
+    check(snoops.size() == PARTNER_CREDITS, $sformatf(
+          "%0d snoops sent on %0d credits", snoops.size(), PARTNER_CREDITS));
+    credit_hold = 1'b0;
+    wait_for(SEEN_SNOOPS, 5, "snoops after credits returned");
+    for (int a = 1; a <= 4; a++) begin
+      expect_snoop(a - 1, SNP_KILL, a, 15);
+      answer(15, RIN_SNOOP_ACK, a, ST_S);
+    end
+    expect_snoop(4, SNP_RECALL, 6, 15);
+    send_snoop_data(15, 6, ST_O);
+    expect_comp(15, COMP_FILL, 0, ST_M);
+    answer(15, RIN_DONE_ACK, 0, ST_I);
+    answer(15, RIN_DONE_ACK, 0, ST_I);
+    step(3);
+    check(errors.size() == 1, "second done-ack not reported");
+    errors.delete();
+    expect_finish(15, make_dir(1'b1, 0, '0));
+  endtask
+
+  task automatic test_recover();
+    int unsigned first_write;
+    $display("test: lost directory field recovered by broadcast, owner data written to memory");
+    clear_seen();
+    allocate(3, HOP_FETCH_SHARED, 2, make_line(115), 1'b1);
+    lk_rsp_valid = 1'b1;
+    lk_rsp = '0;
+    lk_rsp.hid = hid_t'(3);
+    lk_rsp.hit = 1'b1;
+    lk_rsp.dir.kind = DIR_SHARED_ALL;
+    lk_rsp.recover = 1'b1;
+    step();
+    lk_rsp_valid = 1'b0;
+    wait_for(SEEN_SNOOPS, NUM_AGENTS, "recover broadcast", 600);
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      expect_snoop(a, SNP_RECOVER, a, 3);
+    end
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      if (a == 5) send_snoop_data(3, a, ST_M);
+      else answer(3, RIN_SNOOP_ACK, a, ST_I);
+    end
+    expect_comp(3, COMP_FILL, 2, ST_E);
+    answer(3, RIN_DONE_ACK, 2, ST_I);
+    wait_for(SEEN_MEM_WRITES, 1, "memory write of the recovered data");
+    check(mem_writes.size() != 0 && mem_writes[0].write.tracker == tracker_t'(3),
+          "memory write for the wrong tracker");
+    check(writes.size() == 0, "entry written before the recovered data reached memory");
+    expect_finish(3, make_dir(1'b1, 2, '0));
+  endtask
+
+  task automatic test_count_owned_evict();
+    int unsigned holders[$];
+    $display("test: fetch-owned in count mode, a counted sharer drops during the broadcast");
+    clear_seen();
+    holders = '{4, 7, 9};
+    allocate(16, HOP_FETCH_OWNED, 1, make_line(116), 1'b1);
+    lookup(16, 1'b1, make_count_dir(1'b0, 0, holders.size()));
+    evict(16, 7, 1'b0, ST_S);
+    wait_for(SEEN_SNOOPS, NUM_AGENTS - 1, "kill-all broadcast", 600);
+    for (int a = 0; a < NUM_AGENTS - 1; a++) begin
+      expect_snoop(a, SNP_KILL_ALL, a < 1 ? a : a + 1, 16);
+    end
+    step(MEMORY_LATENCY);
+    answer(16, RIN_SNOOP_ACK, 4, ST_S);
+    step(3);
+    check(comps.size() == 0, "fill after one of three holders");
+    answer(16, RIN_SNOOP_ACK, 9, ST_S);
+    expect_comp(16, COMP_FILL, 1, ST_M);
+    answer(16, RIN_DONE_ACK, 1, ST_I);
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      if (a != 1 && a != 4 && a != 9) answer(16, RIN_SNOOP_ACK, a, ST_I);
+    end
+    expect_finish(16, make_dir(1'b1, 1, '0));
+  endtask
+
+  task automatic test_forwarder_drops();
+    $display("test: clean owner forwards, then drops its S copy before forward-done arrives");
+    clear_seen();
+    allocate(2, HOP_FETCH_SHARED, 3, make_line(119), 1'b1);
+    lookup(2, 1'b1, make_dir(1'b1, 5, '0));
+    wait_for(SEEN_SNOOPS, 1, "forward snoop");
+    evict(2, 5, 1'b0, ST_S);
+    answer(2, RIN_FWD_DONE, 5, ST_S);
+    answer(2, RIN_DONE_ACK, 3, ST_I);
+    check(comps.size() == 0, "home completion although the owner forwarded");
+    expect_finish(2, make_dir(1'b0, 0, agent_vec_t'(1) << 3));
+  endtask
+
+  task automatic test_read_port_stall();
+    $display("test: stalled read port keeps its grant when a newer decision wants it");
+    clear_seen();
+    rd_ready = 1'b0;
+    allocate(4, HOP_FETCH_SHARED, 1, make_line(120), 1'b0);
+    lookup(4, 1'b0, '0);
+    allocate(5, HOP_FETCH_SHARED, 2, make_line(121), 1'b0);
+    lookup(5, 1'b0, '0);
+    step(3);
+    rd_ready = 1'b1;
+    wait_for(SEEN_READS, 2, "both reads");
+    check(reads.size() == 2 && reads[0].read.tracker == tracker_t'(4),
+          "stalled read overtaken by a newer one");
+    wait_for(SEEN_COMPS, 2, "both fills");
+    answer(4, RIN_DONE_ACK, 1, ST_I);
+    answer(5, RIN_DONE_ACK, 2, ST_I);
+    wait_for(SEEN_RELEASES, 2, "both releases");
+    step(MEMORY_LATENCY + 4);
+    check(trk_free[4] && trk_free[5], "trackers busy after the stalled reads");
+  endtask
+
+  task automatic test_wake_before_park();
+    $display("test: wake between the lookup read and its result sends the lookup again at once");
+    clear_seen();
+    allocate(6, HOP_FETCH_SHARED, 0, make_line(122), 1'b1);
+    lk_rsp_valid = 1'b1;
+    lk_rsp = '0;
+    lk_rsp.hid = hid_t'(6);
+    lk_rsp.park = 1'b1;
+    lk_rsp.wake_seen = 1'b1;
+    step();
+    lk_rsp_valid = 1'b0;
+    wait_for(SEEN_RELOOKS, 1, "relook without a wake pulse", 10);
+    lookup(6, 1'b0, '0);
+    expect_comp(6, COMP_FILL, 0, ST_E);
+    answer(6, RIN_DONE_ACK, 0, ST_I);
+    expect_finish(6, make_dir(1'b1, 0, '0));
+  endtask
+
+  // Every tracker busy at once, with the outbound ports stalling at random
+  task automatic test_all_trackers();
+    int unsigned forwards;
+    int unsigned fills;
+    int unsigned owner;
+    int unsigned requester;
+    bit seen[NUM_TRACKERS];
+    $display("test: every tracker at once under port backpressure");
+    clear_seen();
+    stall_ports = 1'b1;
+    forwards = 0;
+    fills = 0;
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      allocate(t, HOP_FETCH_SHARED, t % NUM_AGENTS, make_line(200 + t), t % 3 != 0);
+    end
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      requester = t % NUM_AGENTS;
+      owner = (requester + 1) % NUM_AGENTS;
+      if (t % 2 == 1) begin
+        lookup(t, 1'b1, make_dir(1'b1, owner, '0));
+        forwards++;
+      end else begin
+        lookup(t, 1'b0, '0);
+        fills++;
+      end
+    end
+    wait_for(SEEN_SNOOPS, forwards, "forward snoops", 2000);
+    foreach (snoops[i]) begin
+      owner = snoops[i].flit.dst;
+      answer(snoops[i].flit.hid, RIN_FWD_DONE, owner, ST_S);
+      answer(snoops[i].flit.hid, RIN_DONE_ACK, snoops[i].flit.requester, ST_I);
+    end
+    wait_for(SEEN_COMPS, fills, "fills", 2000);
+    foreach (comps[i]) begin
+      check(comps[i].comp.state == ST_E && comps[i].comp.tracker % 2 == 0,
+            "fill to the wrong tracker or in the wrong state");
+      answer(comps[i].comp.tracker, RIN_DONE_ACK, comps[i].comp.dst, ST_I);
+    end
+    wait_for(SEEN_RELEASES, NUM_TRACKERS, "releases", 4000);
+    foreach (releases[i]) begin
+      check(!seen[releases[i]], "line released twice");
+      seen[releases[i]] = 1'b1;
+    end
+    stall_ports = 1'b0;
+    step();
+    relk_ready = 1'b1;
+    rd_ready   = 1'b1;
+    comp_ready = 1'b1;
+    wr_ready   = 1'b1;
+    mw_ready   = 1'b1;
+    step(MEMORY_LATENCY + 10);
+    check(trk_free == '1, "trackers still busy");
+    check(errors.size() == 0, "unexpected error event");
+  endtask
+
+  // Count mode exists only in the large build
+  task automatic test_count_upgrade();
+    int unsigned holders[$];
+    $display("test: upgrade in count mode from a counted sharer");
+    clear_seen();
+    holders = '{9, 11, 12, 20, 21, 30};
+    allocate(11, HOP_UPGRADE, 9, make_line(109), 1'b1);
+    lookup(11, 1'b1, make_count_dir(1'b0, 0, holders.size()));
+    wait_for(SEEN_SNOOPS, NUM_AGENTS, "kill-all broadcast", 600);
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      expect_snoop(a, SNP_KILL_ALL, a, 11);
+    end
+    step(MEMORY_LATENCY);
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      if (!(a inside {holders}) && a < 16) answer(11, RIN_SNOOP_ACK, a, ST_I);
+    end
+    for (int h = 1; h < holders.size(); h++) begin
+      answer(11, RIN_SNOOP_ACK, holders[h], ST_S);
+    end
+    step(3);
+    check(comps.size() == 0, "completion before the upgrader answered");
+    answer(11, RIN_SNOOP_ACK, 9, ST_S);
+    expect_comp(11, COMP_FILL, 9, ST_M);
+    answer(11, RIN_DONE_ACK, 9, ST_I);
+    step(3);
+    check(writes.size() == 0, "entry written before every broadcast answer");
+    for (int a = 16; a < NUM_AGENTS; a++) begin
+      if (!(a inside {holders})) answer(11, RIN_SNOOP_ACK, a, ST_I);
+    end
+    expect_finish(11, make_dir(1'b1, 9, '0));
+  endtask
+
+  task automatic test_count_stale();
+    $display("test: count larger than the real holders, completion after every answer");
+    clear_seen();
+    allocate(17, HOP_FETCH_OWNED, 0, make_line(123), 1'b1);
+    lookup(17, 1'b1, make_count_dir(1'b0, 0, 3));
+    wait_for(SEEN_SNOOPS, NUM_AGENTS - 1, "kill-all broadcast", 600);
+    step(MEMORY_LATENCY);
+    for (int a = 1; a < NUM_AGENTS; a++) begin
+      answer(17, RIN_SNOOP_ACK, a, (a == 3 || a == 4) ? ST_S : ST_I);
+    end
+    expect_comp(17, COMP_FILL, 0, ST_M);
+    answer(17, RIN_DONE_ACK, 0, ST_I);
+    expect_finish(17, make_dir(1'b1, 0, '0));
+  endtask
+
+  task automatic test_count_drop_before_decision();
+    $display("test: counted sharer drop absorbed before the lookup result");
+    clear_seen();
+    allocate(18, HOP_FETCH_SHARED, 9, make_line(124), 1'b1);
+    evict(18, 2, 1'b0, ST_S);
+    lookup(18, 1'b1, make_count_dir(1'b0, 0, 5));
+    expect_comp(18, COMP_FILL, 9, ST_S);
+    answer(18, RIN_DONE_ACK, 9, ST_I);
+    expect_finish(18, make_count_dir(1'b0, 0, 5));
+  endtask
+
+  task automatic test_pointer_overflow();
+    agent_vec_t sharers;
+    sf_dir_t expected;
+    $display("test: fifth sharer moves the entry to count mode");
+    clear_seen();
+    sharers = (agent_vec_t'(1) << 1) | (agent_vec_t'(1) << 2) | (agent_vec_t'(1) << 3) |
+        (agent_vec_t'(1) << 4);
+    allocate(12, HOP_FETCH_SHARED, 8, make_line(110), 1'b1);
+    lookup(12, 1'b1, make_dir(1'b0, 0, sharers));
+    expect_comp(12, COMP_FILL, 8, ST_S);
+    answer(12, RIN_DONE_ACK, 8, ST_I);
+    expected = make_count_dir(1'b0, 0, 5);
+    expect_finish(12, expected);
+  endtask
+
+  initial begin
+    cycle = 0;
+    failures = 0;
+    rst_n = 1'b0;
+    link_up = 1'b0;
+    relk_ready = 1'b1;
+    wr_ready = 1'b1;
+    rd_ready = 1'b1;
+    mw_ready = 1'b1;
+    comp_ready = 1'b1;
+    credit_hold = 1'b0;
+    stall_ports = 1'b0;
+    idle_inputs();
+    step(4);
+    rst_n = 1'b1;
+    step(3);
+    link_up = 1'b1;
+    step(PARTNER_CREDITS + 2);
+
+    test_shared_alone();
+    test_shared_forward();
+    test_shared_forward_clean();
+    test_read_latency();
+    test_owned_recall();
+    test_upgrade_in_place();
+    test_upgrade_from_owner();
+    test_forward_flush_race();
+    test_absorb_before_decision();
+    test_requester_drop_before_write();
+    test_drop_at_release();
+    test_park_and_relook();
+    test_unowed_answer();
+    test_owned_forward();
+    test_recall_clean_owner();
+    test_upgrade_not_listed();
+    test_credit_stall();
+    test_recover();
+    test_forwarder_drops();
+    test_read_port_stall();
+    test_wake_before_park();
+    test_all_trackers();
+    if (SF_POINTER_MODE) begin
+      test_count_upgrade();
+      test_pointer_overflow();
+      test_count_owned_evict();
+      test_count_stale();
+      test_count_drop_before_decision();
+    end
+
+    step(10);
+    check(trk_free == '1, "trackers busy at the end");
+    if (failures != 0) begin
+      $fatal(1, "%0d checks failed", failures);
+    end
+    $display("%0d cycles", cycle);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,131 @@
+// Snoop issue: a queue of snoop jobs, sent as one flit per target a cycle.
+// The head job sits in a register and loses its lowest target bit with every
+// flit, and the next job is loaded in the cycle its last flit goes, so
+// back-to-back jobs leave without a gap. A job that reaches an idle unit skips
+// the queue. Flits go only while the link is up and a credit is held.
+module sph_snoop
+  import sph_cfg_pkg::*;
+  import sph_pkg::*;
+#(
+    parameter int unsigned QUEUE_DEPTH = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic link_up_i,
+
+    input  logic     job_valid_i,
+    output logic     job_ready_o,
+    input  snp_job_t job_i,
+
+    output logic      snp_valid_o,
+    output snp_flit_t snp_flit_o,
+    input  logic      snp_credit_i
+);
+
+  `include "sph_assert.svh"
+
+  localparam int unsigned JOB_W = $bits(snp_job_t);
+  localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
+
+  logic                      head_valid_q;
+  snp_job_t                  head_q;
+  logic       [CREDIT_W-1:0] credit_q;
+  logic                      queue_full;
+  logic                      queue_empty;
+  logic                      queue_push;
+  logic                      queue_pop;
+  logic       [   JOB_W-1:0] queue_data;
+  logic       [ COUNT_W-1:0] queue_count;
+  snp_job_t                  queue_head;
+  agent_vec_t                lowest;
+  agent_vec_t                remaining;
+  agent_t                    destination;
+  logic                      send;
+  logic                      advance;
+  logic                      bypass;
+
+  // Next target
+  assign lowest = head_q.targets & (~head_q.targets + 1'b1);
+  assign remaining = head_q.targets & ~lowest;
+
+  always_comb begin
+    destination = '0;
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      if (lowest[a]) begin
+        destination = agent_t'(a);
+      end
+    end
+  end
+
+  assign send = head_valid_q && link_up_i && (credit_q != '0);
+  assign advance = !head_valid_q || (send && remaining == '0);
+
+  // Job queue
+  assign job_ready_o = !queue_full;
+  assign bypass = advance && queue_empty && job_valid_i;
+  assign queue_push = job_valid_i && job_ready_o && !bypass;
+  assign queue_pop = advance && !queue_empty;
+  assign queue_head = snp_job_t'(queue_data);
+
+  sph_fifo #(
+      .WIDTH(JOB_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (queue_push),
+      .data_i (job_i),
+      .full_o (queue_full),
+      .pop_i  (queue_pop),
+      .data_o (queue_data),
+      .empty_o(queue_empty),
+      .count_o(queue_count)
+  );
+
+  // Head job
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+      head_q <= '0;
+    end else if (advance) begin
+      head_valid_q <= queue_pop || bypass;
+      if (queue_pop) begin
+        head_q <= queue_head;
+      end else if (bypass) begin
+        head_q <= job_i;
+      end
+    end else if (send) begin
+      head_q.targets <= remaining;
+    end
+  end
+
+  // Link credits restart from zero at link-up
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= '0;
+    end else if (!link_up_i) begin
+      credit_q <= '0;
+    end else begin
+      credit_q <= credit_q + CREDIT_W'(snp_credit_i) - CREDIT_W'(send);
+    end
+  end
+
+  assign snp_valid_o = send;
+  assign snp_flit_o = '{
+          op: head_q.op,
+          dst: destination,
+          hid: head_q.hid,
+          line: head_q.line,
+          requester: head_q.requester,
+          requester_txn: head_q.requester_txn
+      };
+
+  `SPH_ASSERT(job_has_target_a, job_valid_i |-> job_i.targets != '0, clk_i, rst_ni)
+  `SPH_ASSERT(head_has_target_a, head_valid_q |-> head_q.targets != '0, clk_i, rst_ni)
+  `SPH_ASSERT_STABLE(job_stable_a, job_valid_i, job_ready_o, job_i, clk_i, rst_ni)
+  `SPH_ASSERT(credit_no_wrap_a, !(snp_credit_i && !send && credit_q == '1), clk_i, rst_ni)
+  `SPH_ASSERT(credit_only_when_up_a, !link_up_i |-> !snp_credit_i, clk_i, rst_ni)
+  `SPH_ASSERT_KNOWN(snp_valid_known_a, snp_valid_o, clk_i, rst_ni)
+  `SPH_ASSERT(queue_count_a, queue_count <= COUNT_W'(QUEUE_DEPTH), clk_i, rst_ni)
+
+endmodule

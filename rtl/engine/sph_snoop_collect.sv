@@ -1,0 +1,100 @@
+// Snoop answers owed to one home id, and holder answers for count mode
+module sph_snoop_collect
+  import sph_cfg_pkg::*;
+  import sph_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic       load_i,
+    input agent_vec_t owed_i,
+    input agent_vec_t must_i,
+    input agent_vec_t counted_i,
+    input agent_cnt_t holders_needed_i,
+
+    // Response link and data link answers
+    input  logic   rsp_valid_i,
+    input  agent_t rsp_agent_i,
+    input  logic   rsp_holder_i,
+    output logic   rsp_expected_o,
+    input  logic   data_valid_i,
+    input  agent_t data_agent_i,
+    output logic   data_expected_o,
+
+    input  logic   evict_valid_i,
+    input  agent_t evict_agent_i,
+    output logic   evict_owes_o,
+
+    output agent_vec_t owed_o,
+    output logic       needed_in_o,
+    output logic       all_in_o
+);
+
+  `include "sph_assert.svh"
+
+  logic holder_rsp;
+  logic holder_evict;
+  logic both_same_agent;
+  agent_vec_t owed_q, owed_d, owed_base;
+  agent_vec_t must_q, must_d;
+  agent_vec_t counted_q, counted_d, counted_base;
+  agent_cnt_t needed_q, needed_d;
+  agent_cnt_t holders_q, holders_d, holders_base;
+
+  // A load and an eviction can meet in the decision cycle
+  assign owed_base = load_i ? owed_i : owed_q;
+  assign counted_base = load_i ? counted_i : counted_q;
+  assign holders_base = load_i ? '0 : holders_q;
+
+  assign rsp_expected_o = owed_base[rsp_agent_i];
+  assign data_expected_o = owed_base[data_agent_i] && !(both_same_agent && rsp_expected_o);
+  assign evict_owes_o = owed_base[evict_agent_i];
+  assign both_same_agent = rsp_valid_i && data_valid_i && (rsp_agent_i == data_agent_i);
+
+  // An eviction from an owing counted sharer stands for its holder answer
+  assign holder_rsp = rsp_valid_i && rsp_expected_o && rsp_holder_i && counted_base[rsp_agent_i];
+  assign holder_evict = evict_valid_i && evict_owes_o && counted_base[evict_agent_i];
+
+  always_comb begin
+    owed_d = owed_base;
+    counted_d = counted_base;
+    must_d = load_i ? must_i : must_q;
+    needed_d = load_i ? holders_needed_i : needed_q;
+
+    if (rsp_valid_i && rsp_expected_o) begin
+      owed_d[rsp_agent_i] = 1'b0;
+    end
+    if (data_valid_i && data_expected_o) begin
+      owed_d[data_agent_i] = 1'b0;
+    end
+    if (holder_evict) begin
+      counted_d[evict_agent_i] = 1'b0;
+    end
+    holders_d = holders_base + agent_cnt_t'(holder_rsp) + agent_cnt_t'(holder_evict);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+      must_q <= '0;
+      counted_q <= '0;
+      needed_q <= '0;
+      holders_q <= '0;
+    end else begin
+      owed_q <= owed_d;
+      must_q <= must_d;
+      counted_q <= counted_d;
+      needed_q <= needed_d;
+      holders_q <= holders_d;
+    end
+  end
+
+  assign owed_o = owed_q;
+  assign all_in_o = (owed_q == '0);
+  assign needed_in_o = ((owed_q & must_q) == '0) && (holders_q >= needed_q || all_in_o);
+
+  `SPH_ASSERT(load_quiet_a, load_i |-> owed_q == '0, clk_i, rst_ni)
+  `SPH_ASSERT(owed_only_falls_a, load_i || ((owed_d & ~owed_q) == '0), clk_i, rst_ni)
+  `SPH_ASSERT(holders_bounded_a, holders_q <= agent_cnt_t'(NUM_AGENTS), clk_i, rst_ni)
+
+endmodule
