@@ -117,8 +117,8 @@ module sph_ingress
   logic lane_r_pop, lane_e_pop;
   logic new_avail, res_avail, take_new, take_res;
   tracker_t new_tracker, res_tracker;
-  logic refuse_valid, io_refuse, res_use_valid, io_res_use;
-  agent_t refuse_agent, res_use_agent;
+  logic retry_sent, io_refuse, res_use_valid, io_res_use;
+  agent_t res_use_agent;
   agent_vec_t res_held;
   logic io_res_held;
 
@@ -262,8 +262,6 @@ module sph_ingress
       .res_tracker_i        (res_tracker),
       .take_new_o           (take_new),
       .take_res_o           (take_res),
-      .refuse_valid_o       (refuse_valid),
-      .refuse_agent_o       (refuse_agent),
       .io_refuse_o          (io_refuse),
       .res_held_i           (res_held),
       .io_res_held_i        (io_res_held),
@@ -288,7 +286,7 @@ module sph_ingress
       .spec_ready_i         (spec_ready_i),
       .retry_valid_o        (retry_valid),
       .retry_o              (retry_flit),
-      .retry_pop_i          (ctl_load && ctl_grant[0]),
+      .retry_pop_i          (retry_sent),
       .err_valid_o          (r_err_valid),
       .err_o                (r_err)
   );
@@ -303,8 +301,8 @@ module sph_ingress
       .res_tracker_o  (res_tracker),
       .take_new_i     (take_new),
       .take_res_i     (take_res),
-      .refuse_valid_i (refuse_valid),
-      .refuse_agent_i (refuse_agent),
+      .refuse_valid_i (retry_sent),
+      .refuse_agent_i (retry_flit.dst),
       .io_refuse_i    (io_refuse),
       .res_held_o     (res_held),
       .io_res_held_o  (io_res_held),
@@ -398,6 +396,10 @@ module sph_ingress
   // Control stream
   assign ctl_request = {resend_valid, dropack_valid, retry_valid};
   assign ctl_load = ctl_any && (!ctl_valid_o || ctl_ready_i);
+
+  // A refusal counts towards a resend grant only once its retry has left, so
+  // the grant never goes out ahead of the retry it answers
+  assign retry_sent = ctl_load && ctl_grant[0];
 
   sph_rr_arb #(
       .N(NUM_CTL_SOURCES)

@@ -36,8 +36,6 @@ module sph_ingress_lane_r
     input  tracker_t   res_tracker_i,
     output logic       take_new_o,
     output logic       take_res_o,
-    output logic       refuse_valid_o,
-    output agent_t     refuse_agent_o,
     output logic       io_refuse_o,
     input  agent_vec_t res_held_i,
     input  logic       io_res_held_i,
@@ -216,8 +214,6 @@ module sph_ingress_lane_r
 
   assign res_use_valid_o = link_take_res;
   assign res_use_agent_o = head_i.src;
-  assign refuse_valid_o = link_retry;
-  assign refuse_agent_o = head_i.src;
 
   assign hz_search_valid_o = take_alloc;
   assign hz_search_line_o = take_req.line;
