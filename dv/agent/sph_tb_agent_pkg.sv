@@ -1,0 +1,779 @@
+// Knobs, line data pattern and behaviour of the testbench caching agents
+package sph_tb_agent_pkg;
+
+  import sph_cfg_pkg::*;
+  import sph_pkg::*;
+
+  `include "sph_model_dpi.svh"
+
+  localparam int unsigned WORDS_PER_LINE = 8;
+  localparam int unsigned WORDS_PER_BEAT = WORDS_PER_LINE / BEATS_PER_LINE;
+
+  typedef struct {
+    bit              enable;
+    longint unsigned line_base;
+    int unsigned     line_stride;
+    int unsigned     line_count;
+    int unsigned     max_outstanding;
+    int unsigned     pct_load;
+    int unsigned     pct_store;
+    int unsigned     pct_evict;
+    int unsigned     think_max;
+    int unsigned     capacity;
+  } agent_knobs_t;
+
+  function automatic agent_knobs_t default_knobs();
+    agent_knobs_t knobs;
+    knobs.enable = 1'b0;
+    knobs.line_base = 0;
+    knobs.line_stride = 1 << SLICE_BITS;
+    knobs.line_count = 16;
+    knobs.max_outstanding = 8;
+    knobs.pct_load = 50;
+    knobs.pct_store = 30;
+    knobs.pct_evict = 10;
+    knobs.think_max = 4;
+    knobs.capacity = 8;
+    return knobs;
+  endfunction
+
+  // Word 0 is the version, word 1 the line address, the rest come from the model
+  function automatic logic [63:0] pattern_word(longint unsigned line, longint unsigned version,
+                                               int unsigned word);
+    if (word == 0) return version;
+    if (word == 1) return line;
+    return sph_model_word(longint'(line), longint'(version), int'(word));
+  endfunction
+
+  // Word w of the line sits in beat w / 4, bits 64 * (w % 4) upwards
+  function automatic data_t pattern_beat(longint unsigned line, longint unsigned version,
+                                         int unsigned beat);
+    data_t data;
+    for (int unsigned w = 0; w < WORDS_PER_BEAT; w++) begin
+      data[64*w+:64] = pattern_word(line, version, beat * WORDS_PER_BEAT + w);
+    end
+    return data;
+  endfunction
+
+  // Returns the version held in a line, or sets bad when a word does not fit the pattern
+  function automatic longint unsigned pattern_decode(longint unsigned line, data_t beat0,
+                                                     data_t beat1, output bit bad);
+    longint unsigned version;
+    data_t expect0;
+    data_t expect1;
+    version = beat0[63:0];
+    expect0 = pattern_beat(line, version, 0);
+    expect1 = pattern_beat(line, version, 1);
+    bad = (beat0 !== expect0) || (beat1 !== expect1);
+    return version;
+  endfunction
+
+  localparam longint unsigned AGENT_TIMEOUT_CYCLES = 20000;
+  localparam int unsigned AGENT_TXNS = 1 << TXN_W;
+  localparam longint unsigned AGENT_SWEEP_PERIOD = 256;
+
+  typedef enum int {
+    PENDING_NONE,
+    PENDING_FETCH_SHARED,
+    PENDING_FETCH_OWNED,
+    PENDING_UPGRADE,
+    PENDING_DROP,
+    PENDING_FLUSH
+  } pending_e;
+
+  typedef enum int {
+    FOLLOW_NONE,
+    FOLLOW_LOAD,
+    FOLLOW_STORE
+  } follow_e;
+
+  typedef enum int {
+    OPERATION_LOAD,
+    OPERATION_STORE,
+    OPERATION_EVICT
+  } operation_e;
+
+  typedef struct {
+    int              id;
+    operation_e      kind;
+    longint unsigned line;
+  } operation_t;
+
+  // Stable state and the one transaction a line may have
+  class agent_line_c;
+    longint unsigned line;
+    state_e          state = ST_I;
+    longint unsigned version;
+    pending_e        op = PENDING_NONE;
+    txn_t            txn;
+    bit              retried;
+    bit              resent;
+    bit              timed_out;
+    bit              acking;
+    longint unsigned issued;
+    follow_e         follow = FOLLOW_NONE;
+    int              directed = -1;
+
+    function new(longint unsigned address);
+      line = address;
+    endfunction
+  endclass
+
+  // Behavioural private cache with a stable state and at most one transaction per line
+  class agent_core_c;
+    int unsigned id;
+
+    agent_knobs_t knobs = default_knobs();
+
+    int unsigned loads_done;
+    int unsigned stores_done;
+    int unsigned evicts_done;
+    int unsigned retries_seen;
+    int unsigned resends_seen;
+    int unsigned snoops_seen;
+
+    agent_line_c lines[longint unsigned];
+    bit txn_busy[AGENT_TXNS];
+    int unsigned txn_next;
+    int unsigned outstanding;
+    int unsigned grants_held;
+    int unsigned think;
+    longint unsigned cycle;
+
+    longint unsigned retry_q[$];
+    longint unsigned held_list[$];
+    snp_flit_t parked_q[$];
+    operation_t directed_q[$];
+    bit directed_blocking[int];
+    bit directed_done[int];
+    int directed_next;
+
+    req_flit_t req_q[$];
+    rsp_in_flit_t rsp_q[$];
+    longint unsigned ack_line_q[$];
+    dat_in_flit_t dat_q[$];
+    dat_out_flit_t fwd_q[$];
+
+    bit beat0_valid;
+    dat_out_flit_t beat0_flit;
+
+    // Line records
+
+    function agent_line_c line_find(longint unsigned line);
+      if (lines.exists(line)) return lines[line];
+      return null;
+    endfunction
+
+    function agent_line_c line_get(longint unsigned line);
+      agent_line_c record;
+      if (lines.exists(line)) return lines[line];
+      record = new(line);
+      lines[line] = record;
+      return record;
+    endfunction
+
+    // A line stays busy until the done-ack of its completion has left
+    function bit line_busy(longint unsigned line);
+      agent_line_c record = line_find(line);
+      return record != null && (record.op != PENDING_NONE || record.acking);
+    endfunction
+
+    function bit is_owner(state_e state);
+      return state == ST_M || state == ST_O || state == ST_E;
+    endfunction
+
+    function void set_state(agent_line_c record, state_e state);
+      if (record.state == state) return;
+      if (record.state == ST_I) begin
+        held_list.push_back(record.line);
+      end else if (state == ST_I) begin
+        foreach (held_list[i]) begin
+          if (held_list[i] == record.line) begin
+            held_list.delete(i);
+            break;
+          end
+        end
+      end
+      record.state = state;
+      sph_model_set_state(int'(id), longint'(record.line), int'(state));
+    endfunction
+
+    // Outbound flits
+
+    function void send_request(req_op_e op, agent_line_c record, bit resend);
+      req_flit_t flit;
+      flit = '0;
+      flit.op = op;
+      flit.src = agent_t'(id);
+      flit.txn = record.txn;
+      flit.resend = resend;
+      flit.line = line_addr_t'(record.line);
+      req_q.push_back(flit);
+    endfunction
+
+    function void send_response(rin_op_e op, hid_t hid, state_e state);
+      rsp_in_flit_t flit;
+      flit.op = op;
+      flit.src = agent_t'(id);
+      flit.hid = hid;
+      flit.state = state;
+      rsp_q.push_back(flit);
+      ack_line_q.push_back('0);
+    endfunction
+
+    function void send_done_ack(agent_line_c record, hid_t hid);
+      rsp_in_flit_t flit;
+      flit.op = RIN_DONE_ACK;
+      flit.src = agent_t'(id);
+      flit.hid = hid;
+      flit.state = ST_I;
+      rsp_q.push_back(flit);
+      ack_line_q.push_back(record.line);
+      record.acking = 1'b1;
+    endfunction
+
+    function void response_sent();
+      rsp_in_flit_t flit = rsp_q.pop_front();
+      longint unsigned line = ack_line_q.pop_front();
+      agent_line_c record;
+      if (flit.op != RIN_DONE_ACK) return;
+      record = line_find(line);
+      if (record != null) record.acking = 1'b0;
+    endfunction
+
+    function void send_data(din_op_e op, agent_line_c record, txn_t txn, hid_t hid,
+                                      state_e state);
+      dat_in_flit_t flit;
+      flit.op = op;
+      flit.src = agent_t'(id);
+      flit.txn = txn;
+      flit.hid = hid;
+      flit.state = state;
+      flit.line = line_addr_t'(record.line);
+      for (int unsigned beat = 0; beat < BEATS_PER_LINE; beat++) begin
+        flit.beat = beat[0];
+        flit.data = pattern_beat(record.line, record.version, beat);
+        dat_q.push_back(flit);
+      end
+    endfunction
+
+    function void send_forward(agent_line_c record, snp_flit_t snoop, state_e state);
+      dat_out_flit_t flit;
+      flit.op = DOUT_FORWARD;
+      flit.dst = snoop.requester;
+      flit.txn = snoop.requester_txn;
+      flit.hid = snoop.hid;
+      flit.state = state;
+      flit.line = line_addr_t'(record.line);
+      for (int unsigned beat = 0; beat < BEATS_PER_LINE; beat++) begin
+        flit.beat = beat[0];
+        flit.data = pattern_beat(record.line, record.version, beat);
+        fwd_q.push_back(flit);
+      end
+    endfunction
+
+    // Transactions
+
+    function bit txn_available();
+      for (int unsigned i = 0; i < AGENT_TXNS; i++) begin
+        if (!txn_busy[i]) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function txn_t txn_alloc();
+      for (int unsigned i = 0; i < AGENT_TXNS; i++) begin
+        int unsigned candidate = (txn_next + i) % AGENT_TXNS;
+        if (!txn_busy[candidate]) begin
+          txn_busy[candidate] = 1'b1;
+          txn_next = (candidate + 1) % AGENT_TXNS;
+          return txn_t'(candidate);
+        end
+      end
+      $fatal(1, "agent %0d: no free transaction id", id);
+      return '0;
+    endfunction
+
+    function void open_transaction(agent_line_c record, pending_e op, follow_e follow,
+                                             int directed);
+      record.op = op;
+      record.txn = txn_alloc();
+      record.retried = 1'b0;
+      record.resent = 1'b0;
+      record.timed_out = 1'b0;
+      record.issued = cycle;
+      record.follow = follow;
+      record.directed = directed;
+      outstanding++;
+    endfunction
+
+    function void issue_request(agent_line_c record, pending_e op, follow_e follow,
+                                          int directed);
+      open_transaction(record, op, follow, directed);
+      unique case (op)
+        PENDING_FETCH_SHARED: send_request(REQ_FETCH_SHARED, record, 1'b0);
+        PENDING_FETCH_OWNED:  send_request(REQ_FETCH_OWNED, record, 1'b0);
+        default:         send_request(REQ_UPGRADE, record, 1'b0);
+      endcase
+    endfunction
+
+    // S and E drop without data, M and O flush with it. The copy counts as gone from here on.
+    function void issue_evict(agent_line_c record, int directed);
+      if (record.state == ST_S || record.state == ST_E) begin
+        open_transaction(record, PENDING_DROP, FOLLOW_NONE, directed);
+        send_request(REQ_DROP, record, 1'b0);
+      end else begin
+        open_transaction(record, PENDING_FLUSH, FOLLOW_NONE, directed);
+        send_data(DIN_FLUSH, record, record.txn, '0, record.state);
+      end
+      set_state(record, ST_I);
+    endfunction
+
+    function void directed_finish(int id);
+      if (id < 0) return;
+      if (directed_blocking.exists(id)) begin
+        directed_blocking.delete(id);
+        directed_done[id] = 1'b1;
+      end
+    endfunction
+
+    function void do_load(agent_line_c record);
+      sph_model_check_data(int'(id), longint'(record.line), longint'(record.version));
+      loads_done++;
+    endfunction
+
+    function void do_store(agent_line_c record);
+      if (record.state == ST_E) set_state(record, ST_M);
+      if (record.state != ST_M) begin
+        $error("agent %0d line 0x%0h: store in state %s", id, record.line,
+               record.state.name());
+      end
+      record.version = $unsigned(sph_model_store(int'(id), longint'(record.line)));
+      stores_done++;
+    endfunction
+
+    function void close_transaction(agent_line_c record);
+      int directed = record.directed;
+      follow_e follow = record.follow;
+      txn_busy[record.txn] = 1'b0;
+      record.op = PENDING_NONE;
+      record.follow = FOLLOW_NONE;
+      record.directed = -1;
+      outstanding--;
+      if (follow == FOLLOW_LOAD) loads_done++;
+      if (follow == FOLLOW_STORE) do_store(record);
+      directed_finish(directed);
+    endfunction
+
+    // Capacity evictions pick a random idle held line
+    function void make_room(longint unsigned keep);
+      if (!knobs.enable || knobs.capacity == 0) return;
+      for (int attempt = 0; attempt < 16 && held_list.size() > knobs.capacity; attempt++) begin
+        longint unsigned line = held_list[$urandom_range(held_list.size() - 1, 0)];
+        if (line != keep && !line_busy(line) && txn_available()) issue_evict(line_find(line), -1);
+      end
+    endfunction
+
+    function longint unsigned pool_line();
+      return knobs.line_base +
+          longint'($urandom_range(knobs.line_count - 1, 0)) * knobs.line_stride;
+    endfunction
+
+    // Inbound responses
+
+    function void take_response(rsp_out_flit_t flit);
+      longint unsigned line = longint'(flit.line);
+      agent_line_c record = line_find(line);
+
+      if (flit.op == ROUT_RESEND) begin
+        resends_seen++;
+        grants_held++;
+        return;
+      end
+
+      if (record == null || record.op == PENDING_NONE || record.txn != flit.txn) begin
+        $error("agent %0d line 0x%0h: %s for txn %0d with no matching transaction", id,
+               line, flit.op.name(), flit.txn);
+        return;
+      end
+
+      unique case (flit.op)
+        ROUT_RETRY: begin
+          retries_seen++;
+          if (record.op == PENDING_DROP || record.op == PENDING_FLUSH) begin
+            $error("agent %0d line 0x%0h: eviction refused", id, line);
+          end else if (record.retried || record.resent) begin
+            $error("agent %0d line 0x%0h: %s refused twice", id, line, record.op.name());
+          end else begin
+            record.retried = 1'b1;
+            retry_q.push_back(line);
+          end
+        end
+
+        ROUT_UPGRADED: begin
+          if (record.op != PENDING_UPGRADE || record.retried) begin
+            $error("agent %0d line 0x%0h: upgraded answers %s", id, line, record.op.name());
+          end else if (record.state != ST_S && record.state != ST_O) begin
+            $error("agent %0d line 0x%0h: upgraded without a copy (state %s)", id, line,
+                   record.state.name());
+          end
+          set_state(record, ST_M);
+          send_done_ack(record, flit.hid);
+          close_transaction(record);
+        end
+
+        ROUT_DROP_ACK: begin
+          if (record.op != PENDING_DROP && record.op != PENDING_FLUSH) begin
+            $error("agent %0d line 0x%0h: drop-ack answers %s", id, line, record.op.name());
+          end
+          evicts_done++;
+          close_transaction(record);
+          release_held(line);
+        end
+
+        default: ;
+      endcase
+    endfunction
+
+    // Answers held during the eviction go out as no copy once its ack is in
+    function void release_held(longint unsigned line);
+      for (int i = 0; i < parked_q.size();) begin
+        if (longint'(parked_q[i].line) == line) begin
+          send_response(RIN_SNOOP_ACK, parked_q[i].hid, ST_I);
+          parked_q.delete(i);
+        end else begin
+          i++;
+        end
+      end
+    endfunction
+
+    // Inbound data
+
+    function void take_data_beat(dat_out_flit_t flit);
+      if (!flit.beat) begin
+        if (beat0_valid) $error("agent %0d: data beat 0 without beat 1", id);
+        beat0_valid = 1'b1;
+        beat0_flit = flit;
+        return;
+      end
+      if (!beat0_valid || beat0_flit.line != flit.line || beat0_flit.txn != flit.txn ||
+          beat0_flit.op != flit.op) begin
+        $error("agent %0d line 0x%0h: data beat 1 without its beat 0", id, flit.line);
+        beat0_valid = 1'b0;
+        return;
+      end
+      beat0_valid = 1'b0;
+      take_completion(beat0_flit, flit.data);
+    endfunction
+
+    function void take_completion(dat_out_flit_t flit, data_t beat1);
+      longint unsigned line = longint'(flit.line);
+      agent_line_c record = line_find(line);
+      longint unsigned version;
+      bit bad;
+
+      if (flit.op == DOUT_ATOMIC_OLD || record == null || record.txn != flit.txn ||
+          !(record.op inside {PENDING_FETCH_SHARED, PENDING_FETCH_OWNED, PENDING_UPGRADE}) || record.retried) begin
+        $error("agent %0d line 0x%0h: %s for txn %0d with no matching request", id, line,
+               flit.op.name(), flit.txn);
+        return;
+      end
+
+      version = pattern_decode(line, flit.data, beat1, bad);
+      if (bad) begin
+        $error("agent %0d line 0x%0h: %s data does not fit the pattern (version %0d)", id,
+               line, flit.op.name(), version);
+      end
+      sph_model_check_data(int'(id), longint'(line), longint'(version));
+
+      if (record.op != PENDING_FETCH_SHARED ? flit.state != ST_M :
+          flit.op == DOUT_FORWARD ? flit.state != ST_S : !(flit.state inside {ST_S, ST_E})) begin
+        $error("agent %0d line 0x%0h: %s granted %s for %s", id, line, flit.op.name(),
+               flit.state.name(), record.op.name());
+      end
+
+      record.version = version;
+      set_state(record, flit.state);
+      send_done_ack(record, flit.hid);
+      close_transaction(record);
+      make_room(line);
+    endfunction
+
+    // Snoops are answered from the stable state whatever the line has pending
+
+    function void take_snoop(snp_flit_t snoop);
+      longint unsigned line = longint'(snoop.line);
+      agent_line_c record = line_get(line);
+      state_e state = record.state;
+
+      snoops_seen++;
+      if (record.op == PENDING_DROP || record.op == PENDING_FLUSH) begin
+        parked_q.push_back(snoop);
+        return;
+      end
+
+      unique case (snoop.op)
+        SNP_FWD_SHARED: begin
+          if (is_owner(state)) begin
+            send_forward(record, snoop, ST_S);
+            set_state(record, state == ST_E ? ST_S : ST_O);
+            send_response(RIN_FWD_DONE, snoop.hid, record.state);
+          end else begin
+            send_response(RIN_SNOOP_ACK, snoop.hid, state);
+          end
+        end
+
+        SNP_FWD_OWNED: begin
+          set_state(record, ST_I);
+          if (is_owner(state)) begin
+            send_forward(record, snoop, ST_M);
+            send_response(RIN_FWD_DONE, snoop.hid, ST_I);
+          end else begin
+            send_response(RIN_SNOOP_ACK, snoop.hid, state);
+          end
+        end
+
+        SNP_KILL, SNP_KILL_ALL: begin
+          set_state(record, ST_I);
+          send_response(RIN_SNOOP_ACK, snoop.hid, state);
+        end
+
+        SNP_RECALL, SNP_RECOVER: begin
+          set_state(record, ST_I);
+          if (is_owner(state)) send_data(DIN_SNOOP_DATA, record, '0, snoop.hid, state);
+          else send_response(RIN_SNOOP_ACK, snoop.hid, state);
+        end
+
+        SNP_COPY: begin
+          if (is_owner(state)) send_data(DIN_SNOOP_DATA, record, '0, snoop.hid, state);
+          else send_response(RIN_SNOOP_ACK, snoop.hid, state);
+        end
+
+        default: begin
+          $error("agent %0d line 0x%0h: unknown snoop %0d", id, line, snoop.op);
+          send_response(RIN_SNOOP_ACK, snoop.hid, state);
+        end
+      endcase
+    endfunction
+
+    // Operations, random or directed; each returns 0 when it cannot start yet
+
+    function bit start_operation(operation_e kind, longint unsigned line, int directed,
+                                           bit limited);
+      agent_line_c record = line_get(line);
+      bit room = txn_available() && (!limited || outstanding < knobs.max_outstanding);
+      if (line_busy(line)) return 1'b0;
+
+      unique case (kind)
+        OPERATION_LOAD: begin
+          if (record.state != ST_I) begin
+            do_load(record);
+            directed_finish(directed);
+          end else if (room) begin
+            issue_request(record, PENDING_FETCH_SHARED, FOLLOW_LOAD, directed);
+          end else begin
+            return 1'b0;
+          end
+        end
+
+        OPERATION_STORE: begin
+          if (record.state == ST_M || record.state == ST_E) begin
+            do_store(record);
+            directed_finish(directed);
+          end else if (!room) begin
+            return 1'b0;
+          end else if (record.state == ST_I) begin
+            issue_request(record, PENDING_FETCH_OWNED, FOLLOW_STORE, directed);
+          end else begin
+            issue_request(record, PENDING_UPGRADE, FOLLOW_STORE, directed);
+          end
+        end
+
+        default: begin
+          if (record.state == ST_I) begin
+            directed_finish(directed);
+          end else if (room) begin
+            issue_evict(record, directed);
+          end else begin
+            return 1'b0;
+          end
+        end
+      endcase
+      return 1'b1;
+    endfunction
+
+    function bit directed_waiting(longint unsigned line);
+      foreach (directed_q[i]) begin
+        if (directed_q[i].line == line) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Directed operations keep their order per line
+    function void run_directed();
+      bit blocked[longint unsigned];
+      for (int i = 0; i < directed_q.size();) begin
+        operation_t operation = directed_q[i];
+        if (!blocked.exists(operation.line) &&
+            start_operation(operation.kind, operation.line, operation.id, 1'b0)) begin
+          directed_q.delete(i);
+        end else begin
+          blocked[operation.line] = 1'b1;
+          i++;
+        end
+      end
+    endfunction
+
+    function void run_random();
+      longint unsigned line;
+      int unsigned pick;
+      if (!knobs.enable || knobs.line_count == 0) return;
+      if (think != 0) begin
+        think--;
+        return;
+      end
+
+      line = pool_line();
+      if (line_busy(line) || directed_waiting(line)) return;
+      pick = $urandom_range(99, 0);
+      if (pick < knobs.pct_load) void'(start_operation(OPERATION_LOAD, line, -1, 1'b1));
+      else if (pick < knobs.pct_load + knobs.pct_store)
+        void'(start_operation(OPERATION_STORE, line, -1, 1'b1));
+      else if (pick < knobs.pct_load + knobs.pct_store + knobs.pct_evict)
+        void'(start_operation(OPERATION_EVICT, line, -1, 1'b1));
+      think = $urandom_range(knobs.think_max, 0);
+    endfunction
+
+    // A refused request goes out again only with both its retry and a grant in hand
+    function void run_resends();
+      while (grants_held != 0 && retry_q.size() != 0) begin
+        agent_line_c record = line_find(retry_q.pop_front());
+        if (record == null || !record.retried) continue;
+        grants_held--;
+        record.retried = 1'b0;
+        record.resent = 1'b1;
+        unique case (record.op)
+          PENDING_FETCH_SHARED: send_request(REQ_FETCH_SHARED, record, 1'b1);
+          PENDING_FETCH_OWNED:  send_request(REQ_FETCH_OWNED, record, 1'b1);
+          default:         send_request(REQ_UPGRADE, record, 1'b1);
+        endcase
+      end
+    endfunction
+
+    function void sweep();
+      longint unsigned idle[$];
+      foreach (lines[line]) begin
+        agent_line_c record = lines[line];
+        if (record.op == PENDING_NONE) begin
+          if (record.state == ST_I && !record.acking) idle.push_back(line);
+        end else if (!record.timed_out && cycle - record.issued > AGENT_TIMEOUT_CYCLES) begin
+          record.timed_out = 1'b1;
+          $error("agent %0d line 0x%0h: %s (txn %0d) not completed after %0d cycles", id,
+                 line, record.op.name(), record.txn, AGENT_TIMEOUT_CYCLES);
+        end
+      end
+      foreach (idle[i]) begin
+        if (!directed_waiting(idle[i])) lines.delete(idle[i]);
+      end
+    endfunction
+
+    function void reset_state();
+      foreach (lines[line]) begin
+        if (lines[line].state != ST_I) begin
+          sph_model_set_state(int'(id), longint'(line), int'(ST_I));
+        end
+      end
+      lines.delete();
+      foreach (txn_busy[i]) txn_busy[i] = 1'b0;
+      txn_next = 0;
+      outstanding = 0;
+      held_list.delete();
+      grants_held = 0;
+      think = 0;
+      retry_q.delete();
+      parked_q.delete();
+      foreach (directed_q[i]) directed_finish(directed_q[i].id);
+      foreach (directed_blocking[id]) directed_done[id] = 1'b1;
+      directed_blocking.delete();
+      directed_q.delete();
+      req_q.delete();
+      rsp_q.delete();
+      ack_line_q.delete();
+      dat_q.delete();
+      fwd_q.delete();
+      beat0_valid = 1'b0;
+    endfunction
+
+    function new(int unsigned agent_id);
+      id = agent_id;
+    endfunction
+
+    function void configure(agent_knobs_t knobs_in);
+      knobs = knobs_in;
+      think = 0;
+    endfunction
+
+    // One clock edge: retire sent flits, take inbound ones, then start new work
+    function void step(bit link_up, bit req_sent, bit rsp_sent, bit dat_sent, bit fwd_sent,
+                       bit snp_valid, snp_flit_t snp_flit, bit rsp_valid, rsp_out_flit_t rsp_flit,
+                       bit dat_valid, dat_out_flit_t dat_flit);
+      cycle++;
+
+      if (req_sent) void'(req_q.pop_front());
+      if (rsp_sent) response_sent();
+      if (dat_sent) void'(dat_q.pop_front());
+      if (fwd_sent) void'(fwd_q.pop_front());
+
+      if (rsp_valid && rsp_flit.dst != agent_t'(id)) begin
+        $error("agent %0d: response for agent %0d", id, rsp_flit.dst);
+      end else if (rsp_valid) begin
+        take_response(rsp_flit);
+      end
+      if (dat_valid && dat_flit.dst != agent_t'(id)) begin
+        $error("agent %0d: data for agent %0d", id, dat_flit.dst);
+      end else if (dat_valid) begin
+        take_data_beat(dat_flit);
+      end
+      if (snp_valid && snp_flit.dst != agent_t'(id)) begin
+        $error("agent %0d: snoop for agent %0d", id, snp_flit.dst);
+      end else if (snp_valid) begin
+        take_snoop(snp_flit);
+      end
+
+      if (link_up) begin
+        run_resends();
+        run_directed();
+        run_random();
+      end
+      if (cycle % AGENT_SWEEP_PERIOD == 0) sweep();
+    endfunction
+
+    function operation_t post(operation_e kind, longint unsigned line, bit blocking);
+      operation_t operation;
+      operation.id = directed_next++;
+      operation.kind = kind;
+      operation.line = line;
+      directed_q.push_back(operation);
+      if (blocking) directed_blocking[operation.id] = 1'b1;
+      return operation;
+    endfunction
+
+    function bit take_done(int operation_id);
+      if (!directed_done.exists(operation_id)) return 1'b0;
+      directed_done.delete(operation_id);
+      return 1'b1;
+    endfunction
+
+    function bit is_idle();
+      return outstanding == 0 && parked_q.size() == 0 && directed_q.size() == 0 &&
+          req_q.size() == 0 && rsp_q.size() == 0 && dat_q.size() == 0 && fwd_q.size() == 0;
+    endfunction
+
+    function state_e state_of(longint unsigned line);
+      agent_line_c record = line_find(line);
+      return record == null ? ST_I : record.state;
+    endfunction
+
+  endclass
+
+endpackage
