@@ -1,0 +1,1039 @@
+-- Sandpoint-HN coherence messages between three agents and the home
+
+const
+  NUM_AGENTS: 3;
+  -- two lines did not finish within ten minutes
+  NUM_LINES: 1;
+  MAX_POINTERS: 1;
+  -- fewer trackers than agents, so that requests get refused
+  NUM_TRACKERS: 2;
+
+type
+  Agent: scalarset(NUM_AGENTS);
+  Line: scalarset(NUM_LINES);
+  AgentCount: 0 .. NUM_AGENTS;
+  TrackerCount: 0 .. NUM_TRACKERS;
+  QueueIndex: 0 .. NUM_AGENTS - 1;
+
+  CacheState: enum { I, S, E, O, M };
+  Pending: enum { NOTHING, FETCHING_SHARED, FETCHING_OWNED, UPGRADING, EVICTING };
+
+  Op: enum {
+    FETCH_SHARED, FETCH_OWNED, UPGRADE, DROP, FLUSH,
+    FORWARD_SHARED, FORWARD_OWNED, KILL, KILL_ALL, RECALL,
+    SNOOP_ACK, FORWARD_DONE, SNOOP_DATA,
+    UPGRADED, DROP_ACK, RETRY, FILL, FORWARD
+  };
+
+  -- The links are unordered, and no agent ever has two messages of one kind
+  -- in flight for one line, so a slot per agent, line and kind is a multiset.
+  Message: record
+    op: Op;
+    state: CacheState;
+    fresh: boolean;
+    requester: Agent;
+    resent: boolean;
+  end;
+
+  CacheLine: record
+    state: CacheState;
+    fresh: boolean;
+    pending: Pending;
+    held: boolean;
+    refused: boolean;
+  end;
+
+  DirKind: enum { DIR_INVALID, DIR_EXACT, DIR_COUNT };
+
+  Directory: record
+    kind: DirKind;
+    owner_valid: boolean;
+    owner: Agent;
+    sharers: array [Agent] of boolean;
+    count: AgentCount;
+  end;
+
+  Phase: enum { LOOKUP, ACTIVE };
+  Plan: enum { PLAN_FORWARD, PLAN_FILL, PLAN_UPGRADE };
+  Source: enum { SOURCE_MEMORY, SOURCE_FLUSH, SOURCE_SNOOP };
+  Speculation: enum { SPEC_NONE, SPEC_PENDING, SPEC_RETURNED };
+
+  Tracker: record
+    phase: Phase;
+    op: Op;
+    requester: Agent;
+    early_evict: array [Agent] of boolean;
+    live: Directory;
+    snoop: array [Agent] of Op;
+    evicted_owing: array [Agent] of boolean;
+    plan: Plan;
+    counting: boolean;
+    holders_needed: AgentCount;
+    holders_seen: AgentCount;
+    source: Source;
+    source_fresh: boolean;
+    spec: Speculation;
+    spec_fresh: boolean;
+    completed: boolean;
+    done: boolean;
+  end;
+
+  Waiter: record
+    op: Op;
+    agent: Agent;
+  end;
+
+  HomeLine: record
+    dir: Directory;
+    memory_fresh: boolean;
+    busy: boolean;
+    tracker: Tracker;
+    queue: array [QueueIndex] of Waiter;
+    queue_length: 0 .. NUM_AGENTS;
+  end;
+
+var
+  cache: array [Agent] of array [Line] of CacheLine;
+  home: array [Line] of HomeLine;
+  request_link: array [Agent] of array [Line] of Message;
+  answer_link: array [Agent] of array [Line] of Message;
+  done_link: array [Agent] of array [Line] of boolean;
+  snoop_link: array [Agent] of array [Line] of Message;
+  response_link: array [Agent] of array [Line] of Message;
+  grants_in_flight: array [Agent] of TrackerCount;
+  grants_held: array [Agent] of TrackerCount;
+  retries_owed: array [Agent] of 0 .. NUM_LINES;
+  reserved: array [Agent] of TrackerCount;
+  trackers_used: TrackerCount;
+
+-- Directory helpers
+
+function IsOwner(d: Directory; a: Agent): boolean;
+begin
+  if d.owner_valid then
+    return d.owner = a;
+  end;
+  return false;
+end;
+
+function Listed(d: Directory; a: Agent): boolean;
+begin
+  if d.kind = DIR_INVALID then
+    return false;
+  end;
+  if IsOwner(d, a) then
+    return true;
+  end;
+  if d.kind = DIR_EXACT then
+    return d.sharers[a];
+  end;
+  return d.count > 0;
+end;
+
+function SharerCount(d: Directory): AgentCount;
+var
+  n: AgentCount;
+begin
+  n := 0;
+  for a: Agent do
+    if d.sharers[a] then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+function HasHolders(d: Directory): boolean;
+begin
+  if d.owner_valid | SharerCount(d) > 0 then
+    return true;
+  end;
+  if d.kind = DIR_COUNT then
+    return d.count > 0;
+  end;
+  return false;
+end;
+
+function Decode(d: Directory): Directory;
+var
+  live: Directory;
+begin
+  live := d;
+  if live.kind = DIR_INVALID then
+    live.kind := DIR_EXACT;
+  end;
+  return live;
+end;
+
+function Encode(live: Directory): Directory;
+var
+  d: Directory;
+  n: AgentCount;
+begin
+  d := live;
+  if d.kind = DIR_EXACT then
+    n := SharerCount(d);
+    if n > MAX_POINTERS then
+      d.kind := DIR_COUNT;
+      d.count := n;
+      for a: Agent do
+        d.sharers[a] := false;
+      end;
+    elsif n = 0 & !d.owner_valid then
+      d.kind := DIR_INVALID;
+    end;
+  elsif d.count = 0 then
+    d.kind := d.owner_valid ? DIR_EXACT : DIR_INVALID;
+    undefine d.count;
+  end;
+  return d;
+end;
+
+procedure RemoveAgent(var d: Directory; a: Agent);
+begin
+  if IsOwner(d, a) then
+    d.owner_valid := false;
+    undefine d.owner;
+  elsif d.kind = DIR_EXACT then
+    d.sharers[a] := false;
+  elsif d.kind = DIR_COUNT & d.count > 0 then
+    d.count := d.count - 1;
+  end;
+end;
+
+procedure AddSharer(var d: Directory; a: Agent);
+begin
+  if d.kind = DIR_COUNT then
+    assert d.count < NUM_AGENTS "count overflow";
+    d.count := d.count + 1;
+  else
+    d.sharers[a] := true;
+  end;
+end;
+
+procedure MakeExclusive(var d: Directory; a: Agent);
+begin
+  d.kind := DIR_EXACT;
+  d.owner_valid := true;
+  d.owner := a;
+  for b: Agent do
+    d.sharers[b] := false;
+  end;
+  undefine d.count;
+end;
+
+-- An agent counts as listed while it holds a copy or while its eviction is
+-- still on the way to the home.
+
+function EvictionInFlight(a: Agent; l: Line): boolean;
+begin
+  if isundefined(request_link[a][l].op) then
+    return false;
+  end;
+  return request_link[a][l].op = DROP | request_link[a][l].op = FLUSH;
+end;
+
+function Holds(a: Agent; l: Line): boolean;
+begin
+  return cache[a][l].state != I | EvictionInFlight(a, l);
+end;
+
+function DirMatches(d: Directory; l: Line): boolean;
+var
+  n: AgentCount;
+begin
+  for a: Agent do
+    if (cache[a][l].state = M | cache[a][l].state = E | cache[a][l].state = O)
+       & !IsOwner(d, a) then
+      return false;
+    end;
+  end;
+  if d.kind = DIR_COUNT then
+    n := 0;
+    for a: Agent do
+      if Holds(a, l) & !IsOwner(d, a) then
+        n := n + 1;
+      end;
+    end;
+    if n != d.count then
+      return false;
+    end;
+    if d.owner_valid then
+      return Holds(d.owner, l);
+    end;
+    return true;
+  end;
+  for a: Agent do
+    if Holds(a, l) != Listed(d, a) then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
+-- Sending
+
+procedure SendRequest(a: Agent; l: Line; op: Op; resent: boolean);
+begin
+  assert isundefined(request_link[a][l].op) "request slot taken";
+  request_link[a][l].op := op;
+  request_link[a][l].resent := resent;
+end;
+
+procedure SendAnswer(a: Agent; l: Line; op: Op; state: CacheState);
+begin
+  assert isundefined(answer_link[a][l].op) "answer slot taken";
+  answer_link[a][l].op := op;
+  answer_link[a][l].state := state;
+end;
+
+procedure SendDone(a: Agent; l: Line);
+begin
+  assert !done_link[a][l] "done-ack slot taken";
+  done_link[a][l] := true;
+end;
+
+procedure Respond(a: Agent; l: Line; op: Op);
+begin
+  assert isundefined(response_link[a][l].op) "response slot taken";
+  response_link[a][l].op := op;
+end;
+
+procedure Deliver(a: Agent; l: Line; op: Op; state: CacheState; fresh: boolean);
+begin
+  assert isundefined(response_link[a][l].op) "response slot taken";
+  response_link[a][l].op := op;
+  response_link[a][l].state := state;
+  response_link[a][l].fresh := fresh;
+end;
+
+procedure SendSnoop(a: Agent; l: Line; op: Op);
+begin
+  assert isundefined(snoop_link[a][l].op) "snoop slot taken";
+  assert isundefined(home[l].tracker.snoop[a]) "second snoop to one agent";
+  snoop_link[a][l].op := op;
+  if op = FORWARD_SHARED | op = FORWARD_OWNED then
+    snoop_link[a][l].requester := home[l].tracker.requester;
+  end;
+  home[l].tracker.snoop[a] := op;
+end;
+
+-- Home
+
+function Owed(l: Line; a: Agent): boolean;
+begin
+  return !isundefined(home[l].tracker.snoop[a]);
+end;
+
+function NoneOwed(l: Line): boolean;
+begin
+  for a: Agent do
+    if Owed(l, a) then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
+function ReservedTotal(): TrackerCount;
+var
+  n: TrackerCount;
+begin
+  n := 0;
+  for a: Agent do
+    n := n + reserved[a];
+  end;
+  return n;
+end;
+
+function RetriesPending(): boolean;
+begin
+  return exists a: Agent do retries_owed[a] > 0 end;
+end;
+
+procedure Activate(l: Line; op: Op; a: Agent);
+begin
+  home[l].busy := true;
+  undefine home[l].tracker;
+  alias t: home[l].tracker do
+    t.phase := LOOKUP;
+    t.op := op;
+    t.requester := a;
+    for b: Agent do
+      t.early_evict[b] := false;
+      t.evicted_owing[b] := false;
+    end;
+    t.counting := false;
+    t.source := SOURCE_MEMORY;
+    t.completed := false;
+    t.done := false;
+    if op = FETCH_SHARED | op = FETCH_OWNED then
+      t.spec := SPEC_PENDING;
+      t.spec_fresh := home[l].memory_fresh;
+    else
+      t.spec := SPEC_NONE;
+    end;
+  end;
+end;
+
+procedure Release(l: Line);
+begin
+  home[l].dir := Encode(home[l].tracker.live);
+  cover "count mode entered" home[l].dir.kind = DIR_COUNT;
+  undefine home[l].tracker;
+  trackers_used := trackers_used - 1;
+  if home[l].queue_length > 0 then
+    Activate(l, home[l].queue[0].op, home[l].queue[0].agent);
+    for i := 0 to NUM_AGENTS - 2 do
+      home[l].queue[i] := home[l].queue[i + 1];
+    end;
+    undefine home[l].queue[NUM_AGENTS - 1];
+    home[l].queue_length := home[l].queue_length - 1;
+  else
+    home[l].busy := false;
+  end;
+end;
+
+function AnswersIn(l: Line): boolean;
+begin
+  alias t: home[l].tracker do
+    if !t.counting then
+      return NoneOwed(l);
+    end;
+    if t.holders_seen != t.holders_needed then
+      return false;
+    end;
+    -- the recalled owner and an upgrader must answer as well
+    for a: Agent do
+      if Owed(l, a) then
+        if t.snoop[a] != KILL_ALL | a = t.requester then
+          return false;
+        end;
+      end;
+    end;
+    return true;
+  end;
+end;
+
+procedure TryFinish(l: Line);
+var
+  fresh: boolean;
+  grant: CacheState;
+begin
+  alias t: home[l].tracker do
+    if t.phase != ACTIVE then
+      return;
+    end;
+    if !t.completed & AnswersIn(l) then
+      if t.plan = PLAN_UPGRADE then
+        Respond(t.requester, l, UPGRADED);
+        MakeExclusive(t.live, t.requester);
+        t.completed := true;
+      elsif t.plan = PLAN_FILL & !(t.source = SOURCE_MEMORY & t.spec = SPEC_PENDING) then
+        if t.source != SOURCE_MEMORY then
+          fresh := t.source_fresh;
+        elsif t.spec = SPEC_RETURNED then
+          fresh := t.spec_fresh;
+        else
+          fresh := home[l].memory_fresh;
+        end;
+        if t.op = FETCH_SHARED then
+          if HasHolders(t.live) then
+            grant := S;
+            AddSharer(t.live, t.requester);
+          else
+            grant := E;
+            MakeExclusive(t.live, t.requester);
+          end;
+        else
+          grant := M;
+          MakeExclusive(t.live, t.requester);
+        end;
+        Deliver(t.requester, l, FILL, grant, fresh);
+        t.completed := true;
+      end;
+    end;
+    if t.completed & t.done & NoneOwed(l) & t.spec != SPEC_PENDING then
+      Release(l);
+    end;
+  end;
+end;
+
+procedure Decide(l: Line);
+var
+  r: Agent;
+begin
+  alias t: home[l].tracker do
+    r := t.requester;
+    t.live := Decode(home[l].dir);
+
+    -- evictions absorbed before the lookup
+    for a: Agent do
+      if t.early_evict[a] then
+        cover "eviction absorbed before the lookup" true;
+        assert Listed(t.live, a) "early eviction from an unlisted agent";
+        RemoveAgent(t.live, a);
+        t.early_evict[a] := false;
+      end;
+    end;
+    assert DirMatches(t.live, l) "directory disagrees with the caches at lookup";
+    t.phase := ACTIVE;
+
+    if t.op = FETCH_SHARED then
+      if t.live.owner_valid then
+        assert t.live.owner != r "fetch-shared from the owner";
+        t.plan := PLAN_FORWARD;
+        t.completed := true;
+        SendSnoop(t.live.owner, l, FORWARD_SHARED);
+        AddSharer(t.live, r);
+      else
+        t.plan := PLAN_FILL;
+      end;
+
+    elsif t.op = UPGRADE & IsOwner(t.live, r) then
+      t.plan := PLAN_UPGRADE;
+      if t.live.kind = DIR_COUNT then
+        cover "owner upgrades in count mode" true;
+        t.counting := true;
+        t.holders_needed := t.live.count;
+        t.holders_seen := 0;
+        for a: Agent do
+          if a != r then
+            SendSnoop(a, l, KILL_ALL);
+          end;
+        end;
+      else
+        for a: Agent do
+          if t.live.sharers[a] then
+            SendSnoop(a, l, KILL);
+          end;
+        end;
+      end;
+
+    elsif t.op = UPGRADE & t.live.kind = DIR_EXACT & t.live.sharers[r] then
+      t.plan := PLAN_UPGRADE;
+      for a: Agent do
+        if a != r & (t.live.sharers[a] | IsOwner(t.live, a)) then
+          SendSnoop(a, l, KILL);
+        end;
+      end;
+
+    elsif t.live.kind = DIR_EXACT & t.live.owner_valid & SharerCount(t.live) = 0 then
+      cover "upgrade served as a full miss" t.op = UPGRADE;
+      assert t.live.owner != r "full miss from the owner";
+      t.plan := PLAN_FORWARD;
+      t.completed := true;
+      SendSnoop(t.live.owner, l, FORWARD_OWNED);
+      MakeExclusive(t.live, r);
+
+    else
+      t.plan := PLAN_FILL;
+      if t.live.owner_valid then
+        assert t.live.owner != r "full miss from the owner";
+        SendSnoop(t.live.owner, l, RECALL);
+      end;
+      if t.live.kind = DIR_COUNT then
+        t.counting := true;
+        t.holders_needed := t.live.count;
+        t.holders_seen := 0;
+        cover "upgrader snooped by its own kill-all" t.op = UPGRADE;
+        for a: Agent do
+          if !IsOwner(t.live, a) & (a != r | t.op = UPGRADE) then
+            SendSnoop(a, l, KILL_ALL);
+          end;
+        end;
+      else
+        for a: Agent do
+          if t.live.sharers[a] then
+            assert a != r "full miss from a listed sharer";
+            SendSnoop(a, l, KILL);
+          end;
+        end;
+      end;
+    end;
+
+    TryFinish(l);
+  end;
+end;
+
+procedure Evict(a: Agent; l: Line; m: Message);
+var
+  live: Directory;
+begin
+  Respond(a, l, DROP_ACK);
+  if m.op = FLUSH then
+    home[l].memory_fresh := m.fresh;
+  end;
+
+  if !home[l].busy then
+    assert Listed(home[l].dir, a) "eviction from an unlisted agent";
+    live := Decode(home[l].dir);
+    RemoveAgent(live, a);
+    home[l].dir := Encode(live);
+  else
+    alias t: home[l].tracker do
+      if m.op = FLUSH then
+        t.source := SOURCE_FLUSH;
+        t.source_fresh := m.fresh;
+      end;
+      if t.phase = LOOKUP then
+        t.early_evict[a] := true;
+      elsif Owed(l, a) then
+        t.evicted_owing[a] := true;
+        cover "eviction crosses a forward" t.snoop[a] = FORWARD_SHARED | t.snoop[a] = FORWARD_OWNED;
+        cover "eviction crosses a recall" t.snoop[a] = RECALL;
+        if t.snoop[a] = KILL_ALL then
+          cover "eviction counted as a holder answer" true;
+          t.holders_seen := t.holders_seen + 1;
+          assert t.holders_seen <= t.holders_needed "more holders than counted";
+        end;
+      else
+        cover "requester evicts before its done-ack" a = t.requester & !t.done;
+        assert Listed(t.live, a) "absorbed eviction from an unlisted agent";
+        RemoveAgent(t.live, a);
+      end;
+      TryFinish(l);
+    end;
+  end;
+end;
+
+procedure Store(a: Agent; l: Line);
+begin
+  home[l].memory_fresh := false;
+  for b: Agent do
+    if b != a & cache[b][l].state != I then
+      cache[b][l].fresh := false;
+    end;
+    if !isundefined(request_link[b][l].op) then
+      if request_link[b][l].op = FLUSH then
+        request_link[b][l].fresh := false;
+      end;
+    end;
+    if !isundefined(answer_link[b][l].op) then
+      if answer_link[b][l].op = SNOOP_DATA then
+        answer_link[b][l].fresh := false;
+      end;
+    end;
+    if !isundefined(response_link[b][l].op) then
+      if response_link[b][l].op = FILL | response_link[b][l].op = FORWARD then
+        response_link[b][l].fresh := false;
+      end;
+    end;
+  end;
+  if home[l].busy then
+    if home[l].tracker.spec != SPEC_NONE then
+      home[l].tracker.spec_fresh := false;
+    end;
+    if home[l].tracker.source != SOURCE_MEMORY then
+      home[l].tracker.source_fresh := false;
+    end;
+  end;
+end;
+
+-- Agents
+
+procedure AnswerSnoop(a: Agent; l: Line; op: Op; requester: Agent);
+begin
+  alias c: cache[a][l] do
+    switch op
+    case FORWARD_SHARED:
+      if c.state = M | c.state = O | c.state = E then
+        Deliver(requester, l, FORWARD, S, c.fresh);
+        c.state := (c.state = E) ? S : O;
+        SendAnswer(a, l, FORWARD_DONE, c.state);
+      else
+        SendAnswer(a, l, SNOOP_ACK, c.state);
+      end;
+    case FORWARD_OWNED:
+      if c.state = M | c.state = O | c.state = E then
+        Deliver(requester, l, FORWARD, M, c.fresh);
+        c.state := I;
+        undefine c.fresh;
+        SendAnswer(a, l, FORWARD_DONE, I);
+      else
+        SendAnswer(a, l, SNOOP_ACK, c.state);
+      end;
+    case KILL, KILL_ALL:
+      SendAnswer(a, l, SNOOP_ACK, c.state);
+      c.state := I;
+      undefine c.fresh;
+    case RECALL:
+      if c.state = M | c.state = O | c.state = E then
+        SendAnswer(a, l, SNOOP_DATA, c.state);
+        answer_link[a][l].fresh := c.fresh;
+      else
+        SendAnswer(a, l, SNOOP_ACK, c.state);
+      end;
+      c.state := I;
+      undefine c.fresh;
+    else
+      error "unknown snoop";
+    end;
+  end;
+end;
+
+function RequestOp(p: Pending): Op;
+begin
+  switch p
+  case FETCHING_SHARED: return FETCH_SHARED;
+  case FETCHING_OWNED: return FETCH_OWNED;
+  else return UPGRADE;
+  end;
+end;
+
+startstate
+begin
+  undefine cache;
+  undefine home;
+  undefine request_link;
+  undefine answer_link;
+  undefine snoop_link;
+  undefine response_link;
+  for a: Agent do
+    for l: Line do
+      cache[a][l].state := I;
+      cache[a][l].pending := NOTHING;
+      cache[a][l].held := false;
+      cache[a][l].refused := false;
+      done_link[a][l] := false;
+    end;
+    grants_in_flight[a] := 0;
+    grants_held[a] := 0;
+    retries_owed[a] := 0;
+    reserved[a] := 0;
+  end;
+  for l: Line do
+    home[l].dir.kind := DIR_INVALID;
+    home[l].dir.owner_valid := false;
+    for a: Agent do
+      home[l].dir.sharers[a] := false;
+    end;
+    home[l].memory_fresh := true;
+    home[l].busy := false;
+    home[l].queue_length := 0;
+  end;
+  trackers_used := 0;
+end;
+
+ruleset a: Agent; l: Line do
+  alias c: cache[a][l] do
+
+    -- Agent requests
+
+    rule "fetch shared"
+      c.state = I & c.pending = NOTHING
+    ==>
+    begin
+      c.pending := FETCHING_SHARED;
+      SendRequest(a, l, FETCH_SHARED, false);
+    end;
+
+    rule "fetch owned"
+      c.state = I & c.pending = NOTHING
+    ==>
+    begin
+      c.pending := FETCHING_OWNED;
+      SendRequest(a, l, FETCH_OWNED, false);
+    end;
+
+    rule "upgrade"
+      (c.state = S | c.state = O) & c.pending = NOTHING
+    ==>
+    begin
+      c.pending := UPGRADING;
+      SendRequest(a, l, UPGRADE, false);
+    end;
+
+    rule "drop"
+      (c.state = S | c.state = E) & c.pending = NOTHING
+    ==>
+    begin
+      SendRequest(a, l, DROP, false);
+      request_link[a][l].state := c.state;
+      c.state := I;
+      undefine c.fresh;
+      c.pending := EVICTING;
+    end;
+
+    rule "flush"
+      (c.state = O | c.state = M) & c.pending = NOTHING
+    ==>
+    begin
+      SendRequest(a, l, FLUSH, false);
+      request_link[a][l].state := c.state;
+      request_link[a][l].fresh := c.fresh;
+      c.state := I;
+      undefine c.fresh;
+      c.pending := EVICTING;
+    end;
+
+    rule "store"
+      (c.state = E | c.state = M) & c.pending = NOTHING
+    ==>
+    begin
+      c.state := M;
+      Store(a, l);
+    end;
+
+    rule "resend"
+      c.refused & grants_held[a] > 0
+    ==>
+    begin
+      grants_held[a] := grants_held[a] - 1;
+      c.refused := false;
+      SendRequest(a, l, RequestOp(c.pending), true);
+    end;
+
+    -- Agent receives
+
+    rule "snoop arrives"
+      !isundefined(snoop_link[a][l].op)
+    ==>
+    var
+      m: Message;
+    begin
+      m := snoop_link[a][l];
+      undefine snoop_link[a][l];
+      cover "snoop overtaken by its drop-ack"
+        c.pending != EVICTING & home[l].busy & home[l].tracker.evicted_owing[a];
+      cover "snoop meets a pending upgrade" c.pending = UPGRADING & c.state = S;
+      if c.pending = EVICTING then
+        cover "snoop answer held for a drop-ack" true;
+        assert !c.held "second held snoop";
+        c.held := true;
+      else
+        AnswerSnoop(a, l, m.op, m.requester);
+      end;
+    end;
+
+    rule "response arrives"
+      !isundefined(response_link[a][l].op)
+    ==>
+    var
+      m: Message;
+    begin
+      m := response_link[a][l];
+      undefine response_link[a][l];
+      switch m.op
+      case DROP_ACK:
+        assert c.pending = EVICTING "drop-ack without an eviction";
+        c.pending := NOTHING;
+        if c.held then
+          c.held := false;
+          SendAnswer(a, l, SNOOP_ACK, I);
+        end;
+      case UPGRADED:
+        assert c.pending = UPGRADING "upgraded without an upgrade";
+        assert c.state = S | c.state = O "upgraded without a copy";
+        c.state := M;
+        c.pending := NOTHING;
+        SendDone(a, l);
+      case FILL, FORWARD:
+        assert c.pending = FETCHING_SHARED | c.pending = FETCHING_OWNED
+               | c.pending = UPGRADING "data without a request";
+        assert !c.refused "data for a refused request";
+        assert c.state = I "data for a holder";
+        if c.pending = FETCHING_SHARED then
+          assert m.state = S | m.state = E "wrong state for fetch-shared";
+        else
+          assert m.state = M "wrong state for a store";
+        end;
+        c.state := m.state;
+        c.fresh := m.fresh;
+        c.pending := NOTHING;
+        SendDone(a, l);
+      case RETRY:
+        assert (c.pending = FETCHING_SHARED | c.pending = FETCHING_OWNED
+                | c.pending = UPGRADING) & !c.refused "retry without a request";
+        c.refused := true;
+      else
+        error "unexpected response";
+      end;
+    end;
+
+    -- Home receives
+
+    rule "request or eviction arrives"
+      !isundefined(request_link[a][l].op)
+    ==>
+    var
+      m: Message;
+    begin
+      m := request_link[a][l];
+      undefine request_link[a][l];
+      if m.op = DROP | m.op = FLUSH then
+        Evict(a, l, m);
+      elsif !m.resent & (trackers_used + ReservedTotal() >= NUM_TRACKERS | RetriesPending()) then
+        Respond(a, l, RETRY);
+        retries_owed[a] := retries_owed[a] + 1;
+        cover "request refused" true;
+      else
+        if m.resent then
+          assert reserved[a] > 0 "resend without a reserved tracker";
+          reserved[a] := reserved[a] - 1;
+        end;
+        trackers_used := trackers_used + 1;
+        if home[l].busy then
+          home[l].queue[home[l].queue_length].op := m.op;
+          home[l].queue[home[l].queue_length].agent := a;
+          home[l].queue_length := home[l].queue_length + 1;
+        else
+          Activate(l, m.op, a);
+        end;
+      end;
+    end;
+
+    rule "answer arrives"
+      !isundefined(answer_link[a][l].op)
+    ==>
+    var
+      m: Message;
+      op: Op;
+    begin
+      m := answer_link[a][l];
+      undefine answer_link[a][l];
+      assert home[l].busy "answer to an idle line";
+      assert Owed(l, a) "answer nobody waits for";
+      alias t: home[l].tracker do
+        op := t.snoop[a];
+        undefine t.snoop[a];
+        switch m.op
+        case SNOOP_ACK:
+          if op = KILL_ALL & m.state != I then
+            assert !t.evicted_owing[a] "holder answer after its eviction";
+            t.holders_seen := t.holders_seen + 1;
+            assert t.holders_seen <= t.holders_needed "more holders than counted";
+          end;
+          if op = FORWARD_SHARED | op = FORWARD_OWNED | op = RECALL then
+            assert m.state = I "owner answered with a copy and no data";
+            assert t.evicted_owing[a] "owner lost its copy without an eviction";
+            RemoveAgent(t.live, a);
+          end;
+          if op = FORWARD_SHARED | op = FORWARD_OWNED then
+            RemoveAgent(t.live, t.requester);
+            t.plan := PLAN_FILL;
+            t.completed := false;
+          end;
+        case FORWARD_DONE:
+          if op = FORWARD_SHARED then
+            assert m.state = O | m.state = S "bad forward-done state";
+            if t.evicted_owing[a] then
+              RemoveAgent(t.live, a);
+            elsif m.state = S then
+              RemoveAgent(t.live, a);
+              AddSharer(t.live, a);
+            end;
+          elsif op = FORWARD_OWNED then
+            assert m.state = I "bad forward-done state";
+          else
+            error "forward-done without a forward";
+          end;
+        case SNOOP_DATA:
+          assert op = RECALL "snoop data without a recall";
+          assert t.source != SOURCE_FLUSH "recall data and flush data";
+          t.source := SOURCE_SNOOP;
+          t.source_fresh := m.fresh;
+        else
+          error "unexpected answer";
+        end;
+        t.evicted_owing[a] := false;
+      end;
+      TryFinish(l);
+    end;
+
+    rule "done-ack arrives"
+      done_link[a][l]
+    ==>
+    begin
+      done_link[a][l] := false;
+      assert home[l].busy "done-ack to an idle line";
+      alias t: home[l].tracker do
+        assert t.phase = ACTIVE & t.requester = a & !t.done "unexpected done-ack";
+        t.done := true;
+      end;
+      TryFinish(l);
+    end;
+
+  end;
+end;
+
+-- Credit grants for refused requests, in any order over agents
+
+ruleset a: Agent do
+  rule "grant resend"
+    retries_owed[a] > 0 & trackers_used + ReservedTotal() < NUM_TRACKERS
+  ==>
+  begin
+    retries_owed[a] := retries_owed[a] - 1;
+    reserved[a] := reserved[a] + 1;
+    grants_in_flight[a] := grants_in_flight[a] + 1;
+  end;
+
+  rule "grant arrives"
+    grants_in_flight[a] > 0
+  ==>
+  begin
+    grants_in_flight[a] := grants_in_flight[a] - 1;
+    grants_held[a] := grants_held[a] + 1;
+    cover "grant arrives before its retry"
+      forall l: Line do !cache[a][l].refused end;
+  end;
+end;
+
+ruleset l: Line do
+  rule "lookup and decide"
+    home[l].busy & home[l].tracker.phase = LOOKUP
+  ==>
+  begin
+    Decide(l);
+  end;
+
+  rule "speculative read returns"
+    home[l].busy & home[l].tracker.spec = SPEC_PENDING
+  ==>
+  begin
+    home[l].tracker.spec := SPEC_RETURNED;
+    cover "speculative read dropped"
+      home[l].tracker.phase = ACTIVE
+      & (home[l].tracker.source != SOURCE_MEMORY | home[l].tracker.plan = PLAN_FORWARD);
+    TryFinish(l);
+  end;
+end;
+
+-- Properties
+
+invariant "single writer or many readers"
+  forall l: Line do
+    forall a: Agent do
+      forall b: Agent do
+        a != b ->
+          ((cache[a][l].state = M | cache[a][l].state = E) -> cache[b][l].state = I)
+          & (cache[a][l].state = O -> cache[b][l].state != O)
+      end
+    end
+  end;
+
+invariant "every copy holds the last write"
+  forall l: Line do
+    forall a: Agent do
+      cache[a][l].state != I -> cache[a][l].fresh
+    end
+  end;
+
+invariant "idle directory matches the caches"
+  forall l: Line do
+    !home[l].busy -> DirMatches(home[l].dir, l)
+  end;
+
+invariant "pointer limit"
+  forall l: Line do
+    home[l].dir.kind = DIR_EXACT -> SharerCount(home[l].dir) <= MAX_POINTERS
+  end;
+
+liveness "every transaction can complete"
+  forall l: Line do
+    !home[l].busy
+    & forall a: Agent do
+        cache[a][l].pending = NOTHING & !cache[a][l].refused
+      end
+  end;
