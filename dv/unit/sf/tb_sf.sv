@@ -1,0 +1,1140 @@
+// Snoop-filter pipeline testbench: trackers, slots and evictions against the reference model
+module tb_sf;
+
+  import sph_cfg_pkg::*;
+  import sph_pkg::*;
+  import sph_sf_pkg::sf_inject_t;
+  import sf_model_pkg::*;
+
+  localparam int unsigned COLUMN_W = 39;
+  localparam int unsigned TAG_CODE_W = SF_TAG_W + 7;
+  localparam int unsigned POOL_SETS = 6;
+  localparam int unsigned POOL_TAGS = SF_WAYS + 10;
+  localparam int unsigned POOL_LINES = POOL_SETS * POOL_TAGS;
+  localparam int unsigned RESULT_TIMEOUT = 3000;
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+  localparam int EVICT_HOLDER = -2;
+
+  // Clock, reset, watchdog
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog expired at cycle %0d", cycle);
+  end
+
+  // DUT
+  logic lane_ready;
+  logic lane_lk_valid;
+  sf_lookup_t lane_lk;
+  logic lane_rmw_valid;
+  sf_rmw_t lane_rmw;
+  logic relk_valid;
+  logic relk_ready;
+  sf_lookup_t relk;
+  logic wr_valid;
+  logic wr_ready;
+  sf_write_t wr;
+  logic lk_rsp_valid;
+  sf_lookup_rsp_t lk_rsp;
+  logic lk_rsp_hit_reserved;
+  logic [SF_BANKS-1:0] wake;
+  logic slot_end;
+  logic init_done;
+  logic err_valid;
+  err_event_t err;
+  logic inj_valid;
+  logic inj_ready;
+  sf_inject_t inj;
+
+  sph_sf_pipe u_dut (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .lane_ready_o         (lane_ready),
+      .lane_lk_valid_i      (lane_lk_valid),
+      .lane_lk_i            (lane_lk),
+      .lane_rmw_valid_i     (lane_rmw_valid),
+      .lane_rmw_i           (lane_rmw),
+      .relk_valid_i         (relk_valid),
+      .relk_ready_o         (relk_ready),
+      .relk_i               (relk),
+      .wr_valid_i           (wr_valid),
+      .wr_ready_o           (wr_ready),
+      .wr_i                 (wr),
+      .lk_rsp_valid_o       (lk_rsp_valid),
+      .lk_rsp_o             (lk_rsp),
+      .lk_rsp_hit_reserved_o(lk_rsp_hit_reserved),
+      .wake_o               (wake),
+      .slot_end_i           (slot_end),
+      .init_done_o          (init_done),
+      .err_valid_o          (err_valid),
+      .err_o                (err),
+      .inj_valid_i          (inj_valid),
+      .inj_ready_o          (inj_ready),
+      .inj_i                (inj)
+  );
+
+  // Test pool
+  SetModel sets[POOL_SETS];
+  sf_index_t pool_index[POOL_SETS];
+  line_addr_t pool_line[POOL_LINES];
+  int line_holder[POOL_LINES];
+  int failures;
+
+  function automatic line_addr_t make_line(sf_index_t index, sf_tag_t tag);
+    line_addr_t line;
+    line = '0;
+    line[SLICE_BITS+:SF_INDEX_W] = index;
+    line[LINE_ADDR_W-1-:SF_TAG_W] = tag;
+    return line;
+  endfunction
+
+  function automatic int set_of_line(line_addr_t line);
+    for (int s = 0; s < POOL_SETS; s++) begin
+      if (pool_index[s] == line_index(line)) return s;
+    end
+    return -1;
+  endfunction
+
+  function automatic int pool_of_line(line_addr_t line);
+    for (int l = 0; l < POOL_LINES; l++) begin
+      if (pool_line[l] == line) return l;
+    end
+    return -1;
+  endfunction
+
+  function automatic void fail(string message);
+    failures++;
+    $display("ERROR cycle %0d: %s", cycle, message);
+    if (failures > 20) $fatal(1, "too many errors");
+  endfunction
+
+  // Knobs
+  int seed;
+  int knob_lookup_pct;
+  int knob_evict_pct;
+  int knob_bad_evict_pct;
+  int knob_release_pct;
+  int knob_stall_pct;
+  int knob_hold_max;
+  int knob_alloc_pct;
+  bit traffic_on;
+  bit trace;
+  bit inject_on;
+
+  // Tracker and slot state
+  typedef enum int {
+    H_IDLE,
+    H_WAIT,
+    H_HOLD,
+    H_PARKED,
+    H_WAIT_SLOT,
+    H_WRITING,
+    H_REGIVE
+  } home_state_e;
+
+  home_state_e state[NUM_HOME_IDS];
+  int home_line[NUM_HOME_IDS];
+  int home_way[NUM_HOME_IDS];
+  bit home_record[NUM_HOME_IDS];
+  int home_record_set[NUM_HOME_IDS];
+  sf_dir_t home_dir[NUM_HOME_IDS];
+  bit home_hit[NUM_HOME_IDS];
+  int home_timer[NUM_HOME_IDS];
+  int home_partner[NUM_HOME_IDS];
+  bit home_alloc[NUM_HOME_IDS];
+  longint home_park_time[NUM_HOME_IDS];
+
+  // Port queues
+  sf_lookup_t lane_queue[$];
+  sf_rmw_t evict_queue[$];
+  sf_lookup_t relk_queue[$];
+  typedef struct {
+    sf_write_t  entry;
+    bit         injected;
+    sf_inject_t injection;
+    int         tag_fault;
+    int         dir_fault;
+  } write_item_t;
+
+  write_item_t wr_queue[$];
+  write_item_t wr_item;
+  longint last_evict[POOL_SETS];
+  longint last_inject[POOL_SETS];
+  int hot_set;
+  bit set_retired[POOL_SETS];
+  longint inj_raised;
+  longint last_latency;
+
+  Lookup outstanding[NUM_HOME_IDS];
+  err_event_t seen_errors[$];
+
+  // Counters for the report
+  int count_lookups;
+  int count_hits;
+  int count_victims;
+  int count_parks;
+  int count_evicts;
+  int count_writes;
+  int count_releases;
+  int count_reserved_hits;
+  int count_wake_seen;
+  int count_injections;
+  int count_replays;
+
+  // Helpers
+  function automatic int free_slot();
+    for (int h = NUM_TRACKERS; h < NUM_HOME_IDS; h++) begin
+      if (state[h] == H_IDLE) return h;
+    end
+    return -1;
+  endfunction
+
+  function automatic int free_tracker();
+    int start;
+    start = $urandom_range(NUM_TRACKERS - 1);
+    for (int i = 0; i < NUM_TRACKERS; i++) begin
+      int h;
+      h = (start + i) % NUM_TRACKERS;
+      if (state[h] == H_IDLE) return h;
+    end
+    return -1;
+  endfunction
+
+  function automatic sf_dir_t random_dir(sf_dir_t previous, bit keep);
+    dir_live_t live;
+    int shape;
+    live = keep ? dir_decode(previous) : '0;
+    if (live.kind != DIR_EXACT && live.kind != DIR_COUNT) live = '0;
+    live.kind = (live.kind == DIR_COUNT) ? DIR_COUNT : DIR_EXACT;
+    shape = $urandom_range(5);
+    case (shape)
+      0: begin
+        live = '0;
+        live.kind = DIR_EXACT;
+        live.owner_valid = 1'b1;
+        live.owner = agent_t'($urandom_range(NUM_AGENTS - 1));
+      end
+      1, 2: begin
+        if (live.kind == DIR_COUNT) live.count = live.count + 1'b1;
+        else live.sharers[$urandom_range(NUM_AGENTS-1)] = 1'b1;
+      end
+      3: begin
+        live = '0;
+        live.kind = DIR_EXACT;
+        for (int i = 0; i < 7; i++) live.sharers[$urandom_range(NUM_AGENTS-1)] = 1'b1;
+      end
+      4: begin
+        live.owner_valid = 1'b1;
+        live.owner = agent_t'($urandom_range(NUM_AGENTS - 1));
+        live.sharers[live.owner] = 1'b0;
+      end
+      default: begin
+        live = '0;
+        live.kind = DIR_EXACT;
+        live.sharers[$urandom_range(NUM_AGENTS-1)] = 1'b1;
+      end
+    endcase
+    return dir_encode(live);
+  endfunction
+
+  function automatic void start_lookup(int hid, int line, bit alloc);
+    sf_lookup_t lookup;
+    lookup.hid = hid_t'(hid);
+    lookup.line = pool_line[line];
+    lookup.alloc = alloc;
+    home_line[hid] = line;
+    home_alloc[hid] = alloc;
+    state[hid] = H_WAIT;
+    if (hid < NUM_TRACKERS && lane_queue.size() < 2 && $urandom_range(99) < 80) begin
+      lane_queue.push_back(lookup);
+    end else begin
+      relk_queue.push_back(lookup);
+    end
+  endfunction
+
+  function automatic void queue_write(int hid, bit write, int line, int way, sf_dir_t dir,
+                                      bit inject);
+    write_item_t item;
+    int set;
+    item.entry.hid = hid_t'(hid);
+    item.entry.write = write;
+    item.entry.line = pool_line[line];
+    item.entry.way = way_t'(way);
+    item.entry.dir = dir;
+    item.injected = 1'b0;
+    item.injection = '0;
+    item.tag_fault = 0;
+    item.dir_fault = 0;
+    set = set_of_line(pool_line[line]);
+    // No injection while an eviction of the set may still be on its way, because
+    // its read could fall either side of the faulty write
+    if (inject && write && inject_on && cycle - last_evict[set] > 200 && $urandom_range(
+            99
+        ) < 40) begin
+      item.injected = 1'b1;
+      item.injection =
+          random_injection(pool_index[set], way, set_retired[set], item.tag_fault, item.dir_fault);
+      if (item.tag_fault == 2) set_retired[set] = 1'b1;
+    end
+    wr_queue.push_back(item);
+    state[hid] = H_WRITING;
+  endfunction
+
+  // Flip mask: single or double error in the tag or the directory code word
+  function automatic sf_inject_t random_injection(sf_index_t set, int way, bit no_tag_double,
+                                                  output int tag_fault, output int dir_fault);
+    sf_inject_t injection;
+    int kind;
+    int first;
+    int second;
+    injection.set = set;
+    injection.way = way_t'(way);
+    injection.flip = '0;
+    tag_fault = 0;
+    dir_fault = 0;
+    kind = $urandom_range(3);
+    if (kind < 2) begin
+      first = $urandom_range(TAG_CODE_W - 1);
+      injection.flip[first] = 1'b1;
+      tag_fault = 1;
+      if (kind == 1 && !no_tag_double) begin
+        do second = $urandom_range(TAG_CODE_W - 1); while (second == first);
+        injection.flip[second] = 1'b1;
+        tag_fault = 2;
+      end
+    end else begin
+      first = $urandom_range(COLUMN_W - 1);
+      injection.flip[COLUMN_W+first] = 1'b1;
+      dir_fault = 1;
+      if (kind == 3) begin
+        do second = $urandom_range(COLUMN_W - 1); while (second == first);
+        injection.flip[COLUMN_W+second] = 1'b1;
+        dir_fault = 2;
+      end
+    end
+    return injection;
+  endfunction
+
+  // Lookup result
+  task automatic take_result();
+    Lookup lookup;
+    int set;
+    SetModel model;
+    longint points[$];
+    string verdict;
+    string first_verdict;
+    bit legal;
+    bit faults_seen;
+    bit any_faults;
+    bit clean_legal;
+    longint chosen;
+    int hid;
+
+    hid = int'(lk_rsp.hid);
+    if (trace) begin
+      $display("%0d: result hid %0d hit %b way %0d victim %b park %b wake %b recover %b", cycle,
+               hid, lk_rsp.hit, lk_rsp.way, lk_rsp.need_victim, lk_rsp.park, lk_rsp.wake_seen,
+               lk_rsp.recover);
+    end
+    lookup = outstanding[hid];
+    if (lookup == null) begin
+      fail($sformatf("result for home id %0d without a lookup", hid));
+      return;
+    end
+    outstanding[hid] = null;
+    set = set_of_line(lookup.line);
+    model = sets[set];
+    if (model.pending.size() == 0 || model.pending[0] != lookup) begin
+      fail($sformatf("result for home id %0d out of order in set %0d", hid, set));
+    end
+    foreach (model.pending[i]) begin
+      if (model.pending[i] == lookup) begin
+        model.pending.delete(i);
+        break;
+      end
+    end
+
+    // Read cycles where the set can differ
+    begin
+      longint first;
+      first = (lookup.accept > model.last_result) ? lookup.accept : model.last_result;
+      points.push_back(first);
+      foreach (model.log[i]) begin
+        if (model.log[i].kind != EV_EVICT && model.log[i].time_ + 1 > first
+            && model.log[i].time_ + 1 <= cycle - 2) begin
+          points.push_back(model.log[i].time_ + 1);
+        end
+      end
+    end
+
+    // A read before a wake of the bank must report it
+    // When legal reads differ in faults, the events of that read are optional
+    legal = 1'b0;
+    any_faults = 1'b0;
+    clean_legal = 1'b0;
+    first_verdict = "";
+    chosen = points[points.size()-1];
+    foreach (points[p]) begin
+      if (!lk_rsp.wake_seen && p != points.size() - 1) continue;
+      verdict = model.judge(lookup, model.state_at(lookup, points[p]), lk_rsp, lk_rsp_hit_reserved,
+                            faults_seen);
+      if (verdict == "") begin
+        if (!faults_seen) clean_legal = 1'b1;
+        if (!legal || (faults_seen && !any_faults)) begin
+          chosen = points[p];
+          any_faults = faults_seen;
+        end
+        legal = 1'b1;
+      end
+      if (verdict != "" && first_verdict == "") first_verdict = verdict;
+    end
+    if (!legal) begin
+      fail($sformatf(
+           "home id %0d line %h set %0d: %s (hit %b way %0d victim %b park %b)",
+           hid,
+           lookup.line,
+           set,
+           first_verdict,
+           lk_rsp.hit,
+           lk_rsp.way,
+           lk_rsp.need_victim,
+           lk_rsp.park
+           ));
+      foreach (points[p]) begin
+        $display("  read at %0d:%s", points[p], describe(model.state_at(lookup, points[p])));
+      end
+      foreach (model.log[i]) begin
+        $display("  log %0d: kind %s time %0d hid %0d way %0d tag %h dir %h faults %0d/%0d", i,
+                 model.log[i].kind.name(), model.log[i].time_, model.log[i].hid, model.log[i].way,
+                 model.log[i].tag, model.log[i].dir, model.log[i].tag_fault,
+                 model.log[i].dir_fault);
+      end
+    end
+
+    // Effects on the model
+    // The read's repairs go where the read was
+    if (any_faults) begin
+      Event e;
+      int   position;
+      e = new();
+      e.kind = EV_READ;
+      e.time_ = chosen - 1;
+      e.line = lookup.line;
+      e.optional = clean_legal;
+      position = 0;
+      foreach (model.log[i]) begin
+        if (model.log[i].kind == EV_EVICT ? (model.log[i].seq < lookup.seq)
+            : (model.log[i].time_ < chosen)) begin
+          position = i + 1;
+        end
+      end
+      model.log.insert(position, e);
+      count_replays++;
+    end
+    if (lk_rsp.hit || lk_rsp.need_victim || (lookup.alloc && !lk_rsp.park)) begin
+      Event e;
+      e = new();
+      e.kind = EV_RECORD;
+      e.time_ = cycle - 1;
+      e.hid = hid;
+      e.way = int'(lk_rsp.way);
+      model.log.push_back(e);
+      home_record[hid] = 1'b1;
+      home_record_set[hid] = set;
+    end
+    model.last_result = cycle;
+    model.fold();
+    last_latency = cycle - lookup.accept;
+
+    count_lookups++;
+    if (lk_rsp.hit) count_hits++;
+    if (lk_rsp.need_victim) count_victims++;
+    if (lk_rsp.park) count_parks++;
+    if (lk_rsp_hit_reserved) count_reserved_hits++;
+    if (lk_rsp.wake_seen) count_wake_seen++;
+
+    react(hid, set);
+  endtask
+
+  // What a tracker or slot does with its result
+  task automatic react(int hid, int set);
+    home_way[hid] = int'(lk_rsp.way);
+    home_hit[hid] = lk_rsp.hit;
+    home_dir[hid] = lk_rsp.dir;
+    if (hid >= NUM_TRACKERS) begin
+      // Slot: invalidate the victim way it read, then hand the way to the requester
+      int requester;
+      requester = home_partner[hid];
+      if (lk_rsp.hit) begin
+        queue_write(hid, 1'b1, home_line[hid], home_way[hid], '0, 1'b1);
+      end else begin
+        line_holder[home_line[hid]] = -1;
+        state[hid] = H_IDLE;
+        state[requester] = H_HOLD;
+        home_timer[requester] = $urandom_range(knob_hold_max);
+      end
+      return;
+    end
+
+    if (lk_rsp.park) begin
+      state[hid] = H_PARKED;
+      home_park_time[hid] = cycle;
+      if (lk_rsp.wake_seen) begin
+        start_lookup(hid, home_line[hid], home_alloc[hid]);
+      end
+      return;
+    end
+
+    if (lk_rsp.need_victim) begin
+      int victim_line;
+      int slot;
+      victim_line = pool_of_line(make_line(pool_index[set], lk_rsp.victim.tag));
+      slot = free_slot();
+      if (victim_line < 0) begin
+        fail("victim line is not in the pool");
+        return;
+      end
+      if (line_holder[victim_line] != -1 || slot < 0) begin
+        // Victim busy or no slot: give the way back and look up again later
+        queue_write(hid, 1'b0, home_line[hid], home_way[hid], '0, 1'b0);
+        home_timer[hid] = -1;
+        return;
+      end
+      line_holder[victim_line] = slot;
+      home_partner[slot] = hid;
+      home_line[slot] = victim_line;
+      state[hid] = H_WAIT_SLOT;
+      start_lookup(slot, victim_line, 1'b0);
+      return;
+    end
+
+    state[hid] = H_HOLD;
+    home_timer[hid] = $urandom_range(knob_hold_max);
+  endtask
+
+  // A tracker done holding: completion write, release, or nothing without a record
+  function automatic void finish_hold(int hid);
+    bit write;
+    sf_dir_t dir;
+    if (!home_record[hid]) begin
+      if ($urandom_range(1) == 0) begin
+        queue_write(hid, 1'b0, home_line[hid], 0, '0, 1'b0);
+      end else begin
+        line_holder[home_line[hid]] = -1;
+        state[hid] = H_IDLE;
+      end
+      return;
+    end
+    write = $urandom_range(99) >= knob_release_pct;
+    dir   = random_dir(home_dir[hid], home_hit[hid] && home_dir[hid].kind != DIR_SHARED_ALL);
+    queue_write(hid, write, home_line[hid], home_way[hid], dir, 1'b1);
+  endfunction
+
+  // Accepted write or release
+  function automatic void write_accepted(write_item_t item);
+    sf_write_t entry;
+    int hid;
+    int set;
+    Event e;
+    entry = item.entry;
+    hid = int'(entry.hid);
+    set = home_record[hid] ? home_record_set[hid] : set_of_line(entry.line);
+    e = new();
+    e.kind = entry.write ? EV_WRITE : EV_RELEASE;
+    e.time_ = cycle;
+    e.hid = hid;
+    e.way = int'(entry.way);
+    e.tag = line_tag(entry.line);
+    e.dir = entry.dir;
+    e.write = entry.write;
+    e.tag_fault = item.tag_fault;
+    e.dir_fault = item.dir_fault;
+    if (trace) begin
+      $display("%0d: accept write hid %0d write %b line %h way %0d dir %h faults %0d/%0d", cycle,
+               hid, entry.write, entry.line, entry.way, entry.dir, e.tag_fault, e.dir_fault);
+    end
+    if (item.injected) begin
+      count_injections++;
+      last_inject[set] = cycle;
+    end
+    sets[set].log.push_back(e);
+    sets[set].fold();
+    home_record[hid] = 1'b0;
+    if (entry.write) count_writes++;
+    else count_releases++;
+
+    if (hid >= NUM_TRACKERS) begin
+      int requester;
+      requester = home_partner[hid];
+      line_holder[home_line[hid]] = -1;
+      state[hid] = H_IDLE;
+      state[requester] = H_HOLD;
+      home_timer[requester] = $urandom_range(knob_hold_max);
+      home_hit[requester] = 1'b0;
+      return;
+    end
+    if (home_timer[hid] == -1 && !entry.write) begin
+      // Way given back after a victim it could not take
+      state[hid] = H_REGIVE;
+      home_timer[hid] = $urandom_range(20);
+      return;
+    end
+    line_holder[home_line[hid]] = -1;
+    state[hid] = H_IDLE;
+  endfunction
+
+  // Pool line, from one set only while a set is made hot
+  function automatic int pick_line();
+    if (hot_set >= 0) return hot_set * POOL_TAGS + $urandom_range(POOL_TAGS - 1);
+    return $urandom_range(POOL_LINES - 1);
+  endfunction
+
+  // Eviction of an idle line, usually by an agent the model lists
+  function automatic void pick_eviction();
+    int line;
+    int set;
+    SetState latest;
+    sf_rmw_t rmw;
+    line = pick_line();
+    if (line_holder[line] != -1) return;
+    set = set_of_line(pool_line[line]);
+    latest = sets[set].latest();
+    // An eviction near a faulty entry could be read either side of the repair
+    if (cycle - last_inject[set] < 300 || sets[set].has_faults(latest)) return;
+    foreach (wr_queue[i]) begin
+      if (wr_queue[i].injected && set_of_line(wr_queue[i].entry.line) == set) return;
+    end
+    if (wr_valid && wr_item.injected && set_of_line(wr.line) == set) return;
+    rmw.line  = pool_line[line];
+    rmw.flush = 1'($urandom_range(1));
+    rmw.agent = agent_t'($urandom_range(NUM_AGENTS - 1));
+    for (int w = 0; w < SF_WAYS; w++) begin
+      if (latest.valid(w) && latest.tag[w] == line_tag(pool_line[line])) begin
+        dir_live_t live;
+        live = dir_decode(latest.dir[w]);
+        if ($urandom_range(99) >= knob_bad_evict_pct) begin
+          if (live.owner_valid && $urandom_range(1) == 0) begin
+            rmw.agent = live.owner;
+          end else if (live.kind == DIR_EXACT && live.sharers != '0) begin
+            for (int a = 0; a < NUM_AGENTS; a++) begin
+              if (live.sharers[(a+int'(rmw.agent))%NUM_AGENTS]) begin
+                rmw.agent = agent_t'((a + int'(rmw.agent)) % NUM_AGENTS);
+                break;
+              end
+            end
+          end else if (live.owner_valid) begin
+            rmw.agent = live.owner;
+          end
+        end
+        queue_evict(line, rmw);
+        return;
+      end
+    end
+    if ($urandom_range(99) < knob_bad_evict_pct) queue_evict(line, rmw);
+  endfunction
+
+  // The eviction owns its line from here until the lane takes it, as it would
+  // in the hazard unit
+  function automatic void queue_evict(int line, sf_rmw_t rmw);
+    line_holder[line] = EVICT_HOLDER;
+    evict_queue.push_back(rmw);
+  endfunction
+
+  // Port drivers and the cycle loop
+  bit lane_ready_prev;
+  bit relk_fire;
+  bit wr_fire;
+  bit inj_fire;
+  longint wake_cycle[SF_BANKS];
+
+  int hold_set;
+
+  function automatic bit injecting_into(line_addr_t line);
+    return hold_set >= 0 && set_of_line(line) == hold_set;
+  endfunction
+
+  task automatic drive_cycle();
+    // Outputs of this cycle
+    for (int b = 0; b < SF_BANKS; b++) begin
+      if (wake[b]) wake_cycle[b] = cycle;
+    end
+    if (lk_rsp_valid) begin
+      if (!lk_rsp.wake_seen && outstanding[int'(lk_rsp.hid)] != null) begin
+        int bank;
+        bank = int'(line_bank(outstanding[int'(lk_rsp.hid)].line));
+        if (wake_cycle[bank] >= cycle - 1) fail("wake in the result window not reported");
+      end
+      take_result();
+    end
+    if (err_valid) begin
+      seen_errors.push_back(err);
+      if (trace) begin
+        $display("%0d: error event class %0d set %0d way %0d line %h agent %0d", cycle, err.class_,
+                 err.set, err.way, err.line, err.agent);
+      end
+    end
+
+    // Parked trackers wake on their bank
+    for (int h = 0; h < NUM_TRACKERS; h++) begin
+      if (state[h] == H_PARKED) begin
+        int bank;
+        bank = int'(line_bank(pool_line[home_line[h]]));
+        if (wake_cycle[bank] > home_park_time[h]) begin
+          start_lookup(h, home_line[h], home_alloc[h]);
+        end
+      end
+    end
+
+    // Timers
+    for (int h = 0; h < NUM_TRACKERS; h++) begin
+      if (state[h] == H_HOLD) begin
+        if (home_timer[h] > 0) home_timer[h]--;
+        else finish_hold(h);
+      end else if (state[h] == H_REGIVE) begin
+        if (home_timer[h] > 0) home_timer[h]--;
+        else start_lookup(h, home_line[h], 1'b1);
+      end
+    end
+
+    // New work
+    if (traffic_on) begin
+      if ($urandom_range(99) < knob_lookup_pct) begin
+        int hid;
+        int line;
+        hid  = free_tracker();
+        line = pick_line();
+        if (hid >= 0 && line_holder[line] == -1) begin
+          line_holder[line] = hid;
+          start_lookup(hid, line, $urandom_range(99) < knob_alloc_pct);
+        end
+      end
+      if ($urandom_range(99) < knob_evict_pct && evict_queue.size() < 2) pick_eviction();
+    end
+
+    // A write that adds or may clear a fault waits until no lookup of its set
+    // is in flight, because such a lookup could read either side of it
+    hold_set = -1;
+    if (!wr_valid && wr_queue.size() > 0 && !(inj_valid && wr_queue[0].injected)) begin
+      int set;
+      bit set_busy;
+      bit offer;
+      set = set_of_line(wr_queue[0].entry.line);
+      if (wr_queue[0].injected || sets[set].has_faults(sets[set].latest())) hold_set = set;
+      set_busy = sets[set].pending.size() != 0;
+      if (relk_valid && set_of_line(relk.line) == set) set_busy = 1'b1;
+      offer = $urandom_range(99) >= knob_stall_pct;
+      if (offer && (hold_set < 0 || !set_busy)) begin
+        wr_valid = 1'b1;
+        wr_item = wr_queue.pop_front();
+        wr = wr_item.entry;
+        // An eviction taken since the write was queued could read either side of it
+        if (wr_item.injected && cycle - last_evict[set] <= 200) begin
+          wr_item.injected  = 1'b0;
+          wr_item.tag_fault = 0;
+          wr_item.dir_fault = 0;
+        end
+      end
+    end
+    if (wr_valid) begin
+      int set;
+      set = set_of_line(wr.line);
+      if (wr_item.injected || sets[set].has_faults(sets[set].latest())) hold_set = set;
+    end
+
+    // Lane: only in a cycle after lane_ready
+    lane_lk_valid = 1'b0;
+    lane_rmw_valid = 1'b0;
+    lane_lk = '0;
+    lane_rmw = '0;
+    if (lane_ready_prev && $urandom_range(99) >= knob_stall_pct) begin
+      if (evict_queue.size() > 0) begin
+        lane_rmw_valid = 1'b1;
+        lane_rmw = evict_queue.pop_front();
+        accept_evict(lane_rmw, 0);
+      end
+      if (lane_queue.size() > 0 && !injecting_into(lane_queue[0].line)) begin
+        lane_lk_valid = 1'b1;
+        lane_lk = lane_queue.pop_front();
+        accept_lookup(lane_lk, 1);
+      end
+    end
+
+    // Relookup and write ports hold their payload until taken
+    if (!relk_valid && relk_queue.size() > 0 && $urandom_range(
+            99
+        ) >= knob_stall_pct && !injecting_into(
+            relk_queue[0].line
+        )) begin
+      relk_valid = 1'b1;
+      relk = relk_queue.pop_front();
+    end
+    // Slot ends are only extra wakes here
+    slot_end = traffic_on && $urandom_range(99) < 2;
+
+    #1;
+    lane_ready_prev = lane_ready;
+    relk_fire = relk_valid && relk_ready;
+    wr_fire = wr_valid && wr_ready;
+    inj_fire = inj_valid && inj_ready;
+    if (relk_fire) accept_lookup(relk, 2);
+    if (wr_fire) write_accepted(wr_item);
+    if (inj_valid && !inj_fire && cycle - inj_raised > 40) fail("injection not applied");
+  endtask
+
+  // Handshakes that completed at the clock edge
+  task automatic after_edge();
+    if (relk_fire) relk_valid = 1'b0;
+    if (wr_fire) begin
+      wr_valid = 1'b0;
+      if (wr_item.injected) begin
+        // The write is the next one to reach its entry, so the flip goes with it
+        inj_valid = 1'b1;
+        inj = wr_item.injection;
+        inj_raised = cycle;
+      end
+    end
+    if (inj_fire) inj_valid = 1'b0;
+    relk_fire = 1'b0;
+    wr_fire   = 1'b0;
+    inj_fire  = 1'b0;
+  endtask
+
+  function automatic void accept_lookup(sf_lookup_t lookup, int port);
+    Lookup entry;
+    int set;
+    if (trace)
+      $display("%0d: accept lookup hid %0d line %h port %0d", cycle, lookup.hid, lookup.line, port);
+    entry = new();
+    entry.hid = int'(lookup.hid);
+    entry.line = lookup.line;
+    entry.alloc = lookup.alloc;
+    entry.accept = cycle;
+    entry.seq = cycle * 4 + longint'(port);
+    if (outstanding[entry.hid] != null) fail("two lookups for one home id");
+    outstanding[entry.hid] = entry;
+    set = set_of_line(lookup.line);
+    sets[set].pending.push_back(entry);
+  endfunction
+
+  function automatic void accept_evict(sf_rmw_t rmw, int port);
+    Event e;
+    int   set;
+    e = new();
+    e.kind = EV_EVICT;
+    e.time_ = cycle;
+    e.seq = cycle * 4 + longint'(port);
+    e.line = rmw.line;
+    e.agent = rmw.agent;
+    line_holder[pool_of_line(rmw.line)] = -1;
+    set = set_of_line(rmw.line);
+    if (trace) $display("%0d: accept evict line %h agent %0d", cycle, rmw.line, rmw.agent);
+    sets[set].log.push_back(e);
+    sets[set].fold();
+    last_evict[set] = cycle;
+    count_evicts++;
+  endfunction
+
+  task automatic run_cycles(int cycles);
+    repeat (cycles) begin
+      @(posedge clk);
+      cycle++;
+      #1;
+      after_edge();
+      drive_cycle();
+    end
+  endtask
+
+  function automatic bit idle();
+    for (int h = 0; h < NUM_HOME_IDS; h++) begin
+      if (state[h] != H_IDLE) return 1'b0;
+    end
+    return lane_queue.size() == 0 && evict_queue.size() == 0 && relk_queue.size() == 0
+        && wr_queue.size() == 0 && !relk_valid && !wr_valid && !inj_valid;
+  endfunction
+
+  task automatic drain();
+    int waited;
+    traffic_on = 1'b0;
+    waited = 0;
+    while (!idle()) begin
+      run_cycles(1);
+      waited++;
+      if (waited > 20000) $fatal(1, "drain did not finish");
+    end
+    run_cycles(40);
+  endtask
+
+  // Every pool line looked up once without alloc and checked against the model
+  task automatic sweep_pool();
+    for (int line = 0; line < POOL_LINES; line++) begin
+      int hid;
+      do begin
+        hid = free_tracker();
+        if (hid < 0) run_cycles(1);
+      end while (hid < 0);
+      line_holder[line] = hid;
+      start_lookup(hid, line, 1'b0);
+      run_cycles(1);
+    end
+    drain();
+  endtask
+
+  function automatic void check_errors();
+    expected_error_t expected[$];
+    foreach (sets[s]) begin
+      sets[s].fold();
+      foreach (sets[s].expected[i]) begin
+        if (!sets[s].expected[i].optional) expected.push_back(sets[s].expected[i]);
+      end
+    end
+    foreach (sets[s]) begin
+      foreach (sets[s].expected[i]) begin
+        if (sets[s].expected[i].optional) expected.push_back(sets[s].expected[i]);
+      end
+    end
+    foreach (seen_errors[i]) begin
+      bit found;
+      found = 1'b0;
+      foreach (expected[j]) begin
+        if (expected[j].class_ == seen_errors[i].class_ && expected[j].set == seen_errors[i].set
+            && (seen_errors[i].class_ == ERR_PROTOCOL ?
+                (expected[j].line == seen_errors[i].line
+                 && expected[j].agent == seen_errors[i].agent) :
+                expected[j].way == seen_errors[i].way)) begin
+          expected.delete(j);
+          found = 1'b1;
+          break;
+        end
+      end
+      if (!found) begin
+        fail($sformatf(
+             "unexpected error event class %0d set %0d way %0d line %h agent %0d",
+             seen_errors[i].class_,
+             seen_errors[i].set,
+             seen_errors[i].way,
+             seen_errors[i].line,
+             seen_errors[i].agent
+             ));
+      end
+    end
+    foreach (expected[j]) begin
+      if (expected[j].optional) continue;
+      fail($sformatf(
+           "missing error event class %0d set %0d way %0d line %h agent %0d",
+           expected[j].class_,
+           expected[j].set,
+           expected[j].way,
+           expected[j].line,
+           expected[j].agent
+           ));
+    end
+    $display("error events: %0d seen", seen_errors.size());
+  endfunction
+
+  // Reset and init sweep
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    lane_lk_valid = 1'b0;
+    lane_rmw_valid = 1'b0;
+    relk_valid = 1'b0;
+    wr_valid = 1'b0;
+    inj_valid = 1'b0;
+    slot_end = 1'b0;
+    lane_lk = '0;
+    lane_rmw = '0;
+    relk = '0;
+    wr = '0;
+    inj = '0;
+    lane_ready_prev = 1'b0;
+    relk_fire = 1'b0;
+    wr_fire = 1'b0;
+    inj_fire = 1'b0;
+    repeat (3) @(posedge clk);
+    cycle += 3;
+    #1;
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_init();
+    int cycles;
+    cycles = 0;
+    while (!init_done) begin
+      @(posedge clk);
+      #1;
+      cycles++;
+      cycle++;
+      if (!init_done && (lane_ready || relk_ready || wr_ready)) begin
+        fail($sformatf(
+             "ready before init done: lane %b relk %b wr %b init %b %b",
+             lane_ready,
+             relk_ready,
+             wr_ready,
+             init_done,
+             u_dut.init_done
+             ));
+      end
+      if (cycles > SF_BANK_SETS + 10) $fatal(1, "init sweep too long");
+    end
+    $display("init done after %0d cycles", cycles);
+    if (cycles < SF_BANK_SETS) fail("init sweep too short");
+  endtask
+
+  function automatic void reset_model();
+    for (int s = 0; s < POOL_SETS; s++) begin
+      sets[s] = new(pool_index[s]);
+    end
+    for (int l = 0; l < POOL_LINES; l++) line_holder[l] = -1;
+    for (int h = 0; h < NUM_HOME_IDS; h++) begin
+      state[h] = H_IDLE;
+      home_record[h] = 1'b0;
+      outstanding[h] = null;
+    end
+    for (int b = 0; b < SF_BANKS; b++) wake_cycle[b] = -10;
+    lane_queue.delete();
+    evict_queue.delete();
+    relk_queue.delete();
+    wr_queue.delete();
+    seen_errors.delete();
+    for (int s = 0; s < POOL_SETS; s++) begin
+      last_evict[s]  = -1000;
+      last_inject[s] = -1000;
+      set_retired[s] = 1'b0;
+    end
+    relk_fire = 1'b0;
+    wr_fire   = 1'b0;
+    inj_fire  = 1'b0;
+  endfunction
+
+  // Relookup offered in the first cycle with init done
+  task automatic first_access();
+    int hid;
+    hid = 1;
+    line_holder[1] = hid;
+    home_line[hid] = 1;
+    home_alloc[hid] = 1'b1;
+    state[hid] = H_WAIT;
+    relk_valid = 1'b1;
+    relk = '{hid: hid_t'(hid), line: pool_line[1], alloc: 1'b1};
+    #1;
+    if (!relk_ready) fail("relookup refused in the first cycle after init");
+    relk_fire = relk_valid && relk_ready;
+    if (relk_fire) accept_lookup(relk, 2);
+    while (state[hid] == H_WAIT) run_cycles(1);
+    drain();
+  endtask
+
+  // First lookup after init: result two cycles after the lane presents it
+  task automatic check_latency();
+    int hid;
+    hid = 0;
+    line_holder[0] = hid;
+    home_line[hid] = 0;
+    home_alloc[hid] = 1'b1;
+    state[hid] = H_WAIT;
+    lane_queue.push_back('{hid: hid_t'(hid), line: pool_line[0], alloc: 1'b1});
+    while (!lane_ready_prev) run_cycles(1);
+    while (state[hid] == H_WAIT) run_cycles(1);
+    if (last_latency != 2) fail($sformatf("idle lookup latency %0d cycles", last_latency));
+    drain();
+  endtask
+
+  initial begin
+    string test;
+    failures = 0;
+    cycle = 0;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("TEST=%s", test)) test = "random";
+    trace = $test$plusargs("trace");
+    sf_model_pkg::trace = trace;
+    void'($urandom(seed));
+    $display("tb_sf: test %s seed %0d, %0d ways, %0d banks", test, seed, SF_WAYS, SF_BANKS);
+
+    for (int s = 0; s < POOL_SETS; s++) begin
+      pool_index[s] = sf_index_t'((s == POOL_SETS - 1) ? SF_SETS - 1 : (s % 2) * 4 + s / 2);
+      for (int t = 0; t < POOL_TAGS; t++) begin
+        pool_line[s*POOL_TAGS+t] = make_line(pool_index[s], sf_tag_t'(t * 32'h9e37 + s * 7 + 1));
+      end
+    end
+
+    knob_lookup_pct = 70;
+    knob_evict_pct = 30;
+    knob_bad_evict_pct = 5;
+    knob_release_pct = 15;
+    knob_stall_pct = 20;
+    knob_hold_max = 30;
+    knob_alloc_pct = 85;
+    traffic_on = 1'b0;
+    inject_on = 1'b0;
+    hot_set = -1;
+
+    reset_model();
+    reset_dut();
+    wait_init();
+    check_latency();
+
+    // Random traffic without errors
+    traffic_on = 1'b1;
+    run_cycles(test == "long" ? 60000 : 15000);
+    drain();
+    sweep_pool();
+
+    // One hot set, so that every way gets busy and lookups park
+    hot_set = 1;
+    traffic_on = 1'b1;
+    knob_hold_max = 200;
+    knob_lookup_pct = 100;
+    run_cycles(test == "long" ? 20000 : 5000);
+    hot_set = -1;
+    knob_lookup_pct = 70;
+    drain();
+    sweep_pool();
+
+    // Random traffic with injected errors
+    inject_on = 1'b1;
+    knob_hold_max = 10;
+    traffic_on = 1'b1;
+    run_cycles(test == "long" ? 30000 : 8000);
+    drain();
+    inject_on = 1'b0;
+    sweep_pool();
+    check_errors();
+
+    // Reset in the middle of traffic, then a lookup in the first cycle after init
+    traffic_on = 1'b1;
+    knob_hold_max = 30;
+    run_cycles(3000 + $urandom_range(500));
+    reset_model();
+    reset_dut();
+    wait_init();
+    first_access();
+    traffic_on = 1'b1;
+    run_cycles(test == "long" ? 20000 : 5000);
+    drain();
+    sweep_pool();
+    check_errors();
+
+    $display("lookups %0d hits %0d victims %0d parks %0d reserved-way hits %0d wake_seen %0d",
+             count_lookups, count_hits, count_victims, count_parks, count_reserved_hits,
+             count_wake_seen);
+    $display("evictions %0d writes %0d releases %0d injections %0d reads with faults %0d",
+             count_evicts, count_writes, count_releases, count_injections, count_replays);
+    // The stimulus must have reached the cases it is for
+    if (count_parks == 0) fail("no lookup parked");
+    if (count_victims == 0) fail("no victim chosen");
+    if (count_reserved_hits == 0) fail("no hit in a reserved way");
+    if (count_replays == 0) fail("no read saw an injected error");
+    if (count_wake_seen == 0) fail("no result reported a wake");
+    if (failures != 0) $fatal(1, "%0d checks failed", failures);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,440 @@
+// Snoop-filter pipeline: banked lookup and update of the directory entries
+//
+// Lookups, evictions and completion writes are steered to their bank by the
+// low index bits and queued there. A bank reads all ways of a set in cycle 2,
+// compares tags and chooses ways in cycle 3, and the result register drives
+// lk_rsp_o in cycle 4. Results share one port, so at most one lookup read is
+// started per cycle over all banks. Busy-way records, the error log port and
+// the init sweep are common to the banks.
+module sph_sf_pipe
+  import sph_cfg_pkg::*;
+  import sph_pkg::*;
+  import sph_sf_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    // Lanes
+    output logic                          lane_ready_o,
+    input  logic                          lane_lk_valid_i,
+    input  sf_lookup_t                    lane_lk_i,
+    input  logic                          lane_rmw_valid_i,
+    input  sf_rmw_t                       lane_rmw_i,
+    // Lookup again
+    input  logic                          relk_valid_i,
+    output logic                          relk_ready_o,
+    input  sf_lookup_t                    relk_i,
+    // Completion writes and releases
+    input  logic                          wr_valid_i,
+    output logic                          wr_ready_o,
+    input  sf_write_t                     wr_i,
+    // Results
+    output logic                          lk_rsp_valid_o,
+    output sf_lookup_rsp_t                lk_rsp_o,
+    // The hit way is reserved by another home id as its victim. The lookup
+    // takes the way, and the other holder must give it back.
+    output logic                          lk_rsp_hit_reserved_o,
+    output logic           [SF_BANKS-1:0] wake_o,
+    // A back-invalidation slot ended, which wakes every bank
+    input  logic                          slot_end_i,
+    output logic                          init_done_o,
+    output logic                          err_valid_o,
+    output err_event_t                    err_o,
+    // Error injection: the flip mask goes into the next write of the entry.
+    // Tie inj_valid_i low when nothing drives it.
+    input  logic                          inj_valid_i,
+    output logic                          inj_ready_o,
+    input  sf_inject_t                    inj_i
+);
+
+  `include "sph_assert.svh"
+
+  // Status outputs of the shared arbiters are not needed here
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  localparam int unsigned OP_COUNT_W = $clog2(OP_QUEUE_DEPTH + 1);
+  localparam int unsigned LANE_OPS = 2;
+  localparam int unsigned ERR_SOURCES = 2 * SF_BANKS;
+
+  // Init sweep
+  logic init_active;
+  bank_set_t init_set;
+  logic init_done;
+
+  sph_sf_init u_init (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .active_o(init_active),
+      .set_o   (init_set),
+      .done_o  (init_done)
+  );
+
+  assign init_done_o = init_done;
+
+  // Steering
+  sf_op_t lane_lk_op;
+  sf_op_t lane_rmw_op;
+  sf_op_t relk_op;
+  bank_t  lane_lk_bank;
+  bank_t  lane_rmw_bank;
+  bank_t  relk_bank;
+  bank_t  wr_bank;
+
+  assign lane_lk_op = '{
+          kind: OP_LOOKUP,
+          hid: lane_lk_i.hid,
+          line: lane_lk_i.line,
+          alloc: lane_lk_i.alloc,
+          agent: '0
+      };
+  assign lane_rmw_op = '{
+          kind: OP_RMW,
+          hid: '0,
+          line: lane_rmw_i.line,
+          alloc: 1'b0,
+          agent: lane_rmw_i.agent
+      };
+  assign relk_op = '{
+          kind: OP_LOOKUP,
+          hid: relk_i.hid,
+          line: relk_i.line,
+          alloc: relk_i.alloc,
+          agent: '0
+      };
+  assign lane_lk_bank = line_bank(lane_lk_i.line);
+  assign lane_rmw_bank = line_bank(lane_rmw_i.line);
+
+  // A flush and a drop update the entry alike
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_flush;
+  assign unused_flush = lane_rmw_i.flush;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign relk_bank = line_bank(relk_i.line);
+  assign wr_bank = line_bank(wr_i.line);
+
+  // Queue room. Lane operations are granted two cycles ahead, so room is kept
+  // for those granted last cycle and this cycle before a relookup takes an entry.
+  logic lane_ready_q;
+  logic lane_allowed_q;
+  logic [SF_BANKS-1:0][OP_COUNT_W-1:0] op_count;
+  logic [SF_BANKS-1:0][OP_PUSHES-1:0] push;
+  logic [SF_BANKS-1:0] relk_room;
+  logic [SF_BANKS-1:0] lane_room;
+  logic [SF_BANKS-1:0] wr_full;
+  logic relk_fire;
+  logic wr_fire;
+
+  for (genvar b = 0; b < SF_BANKS; b++) begin : g_room
+    int unsigned reserved;
+    int unsigned pushes;
+
+    assign reserved = (lane_allowed_q ? LANE_OPS : 0) + (lane_ready_q ? LANE_OPS : 0);
+    assign relk_room[b] = int'(op_count[b]) + int'(reserved) + 1 <= int'(OP_QUEUE_DEPTH);
+    assign pushes = int'(push[b][0]) + int'(push[b][1]) + int'(push[b][2]);
+    assign lane_room[b] = int'(op_count[b]) + int'(pushes) + (lane_ready_q ? LANE_OPS : 0)
+        + LANE_OPS <= int'(OP_QUEUE_DEPTH);
+
+    assign push[b][0] = lane_rmw_valid_i && lane_rmw_bank == bank_t'(b);
+    assign push[b][1] = lane_lk_valid_i && lane_lk_bank == bank_t'(b);
+    assign push[b][2] = relk_fire && relk_bank == bank_t'(b);
+  end
+
+  assign relk_ready_o = init_done && relk_room[relk_bank];
+  assign relk_fire = relk_valid_i && relk_ready_o;
+  assign wr_ready_o = init_done && (!wr_i.write || !wr_full[wr_bank]);
+  assign wr_fire = wr_valid_i && wr_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_ready_q   <= 1'b0;
+      lane_allowed_q <= 1'b0;
+    end else begin
+      lane_ready_q   <= init_done && (lane_room == '1);
+      lane_allowed_q <= lane_ready_q;
+    end
+  end
+
+  assign lane_ready_o = lane_ready_q;
+
+  // Busy records
+  logic [SF_BANKS-1:0] query;
+  bank_set_t [SF_BANKS-1:0] query_set;
+  way_mask_t [SF_BANKS-1:0] busy;
+  logic record_set;
+  hid_t record_hid;
+  bank_t record_bank;
+  bank_set_t record_bank_set;
+  way_t record_way;
+  logic clear_found;
+  bank_t clear_bank;
+  bank_set_t clear_bank_set;
+  way_t clear_way;
+
+  sph_sf_busy u_busy (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .set_valid_i     (record_set),
+      .set_hid_i       (record_hid),
+      .set_bank_i      (record_bank),
+      .set_bank_set_i  (record_bank_set),
+      .set_way_i       (record_way),
+      .clear_valid_i   (wr_fire),
+      .clear_hid_i     (wr_i.hid),
+      .query_i         (query),
+      .query_set_i     (query_set),
+      .busy_o          (busy),
+      .clear_found_o   (clear_found),
+      .clear_bank_o    (clear_bank),
+      .clear_bank_set_o(clear_bank_set),
+      .clear_way_o     (clear_way)
+  );
+
+  // Wake: a completion write or release accepted, an eviction written, a slot ended
+  logic [SF_BANKS-1:0] wake_d;
+  logic [SF_BANKS-1:0] wake_q;
+  logic [SF_BANKS-1:0] evict_write;
+
+  always_comb begin
+    for (int b = 0; b < SF_BANKS; b++) begin
+      wake_d[b] = slot_end_i || evict_write[b]
+          || (wr_fire && (wr_bank == bank_t'(b) || (clear_found && clear_bank == bank_t'(b))));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_q <= '0;
+    end else begin
+      wake_q <= wake_d;
+    end
+  end
+
+  assign wake_o = wake_q;
+
+  // Result slot: one lookup read a cycle, lane lookups first unless others waited.
+  // A replay's result comes a cycle later than a normal one, so no lookup read
+  // starts in the cycle after a replay read.
+  logic [SF_BANKS-1:0] lookup_req;
+  logic [SF_BANKS-1:0] lookup_req_lane;
+  logic [SF_BANKS-1:0] lookup_grant;
+  logic [SF_BANKS-1:0] replay_req;
+  logic [SF_BANKS-1:0] replay_grant;
+  logic [SF_BANKS-1:0] other_grant;
+  logic other_valid;
+  logic replay_valid;
+  logic replay_issued_q;
+  logic lane_passed_q;
+  logic lane_first;
+
+  sph_rr_arb #(
+      .N(SF_BANKS)
+  ) u_lookup_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (lookup_req & ~lookup_req_lane),
+      .update_i     (!replay_issued_q && !lane_first),
+      .grant_o      (other_grant),
+      .grant_index_o(),
+      .grant_valid_o(other_valid)
+  );
+
+  sph_rr_arb #(
+      .N(SF_BANKS)
+  ) u_replay_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (replay_req),
+      .update_i     (1'b1),
+      .grant_o      (replay_grant),
+      .grant_index_o(),
+      .grant_valid_o(replay_valid)
+  );
+
+  assign lane_first = (lookup_req_lane != '0) && !(lane_passed_q && other_valid);
+
+  always_comb begin
+    lookup_grant = '0;
+    if (!replay_issued_q) begin
+      lookup_grant = lane_first ? lookup_req_lane : other_grant;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_issued_q <= 1'b0;
+      lane_passed_q   <= 1'b0;
+    end else begin
+      replay_issued_q <= replay_valid;
+      if (!replay_issued_q) begin
+        lane_passed_q <= lane_first && other_valid;
+      end
+    end
+  end
+
+  // Banks
+  logic [SF_BANKS-1:0] rsp_valid;
+  sf_lookup_rsp_t [SF_BANKS-1:0] rsp;
+  logic [SF_BANKS-1:0] rsp_reserve;
+  logic [SF_BANKS-1:0] rsp_hit_busy;
+  bank_set_t [SF_BANKS-1:0] rsp_set;
+  logic [SF_BANKS-1:0] proto_valid;
+  err_event_t [SF_BANKS-1:0] proto_event;
+  logic [SF_BANKS-1:0] ecc_valid;
+  err_event_t [SF_BANKS-1:0] ecc_event;
+  logic [ERR_SOURCES-1:0] err_grant;
+  logic [SF_BANKS-1:0] inj_apply;
+
+  for (genvar b = 0; b < SF_BANKS; b++) begin : g_bank
+    sph_sf_bank #(
+        .BANK(b)
+    ) u_bank (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .init_active_i    (init_active),
+        .init_set_i       (init_set),
+        .push_i           (push[b]),
+        .push_op_i        ({relk_op, lane_lk_op, lane_rmw_op}),
+        .op_count_o       (op_count[b]),
+        .wr_push_i        (wr_fire && wr_i.write && wr_bank == bank_t'(b)),
+        .wr_i             (wr_i),
+        .wr_full_o        (wr_full[b]),
+        .lookup_req_o     (lookup_req[b]),
+        .lookup_req_lane_o(lookup_req_lane[b]),
+        .lookup_grant_i   (lookup_grant[b]),
+        .replay_req_o     (replay_req[b]),
+        .replay_grant_i   (replay_grant[b]),
+        .query_o          (query[b]),
+        .query_set_o      (query_set[b]),
+        .busy_i           (busy[b]),
+        .rsp_valid_o      (rsp_valid[b]),
+        .rsp_o            (rsp[b]),
+        .rsp_reserve_o    (rsp_reserve[b]),
+        .rsp_hit_busy_o   (rsp_hit_busy[b]),
+        .rsp_set_o        (rsp_set[b]),
+        .wake_i           (wake_q[b]),
+        .wake_next_i      (wake_d[b]),
+        .evict_write_o    (evict_write[b]),
+        .proto_valid_o    (proto_valid[b]),
+        .proto_o          (proto_event[b]),
+        .proto_pop_i      (err_grant[b]),
+        .ecc_valid_o      (ecc_valid[b]),
+        .ecc_o            (ecc_event[b]),
+        .ecc_pop_i        (err_grant[SF_BANKS+b]),
+        .inj_valid_i      (inj_valid_i),
+        .inj_i            (inj_i),
+        .inj_apply_o      (inj_apply[b])
+    );
+  end
+
+  assign inj_ready_o = (inj_apply != '0);
+
+  // Result register and record update
+  sf_lookup_rsp_t rsp_d;
+  sf_lookup_rsp_t rsp_q;
+  logic rsp_valid_q;
+  logic hit_reserved_d;
+  logic hit_reserved_q;
+
+  always_comb begin
+    rsp_d = '0;
+    hit_reserved_d = 1'b0;
+    record_set = 1'b0;
+    record_bank = '0;
+    record_bank_set = '0;
+    for (int b = 0; b < SF_BANKS; b++) begin
+      if (rsp_valid[b]) begin
+        rsp_d = rsp[b];
+        hit_reserved_d = rsp_hit_busy[b];
+        record_set = rsp_reserve[b];
+        record_bank = bank_t'(b);
+        record_bank_set = rsp_set[b];
+      end
+    end
+  end
+
+  assign record_hid = rsp_d.hid;
+  assign record_way = rsp_d.way;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      rsp_q <= '0;
+      hit_reserved_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= (rsp_valid != '0);
+      if (rsp_valid != '0) begin
+        rsp_q <= rsp_d;
+        hit_reserved_q <= hit_reserved_d;
+      end
+    end
+  end
+
+  assign lk_rsp_valid_o = rsp_valid_q;
+  assign lk_rsp_o = rsp_q;
+  assign lk_rsp_hit_reserved_o = hit_reserved_q;
+
+  // Error port
+  logic [ERR_SOURCES-1:0] err_request;
+  logic err_any;
+  err_event_t err_d;
+  err_event_t err_q;
+  logic err_valid_q;
+
+  assign err_request = {ecc_valid, proto_valid};
+
+  sph_rr_arb #(
+      .N(ERR_SOURCES)
+  ) u_err_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (err_request),
+      .update_i     (1'b1),
+      .grant_o      (err_grant),
+      .grant_index_o(),
+      .grant_valid_o(err_any)
+  );
+
+  always_comb begin
+    err_d = '0;
+    for (int b = 0; b < SF_BANKS; b++) begin
+      if (err_grant[b]) begin
+        err_d = proto_event[b];
+      end
+      if (err_grant[SF_BANKS+b]) begin
+        err_d = ecc_event[b];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_q <= '0;
+    end else begin
+      err_valid_q <= err_any;
+      if (err_any) begin
+        err_q <= err_d;
+      end
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o = err_q;
+
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Assertions
+  `SPH_ASSERT(lane_lookup_granted_a, !lane_lk_valid_i || lane_allowed_q, clk_i, rst_ni)
+  `SPH_ASSERT(lane_evict_granted_a, !lane_rmw_valid_i || lane_allowed_q, clk_i, rst_ni)
+  `SPH_ASSERT_ONEHOT0(one_result_a, rsp_valid, clk_i, rst_ni)
+  `SPH_ASSERT_ONEHOT0(one_lookup_read_a, lookup_grant, clk_i, rst_ni)
+  `SPH_ASSERT(
+      write_to_reserved_way_a,
+      !(wr_fire && wr_i.write && clear_found) || (clear_bank == wr_bank && clear_bank_set == line_bank_set(
+      wr_i.line) && clear_way == wr_i.way), clk_i, rst_ni)
+  `SPH_ASSERT_STABLE(relk_stable_a, relk_valid_i, relk_ready_o, relk_i, clk_i, rst_ni)
+  `SPH_ASSERT_STABLE(wr_stable_a, wr_valid_i, wr_ready_o, wr_i, clk_i, rst_ni)
+  `SPH_ASSERT_STABLE(inj_stable_a, inj_valid_i, inj_ready_o, inj_i, clk_i, rst_ni)
+  `SPH_ASSERT_KNOWN(rsp_valid_known_a, lk_rsp_valid_o, clk_i, rst_ni)
+  `SPH_ASSERT_KNOWN(err_valid_known_a, err_valid_o, clk_i, rst_ni)
+
+endmodule
