@@ -7,3 +7,6 @@ lint_off -rule UNUSEDPARAM -file "*/sph_cfg_*_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/sph_pkg.sv"
 // Assertions disable on the asynchronous reset, which Verilator counts as a synchronous use
 lint_off -rule SYNCASYNCNET
+// I/O slave and APB inputs are read by the bridge and register block, not built yet
+lint_off -rule UNUSEDSIGNAL -file "*/sph_top.sv" -match "*s_axi_*"
+lint_off -rule UNUSEDSIGNAL -file "*/sph_top.sv" -match "*apb_*"

@@ -1,5 +1,6 @@
 // Home slice top level
 module sph_top
+  import sph_cfg_pkg::*;
   import sph_pkg::*;
 (
     input  logic clk_i,
@@ -112,5 +113,467 @@ module sph_top
 
     output logic irq_o
 );
+
+  `include "sph_assert.svh"
+
+  logic rst_n;
+  logic link_up;
+
+  // Front end to engine
+  logic [NUM_TRACKERS-1:0] trk_free;
+  logic alloc_valid;
+  tracker_t alloc_tracker;
+  trk_req_t alloc_req;
+  logic alloc_active;
+  logic spec_issued_valid;
+  tracker_t spec_issued_tracker;
+  logic absorb_valid;
+  absorb_t absorb;
+  logic rsp_in_valid;
+  rsp_in_flit_t rsp_in;
+  logic snoop_data_valid;
+  snoop_data_t snoop_data;
+
+  // Request and eviction lanes to the snoop filter
+  logic lane_ready;
+  logic lane_lk_valid;
+  sf_lookup_t lane_lk;
+  logic lane_rmw_valid;
+  sf_rmw_t lane_rmw;
+
+  // Hazard unit
+  logic hz_r_search_valid;
+  line_addr_t hz_r_search_line;
+  logic hz_r_busy;
+  logic hz_r_insert_valid;
+  hid_t hz_r_insert_hid;
+  logic hz_e_search_valid;
+  line_addr_t hz_e_search_line;
+  logic hz_e_busy;
+  hid_t hz_e_hid;
+  logic wake_valid;
+  hid_t wake_hid;
+  logic release_valid;
+  hid_t release_hid;
+
+  // Snoop filter and engine
+  logic relk_valid;
+  logic relk_ready;
+  sf_lookup_t relk;
+  logic sf_wr_valid;
+  logic sf_wr_ready;
+  sf_write_t sf_wr;
+  logic lk_rsp_valid;
+  sf_lookup_rsp_t lk_rsp;
+  logic [SF_BANKS-1:0] sf_wake;
+
+  // Memory master
+  logic spec_valid;
+  logic spec_ready;
+  mem_rd_t spec;
+  logic rd_valid;
+  logic rd_ready;
+  mem_rd_t rd;
+  logic rd_done_valid;
+  tracker_t rd_done_tracker;
+  logic rd_done_error;
+  logic [NUM_TRACKERS-1:0] rd_drop;
+  logic wb_free_valid;
+  wb_t wb_free_entry;
+  logic wb_alloc_valid;
+  line_addr_t wb_alloc_line;
+  logic wb_data_valid;
+  wb_t wb_data_entry;
+  logic wb_data_beat;
+  data_t wb_data;
+  logic mw_valid;
+  logic mw_ready;
+  mem_wr_t mw;
+  logic mw_done_valid;
+  tracker_t mw_done_tracker;
+
+  // Data buffer ports
+  logic link_wr_valid;
+  tracker_t link_wr_slot;
+  logic link_wr_beat;
+  data_t link_wr_data;
+  logic dbuf_wr_valid;
+  logic dbuf_wr_drop;
+  logic dbuf_wr_ready;
+  tracker_t dbuf_wr_slot;
+  logic dbuf_wr_beat;
+  data_t dbuf_wr_data;
+  logic dbuf_rd_valid;
+  logic dbuf_rd_ready;
+  tracker_t dbuf_rd_slot;
+  logic dbuf_rd_data_valid;
+  logic dbuf_rd_data_beat;
+  data_t dbuf_rd_data;
+  logic fill_rd_valid;
+  logic fill_rd_ready;
+  tracker_t fill_rd_slot;
+  logic fill_data_valid;
+  logic fill_data_beat;
+  data_t fill_data;
+
+  // Response router
+  logic ctl_valid;
+  logic ctl_ready;
+  rsp_out_flit_t ctl;
+  logic comp_valid;
+  logic comp_ready;
+  comp_req_t comp;
+
+  // Error events go to the register block, which is not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic ingress_err_valid;
+  err_event_t ingress_err;
+  logic sf_err_valid;
+  err_event_t sf_err;
+  logic engine_err_valid;
+  err_event_t engine_err;
+  logic mem_err_valid;
+  err_event_t mem_err;
+  logic sf_hit_reserved;
+  logic sf_inj_ready;
+  logic claim_ready;
+  logic claim_done_valid;
+  logic claim_done_busy;
+  hid_t claim_done_hid;
+  logic io_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Reset
+  sph_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  assign link_up_o = link_up;
+
+  // Front end
+  sph_ingress u_ingress (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .link_up_i            (link_up),
+      .spec_enable_i        (1'b1),
+      .req_valid_i          (req_valid_i),
+      .req_flit_i           (req_flit_i),
+      .req_credit_o         (req_credit_o),
+      .rsp_in_valid_i       (rsp_in_valid_i),
+      .rsp_in_flit_i        (rsp_in_flit_i),
+      .rsp_in_credit_o      (rsp_in_credit_o),
+      .dat_in_valid_i       (dat_in_valid_i),
+      .dat_in_flit_i        (dat_in_flit_i),
+      .dat_in_credit_o      (dat_in_credit_o),
+      .trk_free_i           (trk_free),
+      .alloc_valid_o        (alloc_valid),
+      .alloc_tracker_o      (alloc_tracker),
+      .alloc_req_o          (alloc_req),
+      .alloc_active_o       (alloc_active),
+      .spec_issued_valid_o  (spec_issued_valid),
+      .spec_issued_tracker_o(spec_issued_tracker),
+      .absorb_valid_o       (absorb_valid),
+      .absorb_o             (absorb),
+      .rsp_in_valid_o       (rsp_in_valid),
+      .rsp_in_o             (rsp_in),
+      .snoop_data_valid_o   (snoop_data_valid),
+      .snoop_data_o         (snoop_data),
+      .lane_ready_i         (lane_ready),
+      .lane_lk_valid_o      (lane_lk_valid),
+      .lane_lk_o            (lane_lk),
+      .lane_rmw_valid_o     (lane_rmw_valid),
+      .lane_rmw_o           (lane_rmw),
+      .spec_valid_o         (spec_valid),
+      .spec_o               (spec),
+      .spec_ready_i         (spec_ready),
+      .wb_free_valid_i      (wb_free_valid),
+      .wb_free_entry_i      (wb_free_entry),
+      .wb_alloc_valid_o     (wb_alloc_valid),
+      .wb_alloc_line_o      (wb_alloc_line),
+      .wb_data_valid_o      (wb_data_valid),
+      .wb_data_entry_o      (wb_data_entry),
+      .wb_data_beat_o       (wb_data_beat),
+      .wb_data_o            (wb_data),
+      .link_wr_valid_o      (link_wr_valid),
+      .link_wr_slot_o       (link_wr_slot),
+      .link_wr_beat_o       (link_wr_beat),
+      .link_wr_data_o       (link_wr_data),
+      .hz_r_search_valid_o  (hz_r_search_valid),
+      .hz_r_search_line_o   (hz_r_search_line),
+      .hz_r_busy_i          (hz_r_busy),
+      .hz_r_insert_valid_o  (hz_r_insert_valid),
+      .hz_r_insert_hid_o    (hz_r_insert_hid),
+      .hz_e_search_valid_o  (hz_e_search_valid),
+      .hz_e_search_line_o   (hz_e_search_line),
+      .hz_e_busy_i          (hz_e_busy),
+      .hz_e_hid_i           (hz_e_hid),
+      .wake_valid_i         (wake_valid),
+      .wake_hid_i           (wake_hid),
+      .io_valid_i           (1'b0),
+      .io_ready_o           (io_ready),
+      .io_i                 ('0),
+      .ctl_valid_o          (ctl_valid),
+      .ctl_ready_i          (ctl_ready),
+      .ctl_o                (ctl),
+      .err_valid_o          (ingress_err_valid),
+      .err_o                (ingress_err)
+  );
+
+  // The back-invalidation claim port stays idle until that engine is built
+  sph_hazard u_hazard (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .r_search_valid_i  (hz_r_search_valid),
+      .r_search_line_i   (hz_r_search_line),
+      .r_busy_o          (hz_r_busy),
+      .r_insert_valid_i  (hz_r_insert_valid),
+      .r_insert_hid_i    (hz_r_insert_hid),
+      .e_search_valid_i  (hz_e_search_valid),
+      .e_search_line_i   (hz_e_search_line),
+      .e_busy_o          (hz_e_busy),
+      .e_active_hid_o    (hz_e_hid),
+      .claim_valid_i     (1'b0),
+      .claim_ready_o     (claim_ready),
+      .claim_hid_i       ('0),
+      .claim_line_i      ('0),
+      .claim_done_valid_o(claim_done_valid),
+      .claim_done_busy_o (claim_done_busy),
+      .claim_done_hid_o  (claim_done_hid),
+      .release_valid_i   (release_valid),
+      .release_hid_i     (release_hid),
+      .wake_valid_o      (wake_valid),
+      .wake_hid_o        (wake_hid)
+  );
+
+  // Snoop filter
+  sph_sf_pipe u_sf_pipe (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .lane_ready_o         (lane_ready),
+      .lane_lk_valid_i      (lane_lk_valid),
+      .lane_lk_i            (lane_lk),
+      .lane_rmw_valid_i     (lane_rmw_valid),
+      .lane_rmw_i           (lane_rmw),
+      .relk_valid_i         (relk_valid),
+      .relk_ready_o         (relk_ready),
+      .relk_i               (relk),
+      .wr_valid_i           (sf_wr_valid),
+      .wr_ready_o           (sf_wr_ready),
+      .wr_i                 (sf_wr),
+      .lk_rsp_valid_o       (lk_rsp_valid),
+      .lk_rsp_o             (lk_rsp),
+      .lk_rsp_hit_reserved_o(sf_hit_reserved),
+      .wake_o               (sf_wake),
+      .slot_end_i           (1'b0),
+      .init_done_o          (link_up),
+      .err_valid_o          (sf_err_valid),
+      .err_o                (sf_err),
+      .inj_valid_i          (1'b0),
+      .inj_ready_o          (sf_inj_ready),
+      .inj_i                ('0)
+  );
+
+  // Protocol engine
+  sph_tracker_array u_tracker_array (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .link_up_i            (link_up),
+      .trk_free_o           (trk_free),
+      .alloc_valid_i        (alloc_valid),
+      .alloc_tracker_i      (alloc_tracker),
+      .alloc_req_i          (alloc_req),
+      .alloc_active_i       (alloc_active),
+      .spec_issued_valid_i  (spec_issued_valid),
+      .spec_issued_tracker_i(spec_issued_tracker),
+      .absorb_valid_i       (absorb_valid),
+      .absorb_i             (absorb),
+      .rsp_in_valid_i       (rsp_in_valid),
+      .rsp_in_i             (rsp_in),
+      .snoop_data_valid_i   (snoop_data_valid),
+      .snoop_data_i         (snoop_data),
+      .lk_rsp_valid_i       (lk_rsp_valid),
+      .lk_rsp_i             (lk_rsp),
+      .relk_valid_o         (relk_valid),
+      .relk_ready_i         (relk_ready),
+      .relk_o               (relk),
+      .wr_valid_o           (sf_wr_valid),
+      .wr_ready_i           (sf_wr_ready),
+      .wr_o                 (sf_wr),
+      .wake_i               (sf_wake),
+      .release_valid_o      (release_valid),
+      .release_hid_o        (release_hid),
+      .rd_valid_o           (rd_valid),
+      .rd_ready_i           (rd_ready),
+      .rd_o                 (rd),
+      .rd_done_valid_i      (rd_done_valid),
+      .rd_done_tracker_i    (rd_done_tracker),
+      .rd_done_error_i      (rd_done_error),
+      .rd_drop_o            (rd_drop),
+      .mw_valid_o           (mw_valid),
+      .mw_ready_i           (mw_ready),
+      .mw_o                 (mw),
+      .mw_done_valid_i      (mw_done_valid),
+      .mw_done_tracker_i    (mw_done_tracker),
+      .comp_valid_o         (comp_valid),
+      .comp_ready_i         (comp_ready),
+      .comp_o               (comp),
+      .snp_valid_o          (snp_valid_o),
+      .snp_flit_o           (snp_flit_o),
+      .snp_credit_i         (snp_credit_i),
+      .err_valid_o          (engine_err_valid),
+      .err_o                (engine_err)
+  );
+
+  // Memory master
+  sph_mem_axi u_mem_axi (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .spec_valid_i        (spec_valid),
+      .spec_ready_o        (spec_ready),
+      .spec_i              (spec),
+      .rd_valid_i          (rd_valid),
+      .rd_ready_o          (rd_ready),
+      .rd_i                (rd),
+      .rd_done_valid_o     (rd_done_valid),
+      .rd_done_tracker_o   (rd_done_tracker),
+      .rd_done_error_o     (rd_done_error),
+      .rd_drop_i           (rd_drop),
+      .wb_free_valid_o     (wb_free_valid),
+      .wb_free_entry_o     (wb_free_entry),
+      .wb_alloc_valid_i    (wb_alloc_valid),
+      .wb_alloc_line_i     (wb_alloc_line),
+      .wb_data_valid_i     (wb_data_valid),
+      .wb_data_entry_i     (wb_data_entry),
+      .wb_data_beat_i      (wb_data_beat),
+      .wb_data_i           (wb_data),
+      .mw_valid_i          (mw_valid),
+      .mw_ready_o          (mw_ready),
+      .mw_i                (mw),
+      .mw_done_valid_o     (mw_done_valid),
+      .mw_done_tracker_o   (mw_done_tracker),
+      .err_valid_o         (mem_err_valid),
+      .err_o               (mem_err),
+      .dbuf_wr_valid_o     (dbuf_wr_valid),
+      .dbuf_wr_drop_o      (dbuf_wr_drop),
+      .dbuf_wr_ready_i     (dbuf_wr_ready),
+      .dbuf_wr_slot_o      (dbuf_wr_slot),
+      .dbuf_wr_beat_o      (dbuf_wr_beat),
+      .dbuf_wr_data_o      (dbuf_wr_data),
+      .dbuf_rd_valid_o     (dbuf_rd_valid),
+      .dbuf_rd_ready_i     (dbuf_rd_ready),
+      .dbuf_rd_slot_o      (dbuf_rd_slot),
+      .dbuf_rd_data_valid_i(dbuf_rd_data_valid),
+      .dbuf_rd_data_beat_i (dbuf_rd_data_beat),
+      .dbuf_rd_data_i      (dbuf_rd_data),
+      .m_axi_awid_o        (m_axi_awid_o),
+      .m_axi_awaddr_o      (m_axi_awaddr_o),
+      .m_axi_awlen_o       (m_axi_awlen_o),
+      .m_axi_awsize_o      (m_axi_awsize_o),
+      .m_axi_awburst_o     (m_axi_awburst_o),
+      .m_axi_awcache_o     (m_axi_awcache_o),
+      .m_axi_awprot_o      (m_axi_awprot_o),
+      .m_axi_awvalid_o     (m_axi_awvalid_o),
+      .m_axi_awready_i     (m_axi_awready_i),
+      .m_axi_wdata_o       (m_axi_wdata_o),
+      .m_axi_wstrb_o       (m_axi_wstrb_o),
+      .m_axi_wlast_o       (m_axi_wlast_o),
+      .m_axi_wvalid_o      (m_axi_wvalid_o),
+      .m_axi_wready_i      (m_axi_wready_i),
+      .m_axi_bid_i         (m_axi_bid_i),
+      .m_axi_bresp_i       (m_axi_bresp_i),
+      .m_axi_bvalid_i      (m_axi_bvalid_i),
+      .m_axi_bready_o      (m_axi_bready_o),
+      .m_axi_arid_o        (m_axi_arid_o),
+      .m_axi_araddr_o      (m_axi_araddr_o),
+      .m_axi_arlen_o       (m_axi_arlen_o),
+      .m_axi_arsize_o      (m_axi_arsize_o),
+      .m_axi_arburst_o     (m_axi_arburst_o),
+      .m_axi_arcache_o     (m_axi_arcache_o),
+      .m_axi_arprot_o      (m_axi_arprot_o),
+      .m_axi_arvalid_o     (m_axi_arvalid_o),
+      .m_axi_arready_i     (m_axi_arready_i),
+      .m_axi_rid_i         (m_axi_rid_i),
+      .m_axi_rdata_i       (m_axi_rdata_i),
+      .m_axi_rresp_i       (m_axi_rresp_i),
+      .m_axi_rlast_i       (m_axi_rlast_i),
+      .m_axi_rvalid_i      (m_axi_rvalid_i),
+      .m_axi_rready_o      (m_axi_rready_o)
+  );
+
+  // Data buffer
+  sph_data_buf u_data_buf (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .link_wr_valid_i  (link_wr_valid),
+      .link_wr_slot_i   (link_wr_slot),
+      .link_wr_beat_i   (link_wr_beat),
+      .link_wr_data_i   (link_wr_data),
+      .mem_wr_valid_i   (dbuf_wr_valid),
+      .mem_wr_drop_i    (dbuf_wr_drop),
+      .mem_wr_ready_o   (dbuf_wr_ready),
+      .mem_wr_slot_i    (dbuf_wr_slot),
+      .mem_wr_beat_i    (dbuf_wr_beat),
+      .mem_wr_data_i    (dbuf_wr_data),
+      .fill_rd_valid_i  (fill_rd_valid),
+      .fill_rd_ready_o  (fill_rd_ready),
+      .fill_rd_slot_i   (fill_rd_slot),
+      .fill_data_valid_o(fill_data_valid),
+      .fill_data_beat_o (fill_data_beat),
+      .fill_data_o      (fill_data),
+      .mw_rd_valid_i    (dbuf_rd_valid),
+      .mw_rd_ready_o    (dbuf_rd_ready),
+      .mw_rd_slot_i     (dbuf_rd_slot),
+      .mw_data_valid_o  (dbuf_rd_data_valid),
+      .mw_data_beat_o   (dbuf_rd_data_beat),
+      .mw_data_o        (dbuf_rd_data)
+  );
+
+  // Outbound responses and data
+  sph_rsp_router u_rsp_router (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .link_up_i        (link_up),
+      .ctl_valid_i      (ctl_valid),
+      .ctl_ready_o      (ctl_ready),
+      .ctl_i            (ctl),
+      .comp_valid_i     (comp_valid),
+      .comp_ready_o     (comp_ready),
+      .comp_i           (comp),
+      .fill_rd_valid_o  (fill_rd_valid),
+      .fill_rd_ready_i  (fill_rd_ready),
+      .fill_rd_slot_o   (fill_rd_slot),
+      .fill_data_valid_i(fill_data_valid),
+      .fill_data_beat_i (fill_data_beat),
+      .fill_data_i      (fill_data),
+      .rsp_out_valid_o  (rsp_out_valid_o),
+      .rsp_out_flit_o   (rsp_out_flit_o),
+      .rsp_out_credit_i (rsp_out_credit_i),
+      .dat_out_valid_o  (dat_out_valid_o),
+      .dat_out_flit_o   (dat_out_flit_o),
+      .dat_out_credit_i (dat_out_credit_i)
+  );
+
+  // I/O bridge not built: no transfer is accepted and no response is sent
+  assign s_axi_awready_o = 1'b0;
+  assign s_axi_wready_o = 1'b0;
+  assign s_axi_bid_o = '0;
+  assign s_axi_bresp_o = '0;
+  assign s_axi_bvalid_o = 1'b0;
+  assign s_axi_arready_o = 1'b0;
+  assign s_axi_rid_o = '0;
+  assign s_axi_rdata_o = '0;
+  assign s_axi_rresp_o = '0;
+  assign s_axi_rlast_o = 1'b0;
+  assign s_axi_rvalid_o = 1'b0;
+
+  // Register block not built: every access completes at once with an error
+  assign apb_pready_o = 1'b1;
+  assign apb_pslverr_o = 1'b1;
+  assign apb_prdata_o = '0;
+  assign irq_o = 1'b0;
+
+  `SPH_ASSERT_KNOWN(link_up_known_a, link_up_o, clk_i, rst_n)
 
 endmodule
