@@ -2,7 +2,15 @@
 
 # Synthesis read of the whole design: refuses latches, combinational loops,
 # undriven and multiply driven nets
-ELAB_CHECK = gatesyn lint --top sph_top --rules chip --no-latches
+MACROS = fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+MACRO_MODELS = --ours dv/models/sph_regfile_model.sv \
+  $(foreach m,$(MACROS),--ours dv/models/$(m).sv --blackbox $(m))
+ELAB_CHECK = gatesyn lint --top sph_top --rules chip --no-latches $(MACRO_MODELS)
 
 # Simulator used for cross-checks of the Verilator runs
 SIM_RUN = poppy sim
+
+# Synthesis of one build at the slow corner, with reports in OUTDIR:
+# $(SYNTH_RUN) BUILD OUTDIR (exits 1 where setup is not met)
+SYNTH_THREADS ?= $(shell nproc)
+SYNTH_RUN = gatesyn tools/synth.tcl $(SYNTH_THREADS)

@@ -1,0 +1,217 @@
+# Synthesis of one build at the ASAP7 slow corner
+# Usage, from the repository root: gatesyn tools/synth.tcl THREADS BUILD OUTDIR
+
+if {[llength $argv] != 3} {
+  puts stderr "usage: gatesyn tools/synth.tcl THREADS BUILD OUTDIR"
+  exit 2
+}
+lassign $argv threads build out_dir
+file mkdir $out_dir
+
+set platform /opt/orfs/flow/platforms/asap7
+if {[info exists ::env(PLATFORM_DIR)] && $::env(PLATFORM_DIR) ne ""} {
+  set platform $::env(PLATFORM_DIR)
+} elseif {[info exists ::env(FLOW_HOME)] && $::env(FLOW_HOME) ne ""} {
+  set platform $::env(FLOW_HOME)/platforms/asap7
+}
+set lib_dir $platform/lib/NLDM
+
+# Cell libraries
+# The standard cells go first because the first library sets the time unit
+# (ps), and the macro libraries are written in ns.
+foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
+               OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib
+               SIMPLE_RVT_SS_nldm_211120.lib.gz} {
+  read_liberty $lib_dir/asap7sc7p5t_$group
+}
+set macros {fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64}
+foreach macro $macros {
+  read_liberty $lib_dir/$macro.lib
+}
+
+# Cells the layout will not place
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# Wires
+read_lef $platform/lef/asap7_tech_1x_201209.lef
+read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
+foreach macro $macros {
+  read_lef $platform/lef/$macro.lef
+}
+flow_source $platform/setRC.tcl
+
+# Buffer trees to register and macro data pins are built here rather than
+# left to the layout, so the path reports see realistic slews on the RAM
+# address and write-data nets.
+set_layout_estimate -figures {pin_trees 4}
+
+# Sources from the build's file list
+proc read_file_list {path} {
+  set handle [open $path]
+  set words [regsub -all {(#|//)[^\n]*} [read $handle] {}]
+  close $handle
+  foreach word $words {
+    if {$word eq "-f"} {
+      set nested 1
+      continue
+    }
+    if {[info exists nested]} {
+      unset nested
+      read_file_list $word
+    } elseif {[string match +incdir+* $word]} {
+      foreach dir [lrange [split $word +] 2 end] {
+        if {$dir ne ""} {
+          read_rtl -include $dir
+        }
+      }
+    } else {
+      read_rtl $word
+    }
+  }
+}
+read_rtl -top sph_top -ignore_assertions
+read_file_list rtl/sph_$build.f
+
+set_design_rules -same_polarity
+set_reset_inputs rst_ni
+set_thread_count $threads
+
+# Constraints, with the reset tree left to the layout
+set sph_pre_layout 1
+read_sdc syn/sph_top.sdc
+
+synthesize -effort medium
+
+# Netlist and reports
+write_netlist $out_dir/sph_top.v
+report_results > $out_dir/results.txt
+report_cell_usage > $out_dir/cells.txt
+report_memories > $out_dir/memories.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
+report_check_types -violators > $out_dir/design_rules.txt
+
+# Summary
+set macro_cells [get_cells -quiet -filter "is_macro == true" *]
+set cell_count [llength [get_cells *]]
+set slack [worst_slack -max]
+set handle [open $out_dir/estimate.txt]
+set estimate_slack 1e30
+foreach {-> path_slack} [regexp -all -inline {\nPath from [^\n]*slack (-?[0-9.]+)} [read $handle]] {
+  set estimate_slack [expr {min($estimate_slack, $path_slack)}]
+}
+close $handle
+set handle [open $out_dir/results.txt]
+regexp {\narea ([0-9.]+)} [read $handle] -> area
+close $handle
+set summary [open $out_dir/summary.txt w]
+puts $summary "build $build"
+puts $summary "cells [expr {$cell_count - [llength $macro_cells]}]"
+puts $summary "macros [llength $macro_cells]"
+puts $summary "area_um2 $area"
+puts $summary "worst_setup_slack_ps [format %.1f $estimate_slack]"
+puts $summary "worst_setup_slack_before_repair_ps [format %.1f $slack]"
+puts $summary "total_negative_slack_before_repair_ps [format %.1f [total_negative_slack -max]]"
+close $summary
+
+# Endpoints by unit and by RTL signal
+# Bit and generate indices are folded, so each group is one signal of the
+# source, such as u_tracker_array.g_tracker[*].u_tracker.state_q[*].
+proc signal_of {name} {
+  regsub {\$[^/]*} $name {} name
+  regsub {/[A-Za-z_0-9]+(\[[0-9]+\])?$} $name {} name
+  regsub -all {\[[0-9]+\]} $name {[*]} name
+  return $name
+}
+
+set macro_inputs [get_pins -quiet -of_objects $macro_cells -filter "direction == input"]
+set endpoints [concat [all_registers -data_pins] $macro_inputs [all_outputs]]
+array set unit_slack {}
+array set unit_failing {}
+array set signal_slack {}
+foreach pin $endpoints {
+  set pin_slack [get_property $pin slack_max]
+  if {$pin_slack > 1e29} {
+    continue
+  }
+  set name [get_full_name $pin]
+  set unit [lindex [split $name .] 0]
+  if {[string first . $name] < 0} {
+    set unit ports
+  }
+  if {![info exists unit_slack($unit)] || $pin_slack < $unit_slack($unit)} {
+    set unit_slack($unit) $pin_slack
+  }
+  if {$pin_slack < 0} {
+    incr unit_failing($unit)
+  }
+  set signal [signal_of $name]
+  if {![info exists signal_slack($signal)] || $pin_slack < [lindex $signal_slack($signal) 0]} {
+    set signal_slack($signal) [list $pin_slack $pin]
+  }
+}
+
+set units [open $out_dir/units.txt w]
+puts $units [format "%-24s %12s %10s" unit worst_slack failing]
+foreach unit [lsort [array names unit_slack]] {
+  set failing 0
+  if {[info exists unit_failing($unit)]} {
+    set failing $unit_failing($unit)
+  }
+  puts $units [format "%-24s %12.1f %10d" $unit $unit_slack($unit) $failing]
+}
+close $units
+
+# Start points by RTL signal
+set macro_outputs [get_pins -quiet -of_objects $macro_cells -filter "direction == output"]
+array set source_slack {}
+foreach pin [concat [all_registers -output_pins] $macro_outputs [all_inputs -no_clocks]] {
+  set pin_slack [get_property $pin slack_max]
+  if {$pin_slack > 1e29} {
+    continue
+  }
+  set signal [signal_of [get_full_name $pin]]
+  if {![info exists source_slack($signal)] || $pin_slack < [lindex $source_slack($signal) 0]} {
+    set source_slack($signal) [list $pin_slack $pin]
+  }
+}
+
+# Ten worst paths by end signal and by start signal
+proc rank {table_name} {
+  upvar $table_name table
+  set ranked {}
+  foreach signal [array names table] {
+    lappend ranked [list $signal {*}$table($signal)]
+  }
+  return [lsort -real -index 1 $ranked]
+}
+
+set ends [rank signal_slack]
+set starts [rank source_slack]
+set signals [open $out_dir/signals.txt w]
+puts $signals "Worst endpoints by signal"
+foreach entry [lrange $ends 0 49] {
+  puts $signals [format "%10.1f  %s" [lindex $entry 1] [lindex $entry 0]]
+}
+puts $signals "\nWorst start points by signal"
+foreach entry [lrange $starts 0 49] {
+  puts $signals [format "%10.1f  %s" [lindex $entry 1] [lindex $entry 0]]
+}
+close $signals
+
+file delete $out_dir/paths_to.txt $out_dir/paths_from.txt
+foreach entry [lrange $ends 0 9] {
+  report_checks -to [lindex $entry 2] >> $out_dir/paths_to.txt
+}
+foreach entry [lrange $starts 0 9] {
+  set pin [lindex $entry 2]
+  if {[get_property $pin direction] eq "output" && [get_property $pin is_port] == 0} {
+    report_checks -through $pin >> $out_dir/paths_from.txt
+  } else {
+    report_checks -from $pin >> $out_dir/paths_from.txt
+  }
+}
+
+if {$estimate_slack < 0} {
+  puts stderr "sph_top $build: setup not met at the slow corner (worst slack $estimate_slack ps)"
+  exit 1
+}
