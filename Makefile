@@ -6,7 +6,7 @@ JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
-.PHONY: all lint test test-unit test-top elab model clean
+.PHONY: all lint test test-unit test-top elab model synth clean
 
 all: lint test elab
 
@@ -35,6 +35,16 @@ elab:
 
 model:
 	$(MAKE) -C model
+
+SYNTH_OUT ?= build/syn
+
+synth:
+	@status=0; for b in $(BUILDS); do \
+	  echo "synth $$b"; \
+	  rm -rf $(SYNTH_OUT)/$$b; mkdir -p $(SYNTH_OUT)/$$b; \
+	  $(SYNTH_RUN) $$b $(SYNTH_OUT)/$$b > $(SYNTH_OUT)/$$b/synth.log 2>&1 || status=1; \
+	  cat $(SYNTH_OUT)/$$b/summary.txt 2>/dev/null || tail -n 5 $(SYNTH_OUT)/$$b/synth.log; \
+	done; exit $$status
 
 clean:
 	rm -rf build
