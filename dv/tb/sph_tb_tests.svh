@@ -1,0 +1,979 @@
+// Top-level tests, included in sph_tb_top
+
+string       test_name = "smoke";
+int unsigned seed = 1;
+int unsigned checks_done = 0;
+
+// Agent access by number
+task automatic command(int agent_id, command_e op, longint line = 0);
+  command_t entry;
+  entry.op = op;
+  entry.line = line;
+  commands[agent_id].push_back(entry);
+endtask
+
+task automatic wait_agent(int agent_id, int timeout = 40000);
+  int waited = 0;
+  while (commands[agent_id].size() != 0) begin
+    @(posedge clk);
+    waited++;
+    if (waited > timeout) begin
+      $fatal(1, "%s: agent %0d still busy with command %0d after %0d cycles", test_name, agent_id,
+             commands[agent_id][0].op, timeout);
+    end
+  end
+endtask
+
+task automatic agent_op(int agent_id, command_e op, longint line);
+  command(agent_id, op, line);
+  wait_agent(agent_id);
+endtask
+
+task automatic get_state(int agent_id, longint line, output state_e state);
+  agent_op(agent_id, CMD_STATE, line);
+  state = agent_state[agent_id];
+endtask
+
+task automatic configure_agent(int agent_id, agent_knobs_t agent_knobs);
+  knobs[agent_id] = agent_knobs;
+  agent_op(agent_id, CMD_CONFIGURE, 0);
+endtask
+
+task automatic wait_all_idle(int timeout = 60000);
+  for (int a = 0; a < NUM_PORTS; a++) command(a, CMD_WAIT_IDLE);
+  for (int a = 0; a < NUM_PORTS; a++) wait_agent(a, timeout);
+endtask
+
+// Agents idle, fabric and memory empty, and the slice silent for 50 cycles
+task automatic wait_quiet(int timeout = 40000);
+  int waited = 0;
+  int silent = 0;
+  wait_all_idle();
+  while (silent < 50) begin
+    @(posedge clk);
+    waited++;
+    if (u_fabric.empty() && u_mem.idle() && u_monitor.open_snoops(-1) == 0 &&
+        !(snp_valid || rsp_out_valid || dat_out_valid || arvalid || awvalid)) begin
+      silent++;
+    end else begin
+      silent = 0;
+    end
+    if (waited > timeout) $fatal(1, "%s: traffic still moving after %0d cycles", test_name, timeout);
+  end
+endtask
+
+task automatic traffic_off();
+  for (int a = 0; a < NUM_PORTS; a++) begin
+    knobs[a].enable = 1'b0;
+    command(a, CMD_CONFIGURE);
+  end
+  for (int a = 0; a < NUM_PORTS; a++) wait_agent(a);
+endtask
+
+function automatic longint line_of(int region, int index);
+  return longint'(region) * 64'h10_0000 + longint'(index) * longint'(STRIDE);
+endfunction
+
+task automatic check(bit condition, string what);
+  checks_done++;
+  if (!condition) $fatal(1, "%s: check failed: %s", test_name, what);
+endtask
+
+task automatic expect_state(int agent_id, longint line, state_e expected);
+  state_e state;
+  get_state(agent_id, line, state);
+  check(state == expected, $sformatf("agent %0d line 0x%0h in %s, expected %s", agent_id, line,
+                                     state.name(), expected.name()));
+endtask
+
+task automatic expect_held(int agent_id, longint line);
+  state_e state;
+  get_state(agent_id, line, state);
+  check(state != ST_I, $sformatf("agent %0d line 0x%0h not held", agent_id, line));
+endtask
+
+task automatic wait_pending(channel_e channel, int agent_id, longint line, int op, string what,
+                            int timeout = 5000);
+  int waited = 0;
+  while (u_fabric.pending(channel, agent_id, line, op) == 0) begin
+    @(posedge clk);
+    waited++;
+    if (waited > timeout) $fatal(1, "%s: no %s after %0d cycles", test_name, what, timeout);
+  end
+endtask
+
+task automatic wait_memory_read(longint line, int timeout = 2000);
+  int waited = 0;
+  while (u_mem.last_ar_line != line) begin
+    @(posedge clk);
+    waited++;
+    if (waited > timeout) $fatal(1, "%s: no memory read of line 0x%0h", test_name, line);
+  end
+endtask
+
+task automatic wait_link_up(int timeout = 20000);
+  int waited = 0;
+  while (link_up !== 1'b1) begin
+    @(posedge clk);
+    waited++;
+    if (waited > timeout) $fatal(1, "%s: link-up not raised %0d cycles after reset", test_name, timeout);
+  end
+endtask
+
+// Reset of the home and every model, with a junk transfer in the first cycle after it
+task automatic reset_all(int cycles, bit offer_junk);
+  @(posedge clk);
+  rst_n <= 1'b0;
+  repeat (2) @(posedge clk);
+  sph_model_init(NUM_PORTS);
+  repeat (cycles) @(posedge clk);
+  rst_n <= 1'b1;
+  junk <= offer_junk;
+  @(posedge clk);
+  junk <= 1'b0;
+endtask
+
+// No port accepts a transfer while the logic behind it is in reset
+always @(posedge clk) begin
+  if (junk && (io_awready === 1'b1 || io_arready === 1'b1 || io_wready === 1'b1)) begin
+    $fatal(1, "%s: I/O port accepted a transfer in the first cycle after reset", test_name);
+  end
+end
+
+// Knob presets
+function automatic agent_knobs_t random_knobs(int region, int pool);
+  agent_knobs_t agent_knobs;
+  agent_knobs = default_knobs();
+  agent_knobs.enable = 1'b1;
+  agent_knobs.line_base = line_of(region, 0);
+  agent_knobs.line_stride = STRIDE;
+  agent_knobs.line_count = pool;
+  agent_knobs.max_outstanding = 4;
+  agent_knobs.pct_load = 45;
+  agent_knobs.pct_store = 35;
+  agent_knobs.pct_evict = 20;
+  agent_knobs.think_max = 6;
+  agent_knobs.capacity = 6;
+  return agent_knobs;
+endfunction
+
+function automatic fabric_knobs_t random_fabric(int unsigned delay_max);
+  fabric_knobs_t fabric_knobs;
+  fabric_knobs = fabric_default_knobs();
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    fabric_knobs.delay_min[c] = 1;
+    fabric_knobs.delay_max[c] = delay_max;
+  end
+  fabric_knobs.ready_pct = 80;
+  fabric_knobs.beat_gap_pct = 20;
+  return fabric_knobs;
+endfunction
+
+function automatic mem_knobs_t random_memory();
+  mem_knobs_t mem_knobs;
+  mem_knobs = mem_default_knobs();
+  mem_knobs.latency_min = 4;
+  mem_knobs.latency_max = 80;
+  mem_knobs.ready_pct = 70;
+  mem_knobs.valid_pct = 70;
+  return mem_knobs;
+endfunction
+
+function automatic int plusarg_int(string name, int fallback);
+  int value;
+  if ($value$plusargs({name, "=%d"}, value)) return value;
+  return fallback;
+endfunction
+
+// Every agent loads every line of a pool, so each line's data is checked once more
+task automatic sweep_pool(int region, int pool);
+  for (int k = 0; k < pool; k++) begin
+    command(k % NUM_PORTS, CMD_LOAD, line_of(region, k));
+  end
+  for (int a = 0; a < NUM_PORTS; a++) wait_agent(a);
+endtask
+
+task automatic finish_test();
+  int open;
+  traffic_off();
+  wait_quiet();
+  open = u_monitor.report_open();
+  check(open == 0, $sformatf("%0d transactions open at the end", open));
+  check(u_fabric.empty(), "fabric not empty at the end");
+  check(u_fabric.inbound_credits_home_full(),
+        $sformatf("home holds inbound credits at the end (%s)", u_fabric.credit_text()));
+  sph_model_report();
+  check(sph_model_errors() == 0, $sformatf("%0d reference model errors", sph_model_errors()));
+  $display("%s: %0d requests, %0d retries, %0d grants, %0d snoops, %0d checks, %0d cycles",
+           test_name, u_monitor.requests_seen, u_monitor.retries_seen, u_monitor.grants_seen,
+           u_monitor.snoops_seen, checks_done, cycle);
+  $display("TEST PASSED");
+  $finish;
+endtask
+
+// Tests
+task automatic test_smoke();
+  longint line = line_of(1, 5);
+  agent_op(0, CMD_LOAD, line);
+  expect_held(0, line);
+  agent_op(0, CMD_STORE, line);
+  expect_state(0, line, ST_M);
+endtask
+
+// The seed picks the pool size (4, 8 or 16 lines) and the longest fabric delay
+task automatic test_random_mix();
+  int pool = plusarg_int("POOL", 4 << (seed % 3));
+  int cycles = plusarg_int("CYCLES", NUM_PORTS > 8 ? 12000 : 20000);
+  int delay_max = plusarg_int("DELAY", (seed / 3) % 2 == 0 ? 8 : 32);
+  $display("%s: pool of %0d lines, fabric delay 1 to %0d", test_name, pool, delay_max);
+  u_fabric.configure(random_fabric(delay_max));
+  u_mem.configure(random_memory());
+  for (int a = 0; a < NUM_PORTS; a++) begin
+    knobs[a] = random_knobs(2, pool);
+    command(a, CMD_CONFIGURE);
+  end
+  repeat (cycles) @(posedge clk);
+  traffic_off();
+  wait_all_idle();
+  sweep_pool(2, pool);
+endtask
+
+// Request to speculative read and to first snoop, or to the read of a request without one
+task automatic measure_latency(int agent_id, command_e op, longint line, bit expect_snoop,
+                               bit expect_spec);
+  repeat (300) @(posedge clk);
+  u_monitor.clear_latency();
+  u_monitor.latency_on = 1'b1;
+  agent_op(agent_id, op, line);
+  u_monitor.latency_on = 1'b0;
+  check(u_monitor.latency_request.exists(line),
+        $sformatf("agent %0d %s line 0x%0h sent no request", agent_id, op.name(), line));
+  if (expect_spec) begin
+    check(u_monitor.latency_ar.exists(line), $sformatf("line 0x%0h: no speculative read", line));
+    $display("%s: agent %0d %s line 0x%0h: speculative read at cycle %0d", test_name, agent_id,
+             op.name(), line, u_monitor.latency_ar[line]);
+    check(u_monitor.latency_ar[line] <= 3,
+          $sformatf("line 0x%0h: speculative read at cycle %0d, target 3", line,
+                    u_monitor.latency_ar[line]));
+  end
+  if (expect_snoop) begin
+    check(u_monitor.latency_snoop.exists(line), $sformatf("line 0x%0h: no snoop", line));
+    $display("%s: agent %0d %s line 0x%0h: first snoop at cycle %0d", test_name, agent_id,
+             op.name(), line, u_monitor.latency_snoop[line]);
+    check(u_monitor.latency_snoop[line] <= 6,
+          $sformatf("line 0x%0h: first snoop at cycle %0d, target 6", line,
+                    u_monitor.latency_snoop[line]));
+  end
+  if (!expect_spec && !expect_snoop) begin
+    check(u_monitor.latency_ar.exists(line), $sformatf("line 0x%0h: no memory read", line));
+    check(u_monitor.latency_ar[line] <= 6,
+          $sformatf("line 0x%0h: memory read at cycle %0d, target 6", line, u_monitor.latency_ar[line]));
+  end
+endtask
+
+task automatic test_latency_idle();
+  mem_knobs_t mem_knobs = mem_default_knobs();
+  mem_knobs.fixed = 1'b1;
+  mem_knobs.fixed_latency = 20;
+  u_mem.configure(mem_knobs);
+  for (int round = 0; round < 3; round++) begin
+    longint a_line = line_of(3, 16 * round + 1);
+    longint b_line = line_of(3, 16 * round + 2);
+    longint c_line = line_of(3, 16 * round + 3);
+    int first = (5 * round) % NUM_PORTS;
+    int second = (first + 1) % NUM_PORTS;
+    int third = (first + 2) % NUM_PORTS;
+
+    // Fetch-shared with no holders, then with an E owner, then fetch-owned over two sharers
+    measure_latency(first, CMD_LOAD, a_line, 1'b0, 1'b1);
+    measure_latency(second, CMD_LOAD, a_line, 1'b1, 1'b1);
+    measure_latency(third, CMD_STORE, a_line, 1'b1, 1'b1);
+
+    // Fetch-owned from memory, then fetch-shared from an M owner
+    measure_latency(first, CMD_STORE, b_line, 1'b0, 1'b1);
+    measure_latency(second, CMD_LOAD, b_line, 1'b1, 1'b1);
+
+    // Upgrade of a shared line, which reads nothing
+    measure_latency(first, CMD_LOAD, c_line, 1'b0, 1'b1);
+    measure_latency(second, CMD_LOAD, c_line, 1'b1, 1'b1);
+    measure_latency(first, CMD_STORE, c_line, 1'b1, 1'b0);
+  end
+endtask
+
+task automatic test_hammer_one_line();
+  int cycles = plusarg_int("CYCLES", 20000);
+  u_fabric.configure(random_fabric(8));
+  u_mem.configure(random_memory());
+  u_monitor.hammer_check = 1'b1;
+  for (int a = 0; a < NUM_PORTS; a++) begin
+    knobs[a] = random_knobs(4, 1);
+    knobs[a].max_outstanding = 1;
+    knobs[a].think_max = 2;
+    knobs[a].pct_load = 50;
+    knobs[a].pct_store = 40;
+    knobs[a].pct_evict = 10;
+    command(a, CMD_CONFIGURE);
+  end
+  repeat (cycles) @(posedge clk);
+  traffic_off();
+  wait_all_idle();
+  $display("%s: %0d requests, at most %0d served ahead of one, at most %0d retries of one", test_name,
+           u_monitor.requests_seen, u_monitor.max_served_ahead, u_monitor.max_retries);
+  check(u_monitor.max_served_ahead <= NUM_PORTS - 1, "served out of arrival order");
+  check(u_monitor.max_retries <= 1, "a request was retried twice");
+  for (int a = 0; a < NUM_PORTS; a++) begin
+    check(agent_loads[a] + agent_stores[a] > 0, $sformatf("agent %0d made no progress", a));
+  end
+endtask
+
+// All agents share a line, then the first of them writes it
+task automatic share_all(longint line, int count);
+  for (int a = 0; a < count; a++) agent_op(a, CMD_LOAD, line);
+endtask
+
+task automatic test_credit_exhaustion_snoop();
+  fabric_knobs_t fabric_knobs = random_fabric(12);
+  longint line = line_of(5, 3);
+  int hid;
+  fabric_knobs.snp_credit_limit = 1;
+  u_fabric.configure(fabric_knobs);
+  u_mem.configure(random_memory());
+
+  // Broadcast over one credit
+  share_all(line, NUM_PORTS);
+  u_monitor.clear_watch(line);
+  agent_op(NUM_PORTS - 1, CMD_STORE, line);
+  wait_quiet();
+  expect_state(NUM_PORTS - 1, line, ST_M);
+  check(u_monitor.watch_completions.size() == 1, "one completion for the write");
+  hid = u_monitor.watch_completions[0].hid;
+  $display("%s: write over %0d sharers sent %0d snoops", test_name, NUM_PORTS,
+           u_monitor.watch_targets[hid].size());
+  check(u_monitor.watch_targets[hid].size() >= NUM_PORTS - 1, "every other sharer snooped");
+
+  // Random traffic with one snoop credit
+  for (int a = 0; a < NUM_PORTS; a++) begin
+    knobs[a] = random_knobs(6, 6);
+    command(a, CMD_CONFIGURE);
+  end
+  repeat (plusarg_int("CYCLES", 6000)) @(posedge clk);
+endtask
+
+// Trackers all busy behind slow memory, so requests are refused
+task automatic overload(int cycles, int unsigned latency);
+  mem_knobs_t mem_knobs = mem_default_knobs();
+  mem_knobs.fixed = 1'b1;
+  mem_knobs.fixed_latency = latency;
+  u_mem.configure(mem_knobs);
+  u_fabric.configure(random_fabric(4));
+  for (int a = 0; a < NUM_PORTS; a++) begin
+    knobs[a] = random_knobs(7 + a, 4096);
+    knobs[a].max_outstanding = 64 / NUM_PORTS + 6;
+    knobs[a].pct_load = 70;
+    knobs[a].pct_store = 30;
+    knobs[a].pct_evict = 0;
+    knobs[a].think_max = 0;
+    knobs[a].capacity = 64;
+    command(a, CMD_CONFIGURE);
+  end
+  repeat (cycles) @(posedge clk);
+  traffic_off();
+  wait_all_idle();
+endtask
+
+task automatic check_retries();
+  int unsigned retries = 0;
+  int unsigned resends = 0;
+  for (int a = 0; a < NUM_PORTS; a++) begin
+    retries += agent_retries[a];
+    resends += agent_resends[a];
+  end
+  $display("%s: %0d retries and %0d grants at the home, agents saw %0d retries and resent %0d, %0d grants came first",
+           test_name, u_monitor.retries_seen, u_monitor.grants_seen, retries, resends,
+           u_monitor.grants_before_retry);
+  check(u_monitor.retries_seen > 0, "no request was refused");
+  check(u_monitor.grants_seen > 0, "no resend grant was sent");
+  check(u_monitor.max_retries <= 1, "a request was retried twice");
+endtask
+
+task automatic test_retry_resend();
+  overload(plusarg_int("CYCLES", 6000), 300);
+  check_retries();
+endtask
+
+task automatic test_resend_before_retry();
+  // Retries travel far slower than grants, so most grants arrive first
+  u_fabric.delay_op(CH_RSP_OUT, int'(ROUT_RETRY), 600);
+  overload(plusarg_int("CYCLES", 6000), 100);
+  check_retries();
+  check(u_monitor.grants_before_retry > 0, "no grant reached its agent ahead of the retry");
+  u_fabric.clear_hooks();
+endtask
+
+task automatic test_reset_mid_traffic();
+  longint first_line;
+
+  // Memory keeps its data over a reset while the reference model restarts, so
+  // each round works on lines that no earlier round wrote.
+  for (int round = 0; round < 3; round++) begin
+    u_fabric.configure(random_fabric(16));
+    u_mem.configure(random_memory());
+    for (int a = 0; a < NUM_PORTS; a++) begin
+      knobs[a] = random_knobs(20 + round, 8);
+      command(a, CMD_CONFIGURE);
+    end
+    repeat (1500 + $urandom % 1500) @(posedge clk);
+
+    // Reset in mid-traffic, which stops the agents too
+    reset_all(4 + round * 3, 1'b1);
+    traffic_off();
+
+    // First access after link-up
+    first_line = line_of(24 + round, 1);
+    command(round % NUM_PORTS, CMD_LOAD, first_line);
+    wait_link_up();
+    wait_agent(round % NUM_PORTS);
+    expect_held(round % NUM_PORTS, first_line);
+    agent_op((round + 1) % NUM_PORTS, CMD_STORE, first_line);
+    expect_state((round + 1) % NUM_PORTS, first_line, ST_M);
+  end
+  for (int a = 0; a < NUM_PORTS; a++) begin
+    knobs[a] = random_knobs(23, 8);
+    command(a, CMD_CONFIGURE);
+  end
+  repeat (2000) @(posedge clk);
+  traffic_off();
+  wait_all_idle();
+  sweep_pool(23, 8);
+endtask
+
+task automatic test_throughput_uniform();
+  fabric_knobs_t fabric_knobs = fabric_default_knobs();
+  mem_knobs_t mem_knobs = mem_default_knobs();
+  int warmup = plusarg_int("WARMUP", 4000);
+  int window = plusarg_int("CYCLES", 8000);
+  real rate;
+  real occupancy;
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    fabric_knobs.delay_min[c] = 4;
+    fabric_knobs.delay_max[c] = 4;
+  end
+  fabric_knobs.snp_credit_limit = 31;
+  fabric_knobs.rsp_credit_limit = 31;
+  fabric_knobs.dat_credit_limit = 31;
+  u_fabric.configure(fabric_knobs);
+  mem_knobs.fixed = 1'b1;
+  mem_knobs.fixed_latency = 100;
+  u_mem.configure(mem_knobs);
+  // Two requests per agent plus one more on four agents keeps every tracker busy.
+  // More load than that turns into retries, which crowd the request link.
+  for (int a = 0; a < NUM_PORTS; a++) begin
+    knobs[a] = random_knobs(16, 1 << 20);
+    knobs[a].max_outstanding = plusarg_int("OUTSTANDING", 2) + (a < plusarg_int("EXTRA", 4) ? 1 : 0);
+    knobs[a].pct_load = 75;
+    knobs[a].pct_store = 25;
+    knobs[a].pct_evict = 0;
+    knobs[a].think_max = 0;
+    knobs[a].capacity = 16;
+    command(a, CMD_CONFIGURE);
+  end
+  repeat (warmup) @(posedge clk);
+  u_monitor.start_occupancy();
+  repeat (window) @(posedge clk);
+  rate = real'(u_monitor.done_acks) / real'(window);
+  occupancy = real'(u_monitor.occupancy_sum) / real'(u_monitor.occupancy_samples);
+  $display("%s: %0.3f requests per cycle (target 0.5), %0.1f of %0d trackers in use on average",
+           test_name, rate, occupancy, sph_cfg_pkg::NUM_TRACKERS);
+  $display("%s: %0.1f cycles from request to completion without retry, %0d retries in %0d cycles",
+           test_name, real'(u_monitor.service_sum) / real'(u_monitor.service_count),
+           u_monitor.window_retries, window);
+  check(rate >= 0.5, $sformatf("%0.3f requests per cycle, below the 0.5 target", rate));
+endtask
+
+// Races
+task automatic test_race_evict_vs_forward(bit owned);
+  int a = 1;
+  int b = 2;
+  int c = 3 % NUM_PORTS;
+  command_e request = owned ? CMD_START_STORE : CMD_START_LOAD;
+  int snoop_op = owned ? int'(SNP_FWD_OWNED) : int'(SNP_FWD_SHARED);
+  longint m_line = line_of(10, 1);
+  longint e_line = line_of(10, 2);
+  longint held_line = line_of(10, 3);
+  longint o_line = line_of(10, 4);
+
+  // M owner evicts after the forward was sent, and its drop-ack overtakes the snoop
+  agent_op(a, CMD_STORE, m_line);
+  u_fabric.hold(CH_SNP, a);
+  command(b, request, m_line);
+  wait_pending(CH_SNP, a, m_line, snoop_op, "forward to the owner");
+  agent_op(a, CMD_EVICT, m_line);
+  u_fabric.release_hold(CH_SNP, a);
+  wait_all_idle();
+  expect_held(b, m_line);
+  expect_state(a, m_line, ST_I);
+
+  // E owner drops with the forward in flight
+  agent_op(a, CMD_LOAD, e_line);
+  u_fabric.hold(CH_SNP, a);
+  command(b, request, e_line);
+  wait_pending(CH_SNP, a, e_line, snoop_op, "forward to the E owner");
+  agent_op(a, CMD_EVICT, e_line);
+  u_fabric.release_hold(CH_SNP, a);
+  wait_all_idle();
+  expect_held(b, e_line);
+
+  // Forward reaches the owner while its flush waits for the drop-ack
+  agent_op(a, CMD_STORE, held_line);
+  u_fabric.hold(CH_SNP, a);
+  command(b, request, held_line);
+  wait_pending(CH_SNP, a, held_line, snoop_op, "forward to the flushing owner");
+  u_fabric.hold(CH_RSP_OUT, a);
+  command(a, CMD_START_EVICT, held_line);
+  wait_pending(CH_RSP_OUT, a, held_line, int'(ROUT_DROP_ACK), "drop-ack");
+  u_fabric.release_hold(CH_SNP, a);
+  repeat (60) @(posedge clk);
+  check(u_fabric.pending(CH_FWD, a, held_line) == 0, "owner forwarded while its flush was pending");
+  check(u_monitor.open_snoops(a) == 1, "owner answered the forward before its drop-ack");
+  u_fabric.release_hold(CH_RSP_OUT, a);
+  wait_all_idle();
+  expect_held(b, held_line);
+
+  // O owner with a sharer evicts with the forward in flight
+  agent_op(a, CMD_STORE, o_line);
+  agent_op(c, CMD_LOAD, o_line);
+  u_fabric.hold(CH_SNP, a);
+  command(b, request, o_line);
+  wait_pending(CH_SNP, a, o_line, -1, "snoop to the O owner");
+  agent_op(a, CMD_EVICT, o_line);
+  u_fabric.release_hold(CH_SNP, a);
+  wait_all_idle();
+  expect_held(b, o_line);
+
+  // An unsnooped sharer drops while the owner's answer is outstanding, in pointer
+  // and, in the large build, count mode. A later writer must not wait for it.
+  for (int sharers = 1; sharers <= (NUM_PORTS > 8 ? 6 : 1); sharers += 5) begin
+    longint line = line_of(10, 4 + sharers);
+    int first_sharer = 4 % NUM_PORTS;
+    agent_op(a, CMD_STORE, line);
+    for (int s = 0; s < sharers; s++) agent_op((first_sharer + s) % NUM_PORTS, CMD_LOAD, line);
+    u_fabric.hold(CH_SNP, a);
+    command(b, request, line);
+    wait_pending(CH_SNP, a, line, -1, "snoop to the owner");
+    agent_op(first_sharer, CMD_EVICT, line);
+    u_fabric.release_hold(CH_SNP, a);
+    wait_all_idle();
+    expect_state(first_sharer, line, ST_I);
+    agent_op(c, CMD_STORE, line);
+    expect_state(c, line, ST_M);
+  end
+
+  // Data check by a third agent
+  for (int k = 1; k <= 4; k++) agent_op(c, CMD_LOAD, line_of(10, k));
+endtask
+
+task automatic test_race_flush_vs_snoop();
+  int a = 0;
+  int b = 1;
+  int c = 2;
+  int d = 3 % NUM_PORTS;
+  longint fwd_line = line_of(11, 1);
+  longint kill_line = line_of(11, 2);
+  longint late_line = line_of(11, 3);
+
+  // O owner flushes while forward-owned and kill are in flight
+  agent_op(a, CMD_STORE, fwd_line);
+  agent_op(b, CMD_LOAD, fwd_line);
+  u_fabric.hold(CH_SNP, a);
+  command(c, CMD_START_STORE, fwd_line);
+  wait_pending(CH_SNP, a, fwd_line, -1, "snoop to the O owner");
+  agent_op(a, CMD_EVICT, fwd_line);
+  u_fabric.release_hold(CH_SNP, a);
+  wait_all_idle();
+  expect_state(c, fwd_line, ST_M);
+
+  // O owner flushes while the kill of an upgrade is in flight
+  agent_op(a, CMD_STORE, kill_line);
+  agent_op(b, CMD_LOAD, kill_line);
+  u_fabric.hold(CH_SNP, a);
+  command(b, CMD_START_STORE, kill_line);
+  wait_pending(CH_SNP, a, kill_line, -1, "kill to the O owner");
+  agent_op(a, CMD_EVICT, kill_line);
+  u_fabric.release_hold(CH_SNP, a);
+  wait_all_idle();
+  expect_state(b, kill_line, ST_M);
+
+  // Flush still in the fabric when the snoop arrives, so the answer waits for the drop-ack
+  agent_op(a, CMD_STORE, late_line);
+  u_fabric.hold(CH_DAT_IN, a);
+  command(a, CMD_START_EVICT, late_line);
+  wait_pending(CH_DAT_IN, a, late_line, int'(DIN_FLUSH), "flush in the fabric");
+  command(c, CMD_START_STORE, late_line);
+  repeat (80) @(posedge clk);
+  u_fabric.release_hold(CH_DAT_IN, a);
+  wait_all_idle();
+  expect_state(c, late_line, ST_M);
+
+  for (int k = 1; k <= 3; k++) agent_op(d, CMD_LOAD, line_of(11, k));
+endtask
+
+task automatic test_race_flush_after_spec_read();
+  int a = 0;
+  int b = 1;
+  int c = 2;
+  for (int round = 0; round < 3; round++) begin
+    longint line = line_of(12, round);
+
+    // Slow memory for the first rounds, so the speculative data comes back last
+    if (round < 2) u_mem.slow_line(line, 150 + 100 * round);
+    agent_op(a, CMD_STORE, line);
+    u_fabric.hold(CH_DAT_IN, a);
+    u_fabric.hold(CH_SNP, a);
+    command(a, CMD_START_EVICT, line);
+    wait_pending(CH_DAT_IN, a, line, int'(DIN_FLUSH), "flush in the fabric");
+    command(b, round == 1 ? CMD_START_STORE : CMD_START_LOAD, line);
+    wait_memory_read(line);
+    repeat (round) @(posedge clk);
+    u_fabric.release_hold(CH_DAT_IN, a);
+    repeat (40) @(posedge clk);
+    u_fabric.release_hold(CH_SNP, a);
+    wait_all_idle();
+    expect_held(b, line);
+    agent_op(c, CMD_LOAD, line);
+  end
+endtask
+
+task automatic test_race_upgrade_loses();
+  int a = 0;
+  int b = 1;
+  int c = 2;
+  longint line = line_of(13, 1);
+  longint three_line = line_of(13, 2);
+
+  // Two sharers upgrade together and the second one's kill arrives with its upgrade pending
+  agent_op(a, CMD_LOAD, line);
+  agent_op(b, CMD_LOAD, line);
+  u_fabric.hold(CH_REQ, b);
+  u_fabric.hold(CH_SNP, b);
+  u_monitor.clear_watch(line);
+  command(a, CMD_START_STORE, line);
+  command(b, CMD_START_STORE, line);
+  wait_pending(CH_SNP, b, line, -1, "kill to the losing sharer");
+  u_fabric.release_hold(CH_REQ, b);
+  repeat (30) @(posedge clk);
+  u_fabric.release_hold(CH_SNP, b);
+  wait_all_idle();
+  expect_state(b, line, ST_M);
+  expect_state(a, line, ST_I);
+  for (int i = 0; i < u_monitor.watch_completions.size(); i++) begin
+    if (u_monitor.watch_completions[i].dst == b) begin
+      check(u_monitor.watch_completions[i].op != 16 + int'(ROUT_UPGRADED),
+            "losing upgrade was completed without data");
+    end
+  end
+
+  // Three sharers, two of them lose
+  agent_op(a, CMD_LOAD, three_line);
+  agent_op(b, CMD_LOAD, three_line);
+  agent_op(c, CMD_LOAD, three_line);
+  u_fabric.hold(CH_SNP, b);
+  u_fabric.hold(CH_SNP, c);
+  command(a, CMD_START_STORE, three_line);
+  command(b, CMD_START_STORE, three_line);
+  command(c, CMD_START_STORE, three_line);
+  repeat (60) @(posedge clk);
+  u_fabric.release_hold(CH_SNP, b);
+  u_fabric.release_hold(CH_SNP, c);
+  wait_all_idle();
+  agent_op(a, CMD_LOAD, three_line);
+endtask
+
+task automatic test_race_snoop_with_pending_request();
+  int a = 0;
+  int b = 1;
+  int c = 2;
+  longint o_line = line_of(14, 1);
+  longint count_line = line_of(14, 2);
+  longint fwd_line = line_of(14, 3);
+
+  // O owner with its own upgrade pending is killed by a sharer's upgrade
+  agent_op(a, CMD_STORE, o_line);
+  agent_op(b, CMD_LOAD, o_line);
+  u_fabric.hold(CH_SNP, a);
+  command(b, CMD_START_STORE, o_line);
+  wait_pending(CH_SNP, a, o_line, -1, "kill to the O owner");
+  command(a, CMD_START_STORE, o_line);
+  repeat (40) @(posedge clk);
+  u_fabric.release_hold(CH_SNP, a);
+  wait_all_idle();
+  expect_state(a, o_line, ST_M);
+  expect_state(b, o_line, ST_I);
+
+  // O owner with its own upgrade pending forwards shared data and stays owner
+  agent_op(a, CMD_STORE, fwd_line);
+  agent_op(b, CMD_LOAD, fwd_line);
+  u_fabric.hold(CH_SNP, a);
+  u_monitor.clear_watch(fwd_line);
+  command(c, CMD_START_LOAD, fwd_line);
+  wait_pending(CH_SNP, a, fwd_line, int'(SNP_FWD_SHARED), "forward to the O owner");
+  command(a, CMD_START_STORE, fwd_line);
+  repeat (40) @(posedge clk);
+  u_fabric.release_hold(CH_SNP, a);
+  wait_all_idle();
+  expect_state(a, fwd_line, ST_M);
+  expect_state(b, fwd_line, ST_I);
+  expect_state(c, fwd_line, ST_I);
+  for (int i = 0; i < u_monitor.watch_completions.size(); i++) begin
+    if (u_monitor.watch_completions[i].dst == a) begin
+      check(u_monitor.watch_completions[i].op == 16 + int'(ROUT_UPGRADED),
+            "owner upgrade after forwarding was not served as an upgrade");
+    end
+  end
+
+  // A fetch still in the fabric when a count-mode kill-all reaches its agent
+  if (NUM_PORTS > 8) begin
+    for (int s = 2; s < 9; s++) agent_op(s, CMD_LOAD, count_line);
+    u_fabric.hold(CH_REQ, a);
+    command(a, CMD_START_LOAD, count_line);
+    wait_pending(CH_REQ, a, count_line, -1, "held fetch");
+    agent_op(c, CMD_STORE, count_line);
+    u_fabric.release_hold(CH_REQ, a);
+    wait_all_idle();
+    expect_held(a, count_line);
+    expect_state(c, count_line, ST_O);
+  end else begin
+    agent_op(b, CMD_LOAD, count_line);
+    agent_op(c, CMD_LOAD, count_line);
+    u_fabric.hold(CH_SNP, c);
+    command(b, CMD_START_STORE, count_line);
+    wait_pending(CH_SNP, c, count_line, -1, "kill to a sharer");
+    command(c, CMD_START_STORE, count_line);
+    repeat (40) @(posedge clk);
+    u_fabric.release_hold(CH_SNP, c);
+    wait_all_idle();
+    expect_state(c, count_line, ST_M);
+  end
+endtask
+
+task automatic test_race_snoop_overtaken_by_drop_ack();
+  int a = 0;
+  int b = 1;
+  int c = 2;
+  longint line = line_of(15, 1);
+  longint owner_line = line_of(15, 2);
+
+  // A sharer drops while its kill is in flight, then asks again behind the busy line
+  agent_op(a, CMD_LOAD, line);
+  agent_op(b, CMD_LOAD, line);
+  u_fabric.hold(CH_SNP, a);
+  command(c, CMD_START_STORE, line);
+  wait_pending(CH_SNP, a, line, -1, "kill to the sharer");
+  agent_op(a, CMD_EVICT, line);
+  command(a, CMD_START_LOAD, line);
+  repeat (50) @(posedge clk);
+  u_fabric.release_hold(CH_SNP, a);
+  wait_all_idle();
+  expect_held(a, line);
+  expect_held(c, line);
+
+  // An M owner's flush-ack overtakes a forward, and the owner is in I when it arrives
+  agent_op(a, CMD_STORE, owner_line);
+  u_fabric.hold(CH_SNP, a);
+  command(b, CMD_START_LOAD, owner_line);
+  wait_pending(CH_SNP, a, owner_line, -1, "forward to the owner");
+  agent_op(a, CMD_EVICT, owner_line);
+  repeat (30) @(posedge clk);
+  u_fabric.release_hold(CH_SNP, a);
+  wait_all_idle();
+  expect_held(b, owner_line);
+  agent_op(c, CMD_LOAD, owner_line);
+endtask
+
+task automatic test_race_evict_before_lookup();
+  int a = 0;
+  int b = 1;
+  int c = 2;
+  for (int gap = 0; gap < 6; gap++) begin
+    for (int kind = 0; kind < 3; kind++) begin
+      longint line = line_of(16, gap * 4 + kind);
+      channel_e evict_channel = (kind == 0) ? CH_REQ : CH_DAT_IN;
+
+      // Kinds: an E owner drops, an M owner flushes, an M owner flushes under a fetch-owned
+      if (kind == 0) agent_op(a, CMD_LOAD, line);
+      else agent_op(a, CMD_STORE, line);
+      u_fabric.hold(CH_REQ, b);
+      u_fabric.hold(evict_channel, a);
+      command(b, kind == 2 ? CMD_START_STORE : CMD_START_LOAD, line);
+      command(a, CMD_START_EVICT, line);
+      wait_pending(CH_REQ, b, line, -1, "request in the fabric");
+      wait_pending(evict_channel, a, line, -1, "eviction in the fabric");
+      u_fabric.release_hold(CH_REQ, b);
+      repeat (gap) @(posedge clk);
+      u_fabric.release_hold(evict_channel, a);
+      wait_all_idle();
+      expect_held(b, line);
+      expect_state(a, line, ST_I);
+      agent_op(c, CMD_LOAD, line);
+    end
+  end
+endtask
+
+task automatic test_race_spec_read_after_forward();
+  int a = 0;
+  int b = 1;
+  int c = 2;
+  int d = 3 % NUM_PORTS;
+  for (int round = 0; round < 2; round++) begin
+    longint line = line_of(17, round);
+
+    // The owner forwards long before the speculative data comes back
+    agent_op(a, CMD_STORE, line);
+    u_mem.slow_line(line, 400);
+    command(b, round == 0 ? CMD_START_LOAD : CMD_START_STORE, line);
+    wait_memory_read(line);
+    wait_agent(b);
+    command(c, CMD_START_LOAD, line);
+    wait_all_idle();
+    expect_held(b, line);
+    expect_held(c, line);
+    while (!u_mem.idle()) @(posedge clk);
+    u_mem.slow_line(line, 0);
+    agent_op(d, CMD_LOAD, line);
+    agent_op(d, CMD_STORE, line);
+    agent_op(a, CMD_LOAD, line);
+  end
+endtask
+
+task automatic test_upgrade_from_owner();
+  int a = 0;
+  int b = 1;
+  int c = 2;
+  longint line = line_of(18, 1);
+  longint count_line = line_of(18, 2);
+  int hid;
+
+  // O owner with two sharers upgrades: only the sharers are killed, no data comes back
+  agent_op(a, CMD_STORE, line);
+  agent_op(b, CMD_LOAD, line);
+  agent_op(c, CMD_LOAD, line);
+  expect_state(a, line, ST_O);
+  u_monitor.clear_watch(line);
+  agent_op(a, CMD_STORE, line);
+  expect_state(a, line, ST_M);
+  expect_state(b, line, ST_I);
+  expect_state(c, line, ST_I);
+  check(u_monitor.watch_completions.size() == 1, "one completion for the upgrade");
+  check(u_monitor.watch_completions[0].op == 16 + int'(ROUT_UPGRADED), "owner upgrade completed with data");
+  hid = u_monitor.watch_completions[0].hid;
+  for (int i = 0; i < u_monitor.watch_targets[hid].size(); i++) begin
+    check(u_monitor.watch_targets[hid][i] != a, "the upgrading owner was snooped");
+  end
+  check(u_monitor.watch_targets[hid].size() == 2, "both sharers snooped");
+
+  // The same in count mode. The completion may leave before the kill-all
+  // broadcast is complete, so the targets are counted once all is idle.
+  if (NUM_PORTS > 8) begin
+    agent_op(a, CMD_STORE, count_line);
+    for (int s = 1; s <= 6; s++) agent_op(s, CMD_LOAD, count_line);
+    u_monitor.clear_watch(count_line);
+    agent_op(a, CMD_STORE, count_line);
+    wait_quiet();
+    expect_state(a, count_line, ST_M);
+    check(u_monitor.watch_completions.size() == 1, "one completion for the count-mode upgrade");
+    check(u_monitor.watch_completions[0].op == 16 + int'(ROUT_UPGRADED),
+          "count-mode owner upgrade completed with data");
+    hid = u_monitor.watch_completions[0].hid;
+    check(u_monitor.watch_completions[0].holder_answers == 6,
+          $sformatf("upgrade completed after %0d holder answers, count was 6",
+                    u_monitor.watch_completions[0].holder_answers));
+    for (int i = 0; i < u_monitor.watch_targets[hid].size(); i++) begin
+      check(u_monitor.watch_targets[hid][i] != a, "the upgrading owner was snooped in count mode");
+    end
+    check(u_monitor.watch_targets[hid].size() == NUM_PORTS - 1, "kill-all to every other agent");
+    for (int s = 1; s <= 6; s++) expect_state(s, count_line, ST_I);
+  end
+endtask
+
+task automatic test_count_mode_overflow();
+  int writer = 7 % NUM_PORTS;
+  int reader = 9 % NUM_PORTS;
+  int second_writer = 12 % NUM_PORTS;
+  longint line = line_of(19, 1);
+  int hid;
+  int count;
+
+  if (NUM_PORTS <= 8) $fatal(1, "%s needs the large build", test_name);
+
+  // Every agent reads the line, then one writes it
+  share_all(line, NUM_PORTS);
+  u_monitor.clear_watch(line);
+  agent_op(writer, CMD_STORE, line);
+  wait_quiet();
+  expect_state(writer, line, ST_M);
+  check(u_monitor.watch_completions.size() == 1, "one completion for the write");
+  hid = u_monitor.watch_completions[0].hid;
+  count = u_monitor.watch_completions[0].holder_answers;
+  $display("%s: write completed after %0d holder answers of %0d snoops (kill-all %0d)", test_name,
+           count, u_monitor.watch_targets[hid].size(), u_monitor.watch_snoops[SNP_KILL_ALL]);
+  check(count == NUM_PORTS, $sformatf("write completed after %0d holder answers, expected %0d",
+                                      count, NUM_PORTS));
+  check(u_monitor.watch_snoops[SNP_KILL_ALL] == u_monitor.watch_targets[hid].size(),
+        "count-mode write used kill-all");
+  for (int a = 0; a < NUM_PORTS; a++) begin
+    if (a != writer) expect_state(a, line, ST_I);
+  end
+
+  // The entry left count mode: a read forwards from the owner alone, then a write snoops two
+  u_monitor.clear_watch(line);
+  agent_op(reader, CMD_LOAD, line);
+  check(u_monitor.watch_completions.size() == 1, "one completion for the read");
+  hid = u_monitor.watch_completions[0].hid;
+  check(u_monitor.watch_targets[hid].size() == 1 && u_monitor.watch_targets[hid][0] == writer,
+        "read after the write snooped the owner alone");
+  u_monitor.clear_watch(line);
+  agent_op(second_writer, CMD_STORE, line);
+  hid = u_monitor.watch_completions[0].hid;
+  check(u_monitor.watch_snoops[SNP_KILL_ALL] == 0, "second write used kill-all");
+  check(u_monitor.watch_targets[hid].size() == 2, "second write snooped owner and sharer only");
+endtask
+
+// Test selection
+initial begin
+  void'($value$plusargs("TEST=%s", test_name));
+  void'($value$plusargs("SEED=%d", seed));
+  void'($urandom(seed));
+  watchdog_limit = plusarg_int("WATCHDOG", 400000);
+  sph_model_init(NUM_PORTS);
+  for (int a = 0; a < NUM_PORTS; a++) knobs[a] = default_knobs();
+  $display("%s: seed %0d, %0d agents", test_name, seed, NUM_PORTS);
+
+  repeat (5) @(posedge clk);
+  rst_n <= 1'b1;
+  wait_link_up();
+  repeat (10) @(posedge clk);
+
+  case (test_name)
+    "smoke": test_smoke();
+    "random_mix": test_random_mix();
+    "latency_idle": test_latency_idle();
+    "hammer_one_line": test_hammer_one_line();
+    "credit_exhaustion_snoop": test_credit_exhaustion_snoop();
+    "retry_resend": test_retry_resend();
+    "resend_before_retry": test_resend_before_retry();
+    "reset_mid_traffic": test_reset_mid_traffic();
+    "throughput_uniform": test_throughput_uniform();
+    "race_evict_vs_forward_shared": test_race_evict_vs_forward(1'b0);
+    "race_evict_vs_forward_owned": test_race_evict_vs_forward(1'b1);
+    "race_flush_vs_snoop": test_race_flush_vs_snoop();
+    "race_flush_after_spec_read": test_race_flush_after_spec_read();
+    "race_upgrade_loses": test_race_upgrade_loses();
+    "race_snoop_with_pending_request": test_race_snoop_with_pending_request();
+    "race_snoop_overtaken_by_drop_ack": test_race_snoop_overtaken_by_drop_ack();
+    "race_evict_before_lookup": test_race_evict_before_lookup();
+    "race_spec_read_after_forward": test_race_spec_read_after_forward();
+    "upgrade_from_owner": test_upgrade_from_owner();
+    "count_mode_overflow": test_count_mode_overflow();
+    default: $fatal(1, "unknown test %s", test_name);
+  endcase
+  finish_test();
+end

@@ -1,0 +1,455 @@
+// Top-level testbench of the home slice
+module sph_tb_top;
+
+  import sph_pkg::*;
+  import sph_tb_pkg::*;
+  import sph_tb_agent_pkg::*;
+
+  localparam int unsigned NUM_PORTS = sph_cfg_pkg::NUM_AGENTS;
+  localparam int unsigned STRIDE = 1 << sph_cfg_pkg::SLICE_BITS;
+
+  // Clock and reset
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b1;
+  logic   junk = 1'b0;
+  longint cycle = 0;
+  longint watchdog_limit = 200000;
+
+  always #5 clk = ~clk;
+
+  // Reset falls at time 0 so that asynchronous resets act before the first edge
+  initial rst_n = 1'b0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog_limit) begin
+      $fatal(1, "watchdog: test still running after %0d cycles", watchdog_limit);
+    end
+  end
+
+  // Home links
+  logic          link_up;
+  logic          req_valid;
+  req_flit_t     req_flit;
+  logic          req_credit;
+  logic          snp_valid;
+  snp_flit_t     snp_flit;
+  logic          snp_credit;
+  logic          rsp_in_valid;
+  rsp_in_flit_t  rsp_in_flit;
+  logic          rsp_in_credit;
+  logic          rsp_out_valid;
+  rsp_out_flit_t rsp_out_flit;
+  logic          rsp_out_credit;
+  logic          dat_in_valid;
+  dat_in_flit_t  dat_in_flit;
+  logic          dat_in_credit;
+  logic          dat_out_valid;
+  dat_out_flit_t dat_out_flit;
+  logic          dat_out_credit;
+
+  // Memory port
+  logic [AXI_ID_W-1:0]   awid;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [7:0]            awlen;
+  logic [2:0]            awsize;
+  logic [1:0]            awburst;
+  logic [3:0]            awcache;
+  logic [2:0]            awprot;
+  logic                  awvalid;
+  logic                  awready;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+  logic                  wlast;
+  logic                  wvalid;
+  logic                  wready;
+  logic [AXI_ID_W-1:0]   bid;
+  logic [1:0]            bresp;
+  logic                  bvalid;
+  logic                  bready;
+  logic [AXI_ID_W-1:0]   arid;
+  logic [AXI_ADDR_W-1:0] araddr;
+  logic [7:0]            arlen;
+  logic [2:0]            arsize;
+  logic [1:0]            arburst;
+  logic [3:0]            arcache;
+  logic [2:0]            arprot;
+  logic                  arvalid;
+  logic                  arready;
+  logic [AXI_ID_W-1:0]   rid;
+  logic [AXI_DATA_W-1:0] rdata;
+  logic [1:0]            rresp;
+  logic                  rlast;
+  logic                  rvalid;
+  logic                  rready;
+
+  // I/O port and registers, idle except for the reset probe
+  logic                  io_awready;
+  logic                  io_wready;
+  logic [IO_ID_W-1:0]    io_bid;
+  logic [1:0]            io_bresp;
+  logic                  io_bvalid;
+  logic                  io_arready;
+  logic [IO_ID_W-1:0]    io_rid;
+  logic [AXI_DATA_W-1:0] io_rdata;
+  logic [1:0]            io_rresp;
+  logic                  io_rlast;
+  logic                  io_rvalid;
+  logic                  apb_pready;
+  logic [APB_DATA_W-1:0] apb_prdata;
+  logic                  apb_pslverr;
+  logic                  irq;
+
+  // Agent side of the fabric
+  logic          [NUM_PORTS-1:0] agent_req_valid;
+  req_flit_t     [NUM_PORTS-1:0] agent_req_flit;
+  logic          [NUM_PORTS-1:0] agent_req_ready;
+  logic          [NUM_PORTS-1:0] agent_rsp_valid;
+  rsp_in_flit_t  [NUM_PORTS-1:0] agent_rsp_flit;
+  logic          [NUM_PORTS-1:0] agent_rsp_ready;
+  logic          [NUM_PORTS-1:0] agent_dat_valid;
+  dat_in_flit_t  [NUM_PORTS-1:0] agent_dat_flit;
+  logic          [NUM_PORTS-1:0] agent_dat_ready;
+  logic          [NUM_PORTS-1:0] agent_fwd_valid;
+  dat_out_flit_t [NUM_PORTS-1:0] agent_fwd_flit;
+  logic          [NUM_PORTS-1:0] agent_fwd_ready;
+  logic          [NUM_PORTS-1:0] agent_snp_valid;
+  snp_flit_t     [NUM_PORTS-1:0] agent_snp_flit;
+  logic          [NUM_PORTS-1:0] agent_rsp_out_valid;
+  rsp_out_flit_t [NUM_PORTS-1:0] agent_rsp_out_flit;
+  logic          [NUM_PORTS-1:0] agent_dat_out_valid;
+  dat_out_flit_t [NUM_PORTS-1:0] agent_dat_out_flit;
+
+  sph_top u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .link_up_o       (link_up),
+      .req_valid_i     (req_valid),
+      .req_flit_i      (req_flit),
+      .req_credit_o    (req_credit),
+      .snp_valid_o     (snp_valid),
+      .snp_flit_o      (snp_flit),
+      .snp_credit_i    (snp_credit),
+      .rsp_in_valid_i  (rsp_in_valid),
+      .rsp_in_flit_i   (rsp_in_flit),
+      .rsp_in_credit_o (rsp_in_credit),
+      .rsp_out_valid_o (rsp_out_valid),
+      .rsp_out_flit_o  (rsp_out_flit),
+      .rsp_out_credit_i(rsp_out_credit),
+      .dat_in_valid_i  (dat_in_valid),
+      .dat_in_flit_i   (dat_in_flit),
+      .dat_in_credit_o (dat_in_credit),
+      .dat_out_valid_o (dat_out_valid),
+      .dat_out_flit_o  (dat_out_flit),
+      .dat_out_credit_i(dat_out_credit),
+      .m_axi_awid_o    (awid),
+      .m_axi_awaddr_o  (awaddr),
+      .m_axi_awlen_o   (awlen),
+      .m_axi_awsize_o  (awsize),
+      .m_axi_awburst_o (awburst),
+      .m_axi_awcache_o (awcache),
+      .m_axi_awprot_o  (awprot),
+      .m_axi_awvalid_o (awvalid),
+      .m_axi_awready_i (awready),
+      .m_axi_wdata_o   (wdata),
+      .m_axi_wstrb_o   (wstrb),
+      .m_axi_wlast_o   (wlast),
+      .m_axi_wvalid_o  (wvalid),
+      .m_axi_wready_i  (wready),
+      .m_axi_bid_i     (bid),
+      .m_axi_bresp_i   (bresp),
+      .m_axi_bvalid_i  (bvalid),
+      .m_axi_bready_o  (bready),
+      .m_axi_arid_o    (arid),
+      .m_axi_araddr_o  (araddr),
+      .m_axi_arlen_o   (arlen),
+      .m_axi_arsize_o  (arsize),
+      .m_axi_arburst_o (arburst),
+      .m_axi_arcache_o (arcache),
+      .m_axi_arprot_o  (arprot),
+      .m_axi_arvalid_o (arvalid),
+      .m_axi_arready_i (arready),
+      .m_axi_rid_i     (rid),
+      .m_axi_rdata_i   (rdata),
+      .m_axi_rresp_i   (rresp),
+      .m_axi_rlast_i   (rlast),
+      .m_axi_rvalid_i  (rvalid),
+      .m_axi_rready_o  (rready),
+      .s_axi_awid_i    ('0),
+      .s_axi_awaddr_i  ('0),
+      .s_axi_awlen_i   (8'd1),
+      .s_axi_awsize_i  (3'd5),
+      .s_axi_awburst_i (2'b01),
+      .s_axi_awvalid_i (junk),
+      .s_axi_awready_o (io_awready),
+      .s_axi_wdata_i   ('0),
+      .s_axi_wstrb_i   ('0),
+      .s_axi_wlast_i   (1'b0),
+      .s_axi_wvalid_i  (junk),
+      .s_axi_wready_o  (io_wready),
+      .s_axi_bid_o     (io_bid),
+      .s_axi_bresp_o   (io_bresp),
+      .s_axi_bvalid_o  (io_bvalid),
+      .s_axi_bready_i  (1'b1),
+      .s_axi_arid_i    ('0),
+      .s_axi_araddr_i  ('0),
+      .s_axi_arlen_i   (8'd1),
+      .s_axi_arsize_i  (3'd5),
+      .s_axi_arburst_i (2'b01),
+      .s_axi_arvalid_i (junk),
+      .s_axi_arready_o (io_arready),
+      .s_axi_rid_o     (io_rid),
+      .s_axi_rdata_o   (io_rdata),
+      .s_axi_rresp_o   (io_rresp),
+      .s_axi_rlast_o   (io_rlast),
+      .s_axi_rvalid_o  (io_rvalid),
+      .s_axi_rready_i  (1'b1),
+      .apb_paddr_i     ('0),
+      .apb_psel_i      (1'b0),
+      .apb_penable_i   (1'b0),
+      .apb_pwrite_i    (1'b0),
+      .apb_pwdata_i    ('0),
+      .apb_pstrb_i     ('0),
+      .apb_pprot_i     ('0),
+      .apb_pready_o    (apb_pready),
+      .apb_prdata_o    (apb_prdata),
+      .apb_pslverr_o   (apb_pslverr),
+      .irq_o           (irq)
+  );
+
+  sph_tb_fabric #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_fabric (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .link_up_i        (link_up),
+      .junk_i           (junk),
+      .req_valid_o      (req_valid),
+      .req_flit_o       (req_flit),
+      .req_credit_i     (req_credit),
+      .snp_valid_i      (snp_valid),
+      .snp_flit_i       (snp_flit),
+      .snp_credit_o     (snp_credit),
+      .rsp_in_valid_o   (rsp_in_valid),
+      .rsp_in_flit_o    (rsp_in_flit),
+      .rsp_in_credit_i  (rsp_in_credit),
+      .rsp_out_valid_i  (rsp_out_valid),
+      .rsp_out_flit_i   (rsp_out_flit),
+      .rsp_out_credit_o (rsp_out_credit),
+      .dat_in_valid_o   (dat_in_valid),
+      .dat_in_flit_o    (dat_in_flit),
+      .dat_in_credit_i  (dat_in_credit),
+      .dat_out_valid_i  (dat_out_valid),
+      .dat_out_flit_i   (dat_out_flit),
+      .dat_out_credit_o (dat_out_credit),
+      .agent_req_valid_i(agent_req_valid),
+      .agent_req_flit_i (agent_req_flit),
+      .agent_req_ready_o(agent_req_ready),
+      .agent_rsp_valid_i(agent_rsp_valid),
+      .agent_rsp_flit_i (agent_rsp_flit),
+      .agent_rsp_ready_o(agent_rsp_ready),
+      .agent_dat_valid_i(agent_dat_valid),
+      .agent_dat_flit_i (agent_dat_flit),
+      .agent_dat_ready_o(agent_dat_ready),
+      .agent_fwd_valid_i(agent_fwd_valid),
+      .agent_fwd_flit_i (agent_fwd_flit),
+      .agent_fwd_ready_o(agent_fwd_ready),
+      .agent_snp_valid_o(agent_snp_valid),
+      .agent_snp_flit_o (agent_snp_flit),
+      .agent_rsp_valid_o(agent_rsp_out_valid),
+      .agent_rsp_flit_o (agent_rsp_out_flit),
+      .agent_dat_valid_o(agent_dat_out_valid),
+      .agent_dat_flit_o (agent_dat_out_flit)
+  );
+
+  sph_tb_mem u_mem (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .awid_i   (awid),
+      .awaddr_i (awaddr),
+      .awlen_i  (awlen),
+      .awsize_i (awsize),
+      .awburst_i(awburst),
+      .awvalid_i(awvalid),
+      .awready_o(awready),
+      .wdata_i  (wdata),
+      .wstrb_i  (wstrb),
+      .wlast_i  (wlast),
+      .wvalid_i (wvalid),
+      .wready_o (wready),
+      .bid_o    (bid),
+      .bresp_o  (bresp),
+      .bvalid_o (bvalid),
+      .bready_i (bready),
+      .arid_i   (arid),
+      .araddr_i (araddr),
+      .arlen_i  (arlen),
+      .arsize_i (arsize),
+      .arburst_i(arburst),
+      .arvalid_i(arvalid),
+      .arready_o(arready),
+      .rid_o    (rid),
+      .rdata_o  (rdata),
+      .rresp_o  (rresp),
+      .rlast_o  (rlast),
+      .rvalid_o (rvalid),
+      .rready_i (rready)
+  );
+
+  sph_tb_monitor #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_monitor (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .junk_i           (junk),
+      .req_valid_i      (req_valid),
+      .req_flit_i       (req_flit),
+      .snp_valid_i      (snp_valid),
+      .snp_flit_i       (snp_flit),
+      .rsp_in_valid_i   (rsp_in_valid),
+      .rsp_in_flit_i    (rsp_in_flit),
+      .rsp_out_valid_i  (rsp_out_valid),
+      .rsp_out_flit_i   (rsp_out_flit),
+      .dat_in_valid_i   (dat_in_valid),
+      .dat_in_flit_i    (dat_in_flit),
+      .dat_out_valid_i  (dat_out_valid),
+      .dat_out_flit_i   (dat_out_flit),
+      .arvalid_i        (arvalid),
+      .araddr_i         (araddr),
+      .agent_fwd_valid_i(agent_fwd_valid),
+      .agent_fwd_ready_i(agent_fwd_ready),
+      .agent_fwd_flit_i (agent_fwd_flit),
+      .agent_rsp_valid_i(agent_rsp_out_valid),
+      .agent_rsp_flit_i (agent_rsp_out_flit)
+  );
+
+  // Outputs in reset, link-up timing and fixed AXI fields
+  int     reset_edges = 0;
+  longint release_cycle = -1;
+  bit     link_up_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_edges <= reset_edges + 1;
+      release_cycle <= -1;
+      link_up_seen <= 1'b0;
+      if (reset_edges >= 2 &&
+          ({link_up, req_credit, snp_valid, rsp_in_credit, rsp_out_valid, dat_in_credit, dat_out_valid,
+            irq, awvalid, wvalid, bready, arvalid, rready, io_awready, io_wready, io_bvalid, io_arready,
+            io_rvalid} !== '0)) begin
+        $error("a valid, ready, credit or link-up output is not low in reset");
+      end
+    end else begin
+      reset_edges <= 0;
+      if (release_cycle < 0) release_cycle <= cycle;
+      if (link_up === 1'b1 && !link_up_seen) begin
+        link_up_seen <= 1'b1;
+        if (cycle - release_cycle - 1 < longint'(SF_BANK_SETS) ||
+            cycle - release_cycle - 1 > longint'(SF_BANK_SETS + 16)) begin
+          $error("link-up rose %0d cycles after reset, expected %0d to %0d", cycle - release_cycle - 1,
+                 SF_BANK_SETS, SF_BANK_SETS + 16);
+        end
+      end
+      if (link_up !== 1'b1 && (arvalid === 1'b1 || awvalid === 1'b1)) begin
+        $error("memory transaction started before link-up");
+      end
+      if (arvalid && (arcache != 4'b0011 || arprot != 3'b000 || 32'(arid) >= sph_cfg_pkg::NUM_TRACKERS)) begin
+        $error("read with ARID %0d, ARCACHE %b, ARPROT %b", arid, arcache, arprot);
+      end
+      if (awvalid && (awcache != 4'b0011 || awprot != 3'b000 || 32'(awid) >= WB_ENTRIES)) begin
+        $error("write with AWID %0d, AWCACHE %b, AWPROT %b", awid, awcache, awprot);
+      end
+      if (wvalid && wstrb != '1) $error("write with strobes %h, expected all set", wstrb);
+    end
+  end
+
+  // Agents, each driven by a command queue so that tests can address them by number
+  typedef enum int {
+    CMD_CONFIGURE,
+    CMD_LOAD,
+    CMD_STORE,
+    CMD_EVICT,
+    CMD_START_LOAD,
+    CMD_START_STORE,
+    CMD_START_EVICT,
+    CMD_WAIT_IDLE,
+    CMD_STATE
+  } command_e;
+
+  typedef struct {
+    command_e op;
+    longint   line;
+  } command_t;
+
+  command_t     commands[NUM_PORTS][$];
+  bit           agent_busy[NUM_PORTS];
+  agent_knobs_t knobs[NUM_PORTS];
+  state_e       agent_state[NUM_PORTS];
+  int unsigned  agent_loads[NUM_PORTS];
+  int unsigned  agent_stores[NUM_PORTS];
+  int unsigned  agent_retries[NUM_PORTS];
+  int unsigned  agent_resends[NUM_PORTS];
+  int unsigned  agent_snoops[NUM_PORTS];
+
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : agent
+    sph_tb_agent #(
+        .AGENT_ID(i)
+    ) u_agent (
+        .clk_i      (clk),
+        .rst_ni     (rst_n),
+        .link_up_i  (link_up),
+        .req_valid_o(agent_req_valid[i]),
+        .req_flit_o (agent_req_flit[i]),
+        .req_ready_i(agent_req_ready[i]),
+        .rsp_valid_o(agent_rsp_valid[i]),
+        .rsp_flit_o (agent_rsp_flit[i]),
+        .rsp_ready_i(agent_rsp_ready[i]),
+        .dat_valid_o(agent_dat_valid[i]),
+        .dat_flit_o (agent_dat_flit[i]),
+        .dat_ready_i(agent_dat_ready[i]),
+        .fwd_valid_o(agent_fwd_valid[i]),
+        .fwd_flit_o (agent_fwd_flit[i]),
+        .fwd_ready_i(agent_fwd_ready[i]),
+        .snp_valid_i(agent_snp_valid[i]),
+        .snp_flit_i (agent_snp_flit[i]),
+        .rsp_valid_i(agent_rsp_out_valid[i]),
+        .rsp_flit_i (agent_rsp_out_flit[i]),
+        .dat_valid_i(agent_dat_out_valid[i]),
+        .dat_flit_i (agent_dat_out_flit[i])
+    );
+
+    always @(posedge clk) begin
+      agent_loads[i] <= u_agent.loads_done;
+      agent_stores[i] <= u_agent.stores_done;
+      agent_retries[i] <= u_agent.retries_seen;
+      agent_resends[i] <= u_agent.resends_seen;
+      agent_snoops[i] <= u_agent.snoops_seen;
+    end
+
+    initial begin
+      command_t command;
+      forever begin
+        while (commands[i].size() == 0) @(posedge clk);
+        command = commands[i][0];
+        agent_busy[i] = 1'b1;
+        case (command.op)
+          CMD_CONFIGURE: u_agent.configure(knobs[i]);
+          CMD_LOAD: u_agent.load(command.line);
+          CMD_STORE: u_agent.store(command.line);
+          CMD_EVICT: u_agent.evict(command.line);
+          CMD_START_LOAD: u_agent.start_load(command.line);
+          CMD_START_STORE: u_agent.start_store(command.line);
+          CMD_START_EVICT: u_agent.start_evict(command.line);
+          CMD_WAIT_IDLE: u_agent.wait_idle();
+          CMD_STATE: agent_state[i] = u_agent.state_of(command.line);
+          default: ;
+        endcase
+        void'(commands[i].pop_front());
+        agent_busy[i] = 1'b0;
+      end
+    end
+  end
+
+  `include "sph_tb_tests.svh"
+
+endmodule

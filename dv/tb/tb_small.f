@@ -1,0 +1,12 @@
++incdir+rtl/include
++incdir+dv/model
++incdir+dv/tb
+-f rtl/sph_small.f
+dv/agent/sph_tb_agent_pkg.sv
+dv/agent/sph_tb_agent.sv
+dv/model/sph_model.c
+dv/tb/sph_tb_pkg.sv
+dv/tb/sph_tb_fabric.sv
+dv/tb/sph_tb_mem.sv
+dv/tb/sph_tb_monitor.sv
+dv/tb/sph_tb_top.sv
