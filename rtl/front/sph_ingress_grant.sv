@@ -240,7 +240,7 @@ module sph_ingress_grant
   always_comb begin
     for (int a = 0; a < NUM_AGENTS; a++) begin
       refused_ok_a :
-      assert (!rst_ni || refused_q[a] != '1)
+      assert (rst_ni !== 1'b1 || refused_q[a] != '1)
       else $error("%m: refusal count of agent %0d saturated", a);
     end
   end
