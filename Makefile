@@ -6,7 +6,7 @@ JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
-.PHONY: all lint test test-unit test-top elab model synth clean
+.PHONY: all lint test test-unit test-top elab model synth coverage clean
 
 all: lint test elab
 
@@ -26,6 +26,12 @@ test-unit:
 
 test-top:
 	dv/bin/run_tests --out $(OUT) --jobs $(JOBS) --builds "$(BUILDS)" --only top
+
+COV_OUT ?= build/cov
+
+coverage:
+	dv/bin/run_tests --out $(COV_OUT) --jobs $(JOBS) --builds "$(BUILDS)" --coverage
+	dv/bin/coverage_summary $(COV_OUT)
 
 elab:
 	@for b in $(BUILDS); do \
