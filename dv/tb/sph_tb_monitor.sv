@@ -107,6 +107,9 @@ module sph_tb_monitor
   int          watch_answers[int];
   completion_t watch_completions[$];
 
+  // Version carried by the latest flush of each line
+  longint      flush_version[longint];
+
   function automatic int request_key(int agent, int txn);
     return agent * 256 + txn;
   endfunction
@@ -373,6 +376,7 @@ module sph_tb_monitor
           $error("monitor: agent %0d flush of line 0x%0h while its eviction is open", dat_in_flit_i.src, line);
         end
         evictions[eviction_key(int'(dat_in_flit_i.src), line)] = cycle;
+        flush_version[line] = longint'(dat_in_flit_i.data[63:0]);
       end
 
       // Snoops

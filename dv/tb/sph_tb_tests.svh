@@ -937,6 +937,216 @@ task automatic test_count_mode_overflow();
   check(u_monitor.watch_targets[hid].size() == 2, "second write snooped owner and sharer only");
 endtask
 
+// Watched-line helpers
+function automatic int completions_to(int agent_id);
+  int count = 0;
+  foreach (u_monitor.watch_completions[i]) begin
+    if (u_monitor.watch_completions[i].dst == agent_id) count++;
+  end
+  return count;
+endfunction
+
+function automatic int completion_of(int agent_id);
+  foreach (u_monitor.watch_completions[i]) begin
+    if (u_monitor.watch_completions[i].dst == agent_id) return i;
+  end
+  return -1;
+endfunction
+
+function automatic int snoops_to(int agent_id);
+  int count = 0;
+  foreach (u_monitor.watch_targets[hid]) begin
+    foreach (u_monitor.watch_targets[hid][i]) begin
+      if (u_monitor.watch_targets[hid][i] == agent_id) count++;
+    end
+  end
+  return count;
+endfunction
+
+function automatic int snoops_total();
+  int count = 0;
+  foreach (u_monitor.watch_targets[hid]) count += u_monitor.watch_targets[hid].size();
+  return count;
+endfunction
+
+// Memory holds the version of the latest flush, and no clean line is stale there
+task automatic expect_flushed(longint line);
+  logic [AXI_DATA_W*BEATS_PER_LINE-1:0] data = u_mem.read_line(line);
+  check(u_monitor.flush_version.exists(line), $sformatf("line 0x%0h was never flushed", line));
+  check(longint'(data[63:0]) == u_monitor.flush_version[line],
+        $sformatf("line 0x%0h holds version %0d in memory, flushed %0d", line, data[63:0],
+                  u_monitor.flush_version[line]));
+  check(sph_model_check_idle() == 0, "a clean line is stale in memory");
+endtask
+
+// Writer takes the line after exactly as many holder answers as there are holders
+task automatic expect_clean_write(int writer, longint line, int skip);
+  int holders = sph_model_holders(line);
+  int index;
+  u_monitor.clear_watch(line);
+  agent_op(writer, CMD_STORE, line);
+  wait_quiet();
+  expect_state(writer, line, ST_M);
+  check(completions_to(writer) == 1, $sformatf("agent %0d got %0d completions for its write", writer,
+                                               completions_to(writer)));
+  index = completion_of(writer);
+  if (index >= 0) begin
+    check(u_monitor.watch_completions[index].holder_answers == holders,
+          $sformatf("write of line 0x%0h completed after %0d holder answers, %0d holders", line,
+                    u_monitor.watch_completions[index].holder_answers, holders));
+  end
+  if (skip >= 0) check(snoops_to(skip) == 0, $sformatf("unlisted agent %0d was snooped", skip));
+endtask
+
+task automatic test_race_flush_overtakes_forward_done();
+  int a = 0;
+  int b = 1;
+  int c = 2;
+
+  // Rounds: M owner under fetch-shared, E owner under fetch-shared, M owner under fetch-owned
+  for (int round = 0; round < 3; round++) begin
+    longint line = line_of(30, round + 1);
+    bit owned = (round == 2);
+
+    if (round == 1) agent_op(a, CMD_LOAD, line);
+    else agent_op(a, CMD_STORE, line);
+    wait_quiet();
+    u_fabric.hold(CH_RSP_IN, a);
+    u_monitor.clear_watch(line);
+    command(b, owned ? CMD_START_STORE : CMD_START_LOAD, line);
+    wait_pending(CH_RSP_IN, a, -1, int'(RIN_FWD_DONE), "forward-done in the fabric");
+    command(b, CMD_WAIT_IDLE);
+    wait_agent(b);
+
+    // The forward-owned left the owner in I, so the next writer queues up instead
+    if (owned) begin
+      command(c, CMD_START_STORE, line);
+      repeat (60) @(posedge clk);
+    end else begin
+      agent_op(a, CMD_EVICT, line);
+      repeat (20) @(posedge clk);
+    end
+    check(u_fabric.pending(CH_RSP_IN, a, -1, int'(RIN_FWD_DONE)) == 1, "forward-done left early");
+    u_fabric.release_hold(CH_RSP_IN, a);
+    wait_quiet();
+
+    check(completions_to(b) == 1, $sformatf("agent %0d got %0d completions", b, completions_to(b)));
+    if (completion_of(b) >= 0) begin
+      check(u_monitor.watch_completions[completion_of(b)].op == int'(DOUT_FORWARD),
+            "requester was not served by the forward");
+    end
+    expect_state(a, line, ST_I);
+    if (owned) begin
+      expect_state(c, line, ST_M);
+      check(snoops_to(a) == 1, "old owner snooped again after its forward-owned");
+    end else begin
+      expect_state(b, line, ST_S);
+      if (round == 0) expect_flushed(line);
+      else check(sph_model_check_idle() == 0, "a clean line is stale in memory");
+      expect_clean_write(c, line, a);
+    end
+    agent_op(b, CMD_LOAD, line);
+  end
+endtask
+
+task automatic test_race_forward_then_evict();
+  int a = 0;
+  int b = 1;
+  int c = 2;
+  int first_reader = 3;
+  int readers = NUM_PORTS > 8 ? 6 : NUM_PORTS - first_reader;
+
+  // Rounds: E or M owner, fetch-owned then flush or fetch-shared then drop
+  for (int round = 0; round < 4; round++) begin
+    longint line = line_of(31, round + 1);
+    bit dirty = round[0];
+    bit owned = !round[1];
+
+    if (dirty) agent_op(a, CMD_STORE, line);
+    else agent_op(a, CMD_LOAD, line);
+    wait_quiet();
+    u_fabric.hold(CH_RSP_IN, a);
+    u_monitor.clear_watch(line);
+    agent_op(b, owned ? CMD_STORE : CMD_LOAD, line);
+    command(b, CMD_WAIT_IDLE);
+    wait_agent(b);
+    while (u_fabric.pending(CH_RSP_IN, b, -1, int'(RIN_DONE_ACK)) != 0) @(posedge clk);
+    agent_op(b, CMD_EVICT, line);
+    check(u_fabric.pending(CH_RSP_IN, a, -1, int'(RIN_FWD_DONE)) == 1,
+          "forward-done reached the home before the requester's eviction");
+    u_fabric.release_hold(CH_RSP_IN, a);
+    wait_quiet();
+    check(completions_to(b) == 1, $sformatf("agent %0d got %0d completions", b, completions_to(b)));
+    expect_state(b, line, ST_I);
+
+    if (owned) begin
+      // Nobody is listed, so the next reader gets an E fill of the flushed data
+      expect_state(a, line, ST_I);
+      expect_flushed(line);
+      u_monitor.clear_watch(line);
+      agent_op(c, CMD_LOAD, line);
+      wait_quiet();
+      check(snoops_total() == 0, $sformatf("read after the race sent %0d snoops", snoops_total()));
+      check(completions_to(c) == 1 &&
+            u_monitor.watch_completions[completion_of(c)].op == int'(DOUT_FILL),
+            "read after the race not served by a fill");
+      expect_state(c, line, ST_E);
+    end else begin
+      // Readers take the entry into count mode in the large build, then a writer
+      expect_held(a, line);
+      for (int r = 0; r < readers; r++) agent_op(first_reader + r, CMD_LOAD, line);
+      expect_clean_write(c, line, NUM_PORTS > 8 ? -1 : b);
+    end
+  end
+endtask
+
+task automatic test_race_unsnooped_sharer_drop();
+  int a = 0;
+  int b = 1;
+  int c = 2;
+  int first_sharer = 3;
+
+  // One sharer in pointer mode, and six for count mode in the large build
+  for (int sharers = 1; sharers <= (NUM_PORTS > 8 ? 6 : 1); sharers += 5) begin
+    for (int dropper = 0; dropper < 2; dropper++) begin
+      longint line = line_of(32, sharers * 2 + dropper);
+      int leaving = dropper == 0 ? first_sharer : b;
+
+      // O owner with its sharers, fetch-shared forwarded, forward-done held
+      agent_op(a, CMD_STORE, line);
+      for (int s = 0; s < sharers; s++) agent_op(first_sharer + s, CMD_LOAD, line);
+      wait_quiet();
+      u_fabric.hold(CH_RSP_IN, a);
+      if (dropper == 1) u_fabric.hold(CH_RSP_IN, b);
+      u_monitor.clear_watch(line);
+      command(b, CMD_START_LOAD, line);
+      wait_pending(CH_RSP_IN, a, -1, int'(RIN_FWD_DONE), "forward-done in the fabric");
+      if (dropper == 1) begin
+        command(b, CMD_WAIT_IDLE);
+        wait_agent(b);
+        wait_pending(CH_RSP_IN, b, -1, int'(RIN_DONE_ACK), "done-ack in the fabric");
+      end
+
+      // Either a sharer nobody snooped or the requester drops
+      agent_op(leaving, CMD_EVICT, line);
+      check(snoops_to(leaving) == 0, $sformatf("agent %0d was snooped by the read", leaving));
+      repeat (20) @(posedge clk);
+      u_fabric.release_hold(CH_RSP_IN, a);
+      if (dropper == 1) begin
+        repeat (20) @(posedge clk);
+        u_fabric.release_hold(CH_RSP_IN, b);
+      end
+      wait_quiet();
+      check(completions_to(b) == 1, $sformatf("agent %0d got %0d completions", b, completions_to(b)));
+      expect_state(leaving, line, ST_I);
+      expect_state(a, line, ST_O);
+
+      expect_clean_write(c, line, sharers == 1 ? leaving : -1);
+      for (int s = 0; s < sharers; s++) expect_state(first_sharer + s, line, ST_I);
+    end
+  end
+endtask
+
 // Test selection
 initial begin
   void'($value$plusargs("TEST=%s", test_name));
@@ -973,6 +1183,9 @@ initial begin
     "race_spec_read_after_forward": test_race_spec_read_after_forward();
     "upgrade_from_owner": test_upgrade_from_owner();
     "count_mode_overflow": test_count_mode_overflow();
+    "race_flush_overtakes_forward_done": test_race_flush_overtakes_forward_done();
+    "race_forward_then_evict": test_race_forward_then_evict();
+    "race_unsnooped_sharer_drop": test_race_unsnooped_sharer_drop();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();
