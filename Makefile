@@ -6,7 +6,7 @@ JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
-.PHONY: all lint test test-unit test-top elab model synth coverage clean
+.PHONY: all lint test test-unit test-top elab mutants model synth coverage clean
 
 all: lint test elab
 
@@ -26,6 +26,12 @@ test-unit:
 
 test-top:
 	dv/bin/run_tests --out $(OUT) --jobs $(JOBS) --builds "$(BUILDS)" --only top
+
+# One-line RTL faults of the units whose own testbenches pass
+MUTANT_UNITS ?= front sf engine data
+
+mutants:
+	MUTANT_UNITS="$(MUTANT_UNITS)" MUTANT_JOBS=$(JOBS) dv/bin/mutants run
 
 COV_OUT ?= build/cov
 
