@@ -6,7 +6,7 @@ JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
-.PHONY: all lint test test-unit test-top elab mutants model synth coverage clean
+.PHONY: all lint test test-unit test-top elab mutants model formal synth coverage clean
 
 all: lint test elab
 
@@ -47,6 +47,9 @@ elab:
 
 model:
 	$(MAKE) -C model
+
+formal:
+	cd formal/hazard && sby -f -d ../../build/formal/hazard hazard.sby prove
 
 SYNTH_OUT ?= build/syn
 

@@ -1,0 +1,273 @@
+Design review
+=============
+
+The plan was reviewed twice by engineers who had no part in it, and every
+fault they could show with a failing case is listed below with its fix and
+the test or run that covers it. Rows 1 to 26 come from the first review and
+rows 27 to 32 from the second, whose fixes are the protocol decisions that the
+interface specification states. "Later work" marks a test of a unit that is
+not built yet, and "not yet written" a test that can run today but does not
+exist yet. The protocol model and the SF pipeline model are the two Murphi
+models run by ``make model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 32 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A request takes way W of a full set as its victim while a request or
+       eviction for W's line has already passed the hazard unit as if that
+       line were idle. Two entries then run on one line, one snoop filter
+       write erases the other, and an agent is left in M untracked or is
+       granted M without data.
+     - serious
+     - The victim's slot claims the victim line at the hazard unit like a
+       request and reads its live entry behind every earlier operation on the
+       set. If the line is busy, the request gives the way back and waits.
+       The request's completion write waits for the slot's read.
+     - ``victim_under_load`` (later work), SF pipeline model
+   * - 2
+     - A fetch-shared issues its speculative read, and then the owner's flush
+       is absorbed before any snoop goes out. The live state now has no
+       owner, so the fill carries memory data older than the flush.
+     - serious
+     - Absorbed flush data always becomes the tracker's source, and all memory
+       data for that tracker is dropped.
+     - ``race_flush_after_spec_read``
+   * - 3
+     - A kill-all reaches a non-holder after its transaction has ended and the
+       agent has since taken a copy, so it kills that copy and answers a
+       reused tracker. A forward overtaken by its target's drop-ack lands on
+       the target's next copy in the same way.
+     - serious
+     - Every snoop is answered exactly once. An eviction-pending agent holds
+       its answer until its drop-ack. The line stays busy until every answer
+       is in, and a count-mode requester still gets its completion after
+       exactly count holder answers.
+     - protocol model, ``race_snoop_overtaken_by_drop_ack``,
+       ``race_snoop_with_pending_request``
+   * - 4
+     - While a tracker waits for the owner's forward-done, an unsnooped
+       sharer (or the requester before its done-ack) evicts and the eviction
+       is counted as an answer. The tracker frees early, or the sharer stays
+       listed and count mode is entered with a phantom sharer that makes the
+       next writer hang.
+     - serious
+     - An absorbed eviction counts as an answer only from an agent that owes
+       the tracker one. Any other absorbed eviction edits the live state.
+     - ``race_unsnooped_sharer_drop`` (pointer and count mode),
+       ``race_forward_then_evict``, protocol model, engine unit testbench
+       (requester drop before its write)
+   * - 5
+     - An agent holding a line in M sends an atomic to it. The slice does not
+       snoop the requester, runs the operation on stale memory data, and the
+       requester's later flush overwrites the result.
+     - serious
+     - Atomics recall every copy, the requester's own included.
+     - ``atomic_counter`` with agents holding the line (later work)
+   * - 6
+     - Four victims with slow dirty owners fill the back-invalidation slots.
+       A later lookup parks for a slot, but slots end without a snoop filter
+       write, so nothing wakes it and its line hangs. A lookup waiting for a
+       set with every way busy loses its wakeup the same way.
+     - serious
+     - A parked lookup wakes on a completion write in its bank or on a slot
+       ending, and a wake that came between its read and its parking counts.
+     - SF pipeline model, engine unit testbench (park and look up again), SF
+       unit testbench (parking in a full set with ``wake_seen``),
+       ``victim_under_load`` (later work)
+   * - 7
+     - A lookup corrects a single-bit error and writes the entry back after a
+       newer completion write to that way, bringing back the old owner.
+     - serious
+     - Correction writes go only to ways that were not busy at the read, and
+       are dropped if a write to that way has entered the bank since.
+     - SF pipeline model, SF unit testbench (scrub only in ways not busy at
+       the read), ``sf_error_recovery`` (later work)
+   * - 8
+     - The slice is reset while its partners run. Credited links have no
+       ready, so flits sent during reset are captured or lost, credits double
+       after init, and stale AXI responses reach reused IDs.
+     - serious
+     - ``link_up_o`` stays low until init is done, both sides count credits
+       from zero when it rises, and every partner is reset with the slice.
+       APB works during the init sweep.
+     - ``reset_mid_traffic``, including a transfer offered in the first cycle
+       after reset and the first access after link-up
+   * - 9
+     - A tracker is held about 106 + 2F cycles (F being the one-way fabric
+       delay), so 64 trackers sustain 0.5 requests per cycle only for small F.
+     - serious
+     - The targets state the hold time and the measurement conditions. If the
+       target is missed, the next step is to free the tracker before its
+       done-ack.
+     - ``throughput_uniform``, reporting trackers in use. It measures 0.475
+       requests per cycle and is listed in the known issues.
+   * - 10
+     - Cycle 1 held arbitration, the whole CAM search, its reduction and the
+       wait-list append, about 23 gate levels, so the speculative read would
+       leave in cycle 4.
+     - serious
+     - Compares are registered in cycle 1, and the reduction and insert
+       happen in cycle 2 with a bypass compare, so ARVALID is in cycle 3.
+     - ``latency_idle``, synthesis timing
+   * - 11
+     - Cycle 4 held syndrome decode, correction, directory decode and the
+       decision, and cycle 5 a 68-way arbiter, so the first snoop would
+       leave in cycle 8.
+     - serious
+     - The hit way is selected in cycle 3, the decision is taken on raw data
+       in cycle 4 with a replay on any syndrome, and the first snoop or read
+       takes a direct path into the snoop unit and the AR queue.
+     - ``latency_idle``, synthesis timing
+   * - 12
+     - The eviction stream was not budgeted. With write-back entries held
+       about 105 cycles, 16 entries carry at most 0.15 flushes per cycle,
+       and drops load the request link as well.
+     - serious
+     - The budget has lines for flushes (13 of 16 entries busy) and for the
+       request link (0.875 flits per cycle) under the stated mix.
+     - ``throughput_uniform`` runs the stated mix with every fill evicting,
+       and memory unit testbench (buffer full, then drained). Write-back
+       occupancy is not reported yet.
+   * - 13
+     - A single-port data buffer needs a read for the data link and a write
+       from AXI in the same cycle, so the data link falls to half rate.
+     - serious
+     - The data buffer and the write-back buffer are one-read one-write
+       arrays, and beat 0 is stored when AXI delivers the beats apart.
+     - ``throughput_uniform`` with read data interleaved across IDs, memory
+       unit testbench (fill rate)
+   * - 14
+     - Forward-done did not say whether the old owner kept ownership.
+     - minor
+     - It reports O, or S after E.
+     - protocol model, ``random_mix``
+   * - 15
+     - A new request could take a freed line ahead of the line's waiter.
+     - minor
+     - The oldest waiter becomes active in the cycle the line frees.
+     - ``hammer_one_line``, hazard unit testbench
+   * - 16
+     - I/O write order per ID holds only inside one slice.
+     - minor
+     - Ordering across slices is documented as the I/O interconnect's job.
+     - none, a documented limit
+   * - 17
+     - The lookup that finds a tag double-bit error could serve the lost line
+       from memory.
+     - minor
+     - That lookup is also resolved by recover.
+     - ``sf_error_recovery`` (later work)
+   * - 18
+     - An eviction absorbed during recovery and acknowledged only at
+       completion deadlocks with the agent's held recover answer.
+     - minor
+     - Absorbed evictions are acknowledged at once.
+     - protocol model, ``sf_error_recovery`` (later work)
+   * - 19
+     - An upgrader's own recover answer removes its copy.
+     - minor
+     - The upgrade is then served as fetch-owned.
+     - ``sf_error_recovery`` (later work)
+   * - 20
+     - The I/O bridge was outside the resend-grant round robin and could
+       starve.
+     - minor
+     - It takes part in the round robin.
+     - ``io_ordering`` (later work)
+   * - 21
+     - A tag double-bit error in a busy way would be retired and then
+       restored by the tracker's completion write.
+     - minor
+     - Errors in busy ways are logged only.
+     - SF unit testbench (errors in busy ways logged only),
+       ``sf_error_recovery`` (later work)
+   * - 22
+     - An error log holding only the first and last records loses errors
+       between reads.
+     - minor
+     - The log is a queue with an overflow count.
+     - ``error_log_overflow`` (later work)
+   * - 23
+     - The macro map and the entry width were not stated.
+     - minor
+     - A way is two 39-bit code words in 2048x39 macros, 32 of them in the
+       small build.
+     - synthesis of both builds, place and route of the small build
+   * - 24
+     - Broadcasts go to 32 agents, not 31.
+     - minor
+     - Answer counts use the real number of targets.
+     - ``count_mode_overflow``
+   * - 25
+     - Several I/O transactions on one line would break the hammering bound.
+     - minor
+     - The bridge holds at most one transaction per line.
+     - ``hammer_one_line`` with the I/O master (later work)
+   * - 26
+     - Several units exceed about 600 lines of logic.
+     - minor
+     - Likely splits are named in the plan.
+     - none, code structure
+   * - 27
+     - A back-invalidated line keeps its entry until the requester's
+       completion write, so it still hits. An upgrade for it that runs after
+       the slot has killed the upgrader's copy is granted without data.
+     - serious
+     - The slot writes the victim way invalid right after reading it, the
+       requester's completion write waits for that write, and the way stays
+       reserved throughout.
+     - ``victim_under_load`` (later work), SF pipeline model
+   * - 28
+     - An owner forwards and then evicts, and its eviction reaches the slice
+       before its forward-done. The eviction was taken as a no-copy answer,
+       so the slice sent a second completion, and the late forward-done left
+       a stale owner.
+     - serious
+     - The eviction is acknowledged at once, but the data source is chosen
+       only by the agent's own answer. Forward-done means the slice sends no
+       data, and snoop-ack with I means the slice supplies it. The agent ends
+       unlisted either way.
+     - ``race_flush_overtakes_forward_done``,
+       ``race_evict_vs_forward_shared``, ``race_evict_vs_forward_owned``,
+       ``race_flush_vs_snoop``, protocol model
+   * - 29
+     - Evictions absorbed by a tracker before its lookup returned had no
+       state to edit and were lost. A sharer that had left stayed counted,
+       and the next counted writer waited for an answer that never came.
+     - serious
+     - Evictions absorbed between the hazard insert and the decision are
+       recorded and applied to the lookup result.
+     - ``race_evict_before_lookup``, protocol model, engine unit testbench
+       (absorb before decision)
+   * - 30
+     - An owner in O that wants to store had no request to send, because an
+       upgrade was defined only from S.
+     - serious
+     - Upgrade is legal from S or O. From the recorded owner only the other
+       copies are killed, the requester is never snooped, and it gets
+       upgraded without data.
+     - ``upgrade_from_owner``, protocol model, engine unit testbench
+       (upgrade in place)
+   * - 31
+     - Dirty data returned by a recover broadcast was handed to a fetch-shared
+       as a clean E fill, so it was lost when that agent dropped the line
+       without data.
+     - serious
+     - When recover returns owner data for a request that does not end in M,
+       the slice writes that data to memory before the line is released.
+     - ``sf_error_recovery`` (later work)
+   * - 32
+     - A resend grant overtakes the retry it answers. The agent, holding no
+       retry, ignored the grant, so the request never went out again and a
+       tracker stayed reserved forever.
+     - serious
+     - Agents count and keep grants whichever arrives first, and resend only
+       while holding both a retry and a grant.
+     - ``resend_before_retry``, ``retry_resend``, protocol model

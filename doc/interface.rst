@@ -1,0 +1,1830 @@
+Interface specification
+=======================
+
+Sandpoint-HN is one home slice of a directory coherence protocol. It owns an
+address-interleaved share of memory, keeps a snoop filter that records which
+caching agents hold each of its lines, and puts the accesses to each line into one
+order. Caching agents reach it over four credited packet links, memory sits
+behind an AXI4 master, I/O masters come in on an AXI4 slave, and software sees
+the registers and the error log on APB4. Data forwarded from one cache to
+another never passes through the slice.
+
+One source set gives two builds. The build is chosen by the configuration
+package (``sph_cfg_pkg``) named in the build's file list, and the widths below
+follow from it and from ``sph_pkg``.
+
+.. list-table:: Build parameters
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Parameter
+     - Package name
+     - Large build
+     - Small build
+   * - Caching agents
+     - ``NUM_AGENTS``
+     - 32
+     - 8
+   * - Trackers
+     - ``NUM_TRACKERS``
+     - 64
+     - 16
+   * - Back-invalidation slots
+     - ``NUM_BI_SLOTS``
+     - 4
+     - 4
+   * - Snoop filter sets by ways
+     - ``SF_SETS``, ``SF_WAYS``
+     - 4096 by 16
+     - 4096 by 8
+   * - Snoop filter banks
+     - ``SF_BANKS``
+     - 4
+     - 2
+   * - Sets per bank
+     - ``SF_BANK_SETS``
+     - 1024
+     - 2048
+   * - Directory field
+     - ``SF_POINTER_MODE``
+     - owner pointer with four sharer pointers or a sharer count
+     - owner pointer with an 8-bit presence vector
+   * - Slices interleaved (select bits)
+     - ``SLICE_BITS``
+     - 4 (2)
+     - 2 (1)
+   * - Write-back buffer entries
+     - ``WB_ENTRIES``
+     - 16
+     - 16
+   * - Build identifier
+     - ``BUILD_ID``
+     - 0
+     - 1
+
+.. list-table:: Derived widths in bits
+   :header-rows: 1
+   :widths: 40 24 18 18
+
+   * - Field
+     - Package name
+     - Large build
+     - Small build
+   * - Agent number
+     - ``AGENT_W``
+     - 5
+     - 3
+   * - Home id
+     - ``HID_W``
+     - 7
+     - 5
+   * - Line address
+     - ``LINE_ADDR_W``
+     - 42
+     - 42
+   * - Snoop filter tag
+     - ``SF_TAG_W``
+     - 28
+     - 29
+   * - Snoop filter way
+     - ``WAY_W``
+     - 4
+     - 3
+   * - Transaction tag
+     - ``TXN_W``
+     - 8
+     - 8
+
+A home id names the slice's end of a transaction. Ids 0 to
+``NUM_TRACKERS`` - 1 are trackers and the next four are back-invalidation slots
+(64 to 67 in the large build, 16 to 19 in the small). Agents never interpret a
+home id. They copy it from a snoop or a completion into the answer.
+
+
+Clock and reset
+---------------
+
+The slice has one clock, ``clk_i``, with a target of 480 MHz (2083 ps). It has
+one reset, ``rst_ni``, which is active low and asynchronous. Assertion takes
+effect at once, and the release is synchronized inside the slice over two
+clock edges.
+
+A reset clears the trackers, queues, buffers and credit counters, and the whole
+snoop filter. Because the snoop filter is lost, the slice no longer knows which
+caches hold its lines, so all partners must be reset with it: the fabric
+endpoints and caches, the memory controller and the I/O masters (AXI requires
+the same of the two AXI ports). Resetting the slice alone while its partners
+keep running is not supported, because caches would keep copies that the slice
+no longer tracks and memory could answer with IDs that are being reused. Lines
+held in caches, packets in flight and write-backs not yet accepted by memory
+are lost. Memory keeps what was written to it.
+
+While ``rst_ni`` is low, all valid and credit outputs, ``link_up_o``,
+``irq_o``, the memory master's valid and ready outputs and the I/O slave's
+ready and valid outputs are low.
+
+After the release the snoop filter writes all entries invalid, one set per
+bank per cycle, so the sweep takes ``SF_BANK_SETS`` cycles. ``link_up_o`` stays
+low until the sweep is done. It rises no earlier than ``SF_BANK_SETS`` cycles
+and no later than ``SF_BANK_SETS`` + 16 cycles after the first rising edge of
+``clk_i`` with ``rst_ni`` high, which is 1040 cycles in the large build and
+2064 in the small.
+
+While ``link_up_o`` is low, partners send nothing on any link and hold no
+credits. The slice captures nothing from its link inputs, returns no credits,
+starts no AXI transaction and keeps the I/O slave's ready outputs low. A
+transfer offered in the first cycle after reset, or at any time before
+``link_up_o`` rises, is not accepted and counts as a partner error. When
+``link_up_o`` rises, both sides of each link count credits from zero, as
+described under `Links and credits`_.
+
+The APB port works during the sweep, so software can read the status register
+while ``link_up_o`` is still low. An APB access that starts while the internal
+reset is still asserted gets wait states (``apb_pready_o`` low) until the
+register block is out of reset. The register block is later work, and the
+known-issues list gives the idle values driven until then.
+
+
+Links and credits
+-----------------
+
+The slice has one port for each of its six links, and the fabric carries flits
+between these ports and all agents. The agent fields (``src`` and ``dst``)
+identify the agent at the other end. Inbound links are request, response in and
+data in. Outbound links are snoop, response out and data out.
+
+A flit is transferred in a cycle when its valid signal is high at the rising
+edge. A link has no ready signal. Instead the sender holds a credit count, sends
+a flit only while the count is above zero, and spends one credit per flit. The
+receiver returns a credit by driving its credit signal high for one cycle, and
+returns at most one credit per cycle. A credit seen at an edge can be spent from
+the next cycle on.
+
+After ``link_up_o`` rises, the slice returns 8 credits on each inbound link
+(``REQ_LINK_DEPTH``, ``RSP_LINK_DEPTH`` and ``DAT_LINK_DEPTH``), within 16
+cycles. A partner returns the depth of its buffer on each outbound link,
+which must be between 1 and 31 flits and at least 2 on the data link. After the
+initial credits, a credit comes back each time the receiver frees a buffer
+place. A flit sent without a credit is a partner error, and the slice's
+behaviour after one is undefined.
+
+The fabric gives no ordering. Two packets on one link between the same pair of
+endpoints can pass each other, and so can packets on different links. A data
+packet is two flits, beat 0 with bytes 0 to 31 of the line and then beat 1 with
+bytes 32 to 63, and no flit of another packet goes between them on a link. The
+slice starts an outbound data packet only with two credits and sends beat 1 in
+the cycle right after beat 0. A partner may leave idle cycles between the beats
+it sends. Bytes are little endian within a beat (byte 0 in ``data[7:0]``).
+
+The slice never refuses a flit for which it gave a credit, and it reserves
+space for each answer and data packet before asking for it. Partners in turn
+must accept all flits on the outbound links and return outbound credits
+without waiting for their own requests.
+
+
+Ports
+-----
+
+All ports are synchronous to ``clk_i`` except ``rst_ni``. Flit widths are in
+`Flit formats`_.
+
+.. list-table:: Clock, reset and status
+   :header-rows: 1
+   :widths: 26 10 12 12 40
+
+   * - Port
+     - Dir
+     - Large
+     - Small
+     - Use
+   * - ``clk_i``
+     - in
+     - 1
+     - 1
+     - Clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - 1
+     - Asynchronous reset, active low
+   * - ``link_up_o``
+     - out
+     - 1
+     - 1
+     - Links may carry flits and credits
+   * - ``irq_o``
+     - out
+     - 1
+     - 1
+     - Level interrupt from the error log
+
+.. list-table:: Agent links
+   :header-rows: 1
+   :widths: 26 10 12 12 40
+
+   * - Port
+     - Dir
+     - Large
+     - Small
+     - Use
+   * - ``req_valid_i``
+     - in
+     - 1
+     - 1
+     - Request flit present
+   * - ``req_flit_i``
+     - in
+     - 194
+     - 192
+     - ``req_flit_t``
+   * - ``req_credit_o``
+     - out
+     - 1
+     - 1
+     - Request link credit
+   * - ``snp_valid_o``
+     - out
+     - 1
+     - 1
+     - Snoop flit present
+   * - ``snp_flit_o``
+     - out
+     - 70
+     - 64
+     - ``snp_flit_t``
+   * - ``snp_credit_i``
+     - in
+     - 1
+     - 1
+     - Snoop link credit
+   * - ``rsp_in_valid_i``
+     - in
+     - 1
+     - 1
+     - Inbound response flit present
+   * - ``rsp_in_flit_i``
+     - in
+     - 17
+     - 13
+     - ``rsp_in_flit_t``
+   * - ``rsp_in_credit_o``
+     - out
+     - 1
+     - 1
+     - Inbound response link credit
+   * - ``rsp_out_valid_o``
+     - out
+     - 1
+     - 1
+     - Outbound response flit present
+   * - ``rsp_out_flit_o``
+     - out
+     - 64
+     - 60
+     - ``rsp_out_flit_t``
+   * - ``rsp_out_credit_i``
+     - in
+     - 1
+     - 1
+     - Outbound response link credit
+   * - ``dat_in_valid_i``
+     - in
+     - 1
+     - 1
+     - Inbound data flit present
+   * - ``dat_in_flit_i``
+     - in
+     - 323
+     - 319
+     - ``dat_in_flit_t``
+   * - ``dat_in_credit_o``
+     - out
+     - 1
+     - 1
+     - Inbound data link credit
+   * - ``dat_out_valid_o``
+     - out
+     - 1
+     - 1
+     - Outbound data flit present
+   * - ``dat_out_flit_o``
+     - out
+     - 324
+     - 320
+     - ``dat_out_flit_t``
+   * - ``dat_out_credit_i``
+     - in
+     - 1
+     - 1
+     - Outbound data link credit
+
+The memory master and the I/O slave have the same widths in both builds: 6-bit
+IDs, 48-bit addresses, 256-bit data and 32-bit write strobes.
+
+.. list-table:: Memory, AXI4 master
+   :header-rows: 1
+   :widths: 30 10 10 50
+
+   * - Port
+     - Dir
+     - Width
+     - Value or use
+   * - ``m_axi_awid_o``
+     - out
+     - 6
+     - Write-back buffer entry, 0 to 15
+   * - ``m_axi_awaddr_o``
+     - out
+     - 48
+     - Line address times 64
+   * - ``m_axi_awlen_o``
+     - out
+     - 8
+     - 1 (two beats)
+   * - ``m_axi_awsize_o``
+     - out
+     - 3
+     - 5 (32 bytes)
+   * - ``m_axi_awburst_o``
+     - out
+     - 2
+     - 1 (INCR)
+   * - ``m_axi_awcache_o``
+     - out
+     - 4
+     - 4'b0011 (normal, non-cacheable, bufferable)
+   * - ``m_axi_awprot_o``
+     - out
+     - 3
+     - 3'b000
+   * - ``m_axi_awvalid_o``, ``m_axi_awready_i``
+     - out, in
+     - 1, 1
+     - Write address handshake
+   * - ``m_axi_wdata_o``
+     - out
+     - 256
+     - Write data
+   * - ``m_axi_wstrb_o``
+     - out
+     - 32
+     - All ones, except as noted under `Memory side`_
+   * - ``m_axi_wlast_o``
+     - out
+     - 1
+     - High on beat 1
+   * - ``m_axi_wvalid_o``, ``m_axi_wready_i``
+     - out, in
+     - 1, 1
+     - Write data handshake
+   * - ``m_axi_bid_i``, ``m_axi_bresp_i``
+     - in
+     - 6, 2
+     - Write response
+   * - ``m_axi_bvalid_i``, ``m_axi_bready_o``
+     - in, out
+     - 1, 1
+     - Write response handshake
+   * - ``m_axi_arid_o``
+     - out
+     - 6
+     - Tracker number
+   * - ``m_axi_araddr_o``
+     - out
+     - 48
+     - Line address times 64
+   * - ``m_axi_arlen_o``, ``m_axi_arsize_o``, ``m_axi_arburst_o``
+     - out
+     - 8, 3, 2
+     - 1, 5 and 1, as for writes
+   * - ``m_axi_arcache_o``, ``m_axi_arprot_o``
+     - out
+     - 4, 3
+     - 4'b0011 and 3'b000
+   * - ``m_axi_arvalid_o``, ``m_axi_arready_i``
+     - out, in
+     - 1, 1
+     - Read address handshake
+   * - ``m_axi_rid_i``, ``m_axi_rdata_i``
+     - in
+     - 6, 256
+     - Read data
+   * - ``m_axi_rresp_i``, ``m_axi_rlast_i``
+     - in
+     - 2, 1
+     - Read response and last beat
+   * - ``m_axi_rvalid_i``, ``m_axi_rready_o``
+     - in, out
+     - 1, 1
+     - Read data handshake
+
+.. list-table:: I/O masters, AXI4 slave
+   :header-rows: 1
+   :widths: 40 10 12 38
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``s_axi_awid_i``, ``s_axi_awaddr_i``
+     - in
+     - 6, 48
+     - Write address
+   * - ``s_axi_awlen_i``, ``s_axi_awsize_i``, ``s_axi_awburst_i``
+     - in
+     - 8, 3, 2
+     - Write burst
+   * - ``s_axi_awvalid_i``, ``s_axi_awready_o``
+     - in, out
+     - 1, 1
+     - Write address handshake
+   * - ``s_axi_wdata_i``, ``s_axi_wstrb_i``, ``s_axi_wlast_i``
+     - in
+     - 256, 32, 1
+     - Write data
+   * - ``s_axi_wvalid_i``, ``s_axi_wready_o``
+     - in, out
+     - 1, 1
+     - Write data handshake
+   * - ``s_axi_bid_o``, ``s_axi_bresp_o``
+     - out
+     - 6, 2
+     - Write response
+   * - ``s_axi_bvalid_o``, ``s_axi_bready_i``
+     - out, in
+     - 1, 1
+     - Write response handshake
+   * - ``s_axi_arid_i``, ``s_axi_araddr_i``
+     - in
+     - 6, 48
+     - Read address
+   * - ``s_axi_arlen_i``, ``s_axi_arsize_i``, ``s_axi_arburst_i``
+     - in
+     - 8, 3, 2
+     - Read burst
+   * - ``s_axi_arvalid_i``, ``s_axi_arready_o``
+     - in, out
+     - 1, 1
+     - Read address handshake
+   * - ``s_axi_rid_o``, ``s_axi_rdata_o``
+     - out
+     - 6, 256
+     - Read data
+   * - ``s_axi_rresp_o``, ``s_axi_rlast_o``
+     - out
+     - 2, 1
+     - Read response and last beat
+   * - ``s_axi_rvalid_o``, ``s_axi_rready_i``
+     - out, in
+     - 1, 1
+     - Read data handshake
+
+.. list-table:: Registers, APB4
+   :header-rows: 1
+   :widths: 30 10 10 50
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``apb_paddr_i``
+     - in
+     - 12
+     - Byte address, bits 1:0 ignored
+   * - ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``
+     - in
+     - 1, 1, 1
+     - Transfer control
+   * - ``apb_pwdata_i``
+     - in
+     - 32
+     - Write data
+   * - ``apb_pstrb_i``, ``apb_pprot_i``
+     - in
+     - 4, 3
+     - Ignored, a write always writes the whole register
+   * - ``apb_pready_o``
+     - out
+     - 1
+     - High in the access phase unless the register block is in reset
+   * - ``apb_prdata_o``, ``apb_pslverr_o``
+     - out
+     - 32, 1
+     - Read data and error
+
+
+Addresses
+---------
+
+A byte address has 48 bits, and the line address is the byte address shifted
+right by 6 (42 bits). Flits carry line addresses. The snoop filter
+splits it as below. The set is spread over the banks by its low bits.
+
+.. list-table:: Line address fields
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Field
+     - Large build
+     - Small build
+   * - Slice select
+     - line bits 1:0 (byte bits 7:6)
+     - line bit 0 (byte bit 6)
+   * - Set index, 12 bits
+     - line bits 13:2
+     - line bits 12:1
+   * - Bank (low set bits)
+     - line bits 3:2
+     - line bit 1
+   * - Tag
+     - line bits 41:14 (28 bits)
+     - line bits 41:13 (29 bits)
+
+The fabric routes to the slice only the lines whose select bits name it, so we
+neither check nor store those bits. A line with other select bits
+would alias to the line with the same set and tag, so sending one is a partner
+error. The slice echoes the full line address of a request in all flits of the
+transaction.
+
+
+Flit formats
+------------
+
+Each flit is a packed struct from ``sph_pkg``. Fields are listed from the most
+significant end. A field that a message does not use carries no meaning, and
+the receiver ignores it.
+
+.. list-table:: Request flit, ``req_flit_t`` (194 bits large, 192 small)
+   :header-rows: 1
+   :widths: 18 10 10 62
+
+   * - Field
+     - Large
+     - Small
+     - Meaning
+   * - ``op``
+     - 3
+     - 3
+     - ``req_op_e``
+   * - ``src``
+     - 5
+     - 3
+     - Requesting agent
+   * - ``txn``
+     - 8
+     - 8
+     - Agent's own transaction tag, echoed by the slice
+   * - ``resend``
+     - 1
+     - 1
+     - Set on a request sent again after a retry and a resend grant
+   * - ``line``
+     - 42
+     - 42
+     - Line address
+   * - ``atomic_op``
+     - 2
+     - 2
+     - ``atomic_op_e`` (atomic only)
+   * - ``atomic_wide``
+     - 1
+     - 1
+     - 1 for an 8-byte operand, 0 for 4 bytes (atomic only)
+   * - ``atomic_word``
+     - 4
+     - 4
+     - Operand offset in 4-byte units (atomic only)
+   * - ``operand``
+     - 64
+     - 64
+     - Addend or new value (atomic only)
+   * - ``compare``
+     - 64
+     - 64
+     - Compare value (compare-swap only)
+
+.. list-table:: Snoop flit, ``snp_flit_t`` (70 bits large, 64 small)
+   :header-rows: 1
+   :widths: 18 10 10 62
+
+   * - Field
+     - Large
+     - Small
+     - Meaning
+   * - ``op``
+     - 3
+     - 3
+     - ``snp_op_e``
+   * - ``dst``
+     - 5
+     - 3
+     - Snooped agent
+   * - ``hid``
+     - 7
+     - 5
+     - Home id to echo in the answer
+   * - ``line``
+     - 42
+     - 42
+     - Line address
+   * - ``requester``
+     - 5
+     - 3
+     - Agent that gets forwarded data (forwards only)
+   * - ``requester_txn``
+     - 8
+     - 8
+     - Requester's tag for the forwarded data (forwards only)
+
+.. list-table:: Inbound response flit, ``rsp_in_flit_t`` (17 bits large, 13 small)
+   :header-rows: 1
+   :widths: 18 10 10 62
+
+   * - Field
+     - Large
+     - Small
+     - Meaning
+   * - ``op``
+     - 2
+     - 2
+     - ``rin_op_e``
+   * - ``src``
+     - 5
+     - 3
+     - Answering agent
+   * - ``hid``
+     - 7
+     - 5
+     - Home id from the snoop or the completion
+   * - ``state``
+     - 3
+     - 3
+     - ``state_e``, see `Messages`_
+
+.. list-table:: Outbound response flit, ``rsp_out_flit_t`` (64 bits large, 60 small)
+   :header-rows: 1
+   :widths: 18 10 10 62
+
+   * - Field
+     - Large
+     - Small
+     - Meaning
+   * - ``op``
+     - 2
+     - 2
+     - ``rout_op_e``
+   * - ``dst``
+     - 5
+     - 3
+     - Receiving agent
+   * - ``txn``
+     - 8
+     - 8
+     - Tag of the answered request, drop or flush (not used in a resend grant)
+   * - ``hid``
+     - 7
+     - 5
+     - Home id for the done-ack (upgraded only)
+   * - ``line``
+     - 42
+     - 42
+     - Line address (not used in a resend grant)
+
+.. list-table:: Outbound data flit, ``dat_out_flit_t`` (324 bits large, 320 small)
+   :header-rows: 1
+   :widths: 18 10 10 62
+
+   * - Field
+     - Large
+     - Small
+     - Meaning
+   * - ``op``
+     - 2
+     - 2
+     - ``dout_op_e``
+   * - ``dst``
+     - 5
+     - 3
+     - Requester
+   * - ``txn``
+     - 8
+     - 8
+     - Requester's tag
+   * - ``hid``
+     - 7
+     - 5
+     - Home id for the done-ack
+   * - ``state``
+     - 3
+     - 3
+     - Granted state (I for atomic-old)
+   * - ``line``
+     - 42
+     - 42
+     - Line address
+   * - ``beat``
+     - 1
+     - 1
+     - 0 for bytes 0 to 31, 1 for bytes 32 to 63
+   * - ``data``
+     - 256
+     - 256
+     - Line data
+
+.. list-table:: Inbound data flit, ``dat_in_flit_t`` (323 bits large, 319 small)
+   :header-rows: 1
+   :widths: 18 10 10 62
+
+   * - Field
+     - Large
+     - Small
+     - Meaning
+   * - ``op``
+     - 1
+     - 1
+     - ``din_op_e``
+   * - ``src``
+     - 5
+     - 3
+     - Sending agent
+   * - ``txn``
+     - 8
+     - 8
+     - Agent's tag for a flush (not used in snoop-data)
+   * - ``hid``
+     - 7
+     - 5
+     - Home id from the snoop (not used in a flush)
+   * - ``state``
+     - 3
+     - 3
+     - Dropped state for a flush, state held at the snoop for snoop-data
+   * - ``line``
+     - 42
+     - 42
+     - Line address
+   * - ``beat``
+     - 1
+     - 1
+     - 0 for bytes 0 to 31, 1 for bytes 32 to 63
+   * - ``data``
+     - 256
+     - 256
+     - Line data
+
+An owner that forwards data to a requester uses the outbound data format on its
+data link, and the fabric delivers it to the requester. The slice's
+``dat_out`` port carries only fills and atomic-old packets.
+
+
+Messages
+--------
+
+Agents hold a line in one of five states. The owner is the one agent in M, O or
+E, and it is the only agent that forwards data. M and O are dirty, and E and S
+are clean. A line with no owner is clean in memory. E can turn into M silently,
+so the slice never knows whether an owner is dirty and always asks it.
+
+.. list-table:: Cache states, ``state_e``
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - State
+     - Code
+     - Meaning
+   * - I
+     - 0
+     - No copy
+   * - S
+     - 1
+     - Clean copy, others may hold copies
+   * - E
+     - 2
+     - Owner, clean and alone, may be written silently (becomes M)
+   * - O
+     - 3
+     - Owner, dirty, others may hold S copies
+   * - M
+     - 4
+     - Owner, dirty and alone
+
+.. list-table:: Message set
+   :header-rows: 1
+   :widths: 16 18 10 56
+
+   * - Link
+     - Message
+     - Code
+     - Meaning
+   * - request
+     - fetch-shared
+     - 0
+     - Get S, or E when no other agent holds the line. Sent from I.
+   * - request
+     - fetch-owned
+     - 1
+     - Get M. Sent from I.
+   * - request
+     - upgrade
+     - 2
+     - Get M while holding S or O
+   * - request
+     - drop
+     - 3
+     - An S or E copy is dropped, no data
+   * - request
+     - atomic
+     - 4
+     - Add, swap or compare-swap at the slice, sent from any state
+   * - data in
+     - flush
+     - 0
+     - An M or O copy is dropped, with its data
+   * - data in
+     - snoop-data
+     - 1
+     - Data answering recall, recover or copy
+   * - snoop
+     - forward-shared
+     - 0
+     - Owner sends S data to the requester
+   * - snoop
+     - forward-owned
+     - 1
+     - Owner sends M data to the requester and invalidates
+   * - snoop
+     - kill
+     - 2
+     - Holder invalidates
+   * - snoop
+     - kill-all
+     - 3
+     - Count-mode broadcast kill
+   * - snoop
+     - recall
+     - 4
+     - Holder invalidates, an owner sends its data to the slice
+   * - snoop
+     - recover
+     - 5
+     - Broadcast after a lost directory field, answered like recall
+   * - snoop
+     - copy
+     - 6
+     - Owner sends a copy of its data to the slice and keeps its state
+   * - response in
+     - snoop-ack
+     - 0
+     - Answer without data. ``state`` is the state held when the snoop
+       arrived (I for no copy).
+   * - response in
+     - forward-done
+     - 1
+     - Data was forwarded. ``state`` is the forwarder's new state (O, S, or I
+       after forward-owned).
+   * - response in
+     - done-ack
+     - 2
+     - The requester has its whole completion. ``state`` is not used.
+   * - response out
+     - upgraded
+     - 0
+     - Upgrade done without data
+   * - response out
+     - drop-ack
+     - 1
+     - Answers a drop or a flush
+   * - response out
+     - retry
+     - 2
+     - Request refused, no tracker
+   * - response out
+     - resend
+     - 3
+     - Resend grant, a tracker is kept for one resent request of ``dst``
+   * - data out
+     - fill
+     - 0
+     - Line data with the granted state (S, E or M)
+   * - data out
+     - atomic-old
+     - 1
+     - The line as it was before an atomic
+   * - data out
+     - forward
+     - 2
+     - Owner to requester, never through the slice
+
+Request codes 5 to 7 and snoop code 7 are unused. The atomic operations are add
+(0), swap (1) and compare-swap (2), and code 3 is unused.
+
+The answer to a snoop is a snoop-ack, a forward-done or a snoop-data packet, and
+exactly one of them is sent per snoop. An answer whose ``state`` is other
+than I comes from a holder and is called a holder answer below. The tables in
+`Agent rules`_ say which answer each state gives.
+
+
+Agent rules
+-----------
+
+Caches must follow these rules, and the testbench agents do. The slice relies
+on them and does not check them all.
+
+#. An agent has at most one transaction per line in flight, evictions
+   included. A transaction runs from the request (or flush) until its
+   completion or drop-ack has arrived and its done-ack has been sent.
+#. Evictions are never silent. S and E copies are dropped with drop, M and O
+   copies with flush, and the line is eviction-pending until its drop-ack
+   arrives.
+#. Snoops are always accepted and never wait for the agent's own requests.
+#. Every snoop is answered exactly once, whatever the agent's state. An agent
+   without a copy answers snoop-ack with I.
+#. An eviction-pending agent holds its answer to a snoop of that line until
+   the drop-ack arrives, and then answers snoop-ack with I.
+#. A snoop that finds the agent with its own request pending on the line is
+   answered from the agent's current stable state. An S holder with an upgrade
+   pending that is killed invalidates, answers, and later takes a fill in M.
+   An O holder with an upgrade pending that gets forward-shared forwards and
+   stays in O, so its upgrade is still served as one from the owner.
+#. An upgrade is sent only from S or O. The answer is upgraded when the agent
+   still holds its copy at the slice's decision, and otherwise a fill in M.
+   The agent accepts either.
+#. Resend grants are counted and kept, whether they arrive before or after the
+   retry they answer. An agent resends a refused request (with ``resend`` set)
+   only while it holds both a retry and a grant, and then spends one of each.
+   It may pick any of its refused requests.
+#. The requester sends done-ack, with the completion's home id, once it has
+   the whole completion (both beats of a data packet).
+
+.. list-table:: Snoop answers by the state held when the snoop arrives
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Snoop
+     - M
+     - O
+     - E
+     - S or I
+   * - forward-shared
+     - forward S data, forward-done O, keep O
+     - forward S data, forward-done O, keep O
+     - forward S data, forward-done S, keep S
+     - snoop-ack, keep state
+   * - forward-owned
+     - forward M data, forward-done I, go to I
+     - same as M
+     - same as M
+     - snoop-ack, go to I
+   * - kill, kill-all
+     - snoop-ack M, go to I
+     - snoop-ack O, go to I
+     - snoop-ack E, go to I
+     - snoop-ack, go to I
+   * - recall, recover
+     - snoop-data M, go to I
+     - snoop-data O, go to I
+     - snoop-data E, go to I
+     - snoop-ack, go to I
+   * - copy
+     - snoop-data M, keep M
+     - snoop-data O, keep O
+     - snoop-data E, keep E
+     - snoop-ack, keep state
+
+A snoop-ack carries the state held (S or I) in the last column. The slice sends
+forward snoops only to the agent it records as owner, so a forward that finds S
+or I means the owner has dropped its copy in the meantime. A forward flit
+carries ``op`` = forward, ``dst`` and ``txn`` from the snoop's ``requester`` and
+``requester_txn``, the snoop's ``hid``, the granted state (S or M) and the line.
+
+
+Home behaviour
+--------------
+
+Requests are served one at a time per line, in the order they pass the
+slice's address hazard unit. The slice looks up the line's directory entry and
+decides from it what to send. While the transaction runs, the line is busy and
+the tracker keeps the live directory state, which it writes back to the snoop
+filter once at the end. A request that finds the line busy waits in that line's
+wait list. Requests for different lines run in parallel, up to one per tracker.
+
+A directory entry records an owner (or none) and the sharers. In the small
+build the sharers are an exact 8-bit presence vector. In the large build they
+are up to four sharer pointers, and past four sharers the entry enters count
+mode, which keeps the owner pointer and the number of sharers but not who they
+are. Count mode is described below the table.
+
+.. list-table:: Requests by directory state
+   :header-rows: 1
+   :widths: 14 20 36 14 16
+
+   * - Request
+     - Directory at the decision
+     - Slice action
+     - Requester ends in
+     - Directory after
+   * - fetch-shared
+     - no owner, no sharers
+     - fill E from memory
+     - E
+     - owner = requester
+   * - fetch-shared
+     - sharers, no owner
+     - fill S from memory
+     - S
+     - requester added as sharer
+   * - fetch-shared
+     - owner, with or without sharers
+     - forward-shared to the owner, memory data dropped
+     - S (forwarded)
+     - requester added as sharer. After forward-done S the old owner becomes a
+       sharer and no owner is left.
+   * - fetch-owned
+     - no owner, no sharers
+     - fill M from memory
+     - M
+     - owner = requester, no sharers
+   * - fetch-owned
+     - owner, no sharers
+     - forward-owned to the owner, memory data dropped
+     - M (forwarded)
+     - owner = requester, no sharers
+   * - fetch-owned
+     - sharers, no owner
+     - kill each sharer, fill M from memory once all answers are in
+     - M
+     - owner = requester, no sharers
+   * - fetch-owned
+     - owner and sharers
+     - recall the owner, kill each sharer, fill M with the recalled data once
+       all answers are in
+     - M
+     - owner = requester, no sharers
+   * - upgrade
+     - requester is a sharer
+     - kill the other holders, the owner included, then upgraded
+     - M (own data)
+     - owner = requester, no sharers
+   * - upgrade
+     - requester is the owner
+     - kill the other sharers only, never snoop the requester, then upgraded
+     - M (own data)
+     - owner = requester, no sharers
+   * - upgrade
+     - requester not listed
+     - served as fetch-owned on the same state
+     - M (fill or forwarded)
+     - owner = requester, no sharers
+   * - atomic
+     - any
+     - see `Atomics`_
+     - I
+     - no owner, no sharers
+   * - I/O read, I/O write
+     - any
+     - see `I/O bridge`_
+     - not cached
+     - unchanged for a read, no owner and no sharers for a write
+
+The granted state is fixed at the decision. A fetch-shared gets E only when
+the directory, with the evictions absorbed so far applied, shows no owner and
+no sharer. A requester can therefore get S and still be the only holder, when
+the other copies were dropped after the decision. When the owner turns out to
+have dropped its copy before a forward (see `When operations meet`_), the slice
+sends the fill itself with the state decided, S for a fetch-shared. Memory
+data for a request that ends with a forward is dropped, and a fill that
+follows an owner's recall carries the recalled data.
+
+Sharer count mode
+~~~~~~~~~~~~~~~~~
+
+In the large build, an exact entry that would list a fifth sharer enters count
+mode with a count of five. Further sharers raise the count, and drops of
+sharers lower it. The owner pointer stays exact. The entry leaves count mode
+when an exclusive owner is installed (fetch-owned or upgrade), or when the count
+reaches zero, after which the entry holds only the owner or is invalid. The
+small build never uses count mode. The idea comes from the copy count of
+"A Cache Coherency Scheme for an Asynchronous Packet-Switched Shared Memory
+Multiprocessor" (section 2.1), where the owning cache keeps the count and
+replacements send decrement notices. Here the count lives in the directory,
+and drops play the part of those notices.
+
+In count mode the slice cannot tell which agents hold S, so an invalidation goes
+out as kill-all to every agent except the owner and, for a fetch-owned, the
+requester. All targets answer, and only holders
+answer with a state other than I. The owner is snooped by pointer as in the
+exact modes (recall when data is needed).
+
+.. list-table:: Count-mode requests
+   :header-rows: 1
+   :widths: 18 46 36
+
+   * - Request
+     - Slice action
+     - Requester gets
+   * - fetch-shared
+     - as in the exact modes, count raised by one
+     - S
+   * - fetch-owned
+     - recall the owner if there is one, kill-all to every other agent but the
+       requester
+     - fill M
+   * - upgrade, requester is the owner
+     - kill-all to every agent but the requester
+     - upgraded
+   * - upgrade, requester not the owner
+     - recall the owner if there is one, kill-all to every other agent, the
+       requester included
+     - fill M, always with data
+
+The requester's completion goes out once exactly *count* holder answers are in,
+together with the owner's answer if the owner was snooped, and, for an upgrader
+that was itself a target, its own answer. An eviction absorbed from a target
+that still owes its answer counts as one holder answer. We keep the line busy
+until every target has answered, so no broadcast snoop outlives its
+transaction. For example, with agents 0 to 5 sharing a line (count 6) and agent
+7 sending fetch-owned, 31 kill-all snoops go out, and the fill leaves after the
+sixth holder answer, while the answers of the 25 non-holders may still be on
+their way.
+
+Completion and release
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every fetch-shared, fetch-owned, upgrade and atomic ends with exactly one
+completion to the requester: a fill, a forward from the owner, upgraded or
+atomic-old. The requester answers it with done-ack. A drop or a flush gets a
+drop-ack and no done-ack.
+
+The line is released when the done-ack and all snoop answers are in and the
+tracker's snoop filter write has been accepted. A line whose dirty data must
+reach memory (an atomic, an I/O write, or a recover as under `Errors`_) is also
+kept busy until that data is in the write-back buffer. The oldest waiter on the
+line becomes active in the cycle the line is released, so a new request cannot
+slip in ahead of it. The tracker itself is freed once its line is
+released and any memory read it issued, speculative or not, has returned.
+
+Retry and resend
+~~~~~~~~~~~~~~~~
+
+A request that finds no free tracker is answered with retry. For each retry
+the slice later sends exactly one resend grant to the same agent, and keeps a
+tracker for it until a resent request of that agent arrives. A resent request
+always gets a tracker, so no request is retried twice. Trackers that free while
+grants are owed go to the owed grants first, round robin over the agents with
+retries outstanding and the I/O bridge. A new request (``resend`` clear) gets a
+tracker only when a free tracker is not kept for a grant. Drops and flushes
+never take a tracker and are never retried.
+
+Speculative reads
+~~~~~~~~~~~~~~~~~
+
+A fetch-shared, fetch-owned or atomic that arrives at an idle line with no
+write-back of that line pending issues a memory read before its lookup, when
+speculative reads are enabled (the default). The slice may also issue one for
+a request woken from a wait list. If the lookup then finds an owner, or a
+flush supplies the data, the read's data is dropped when it returns.
+
+
+Memory side
+-----------
+
+The slice reads and writes whole lines on the memory master. A read uses the
+tracker number as ARID, so at most ``NUM_TRACKERS`` reads are outstanding. A
+write uses its write-back buffer entry as AWID, so at most ``WB_ENTRIES`` are
+outstanding.
+Writes are full lines with all strobes set, except an I/O write to a line
+that no cache owned, which enables only the bytes written.
+
+The slice keeps at most one write per line on AXI at a time, and a read of a
+line with a write pending waits for that write's response. The memory
+therefore need not order accesses to one address. Read data of different IDs
+may be interleaved, and the slice accepts one beat per cycle. It may hold
+``m_axi_rready_o`` or ``m_axi_bready_o`` low for some cycles.
+
+
+When operations meet
+--------------------
+
+The slice orders operations on a line at its hazard unit. Requests go through
+one lane and evictions (drops and flushes) through another, and each lane
+passes one operation per cycle. An eviction of an idle line updates the snoop
+filter in place. An eviction of a busy line is absorbed by the line's active
+tracker or back-invalidation slot. Either way the drop-ack goes out at once.
+An agent owes a tracker an answer from the decision that makes it a snoop
+target until its answer arrives, whether or not the snoop has left the slice.
+The table gives the outcome wherever two operations can meet, or says that the
+order is free.
+
+.. list-table:: Outcomes
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - Two requests for one line, I/O bridge transactions included
+     - Served in the order they pass the hazard unit, which is their order of
+       arrival on the request link. Later ones wait in the line's wait list,
+       first in first out, and are served after the line is released.
+   * - Request sent after the drop-ack of the same agent's eviction
+     - The request sees the eviction applied, because the eviction passed the
+       hazard unit first.
+   * - Completion of one transaction and a snoop of the next, to the same
+       agent and line
+     - They cannot cross. The next transaction on the line starts only after
+       the done-ack and all answers of the previous one are in.
+   * - Two flushes of one line from successive owners
+     - Written to memory in the order they passed the hazard unit, so memory
+       ends with the later data.
+   * - Requests from two agents, or from an agent and the I/O bridge, in the
+       same cycle or for different lines
+     - The order is free. The fabric decides the order on the request link,
+       and woken requests go ahead of new ones in the request lane.
+   * - Request and eviction for one line passing in the same cycle
+     - The eviction goes first, so the request's lookup sees the copy gone.
+   * - Request and eviction for one line in different cycles
+     - The one that passes first goes first. An eviction that passes later is
+       absorbed by the request's tracker as in the rows below.
+   * - Eviction absorbed between the request's hazard insert and its decision
+     - Recorded and applied to the lookup result before the decision.
+   * - Eviction absorbed after the decision, from an agent that does not owe
+       the tracker an answer (the requester's own before its done-ack
+       included)
+     - Edits the live state. The sharer is removed, the count is lowered or
+       the owner is cleared.
+   * - Eviction absorbed from an agent that owes the tracker an answer
+     - The agent ends unlisted, and in count mode the eviction counts as one
+       holder answer. The data source waits for the agent's own answer. A
+       snoop-ack with I means the slice supplies the data, from the absorbed
+       flush if there was one and otherwise from memory. A forward-done means
+       the agent had already forwarded, and the slice sends no data. A flush's
+       data always goes to memory.
+   * - Flush absorbed after a speculative read was issued
+     - The flush data is the source and the read's data is dropped. The
+       tracker is not freed before the read returns.
+   * - Flush of an idle line before a request for it
+     - The request issues no speculative read, and its memory read waits for
+       the flush's write response, so it returns the flushed data.
+   * - Upgrade that loses to another writer
+     - The upgrader is killed while its upgrade waits (agent rule 6). When the
+       upgrade is served the agent is no longer listed, so it gets a fill in M.
+   * - Snoop crossing an eviction
+     - The agent holds its answer until the drop-ack and then answers I (agent
+       rule 5). The tracker cannot end before that answer.
+   * - Snoop reaching an agent with its own request pending
+     - Answered from the current stable state (agent rule 6).
+   * - Speculative read returning after forwarded or flushed data
+     - Its data is dropped. The tracker records which source counts.
+   * - Retry and resend grant arriving in either order
+     - The agent keeps both and resends once it holds one of each (agent
+       rule 8). A grant is not lost and a resent request always gets a
+       tracker.
+   * - Snoop link out of credits
+     - Snoops wait in the slice in the order their jobs were accepted, and
+       the trackers that sent them wait for answers. Requests are still
+       accepted or retried, evictions are acknowledged and completions
+       continue on the other links. Nothing is dropped.
+   * - Request for a line chosen as a victim
+     - See `Back-invalidation`_. The request waits until the victim's slot
+       ends and then misses, so an upgrade becomes a fetch-owned.
+
+Back-invalidation
+~~~~~~~~~~~~~~~~~
+
+This part is specified and not yet built. A request that misses in a full set
+needs a victim way. The victim is an invalid way if there is one, otherwise a
+way with no owner, otherwise a rotating choice among the ways not busy. A
+back-invalidation slot claims the victim's line at the hazard unit like a
+request. If that line is busy, the request gives the way and the slot back and
+waits for the next snoop filter write in its bank or the next slot to end. If
+not, the slot reads the victim's live entry behind every earlier operation on
+the set, writes the way invalid right after that read, and then recalls the
+owner and kills the sharers (kill-all in count mode, recover for a
+shared-by-all entry) using its home id. Dirty data returned by the owner
+(M or O) is written to memory. The request does not wait for the recall, but
+its completion write to the way waits until the invalidating write is done, and
+the way stays reserved throughout. A request for the victim line that arrives
+meanwhile waits behind the slot and then misses.
+
+
+Errors
+------
+
+Errors never hang the slice. Each is logged as in `Registers`_ with its class
+from ``err_class_e``.
+
+Snoop filter errors
+~~~~~~~~~~~~~~~~~~~
+
+Each entry holds two SECDED code words, one over the tag and one over the
+directory field. A lookup reads all ways of the set, and any nonzero syndrome
+replays the lookup with corrected data, which costs cycles only on an error.
+
+.. list-table:: Snoop filter errors in a way that is not busy
+   :header-rows: 1
+   :widths: 22 50 14 14
+
+   * - Error
+     - Action
+     - Class
+     - Interrupt
+   * - Single bit, tag or directory
+     - Corrected and counted. The corrected entry is written back unless a
+       write to that way has entered the bank since the read.
+     - 0
+     - off by default
+   * - Double bit in the directory, tag good
+     - The entry is rewritten as shared-by-all.
+     - 1
+     - on by default
+   * - Double bit in the tag
+     - The way is retired until reset and the retired-way count goes up.
+     - 2
+     - on by default
+
+An error in a busy way is logged and otherwise ignored. We can afford that
+because the tracker rewrites the way whole at its completion.
+
+The next transaction on a shared-by-all line, or the slot that picks it as a
+victim, sends recover to all agents, waits for exactly one answer from each,
+and rebuilds the entry. After recover no agent holds the line, so the request
+is then served as on an invalid entry, with the owner's snoop-data (if any) as
+its data. An upgrader's own recover answer takes its copy, so it gets a fill in
+M. When the owner returned dirty data (M or O) and the request does not end in
+M, the slice writes that data to memory before the line is released. For
+example, a fetch-shared that recovers M data from agent 3 gets a fill in E with
+that data, and the same data goes to memory.
+
+In a set with a retired way, each miss is resolved by a recover broadcast,
+the miss that found the error included, because the lost line could be any
+line of the set. Hits are served normally. Drops and flushes from unlisted
+agents are expected in such a set and on a shared-by-all line. They are
+acknowledged without a log record, and flush data is written to memory. Recover
+is specified and not yet built.
+
+Protocol and bus errors
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Other errors
+   :header-rows: 1
+   :widths: 36 50 14
+
+   * - Error
+     - Action
+     - Class
+   * - Drop or flush from an agent that the entry does not list
+     - Acknowledged, flush data written to memory
+     - 3
+   * - Snoop-ack, forward-done or snoop-data that no snoop asked for, or
+       done-ack that no completion asked for
+     - Dropped
+     - 3
+   * - Request with ``resend`` set while no grant to that agent is
+       outstanding
+     - Handled as a new request
+     - 3
+   * - Request with an unused op code
+     - Dropped, its credit returned
+     - 3
+   * - Memory read answered SLVERR or DECERR
+     - Data delivered unchanged
+     - 4
+   * - Memory write answered SLVERR or DECERR
+     - The write counts as done
+     - 5
+   * - Unsupported I/O access
+     - SLVERR with no side effect, see `I/O bridge`_
+     - 6
+
+Poisoning of data is later work, so a memory read error reaches the requester
+only through the log.
+
+
+Atomics
+-------
+
+Atomics are specified and not yet built. An atomic works on 4 or 8 bytes at
+byte offset ``atomic_word`` times 4 in the line (even ``atomic_word`` for 8
+bytes), using the low 4 or all 8 bytes of ``operand`` and ``compare``. The
+slice recalls every copy, the requester's own included (recall to the owner,
+kill to the sharers, or kill-all to every agent but the owner in count mode),
+and takes the owner's data or memory data. It then applies the operation,
+writes the whole line to memory, and sends atomic-old with the line as it was
+before the operation. Nothing stays cached, and the requester ends in I.
+
+.. list-table:: Atomic operations
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Operation
+     - New value at the offset
+   * - add
+     - old + operand, wrapping at the operand size
+   * - swap
+     - operand
+   * - compare-swap
+     - operand if old equals compare, else old (the line is written either
+       way)
+
+
+I/O bridge
+----------
+
+The bridge is specified and not yet built. It is an AXI4 slave for I/O masters.
+Each access becomes one transaction at the slice on its line, so an I/O access
+is coherent with the caches. An access is supported when all bytes it touches
+lies in one 64-byte line, its size is at most 32 bytes, and its burst is INCR
+(any burst type is accepted for a single beat). Anything else is answered with
+SLVERR and has no side effect. A refused write still takes all its beats, and a
+refused read returns all its beats with zero data.
+
+An I/O read takes a copy from the owner, or memory data when there is no owner,
+and changes no cache state. An I/O write kills all copies, merges the written
+bytes into the line and writes the line to memory. The owner gets recall when
+some bytes of the line are not written, so that its data can be merged, and
+kill otherwise. The write's response is sent once no copy is left and the
+line is in the write-back buffer.
+
+The bridge holds at most one transaction per line. Writes with the same ID are
+issued one after the other, each starting once the previous one's response
+condition holds, so a polling agent sees them in order. Responses with the same
+ID come back in order, and there is no order between IDs. Across slices the
+order is the I/O interconnect's job, which must wait for a response before a
+dependent write to another slice. The bridge gets trackers through the same
+resend-grant round robin as the agents.
+
+
+Registers
+---------
+
+The register block is specified and not yet built. Registers are 32 bits wide
+at word-aligned offsets. An access to an unlisted offset reads zero, writes
+nothing and raises ``apb_pslverr_o``. Writes to read-only fields are ignored.
+``apb_pready_o`` is high in the access phase, so a transfer takes no wait
+states out of reset.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 10 22 10 16 42
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x5348_0001
+     - Block code 0x5348 in bits 31:16, revision 1 in bits 15:0
+   * - 0x004
+     - ``CONFIG0``
+     - RO
+     - see fields
+     - Build parameters
+   * - 0x008
+     - ``CONFIG1``
+     - RO
+     - see fields
+     - Build parameters
+   * - 0x010
+     - ``CTRL``
+     - RW
+     - 0x0000_0001
+     - Control
+   * - 0x014
+     - ``STATUS``
+     - RO
+     - 0x0000_0000
+     - Init done and retired ways
+   * - 0x018
+     - ``INT_ENABLE``
+     - RW
+     - 0x0000_017E
+     - Interrupt enables, one bit per status bit
+   * - 0x01C
+     - ``INT_STATUS``
+     - W1C
+     - 0x0000_0000
+     - Interrupt causes
+   * - 0x020
+     - ``ERR_LOG_STATUS``
+     - RO
+     - 0x0000_0000
+     - Log level and overflow count
+   * - 0x024
+     - ``ERR_LOG_CTRL``
+     - WO
+     - 0x0000_0000
+     - Pop the head record, clear the overflow count
+   * - 0x028
+     - ``ERR_REC0``
+     - RO
+     - 0x0000_0000
+     - Head record, class, set, way and agent
+   * - 0x02C
+     - ``ERR_REC1``
+     - RO
+     - 0x0000_0000
+     - Head record, line address bits 31:0
+   * - 0x030
+     - ``ERR_REC2``
+     - RO
+     - 0x0000_0000
+     - Head record, line address bits 41:32
+   * - 0x040
+     - ``SF_SINGLE_COUNT``
+     - RO
+     - 0x0000_0000
+     - Corrected single-bit errors, saturating
+   * - 0x050
+     - ``INJECT_CTRL``
+     - RW
+     - 0x0000_0000
+     - Error injection target
+   * - 0x054
+     - ``INJECT_TAG_MASK0``
+     - RW
+     - 0x0000_0000
+     - Tag code word bits to flip, 31:0
+   * - 0x058
+     - ``INJECT_TAG_MASK1``
+     - RW
+     - 0x0000_0000
+     - Tag code word bits to flip, 38:32
+   * - 0x05C
+     - ``INJECT_DIR_MASK0``
+     - RW
+     - 0x0000_0000
+     - Directory code word bits to flip, 31:0
+   * - 0x060
+     - ``INJECT_DIR_MASK1``
+     - RW
+     - 0x0000_0000
+     - Directory code word bits to flip, 38:32
+   * - 0x080
+     - ``CNT_REQUESTS``
+     - RO
+     - 0x0000_0000
+     - Requests given a tracker
+   * - 0x084
+     - ``CNT_RETRIES``
+     - RO
+     - 0x0000_0000
+     - Retry flits sent
+   * - 0x088
+     - ``CNT_SNOOPS``
+     - RO
+     - 0x0000_0000
+     - Snoop flits sent
+   * - 0x08C
+     - ``CNT_MEM_READS``
+     - RO
+     - 0x0000_0000
+     - Memory reads issued (AR handshakes)
+   * - 0x090
+     - ``CNT_SPEC_DROPPED``
+     - RO
+     - 0x0000_0000
+     - Speculative reads whose data was dropped
+   * - 0x094
+     - ``CNT_MEM_WRITES``
+     - RO
+     - 0x0000_0000
+     - Memory writes issued (AW handshakes)
+   * - 0x098
+     - ``CNT_EVICTIONS``
+     - RO
+     - 0x0000_0000
+     - Drops and flushes received
+   * - 0x09C
+     - ``CNT_BACK_INVAL``
+     - RO
+     - 0x0000_0000
+     - Back-invalidation slots started
+
+.. list-table:: Register fields
+   :header-rows: 1
+   :widths: 20 10 22 10 38
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - ``CONFIG0``
+     - 7:0
+     - ``AGENTS``
+     - 32 / 8
+     - ``NUM_AGENTS`` (large / small)
+   * - ``CONFIG0``
+     - 15:8
+     - ``TRACKERS``
+     - 64 / 16
+     - ``NUM_TRACKERS``
+   * - ``CONFIG0``
+     - 23:16
+     - ``SF_WAYS``
+     - 16 / 8
+     - Snoop filter ways
+   * - ``CONFIG0``
+     - 27:24
+     - ``SF_BANKS``
+     - 4 / 2
+     - Snoop filter banks
+   * - ``CONFIG0``
+     - 31:28
+     - ``BUILD``
+     - 0 / 1
+     - ``BUILD_ID``
+   * - ``CONFIG1``
+     - 15:0
+     - ``SF_SETS``
+     - 4096
+     - Snoop filter sets
+   * - ``CONFIG1``
+     - 19:16
+     - ``SLICE_BITS``
+     - 2 / 1
+     - Select bits
+   * - ``CONFIG1``
+     - 20
+     - ``POINTER_MODE``
+     - 1 / 0
+     - Pointer directory with count mode
+   * - ``CONFIG1``
+     - 23:21
+     - ``BI_SLOTS``
+     - 4
+     - Back-invalidation slots
+   * - ``CONFIG1``
+     - 31:24
+     - ``WB_ENTRIES``
+     - 16
+     - Write-back buffer entries
+   * - ``CTRL``
+     - 0
+     - ``SPEC_READ_EN``
+     - 1
+     - Speculative reads enabled
+   * - ``CTRL``
+     - 1
+     - ``COUNTER_CLEAR``
+     - 0
+     - Write 1 to clear ``SF_SINGLE_COUNT`` and all event counters, reads 0
+   * - ``STATUS``
+     - 0
+     - ``INIT_DONE``
+     - 0
+     - The init sweep is done (same as ``link_up_o``)
+   * - ``STATUS``
+     - 31:16
+     - ``RETIRED_WAYS``
+     - 0
+     - Ways retired since reset, saturating at 0xFFFF
+   * - ``INT_STATUS``
+     - 6:0
+     - ``ERR_CLASS``
+     - 0
+     - Bit *n* is set by each error event of class *n*
+   * - ``INT_STATUS``
+     - 8
+     - ``LOG_OVERFLOW``
+     - 0
+     - Set when a record is lost because the log is full
+   * - ``ERR_LOG_STATUS``
+     - 3:0
+     - ``LEVEL``
+     - 0
+     - Records in the log
+   * - ``ERR_LOG_STATUS``
+     - 31:16
+     - ``OVERFLOW``
+     - 0
+     - Records lost since the last clear, saturating at 0xFFFF
+   * - ``ERR_LOG_CTRL``
+     - 0
+     - ``POP``
+     - 0
+     - Write 1 to remove the head record
+   * - ``ERR_LOG_CTRL``
+     - 1
+     - ``CLEAR_OVERFLOW``
+     - 0
+     - Write 1 to clear ``OVERFLOW``
+   * - ``ERR_REC0``
+     - 3:0
+     - ``CLASS``
+     - 0
+     - ``err_class_e``
+   * - ``ERR_REC0``
+     - 15:4
+     - ``SET``
+     - 0
+     - Set index
+   * - ``ERR_REC0``
+     - 19:16
+     - ``WAY``
+     - 0
+     - Way (snoop filter classes)
+   * - ``ERR_REC0``
+     - 24:20
+     - ``AGENT``
+     - 0
+     - Agent (protocol errors)
+   * - ``ERR_REC0``
+     - 31
+     - ``VALID``
+     - 0
+     - The log is not empty and the record fields are meaningful
+   * - ``ERR_REC1``
+     - 31:0
+     - ``LINE_LO``
+     - 0
+     - Line address bits 31:0
+   * - ``ERR_REC2``
+     - 9:0
+     - ``LINE_HI``
+     - 0
+     - Line address bits 41:32
+   * - ``INJECT_CTRL``
+     - 0
+     - ``ARM``
+     - 0
+     - Inject on the next write of the chosen entry, cleared by the slice
+       when done
+   * - ``INJECT_CTRL``
+     - 15:4
+     - ``SET``
+     - 0
+     - Set index of the entry
+   * - ``INJECT_CTRL``
+     - 19:16
+     - ``WAY``
+     - 0
+     - Way of the entry
+
+``irq_o`` is high while any bit of ``INT_STATUS`` is set whose bit in
+``INT_ENABLE`` is set. The reset value of ``INT_ENABLE`` enables all classes
+except corrected single-bit errors, and the log overflow.
+
+The error log is a first-in first-out queue of 8 records. Each error event is
+offered to it, and one that finds it full is counted in ``OVERFLOW`` instead,
+so software that pops the records and reads the count sees all errors.
+``SET`` is the set index of the record's line. ``WAY`` reads zero outside the
+snoop filter classes and ``AGENT`` outside protocol errors. The line address
+reads zero when it is unknown, as after a tag double-bit error, whose record
+still gives the set and way. For a protocol error the line is the flit's, or
+the home id's line for an unexpected answer.
+
+Error injection flips the bits set in the two masks (bit *i* of a mask flips
+bit *i* of the stored SECDED code word) on the next write to the chosen set and
+way after ``ARM`` is set. One flipped bit gives a single-bit error on the next
+read of that set and two give a double-bit error. Mask bits above the code
+word's width are ignored. Any write counts (completion write, eviction
+update, correction write or way invalidation), except the init sweep.
+
+Event counters are 32 bits wide, wrap around, and are cleared only by reset and
+``COUNTER_CLEAR``.
+
+
+Performance targets
+-------------------
+
+These are targets under the stated conditions. Measured results are reported
+elsewhere and never change them. Cycle 0 is the cycle in which the request flit
+is on the request link.
+
+.. list-table:: Targets
+   :header-rows: 1
+   :widths: 38 22 40
+
+   * - Figure
+     - Target
+     - Conditions
+   * - Request to speculative memory read (ARVALID)
+     - cycle 3
+     - idle slice, fetch to an idle line, AR channel ready
+   * - Request to first snoop flit, or to ARVALID of a read without a
+       speculative read
+     - cycle 6
+     - idle slice, snoop credit available
+   * - Sustained requests, large build
+     - 0.5 per cycle
+     - one-way fabric delay 4 cycles on each packet, memory read data and
+       write responses after 100 cycles, uniform random lines over a footprint
+       far larger than the caches, 75 % fetch-shared and 25 % fetch-owned,
+       full caches so that each fill evicts
+   * - All agents hammering one line for 20,000 cycles
+     - each request waits behind at most ``NUM_AGENTS`` - 1 earlier ones and is
+       retried at most once
+     - any delay
+   * - Outbound data
+     - one flit per cycle
+     - credits available
+   * - Clock
+     - 480 MHz
+     - ASAP7 slow corner
+
+An idle slice has no tracker busy, empty queues and credits on all links. The
+small build's 16 trackers limit it to about 0.14 requests per cycle under the
+throughput conditions. That figure is reported and not targeted.
