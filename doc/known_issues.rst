@@ -75,9 +75,21 @@ Missed targets and weaknesses found by tests, probes or reading follow.
        not a power of two (hazard wait lists, busy records, FIFOs).
      - The indices stay in range by construction, but synthesis and
        simulation may disagree if they do not.
-   * - Line and branch coverage is measured (``make coverage``) and not yet
-       gated.
+   * - Line coverage is measured (``make coverage``: 99 % of 1,543 points in
+       ``rtl/``) and not yet gated. Verilator counts each branch arm as its
+       own point, and no separate branch figure is reported.
      - The coverage gate joins CI once every unit runs at the top level.
+   * - Eleven of the thirty one-line faults of ``dv/mutants.tsv`` survive the
+       unit testbench named in their row (``make mutants``), and one more is
+       equivalent and waived in the table. Each survivor is listed in
+       ``dv/known_failures.txt``.
+     - The unit testbenches check results, not arbiter fairness, and most
+       survivors are reset values that are rewritten before use. The
+       snoop-filter survivor that loses a wake between a lookup's read and its
+       result (M30) points at a missing directed test of that window.
+   * - CI takes about half an hour against the ten-minute aim, most of it
+       building the two top-level testbenches and the thirty fault copies.
+     - The large top-level testbench alone takes several minutes to compile.
    * - The memory error response knob of the testbench memory is not used by
        any listed test.
      - Errors are only recorded by the register block, which is missing.

@@ -84,6 +84,8 @@ measured it.
 | 32 readers, then one writer | exactly the counted answers | 32 holder answers, count mode left at the new owner | `make test` (`count_mode_overflow`) |
 | Setup slack at 2083 ps, slow corner, synthesis estimate | 0 ps or more | +28 ps large, +16 ps small | `make synth` |
 | Cells and macros | | 342,825 cells and 139 macros large, 96,916 and 45 small | `make synth` |
+| Line coverage of `rtl/`, unit and top-level runs of both builds | 90 % (not gated yet) | 1,539 of 1,543 points, 99 % | `make coverage` |
+| One-line RTL faults of `dv/mutants.tsv` | every fault caught | 18 killed, 11 survive (listed), 1 equivalent | `make mutants` |
 | Protocol model, 3 agents, 1 line | no error or deadlock | 1,887,717 states, about 90 s | `make model` |
 | Snoop-filter pipeline model | no error or deadlock | 1,348,034 states, 78 to 117 s | `make model` |
 
