@@ -15,7 +15,15 @@ package sph_pkg;
   localparam int unsigned AGENT_CNT_W = $clog2(NUM_AGENTS + 1);
   localparam int unsigned TRACKER_W = $clog2(NUM_TRACKERS);
   localparam int unsigned NUM_BI_SLOTS = 4;
-  localparam int unsigned NUM_HOME_IDS = NUM_TRACKERS + NUM_BI_SLOTS;
+  localparam int unsigned SLOT_W = $clog2(NUM_BI_SLOTS);
+  // A refused claim takes the hazard unit's R port after this many cycles
+  localparam int unsigned CLAIM_PRIORITY_CYCLES = 8;
+  localparam int unsigned DONE_ACK_W = $clog2(NUM_DONE_ACKS);
+
+  // Home ids: trackers first, then back-invalidation slots, then done-ack entries
+  localparam int unsigned SLOT_HID_BASE = NUM_TRACKERS;
+  localparam int unsigned DONE_ACK_HID_BASE = NUM_TRACKERS + NUM_BI_SLOTS;
+  localparam int unsigned NUM_HOME_IDS = NUM_TRACKERS + NUM_BI_SLOTS + NUM_DONE_ACKS;
   localparam int unsigned HID_W = $clog2(NUM_HOME_IDS);
 
   localparam int unsigned SF_SETS = 4096;
@@ -59,6 +67,9 @@ package sph_pkg;
   typedef logic [TXN_W-1:0] txn_t;
   typedef logic [TRACKER_W-1:0] tracker_t;
   typedef logic [HID_W-1:0] hid_t;
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [DONE_ACK_W-1:0] done_ack_t;
+  typedef logic [SLICE_BITS-1:0] slice_t;
   typedef logic [SF_INDEX_W-1:0] sf_index_t;
   typedef logic [SF_TAG_W-1:0] sf_tag_t;
   typedef logic [WAY_W-1:0] way_t;
@@ -91,14 +102,14 @@ package sph_pkg;
   } atomic_op_e;
 
   typedef struct packed {
-    req_op_e    op;
-    agent_t     src;
-    txn_t       txn;
-    logic       resend;
-    line_addr_t line;
-    atomic_op_e atomic_op;
-    logic       atomic_wide;
-    logic [3:0] atomic_word;
+    req_op_e     op;
+    agent_t      src;
+    txn_t        txn;
+    logic        resend;
+    line_addr_t  line;
+    atomic_op_e  atomic_op;
+    logic        atomic_wide;
+    logic [3:0]  atomic_word;
     logic [63:0] operand;
     logic [63:0] compare;
   } req_flit_t;
@@ -114,10 +125,14 @@ package sph_pkg;
     SNP_COPY       = 3'd6
   } snp_op_e;
 
+  // hid names the entry that the target answers. ack_hid is only used by a
+  // forward: the owner copies it into its data flit, and the requester's
+  // done-ack carries it back.
   typedef struct packed {
     snp_op_e    op;
     agent_t     dst;
     hid_t       hid;
+    hid_t       ack_hid;
     line_addr_t line;
     agent_t     requester;
     txn_t       requester_txn;
@@ -199,13 +214,13 @@ package sph_pkg;
   } home_op_e;
 
   typedef struct packed {
-    home_op_e   op;
-    agent_t     agent;
-    txn_t       txn;
-    line_addr_t line;
-    atomic_op_e atomic_op;
-    logic       atomic_wide;
-    logic [3:0] atomic_word;
+    home_op_e    op;
+    agent_t      agent;
+    txn_t        txn;
+    line_addr_t  line;
+    atomic_op_e  atomic_op;
+    logic        atomic_wide;
+    logic [3:0]  atomic_word;
     logic [63:0] operand;
     logic [63:0] compare;
   } trk_req_t;
@@ -220,9 +235,9 @@ package sph_pkg;
   } dir_kind_e;
 
   typedef struct packed {
-    dir_kind_e kind;
-    logic      owner_valid;
-    agent_t    owner;
+    dir_kind_e                 kind;
+    logic                      owner_valid;
+    agent_t                    owner;
     logic [SHARER_FIELD_W-1:0] sharers;
   } sf_dir_t;
 
@@ -251,6 +266,7 @@ package sph_pkg;
 
   typedef struct packed {
     hid_t      hid;
+    sf_index_t set;
     logic      hit;
     way_t      way;
     sf_dir_t   dir;
@@ -268,14 +284,32 @@ package sph_pkg;
     logic       flush;
   } sf_rmw_t;
 
-  // Completion write of a tracker or slot; write low only gives the way back
+  // Completion write of a tracker or slot; write low only gives the way back.
+  // With handoff set the busy record is not cleared but passes to next_hid
+  // (a done-ack entry), which later gives it back with write low.
   typedef struct packed {
     hid_t       hid;
     logic       write;
+    logic       handoff;
+    hid_t       next_hid;
     line_addr_t line;
     way_t       way;
     sf_dir_t    dir;
   } sf_write_t;
+
+  // Victim read of a back-invalidation slot: the way's entry is read behind
+  // every earlier operation on its set and then written invalid
+  typedef struct packed {
+    hid_t       hid;
+    line_addr_t line;
+    way_t       way;
+  } sf_victim_t;
+
+  typedef struct packed {
+    hid_t    hid;
+    logic    valid;
+    sf_dir_t dir;
+  } sf_victim_rsp_t;
 
   // Eviction handed to the line's active tracker or slot
   typedef struct packed {
@@ -296,6 +330,7 @@ package sph_pkg;
   // Snoop job: one flit per target bit, lowest agent first
   typedef struct packed {
     hid_t       hid;
+    hid_t       ack_hid;
     snp_op_e    op;
     agent_vec_t targets;
     line_addr_t line;
@@ -310,8 +345,11 @@ package sph_pkg;
     COMP_ATOMIC_OLD = 2'd2
   } comp_kind_e;
 
+  // ack_hid goes out in the completion and names the done-ack entry (or the
+  // tracker itself) that the requester's done-ack must reach
   typedef struct packed {
     tracker_t   tracker;
+    hid_t       ack_hid;
     comp_kind_e kind;
     agent_t     dst;
     txn_t       txn;
@@ -326,19 +364,19 @@ package sph_pkg;
   } mem_rd_t;
 
   typedef struct packed {
-    tracker_t   tracker;
+    tracker_t tracker;
     line_addr_t line;
     logic [AXI_STRB_W*BEATS_PER_LINE-1:0] strobe;
   } mem_wr_t;
 
   // Error events, collected by the register block
   typedef enum logic [3:0] {
-    ERR_SF_SINGLE     = 4'd0,
-    ERR_SF_DIR_DOUBLE = 4'd1,
-    ERR_SF_TAG_DOUBLE = 4'd2,
-    ERR_PROTOCOL      = 4'd3,
-    ERR_AXI_READ      = 4'd4,
-    ERR_AXI_WRITE     = 4'd5,
+    ERR_SF_SINGLE      = 4'd0,
+    ERR_SF_DIR_DOUBLE  = 4'd1,
+    ERR_SF_TAG_DOUBLE  = 4'd2,
+    ERR_PROTOCOL       = 4'd3,
+    ERR_AXI_READ       = 4'd4,
+    ERR_AXI_WRITE      = 4'd5,
     ERR_IO_UNSUPPORTED = 4'd6
   } err_class_e;
 
@@ -349,6 +387,19 @@ package sph_pkg;
     line_addr_t line;
     agent_t     agent;
   } err_event_t;
+
+  // Home id kinds
+  function automatic logic hid_is_tracker(hid_t hid);
+    return int'(hid) < SLOT_HID_BASE;
+  endfunction
+
+  function automatic logic hid_is_slot(hid_t hid);
+    return int'(hid) >= SLOT_HID_BASE && int'(hid) < DONE_ACK_HID_BASE;
+  endfunction
+
+  function automatic logic hid_is_done_ack(hid_t hid);
+    return int'(hid) >= DONE_ACK_HID_BASE && int'(hid) < NUM_HOME_IDS;
+  endfunction
 
   // Line address fields
   function automatic sf_index_t line_index(line_addr_t line);
@@ -406,16 +457,45 @@ package sph_pkg;
   endfunction
 
   // Live state to stored field. An exact list past the pointer limit enters
-  // count mode, and a count that reaches zero leaves it.
+  // count mode, and a count that reaches zero leaves it. Pointer slot p takes
+  // the sharer with exactly p sharers below it. Those ranks come from
+  // saturating prefix counts, so no pointer is carried from agent to agent.
   function automatic sf_dir_t dir_encode(dir_live_t live);
-    sf_dir_t    dir;
+    localparam logic [PTR_NUM_W-1:0] RANK_MAX = '1;
+    logic [PTR_NUM_W-1:0] up_to[NUM_AGENTS];
+    logic [PTR_NUM_W-1:0] below;
+    logic [PTR_NUM_W:0] sum;
+    agent_cnt_t partial[NUM_AGENTS];
     agent_cnt_t count;
-    logic [PTR_NUM_W-1:0] num;
+    agent_t pointer;
+    sf_dir_t dir;
+
+    // Sharers at or below each agent, saturating
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      up_to[a] = PTR_NUM_W'(live.sharers[a]);
+    end
+    for (int distance = 1; distance < NUM_AGENTS; distance = distance * 2) begin
+      for (int a = NUM_AGENTS - 1; a >= distance; a--) begin
+        sum = {1'b0, up_to[a]} + {1'b0, up_to[a-distance]};
+        up_to[a] = sum[PTR_NUM_W] ? RANK_MAX : sum[PTR_NUM_W-1:0];
+      end
+    end
+
+    // Sharer count as an adder tree
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      partial[a] = agent_cnt_t'(live.sharers[a]);
+    end
+    for (int width = 1; width < NUM_AGENTS; width = width * 2) begin
+      for (int a = 0; a + width < NUM_AGENTS; a = a + 2 * width) begin
+        partial[a] = partial[a] + partial[a+width];
+      end
+    end
+    count = partial[0];
+
     dir = '0;
     dir.kind = live.kind;
     dir.owner_valid = live.owner_valid;
     dir.owner = live.owner_valid ? live.owner : '0;
-    count = popcount_agents(live.sharers);
     unique case (live.kind)
       DIR_EXACT: begin
         if (!live.owner_valid && count == '0) begin
@@ -424,14 +504,17 @@ package sph_pkg;
           dir.kind = DIR_COUNT;
           dir.sharers[AGENT_CNT_W-1:0] = count;
         end else if (SF_POINTER_MODE) begin
-          num = '0;
-          for (int a = 0; a < NUM_AGENTS; a++) begin
-            if (live.sharers[a] && num < PTR_NUM_W'(MAX_POINTERS)) begin
-              dir.sharers[num*AGENT_W+:AGENT_W] = agent_t'(a);
-              num = num + 1'b1;
+          for (int p = 0; p < MAX_POINTERS; p++) begin
+            pointer = '0;
+            for (int a = 0; a < NUM_AGENTS; a++) begin
+              below = up_to[a] - PTR_NUM_W'(live.sharers[a]);
+              if (live.sharers[a] && below == PTR_NUM_W'(p)) begin
+                pointer = pointer | agent_t'(a);
+              end
             end
+            dir.sharers[p*AGENT_W+:AGENT_W] = pointer;
           end
-          dir.sharers[MAX_POINTERS*AGENT_W+:PTR_NUM_W] = num;
+          dir.sharers[MAX_POINTERS*AGENT_W+:PTR_NUM_W] = PTR_NUM_W'(count);
         end else begin
           dir.sharers = SHARER_FIELD_W'(live.sharers);
         end
