@@ -1,16 +1,16 @@
-// Synchronous FIFO in flops with registered output
+// Synchronous FIFO in flops, with the head entry in its own output register
 module sph_fifo #(
-    parameter int unsigned WIDTH = 8,
-    parameter int unsigned DEPTH = 4,
+    parameter  int unsigned WIDTH   = 8,
+    parameter  int unsigned DEPTH   = 4,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
     input  logic               push_i,
-    input  logic [WIDTH-1:0]   data_i,
+    input  logic [  WIDTH-1:0] data_i,
     output logic               full_o,
     input  logic               pop_i,
-    output logic [WIDTH-1:0]   data_o,
+    output logic [  WIDTH-1:0] data_o,
     output logic               empty_o,
     output logic [COUNT_W-1:0] count_o
 );
@@ -22,7 +22,10 @@ module sph_fifo #(
   logic [WIDTH-1:0] mem_q[DEPTH];
   logic [PTR_W-1:0] read_ptr_q, read_ptr_d;
   logic [PTR_W-1:0] write_ptr_q, write_ptr_d;
+  logic [PTR_W-1:0] second_ptr;
   logic [COUNT_W-1:0] count_q, count_d;
+  logic [WIDTH-1:0] head_q, head_d;
+  logic [WIDTH-1:0] second_entry;
 
   function automatic logic [PTR_W-1:0] next_ptr(logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
@@ -39,7 +42,9 @@ module sph_fifo #(
     if (pop_i) begin
       read_ptr_d = next_ptr(read_ptr_q);
     end
-    case ({push_i, pop_i})
+    case ({
+      push_i, pop_i
+    })
       2'b10:   count_d = count_q + 1'b1;
       2'b01:   count_d = count_q - 1'b1;
       default: count_d = count_q;
@@ -58,19 +63,69 @@ module sph_fifo #(
     end
   end
 
-  // Storage is not reset; only occupied entries are read
+  // Storage is not reset; only occupied entries are read. Every access compares
+  // the pointer with each index, so a depth that is not a power of two is never
+  // accessed past its end.
   always_ff @(posedge clk_i) begin
-    if (push_i) begin
-      mem_q[write_ptr_q] <= data_i;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (push_i && write_ptr_q == PTR_W'(i)) begin
+        mem_q[i] <= data_i;
+      end
     end
   end
 
-  assign data_o = mem_q[read_ptr_q];
+  // Entry behind the head, which may be arriving in this cycle
+  assign second_ptr = next_ptr(read_ptr_q);
+
+  always_comb begin
+    second_entry = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (second_ptr == PTR_W'(i)) begin
+        second_entry = mem_q[i];
+      end
+    end
+    if (push_i && write_ptr_q == second_ptr) begin
+      second_entry = data_i;
+    end
+  end
+
+  // Head register, so that data_o leaves straight from a flop
+  always_comb begin
+    head_d = head_q;
+    if (pop_i) begin
+      head_d = second_entry;
+    end else if (count_q == '0 && push_i) begin
+      head_d = data_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_q <= head_d;
+  end
+
+  assign data_o  = head_q;
   assign empty_o = (count_q == '0);
-  assign full_o = (count_q == COUNT_W'(DEPTH));
+  assign full_o  = (count_q == COUNT_W'(DEPTH));
   assign count_o = count_q;
 
   `SPH_ASSERT(no_overflow_a, !(push_i && full_o && !pop_i), clk_i, rst_ni)
   `SPH_ASSERT(no_underflow_a, !(pop_i && empty_o), clk_i, rst_ni)
+  `SPH_ASSERT(pointers_in_range_a, int'(read_ptr_q) < DEPTH && int'(write_ptr_q) < DEPTH, clk_i,
+              rst_ni)
+
+`ifndef SYNTHESIS
+  logic [WIDTH-1:0] stored_head;
+
+  always_comb begin
+    stored_head = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (read_ptr_q == PTR_W'(i)) begin
+        stored_head = mem_q[i];
+      end
+    end
+  end
+
+  `SPH_ASSERT(head_matches_storage_a, !empty_o |-> head_q === stored_head, clk_i, rst_ni)
+`endif
 
 endmodule

@@ -41,16 +41,32 @@ module sph_ram_1r1w #(
 
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rd_data_q;
+    logic [WIDTH-1:0] rd_entry;
 
+    // A depth that is not a power of two is read through a compare with each
+    // index, so no address reads past the end of the array
     always_ff @(posedge clk_i) begin
-      if (wr_en_i) begin
+      if (wr_en_i && int'(wr_addr_i) < DEPTH) begin
         mem_q[wr_addr_i] <= wr_data_i;
+      end
+    end
+
+    if (DEPTH == (1 << ADDR_W)) begin : gen_full
+      assign rd_entry = mem_q[rd_addr_i];
+    end else begin : gen_partial
+      always_comb begin
+        rd_entry = '0;
+        for (int i = 0; i < DEPTH; i++) begin
+          if (rd_addr_i == ADDR_W'(i)) begin
+            rd_entry = mem_q[i];
+          end
+        end
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (rd_en_i) begin
-        rd_data_q <= mem_q[rd_addr_i];
+        rd_data_q <= rd_entry;
       end
     end
 
@@ -145,7 +161,18 @@ module sph_ram_1r1w #(
         end
       end
 
-      assign rd_data_o = rd_data_row[rd_row_q][WIDTH-1:0];
+      logic [PADDED_WIDTH-1:0] rd_row_data;
+
+      always_comb begin
+        rd_row_data = '0;
+        for (int row = 0; row < ROWS; row++) begin
+          if (rd_row_q == ROW_W'(row)) begin
+            rd_row_data = rd_data_row[row];
+          end
+        end
+      end
+
+      assign rd_data_o = rd_row_data[WIDTH-1:0];
     end else begin : gen_no_row_mux
       assign rd_data_o = rd_data_row[0][WIDTH-1:0];
     end

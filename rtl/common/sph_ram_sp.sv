@@ -69,7 +69,18 @@ module sph_ram_sp #(
         end
       end
 
-      assign rdata_o = row_rdata[read_row_q][WIDTH-1:0];
+      logic [PADDED_W-1:0] read_row_data;
+
+      always_comb begin
+        read_row_data = '0;
+        for (int r = 0; r < ROWS; r++) begin
+          if (read_row_q == ROW_W'(r)) begin
+            read_row_data = row_rdata[r];
+          end
+        end
+      end
+
+      assign rdata_o = read_row_data[WIDTH-1:0];
     end else begin : g_one_row
       assign row = '0;
       assign rdata_o = row_rdata[0][WIDTH-1:0];
@@ -79,12 +90,29 @@ module sph_ram_sp #(
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
+    logic [WIDTH-1:0] read_word;
+
+    // A depth that is not a power of two is read through a compare with each
+    // index, so no address reads past the end of the array
+    if (DEPTH == (1 << ADDR_W)) begin : g_full
+      assign read_word = mem_q[addr_i];
+    end else begin : g_partial
+      always_comb begin
+        read_word = '0;
+        for (int i = 0; i < DEPTH; i++) begin
+          if (addr_i == ADDR_W'(i)) begin
+            read_word = mem_q[i];
+          end
+        end
+      end
+    end
+
     always_ff @(posedge clk_i) begin
-      if (req_i && we_i) begin
+      if (req_i && we_i && int'(addr_i) < DEPTH) begin
         mem_q[addr_i] <= wdata_i;
       end
       if (req_i && !we_i) begin
-        rdata_q <= mem_q[addr_i];
+        rdata_q <= read_word;
       end
     end
 

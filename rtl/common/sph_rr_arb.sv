@@ -1,13 +1,13 @@
-// Round-robin arbiter; the grant moves past the last winner when update_i is set
+// Round-robin arbiter, whose grant moves past the last winner when update_i is set
 module sph_rr_arb #(
     parameter int unsigned N = 4,
     localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
-    input  logic [N-1:0]     request_i,
+    input  logic [    N-1:0] request_i,
     input  logic             update_i,
-    output logic [N-1:0]     grant_o,
+    output logic [    N-1:0] grant_o,
     output logic [IDX_W-1:0] grant_index_o,
     output logic             grant_valid_o
 );
@@ -16,22 +16,38 @@ module sph_rr_arb #(
 
   logic [N-1:0] mask_q, mask_d;
   logic [N-1:0] masked_request;
-  logic [N-1:0] masked_grant;
-  logic [N-1:0] plain_grant;
+  logic [N-1:0] masked_at_or_above;
+  logic [N-1:0] request_at_or_above;
+  logic [N-1:0] masked_above;
+  logic [N-1:0] request_above;
+  logic         masked_any;
+
+  // Bit i is set when any request at or below i is set. Doubling shifts keep
+  // this at log2(N) levels, where x & (~x + 1) becomes a carry chain.
+  function automatic logic [N-1:0] fill_up(logic [N-1:0] vector);
+    logic [N-1:0] filled;
+    filled = vector;
+    for (int distance = 1; distance < N; distance = distance * 2) begin
+      filled = filled | (filled << distance);
+    end
+    return filled;
+  endfunction
 
   // Lowest set bit of the masked requests, else of all requests
   assign masked_request = request_i & mask_q;
-  assign masked_grant = masked_request & (~masked_request + 1'b1);
-  assign plain_grant = request_i & (~request_i + 1'b1);
-  assign grant_o = (masked_request != '0) ? masked_grant : plain_grant;
-  assign grant_valid_o = (request_i != '0);
+  assign masked_at_or_above = fill_up(masked_request);
+  assign request_at_or_above = fill_up(request_i);
+  assign masked_above = masked_at_or_above << 1;
+  assign request_above = request_at_or_above << 1;
+  assign masked_any = masked_at_or_above[N-1];
+
+  assign grant_o = masked_any ? (masked_request & ~masked_above) : (request_i & ~request_above);
+  assign grant_valid_o = request_at_or_above[N-1];
 
   always_comb begin
     grant_index_o = '0;
     for (int i = 0; i < N; i++) begin
-      if (grant_o[i]) begin
-        grant_index_o = IDX_W'(i);
-      end
+      grant_index_o = grant_index_o | (grant_o[i] ? IDX_W'(i) : '0);
     end
   end
 
@@ -39,7 +55,7 @@ module sph_rr_arb #(
   always_comb begin
     mask_d = mask_q;
     if (update_i && grant_valid_o) begin
-      mask_d = ~((grant_o << 1) - 1'b1);
+      mask_d = masked_any ? masked_above : request_above;
     end
   end
 
@@ -52,5 +68,32 @@ module sph_rr_arb #(
   end
 
   `SPH_ASSERT_ONEHOT0(grant_onehot_a, grant_o, clk_i, rst_ni)
+  `SPH_ASSERT(grant_when_request_a, grant_valid_o == (grant_o != '0), clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Fairness. While a requester stays asserted, every other requester wins at
+  // most once, so it waits at most N-1 grants.
+  logic [N-1:0] served_q[N];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < N; i++) begin
+        served_q[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < N; i++) begin
+        if (!request_i[i] || (update_i && grant_o[i])) begin
+          served_q[i] <= '0;
+        end else if (update_i) begin
+          served_q[i] <= served_q[i] | grant_o;
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < N; i++) begin : g_fair
+    `SPH_ASSERT(fair_a, !(request_i[i] && update_i && (grant_o & served_q[i]) != '0), clk_i, rst_ni)
+  end
+`endif
 
 endmodule
