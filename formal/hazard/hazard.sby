@@ -5,19 +5,20 @@ bmc
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 8
 
 [engines]
 prove: abc pdr
-bmc: smtbmc bitwuzla
+bmc: abc bmc3
 
 [script]
-read_slang -DFORMAL -I rtl/include formal/hazard/sph_cfg_formal_pkg.sv rtl/pkg/sph_pkg.sv rtl/front/sph_hazard.sv formal/hazard/sph_hazard_formal.sv --top sph_hazard_formal
+read_slang -DFORMAL -DSYNTHESIS -I rtl/include formal/hazard/sph_cfg_formal_pkg.sv rtl/pkg/sph_pkg.sv rtl/common/sph_rr_arb.sv rtl/front/sph_hazard.sv formal/hazard/sph_hazard_formal.sv --top sph_hazard_formal
 prep -top sph_hazard_formal
 
 [files]
 rtl/include/sph_assert.svh ../../rtl/include/sph_assert.svh
 rtl/pkg/sph_pkg.sv ../../rtl/pkg/sph_pkg.sv
+rtl/common/sph_rr_arb.sv ../../rtl/common/sph_rr_arb.sv
 rtl/front/sph_hazard.sv ../../rtl/front/sph_hazard.sv
 formal/hazard/sph_cfg_formal_pkg.sv sph_cfg_formal_pkg.sv
 formal/hazard/sph_hazard_formal.sv sph_hazard_formal.sv

@@ -15,7 +15,12 @@ module sph_hazard_formal
     input hid_t       claim_hid_i,
     input logic [1:0] claim_sel_i,
     input logic       release_valid_i,
-    input hid_t       release_hid_i
+    input hid_t       release_hid_i,
+    input logic       slot_release_valid_i,
+    input hid_t       slot_release_hid_i,
+    input logic       handoff_valid_i,
+    input hid_t       handoff_hid_i,
+    input hid_t       handoff_to_i
 );
 
   logic reset_done_q = 1'b0;
@@ -37,28 +42,34 @@ module sph_hazard_formal
   endfunction
 
   sph_hazard u_hazard (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .r_search_valid_i  (r_search_valid_i),
-      .r_search_line_i   (pick_line(r_search_sel_i)),
-      .r_busy_o          (),
-      .r_insert_valid_i  (r_insert_valid_i),
-      .r_insert_hid_i    (r_insert_hid_i),
-      .e_search_valid_i  (e_search_valid_i),
-      .e_search_line_i   (pick_line(e_search_sel_i)),
-      .e_busy_o          (),
-      .e_active_hid_o    (),
-      .claim_valid_i     (claim_valid_i),
-      .claim_ready_o     (),
-      .claim_hid_i       (claim_hid_i),
-      .claim_line_i      (pick_line(claim_sel_i)),
-      .claim_done_valid_o(),
-      .claim_done_busy_o (),
-      .claim_done_hid_o  (),
-      .release_valid_i   (release_valid_i),
-      .release_hid_i     (release_hid_i),
-      .wake_valid_o      (),
-      .wake_hid_o        ()
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .r_search_valid_i    (r_search_valid_i),
+      .r_search_line_i     (pick_line(r_search_sel_i)),
+      .r_busy_o            (),
+      .r_insert_valid_i    (r_insert_valid_i),
+      .r_insert_hid_i      (r_insert_hid_i),
+      .r_stall_o           (),
+      .e_search_valid_i    (e_search_valid_i),
+      .e_search_line_i     (pick_line(e_search_sel_i)),
+      .e_busy_o            (),
+      .e_active_hid_o      (),
+      .claim_valid_i       (claim_valid_i),
+      .claim_ready_o       (),
+      .claim_hid_i         (claim_hid_i),
+      .claim_line_i        (pick_line(claim_sel_i)),
+      .claim_done_valid_o  (),
+      .claim_done_busy_o   (),
+      .claim_done_hid_o    (),
+      .release_valid_i     (release_valid_i),
+      .release_hid_i       (release_hid_i),
+      .slot_release_valid_i(slot_release_valid_i),
+      .slot_release_hid_i  (slot_release_hid_i),
+      .handoff_valid_i     (handoff_valid_i),
+      .handoff_hid_i       (handoff_hid_i),
+      .handoff_to_i        (handoff_to_i),
+      .wake_valid_o        (),
+      .wake_hid_o          ()
   );
 
 endmodule

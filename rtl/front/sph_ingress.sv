@@ -1,7 +1,8 @@
 // Front end of the home slice. It buffers the three inbound links and returns
 // their credits, feeds requests through lane R and evictions through lane E,
-// writes snoop data into the trackers' data slots and passes responses on to
-// the engine. Retry, resend and drop-ack flits leave through one control stream.
+// and passes responses on to the engine. Snoop data goes to a tracker's data
+// slot, or for a back-invalidation slot to its write-back entry. Retry, resend
+// and drop-ack flits leave through one control stream.
 module sph_ingress
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -61,6 +62,9 @@ module sph_ingress
     output logic       wb_data_beat_o,
     output data_t      wb_data_o,
 
+    // Write-back entries reserved by the back-invalidation slots
+    input wb_t [NUM_BI_SLOTS-1:0] slot_wb_entry_i,
+
     // Data buffer link write port
     output logic     link_wr_valid_o,
     output tracker_t link_wr_slot_o,
@@ -73,6 +77,7 @@ module sph_ingress
     input  logic       hz_r_busy_i,
     output logic       hz_r_insert_valid_o,
     output hid_t       hz_r_insert_hid_o,
+    input  logic       r_stall_i,
     output logic       hz_e_search_valid_o,
     output line_addr_t hz_e_search_line_o,
     input  logic       hz_e_busy_i,
@@ -129,10 +134,22 @@ module sph_ingress
   logic slot_wr_beat;
   data_t slot_wr_data;
 
+  // Lane E's write-back beats
+  logic lane_e_wb_valid;
+  wb_t lane_e_wb_entry;
+  logic lane_e_wb_beat;
+
   // Snoop data
   logic snp_start;
+  logic snp_to_buffer;
+  logic snp_to_wb;
+  wb_t snp_wb_entry;
+  logic snp_wb_write;
   logic snp_beat1_q;
-  logic snp_in_range_q;
+  logic snp_answer_q;
+  logic snp_to_buffer_q;
+  logic snp_to_wb_q;
+  wb_t snp_wb_entry_q;
   snoop_data_t snp_header_q;
   logic snp_done_q;
   logic stray_beat;
@@ -248,6 +265,7 @@ module sph_ingress
       .rst_ni               (rst_ni),
       .spec_enable_i        (spec_enable_i),
       .lane_ready_i         (lane_ready_i),
+      .stall_i              (r_stall_i),
       .head_valid_i         (!req_empty && req_head.op != REQ_DROP),
       .head_i               (req_head),
       .head_pop_o           (lane_r_pop),
@@ -330,9 +348,9 @@ module sph_ingress
       .wb_free_entry_i  (wb_free_entry_i),
       .wb_alloc_valid_o (wb_alloc_valid_o),
       .wb_alloc_line_o  (wb_alloc_line_o),
-      .wb_data_valid_o  (wb_data_valid_o),
-      .wb_data_entry_o  (wb_data_entry_o),
-      .wb_data_beat_o   (wb_data_beat_o),
+      .wb_data_valid_o  (lane_e_wb_valid),
+      .wb_data_entry_o  (lane_e_wb_entry),
+      .wb_data_beat_o   (lane_e_wb_beat),
       .wb_data_o        (wb_data_o),
       .hz_search_valid_o(hz_e_search_valid_o),
       .hz_search_line_o (hz_e_search_line_o),
@@ -353,13 +371,18 @@ module sph_ingress
       .err_o            (e_err)
   );
 
-  // Snoop data goes straight to the slot of its home id
+  // Snoop data goes to the data slot of its tracker, or in M or O to the
+  // write-back entry of its back-invalidation slot. Any other home id is an error.
   assign snp_start = !dat_empty && dat_head.op == DIN_SNOOP_DATA && !dat_head.beat && dat_two &&
       !snp_beat1_q && !lane_e_dat_pop && !dbuf_busy;
   assign stray_beat = !dat_empty && dat_head.beat && !snp_beat1_q && !lane_e_dat_pop;
   assign dat_pop = lane_e_dat_pop || snp_start || snp_beat1_q || stray_beat;
-  assign snp_error = (snp_start && dat_head.hid >= hid_t'(NUM_TRACKERS)) ||
+  assign snp_error = (snp_start && dat_head.hid >= hid_t'(DONE_ACK_HID_BASE)) ||
       (snp_beat1_q && (dat_head.op != DIN_SNOOP_DATA || !dat_head.beat)) || stray_beat;
+
+  assign snp_to_buffer = hid_is_tracker(dat_head.hid);
+  assign snp_to_wb = hid_is_slot(dat_head.hid) && dat_head.state inside {ST_M, ST_O};
+  assign snp_wb_entry = slot_wb_entry_i[slot_t'(dat_head.hid - hid_t'(SLOT_HID_BASE))];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -369,17 +392,20 @@ module sph_ingress
       link_wr_valid_o <= 1'b0;
     end else begin
       snp_beat1_q <= snp_start;
-      snp_done_q <= snp_beat1_q && snp_in_range_q;
+      snp_done_q <= snp_beat1_q && snp_answer_q;
       snoop_data_valid_o <= snp_done_q;
-      link_wr_valid_o <= slot_wr_valid || (snp_start && dat_head.hid < hid_t'(NUM_TRACKERS)) ||
-          (snp_beat1_q && snp_in_range_q);
+      link_wr_valid_o <= slot_wr_valid || (snp_start && snp_to_buffer) ||
+          (snp_beat1_q && snp_to_buffer_q);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (snp_start) begin
-      snp_header_q   <= '{hid: dat_head.hid, agent: dat_head.src, state: dat_head.state};
-      snp_in_range_q <= dat_head.hid < hid_t'(NUM_TRACKERS);
+      snp_header_q    <= '{hid: dat_head.hid, agent: dat_head.src, state: dat_head.state};
+      snp_answer_q    <= dat_head.hid < hid_t'(DONE_ACK_HID_BASE);
+      snp_to_buffer_q <= snp_to_buffer;
+      snp_to_wb_q     <= snp_to_wb;
+      snp_wb_entry_q  <= snp_wb_entry;
     end
     snoop_data_o <= snp_header_q;
     if (slot_wr_valid) begin
@@ -392,6 +418,14 @@ module sph_ingress
       link_wr_data_o <= dat_head.data;
     end
   end
+
+  // Write-back beats. Lane E and slot snoop data both take their beats from the
+  // data link head, which serves one packet at a time, so they never collide.
+  assign snp_wb_write = (snp_start && snp_to_wb) || (snp_beat1_q && snp_to_wb_q);
+  assign wb_data_valid_o = lane_e_wb_valid || snp_wb_write;
+  assign wb_data_entry_o = snp_wb_write ? (snp_beat1_q ? snp_wb_entry_q : snp_wb_entry) :
+      lane_e_wb_entry;
+  assign wb_data_beat_o = snp_wb_write ? snp_beat1_q : lane_e_wb_beat;
 
   // Control stream
   assign ctl_request = {resend_valid, dropack_valid, retry_valid};
@@ -478,8 +512,12 @@ module sph_ingress
   `SPH_ASSERT(req_credit_respected_a, !(req_valid_i && req_full), clk_i, rst_ni)
   `SPH_ASSERT(rsp_credit_respected_a, !(rsp_in_valid_i && rsp_full), clk_i, rst_ni)
   `SPH_ASSERT(dat_credit_respected_a, !(dat_in_valid_i && dat_full), clk_i, rst_ni)
-  `SPH_ASSERT(snoop_hid_tracker_a, snp_start |-> (dat_head.hid < hid_t'(NUM_TRACKERS)), clk_i,
-              rst_ni)
+  `SPH_ASSERT(buffer_only_trackers_a, link_wr_valid_o |-> (int'(link_wr_slot_o) < NUM_TRACKERS),
+              clk_i, rst_ni)
+  `SPH_ASSERT(one_wb_writer_a, !(lane_e_wb_valid && snp_wb_write), clk_i, rst_ni)
+  `SPH_ASSERT(slot_data_beats_paired_a,
+              (snp_start && snp_to_wb) |=> (snp_wb_write && wb_data_beat_o), clk_i, rst_ni)
+  `SPH_ASSERT(r_stall_honoured_a, r_stall_i |-> !hz_r_search_valid_o, clk_i, rst_ni)
   `SPH_ASSERT(dbuf_port_free_a, !(slot_wr_valid && (snp_start || snp_beat1_q)), clk_i, rst_ni)
   `SPH_ASSERT(one_data_owner_a, !(lane_e_dat_pop && (snp_start || snp_beat1_q)), clk_i, rst_ni)
   `SPH_ASSERT(req_count_range_a, req_count <= REQ_COUNT_W'(REQ_LINK_DEPTH), clk_i, rst_ni)

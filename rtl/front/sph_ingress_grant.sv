@@ -158,8 +158,12 @@ module sph_ingress_grant
         io_refused_d = 1'b0;
         io_held_d = 1'b1;
       end else begin
-        refused_d[grant_agent] = refused_d[grant_agent] - 1'b1;
-        held_d[grant_agent] = held_d[grant_agent] + 1'b1;
+        for (int a = 0; a < NUM_AGENTS; a++) begin
+          if (rr_grant[a]) begin
+            refused_d[a] = refused_d[a] - 1'b1;
+            held_d[a] = held_d[a] + 1'b1;
+          end
+        end
       end
     end
   end

@@ -15,6 +15,9 @@ module sph_ingress_lane_r
     input logic spec_enable_i,
     input logic lane_ready_i,
 
+    // A claim of the hazard unit's R port has priority this cycle
+    input logic stall_i,
+
     // Request link head, drops excluded
     input  logic      head_valid_i,
     input  req_flit_t head_i,
@@ -124,6 +127,7 @@ module sph_ingress_lane_r
 
   // Cycle 1 decision
   logic take_wake;
+  logic search_ready;
   logic take_io;
   logic io_has_tracker;
   logic link_turn;
@@ -168,10 +172,12 @@ module sph_ingress_lane_r
       .grant_valid_o(wake_any)
   );
 
-  // Arbitration
+  // Arbitration. A stall only holds back operations that search the hazard
+  // unit, since a woken waiter already holds its entry.
   assign io_has_tracker = io_res_held_i || new_avail_i;
+  assign search_ready = lane_ready_i && !stall_i;
   assign take_wake = wake_any && lane_ready_i;
-  assign take_io = !wake_any && io_valid_i && io_has_tracker && lane_ready_i;
+  assign take_io = !wake_any && io_valid_i && io_has_tracker && search_ready;
   assign link_turn = !wake_any && !(io_valid_i && io_has_tracker) && head_valid_i;
 
   assign link_bad = !legal_request(head_i.op);
@@ -179,8 +185,8 @@ module sph_ingress_lane_r
   assign link_resend_error = head_i.resend && !res_held_i[head_i.src];
   assign retry_room = (32'(retry_count) + 32'(s2_retry_q)) < RETRY_DEPTH;
 
-  assign link_take_res = link_turn && !link_bad && link_reserved && lane_ready_i;
-  assign link_take_new = link_turn && !link_bad && !link_reserved && new_avail_i && lane_ready_i;
+  assign link_take_res = link_turn && !link_bad && link_reserved && search_ready;
+  assign link_take_new = link_turn && !link_bad && !link_reserved && new_avail_i && search_ready;
   assign link_retry = link_turn && !link_bad && !link_reserved && !new_avail_i && retry_room;
 
   assign head_pop_o = link_turn && (link_bad || link_take_res || link_take_new || link_retry);
@@ -341,6 +347,7 @@ module sph_ingress_lane_r
               rst_ni)
   `SPH_ASSERT(reserved_pick_ready_a, link_take_res |-> res_avail_i, clk_i, rst_ni)
   `SPH_ASSERT(lookup_ready_a, (take_wake || take_alloc) |-> lane_ready_i, clk_i, rst_ni)
+  `SPH_ASSERT(stall_no_search_a, stall_i |-> !hz_search_valid_o, clk_i, rst_ni)
   `SPH_ASSERT(spec_only_on_lookup_a, spec_valid_o |-> lane_lk_valid_o, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(io_stable_a, io_valid_i, io_ready_o, io_i, clk_i, rst_ni)
 

@@ -7,6 +7,7 @@ module tb_ingress;
   localparam int unsigned MAX_CYCLES = 400_000;
   localparam int unsigned MAX_TXN_PER_AGENT = 6;
   localparam int unsigned LINK_UP_DELAY = 20;
+  localparam int unsigned CLAIM_PRIORITY_CYCLES = 8;
 
   typedef logic [SF_LINE_W-1:0] cam_line_t;
 
@@ -32,6 +33,24 @@ module tb_ingress;
     line_addr_t line;
     bit         decided;
   } evict_rec_t;
+
+  // Back-invalidation slot as the slot model tracks it
+  typedef struct {
+    bit        busy;
+    int        hold;
+    int        owed;
+    wb_t       wb_entry;
+    cam_line_t line;
+  } slot_rec_t;
+
+  // Snoop data packet as sent, for the header and data checks
+  typedef struct {
+    hid_t   hid;
+    state_e state;
+    data_t  beat0;
+    data_t  beat1;
+    wb_t    wb_entry;
+  } snoop_rec_t;
 
   logic clk;
   logic rst_n;
@@ -99,6 +118,17 @@ module tb_ingress;
   hid_t wake_hid;
   logic release_valid;
   hid_t release_hid;
+  logic hz_r_stall;
+  logic claim_valid;
+  logic claim_ready;
+  hid_t claim_hid;
+  line_addr_t claim_line;
+  logic claim_done_valid;
+  logic claim_done_busy;
+  hid_t claim_done_hid;
+  logic slot_release_valid;
+  hid_t slot_release_hid;
+  wb_t [NUM_BI_SLOTS-1:0] slot_wb_entry;
 
   logic io_valid;
   logic io_ready;
@@ -152,6 +182,7 @@ module tb_ingress;
       .wb_data_entry_o      (wb_data_entry),
       .wb_data_beat_o       (wb_data_beat),
       .wb_data_o            (wb_data),
+      .slot_wb_entry_i      (slot_wb_entry),
       .link_wr_valid_o      (link_wr_valid),
       .link_wr_slot_o       (link_wr_slot),
       .link_wr_beat_o       (link_wr_beat),
@@ -161,6 +192,7 @@ module tb_ingress;
       .hz_r_busy_i          (hz_r_busy),
       .hz_r_insert_valid_o  (hz_r_insert_valid),
       .hz_r_insert_hid_o    (hz_r_insert_hid),
+      .r_stall_i            (hz_r_stall),
       .hz_e_search_valid_o  (hz_e_search_valid),
       .hz_e_search_line_o   (hz_e_search_line),
       .hz_e_busy_i          (hz_e_busy),
@@ -178,28 +210,34 @@ module tb_ingress;
   );
 
   sph_hazard u_hazard (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .r_search_valid_i  (hz_r_search_valid),
-      .r_search_line_i   (hz_r_search_line),
-      .r_busy_o          (hz_r_busy),
-      .r_insert_valid_i  (hz_r_insert_valid),
-      .r_insert_hid_i    (hz_r_insert_hid),
-      .e_search_valid_i  (hz_e_search_valid),
-      .e_search_line_i   (hz_e_search_line),
-      .e_busy_o          (hz_e_busy),
-      .e_active_hid_o    (hz_e_hid),
-      .claim_valid_i     (1'b0),
-      .claim_ready_o     (),
-      .claim_hid_i       ('0),
-      .claim_line_i      ('0),
-      .claim_done_valid_o(),
-      .claim_done_busy_o (),
-      .claim_done_hid_o  (),
-      .release_valid_i   (release_valid),
-      .release_hid_i     (release_hid),
-      .wake_valid_o      (wake_valid),
-      .wake_hid_o        (wake_hid)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .r_search_valid_i    (hz_r_search_valid),
+      .r_search_line_i     (hz_r_search_line),
+      .r_busy_o            (hz_r_busy),
+      .r_insert_valid_i    (hz_r_insert_valid),
+      .r_insert_hid_i      (hz_r_insert_hid),
+      .r_stall_o           (hz_r_stall),
+      .e_search_valid_i    (hz_e_search_valid),
+      .e_search_line_i     (hz_e_search_line),
+      .e_busy_o            (hz_e_busy),
+      .e_active_hid_o      (hz_e_hid),
+      .claim_valid_i       (claim_valid),
+      .claim_ready_o       (claim_ready),
+      .claim_hid_i         (claim_hid),
+      .claim_line_i        (claim_line),
+      .claim_done_valid_o  (claim_done_valid),
+      .claim_done_busy_o   (claim_done_busy),
+      .claim_done_hid_o    (claim_done_hid),
+      .release_valid_i     (release_valid),
+      .release_hid_i       (release_hid),
+      .slot_release_valid_i(slot_release_valid),
+      .slot_release_hid_i  (slot_release_hid),
+      .handoff_valid_i     (1'b0),
+      .handoff_hid_i       ('0),
+      .handoff_to_i        ('0),
+      .wake_valid_o        (wake_valid),
+      .wake_hid_o          (wake_hid)
   );
 
   initial clk = 1'b0;
@@ -207,7 +245,7 @@ module tb_ingress;
 
   // Knobs
   int unsigned seed;
-  int unsigned pct_lane_ready, pct_spec_ready, pct_wb_free, pct_ctl_ready, pct_send;
+  int unsigned pct_lane_ready, pct_spec_ready, pct_wb_free, pct_ctl_ready, pct_send, pct_claim;
   int unsigned hold_min, hold_max, free_delay;
   bit generate_on;
   line_addr_t pool[$];
@@ -227,18 +265,29 @@ module tb_ingress;
 
   // Units around the front end
   engine_trk_t trk[NUM_TRACKERS];
+  slot_rec_t slot[NUM_BI_SLOTS];
   logic [NUM_TRACKERS-1:0] free_pipe[4];
-  tracker_t wait_list[cam_line_t][$];
+  hid_t wait_list[cam_line_t][$];
   evict_rec_t evicts[$];
-  int snoop_expect_q[$];
+  snoop_rec_t snoop_expect_q[$];
+  snoop_rec_t buffer_expect_q[$];
+  snoop_rec_t slot_wb_expect_q[$];
   bit flush_beat1_due;
+  bit slot_beat1_due;
   wb_t flush_wb_entry;
+  bit claim_pending;
+  int claim_slot;
+  line_addr_t claim_pending_line;
+  int unsigned claim_wait;
 
   int unsigned errors, cycle;
   int unsigned errors_expected, n_err_events, n_resets;
   agent_t error_agent;
+  int unsigned err_expect[agent_t];
   int unsigned n_alloc, n_retry, n_resend_grant, n_resent, n_wait, n_woken, n_spec, n_absorb;
   int unsigned n_rmw, n_dropack, n_snoop, n_rsp, n_slot_writes, n_io;
+  int unsigned n_claims, n_claims_busy, n_stalls, n_slot_absorb, n_slot_snoop, n_slot_dirty;
+  int unsigned n_bad_snoop, n_first_done_ack_snoop, n_slot_wakes;
 
   function automatic cam_line_t cam(line_addr_t line);
     return line[LINE_ADDR_W-1:SLICE_BITS];
@@ -329,17 +378,58 @@ module tb_ingress;
       beat.data = ~beat.data;
       dat_send_q.push_back(beat);
     end else if ($urandom_range(99) < 6 && dat_send_q.size() < 8) begin
-      for (int t = 0; t < NUM_TRACKERS; t++) if (trk[t].busy) busy.push_back(t);
+      // busy slots get half the snoop data, as they are few
+      for (int i = 0; i < NUM_BI_SLOTS; i++) begin
+        if (slot[i].busy) busy.push_back(SLOT_HID_BASE + i);
+      end
+      if (busy.size() == 0 || $urandom_range(1)) begin
+        busy.delete();
+        for (int t = 0; t < NUM_TRACKERS; t++) if (trk[t].busy) busy.push_back(t);
+      end
       if (busy.size() != 0) begin
+        snoop_rec_t rec;
         beat = '0;
         beat.op = DIN_SNOOP_DATA;
         beat.src = agent_t'($urandom_range(NUM_AGENTS - 1));
         beat.hid = hid_t'(busy[$urandom_range(busy.size()-1)]);
-        beat.state = ST_O;
+        beat.state = state_e'($urandom_range(4));
         beat.data = {8{$urandom}};
+        // now and then a home id that takes no snoop data
+        if ($urandom_range(99) < 4) begin
+          beat.hid = $urandom_range(1) ? hid_t'(DONE_ACK_HID_BASE) :
+              hid_t'($urandom_range(DONE_ACK_HID_BASE, (1 << HID_W) - 1));
+        end
+        rec = '{hid: beat.hid, state: beat.state, beat0: beat.data, beat1: ~beat.data, wb_entry: '0};
+        if (hid_is_tracker(beat.hid)) begin
+          buffer_expect_q.push_back(rec);
+          snoop_expect_q.push_back(rec);
+        end else if (hid_is_slot(beat.hid)) begin
+          slot[beat.hid-SLOT_HID_BASE].owed++;
+          rec.wb_entry = slot[beat.hid-SLOT_HID_BASE].wb_entry;
+          if (beat.state inside {ST_M, ST_O}) slot_wb_expect_q.push_back(rec);
+          snoop_expect_q.push_back(rec);
+          n_slot_snoop++;
+        end else begin
+          err_expect[beat.src]++;
+          n_bad_snoop++;
+          if (beat.hid == hid_t'(DONE_ACK_HID_BASE)) n_first_done_ack_snoop++;
+        end
         dat_send_q.push_back(beat);
         beat.beat = 1'b1;
+        beat.data = ~beat.data;
         dat_send_q.push_back(beat);
+      end
+    end
+
+    // slot claims from the back-invalidation model
+    if (!claim_pending && $urandom_range(99) < pct_claim) begin
+      for (int i = 0; i < NUM_BI_SLOTS; i++) begin
+        if (!slot[i].busy && !(claim_done_valid_pending(i))) begin
+          claim_pending = 1'b1;
+          claim_slot = i;
+          claim_pending_line = pool[$urandom_range(pool.size()-1)];
+          break;
+        end
       end
     end
 
@@ -350,6 +440,13 @@ module tb_ingress;
       rsp.hid = hid_t'($urandom_range(NUM_HOME_IDS - 1));
       rsp_send_q.push_back(rsp);
     end
+  endfunction
+
+  // A slot whose claim is in cycle 2 is not free yet
+  bit claim_in_flight;
+  int claim_in_flight_slot;
+  function automatic bit claim_done_valid_pending(int i);
+    return claim_in_flight && claim_in_flight_slot == i;
   endfunction
 
   // An agent resends once it holds both a retry and a grant
@@ -416,6 +513,22 @@ module tb_ingress;
       release_valid = 1'b1;
       release_hid   = hid_t'(ready[$urandom_range(ready.size()-1)]);
     end
+
+    // a slot ends once its time is up and its snoop data is in
+    ready.delete();
+    slot_release_valid = 1'b0;
+    for (int i = 0; i < NUM_BI_SLOTS; i++) begin
+      if (slot[i].busy && slot[i].hold == 0 && slot[i].owed == 0) ready.push_back(i);
+    end
+    if (ready.size() != 0) begin
+      slot_release_valid = 1'b1;
+      slot_release_hid = hid_t'(SLOT_HID_BASE + ready[$urandom_range(ready.size()-1)]);
+    end
+
+    claim_valid = claim_pending;
+    claim_hid = hid_t'(SLOT_HID_BASE + claim_slot);
+    claim_line = claim_pending_line;
+    for (int i = 0; i < NUM_BI_SLOTS; i++) slot_wb_entry[i] = slot[i].wb_entry;
   endtask
 
   // Outputs of this cycle against the models
@@ -433,15 +546,24 @@ module tb_ingress;
       fail("more credits than buffer slots");
     end
 
-    // release first, then lane E, then lane R
+    // releases first, then lane E, then lane R
     if (release_valid) begin
       t = tracker_t'(release_hid);
       line = trk[t].line;
-      if (wait_list[line][0] != t) fail($sformatf("tracker %0d released but not active", t));
+      if (wait_list[line][0] != release_hid) fail($sformatf("tracker %0d released but not active", t));
       void'(wait_list[line].pop_front());
       if (wait_list[line].size() == 0) wait_list.delete(line);
       trk[t].busy = 1'b0;
       trk[t].looked_up = 1'b0;
+    end
+    if (slot_release_valid) begin
+      int i = int'(slot_release_hid) - SLOT_HID_BASE;
+      line = slot[i].line;
+      if (wait_list[line][0] != slot_release_hid) fail($sformatf("slot %0d released but not active", i));
+      void'(wait_list[line].pop_front());
+      if (wait_list[line].size() == 0) wait_list.delete(line);
+      else n_slot_wakes++;
+      slot[i].busy = 1'b0;
     end
 
     // lane E cycle 2
@@ -466,9 +588,10 @@ module tb_ingress;
         evicts[index].decided = 1'b1;
         if (absorb_valid) begin
           n_absorb++;
-          if (!wait_list.exists(line) || wait_list[line][0] != tracker_t'(absorb.hid)) begin
+          if (!wait_list.exists(line) || wait_list[line][0] != absorb.hid) begin
             fail($sformatf("absorb by %0d is not the active entry", absorb.hid));
           end
+          if (hid_is_slot(absorb.hid)) n_slot_absorb++;
         end else begin
           n_rmw++;
           if (wait_list.exists(line)) fail("read-modify-write on a busy line");
@@ -511,8 +634,44 @@ module tb_ingress;
         fail($sformatf(
              "tracker %0d active %b, line busy %b", t, alloc_active, wait_list.exists(line)));
       end
-      wait_list[line].push_back(t);
+      wait_list[line].push_back(hid_t'(t));
       if (!alloc_active) n_wait++;
+    end
+
+    // claim outcome in cycle 2, then the claim port with its bound
+    claim_in_flight = 1'b0;
+    if (claim_done_valid) begin
+      int i = int'(claim_done_hid) - SLOT_HID_BASE;
+      line = slot[i].line;
+      n_claims++;
+      if (alloc_valid) fail("claim and allocation in one cycle");
+      if (claim_done_busy != wait_list.exists(line)) begin
+        fail($sformatf("claim of slot %0d busy %b, line busy %b", i, claim_done_busy,
+                       wait_list.exists(line)));
+      end
+      if (claim_done_busy) begin
+        n_claims_busy++;
+      end else begin
+        wait_list[line].push_back(claim_done_hid);
+        slot[i].busy = 1'b1;
+        slot[i].hold = $urandom_range(hold_max, hold_min);
+        slot[i].owed = 0;
+        slot[i].wb_entry = wb_t'($urandom);
+      end
+    end
+    if (hz_r_stall) begin
+      n_stalls++;
+      if (hz_r_search_valid) fail("lane R searched in a stall cycle");
+    end
+    if (claim_valid && claim_ready) begin
+      claim_pending = 1'b0;
+      claim_wait = 0;
+      claim_in_flight = 1'b1;
+      claim_in_flight_slot = claim_slot;
+      slot[claim_slot].line = cam(claim_line);
+    end else if (claim_valid) begin
+      claim_wait++;
+      if (claim_wait > CLAIM_PRIORITY_CYCLES) fail("claim waited past its bound");
     end
 
     // lookups: a new active request or the oldest waiter of a line
@@ -542,13 +701,21 @@ module tb_ingress;
     end
     if (spec_issued_valid != spec_valid) fail("spec issued");
 
-    // write-back entry takes both flush beats
+    // write-back entry takes both flush beats, or both beats of a slot's M or O snoop data
     if (link_wr_valid) n_slot_writes++;
     if (flush_beat1_due) begin
       if (!wb_data_valid || !wb_data_beat || wb_data_entry != flush_wb_entry) begin
         fail("second flush beat to the write-back entry");
       end
       flush_beat1_due = 1'b0;
+    end else if (slot_beat1_due) begin
+      if (!wb_data_valid || !wb_data_beat || wb_data_entry != slot_wb_expect_q[0].wb_entry ||
+          wb_data != slot_wb_expect_q[0].beat1) begin
+        fail("second beat of slot snoop data to its write-back entry");
+      end
+      void'(slot_wb_expect_q.pop_front());
+      slot_beat1_due = 1'b0;
+      n_slot_dirty++;
     end else if (wb_alloc_valid) begin
       if (!wb_free_valid || !wb_data_valid || wb_data_beat || wb_data_entry != wb_free_entry) begin
         fail("first flush beat to the write-back entry");
@@ -556,7 +723,13 @@ module tb_ingress;
       flush_beat1_due = 1'b1;
       flush_wb_entry  = wb_free_entry;
     end else if (wb_data_valid) begin
-      fail("write-back data without a flush");
+      if (slot_wb_expect_q.size() == 0) begin
+        fail("write-back data without a flush or slot snoop data");
+      end else if (wb_data_beat || wb_data_entry != slot_wb_expect_q[0].wb_entry ||
+                   wb_data != slot_wb_expect_q[0].beat0) begin
+        fail("first beat of slot snoop data to its write-back entry");
+      end
+      slot_beat1_due = 1'b1;
     end
 
     // response link passes straight through
@@ -604,7 +777,10 @@ module tb_ingress;
     if (io_valid && io_ready) io_expect_q.push_back(io_q.pop_front());
 
     if (err_valid) begin
-      if (errors_expected == 0 || err.class_ != ERR_PROTOCOL || err.agent != error_agent) begin
+      if (err.class_ == ERR_PROTOCOL && err_expect.exists(err.agent) && err_expect[err.agent] != 0) begin
+        err_expect[err.agent]--;
+        n_err_events++;
+      end else if (errors_expected == 0 || err.class_ != ERR_PROTOCOL || err.agent != error_agent) begin
         fail($sformatf("error event class %0d agent %0d", err.class_, err.agent));
       end else begin
         errors_expected--;
@@ -618,9 +794,11 @@ module tb_ingress;
     if (rst_n) begin
       if (snoop_data_valid) begin
         n_snoop++;
-        if (snoop_expect_q.size() == 0 || int'(snoop_data.hid) != snoop_expect_q[0]) begin
+        if (snoop_expect_q.size() == 0 || snoop_data.hid != snoop_expect_q[0].hid ||
+            snoop_data.state != snoop_expect_q[0].state) begin
           fail("snoop data header");
         end else begin
+          if (hid_is_slot(snoop_data.hid)) slot[snoop_data.hid-SLOT_HID_BASE].owed--;
           void'(snoop_expect_q.pop_front());
         end
       end
@@ -651,9 +829,17 @@ module tb_ingress;
         absorb_age.push_back(0);
         absorb_hid_q.push_back(int'(absorb.hid));
       end
-      // snoop data writes: beat 0 then beat 1, then the header two cycles later
+      // snoop data writes to a tracker's slot: beat 0 then beat 1
       if (link_wr_valid && !flush_write_now) begin
-        if (!link_wr_beat) snoop_expect_q.push_back(int'(link_wr_slot));
+        if (buffer_expect_q.size() == 0) begin
+          fail("snoop data written to the data buffer unasked");
+        end else if (link_wr_slot != tracker_t'(buffer_expect_q[0].hid) ||
+                     link_wr_data != (link_wr_beat ? buffer_expect_q[0].beat1 :
+                                                     buffer_expect_q[0].beat0)) begin
+          fail($sformatf("snoop data beat %0d for tracker %0d", link_wr_beat, link_wr_slot));
+        end else if (link_wr_beat) begin
+          void'(buffer_expect_q.pop_front());
+        end
       end
     end
   end
@@ -668,6 +854,9 @@ module tb_ingress;
     for (int t = 0; t < NUM_TRACKERS; t++) begin
       free_pipe[0][t] = !trk[t].busy;
       if (trk[t].busy && trk[t].looked_up && trk[t].hold > 0) trk[t].hold--;
+    end
+    for (int i = 0; i < NUM_BI_SLOTS; i++) begin
+      if (slot[i].busy && slot[i].hold > 0) slot[i].hold--;
     end
     @(posedge clk);
     #1;
@@ -685,10 +874,16 @@ module tb_ingress;
     rsp_in_valid = 1'b0;
     io_valid = 1'b0;
     release_valid = 1'b0;
+    slot_release_valid = 1'b0;
+    claim_valid = 1'b0;
+    claim_pending = 1'b0;
+    claim_in_flight = 1'b0;
+    claim_wait = 0;
     for (int a = 0; a < NUM_AGENTS; a++) begin
       outstanding[a].delete();
       grants[a] = 0;
     end
+    err_expect.delete();
     req_send_q.delete();
     dat_send_q.delete();
     rsp_send_q.delete();
@@ -698,9 +893,13 @@ module tb_ingress;
     wait_list.delete();
     evicts.delete();
     snoop_expect_q.delete();
+    buffer_expect_q.delete();
+    slot_wb_expect_q.delete();
     absorb_age.delete();
     absorb_hid_q.delete();
     flush_beat1_due = 1'b0;
+    slot_beat1_due = 1'b0;
+    for (int i = 0; i < NUM_BI_SLOTS; i++) slot[i] = '{busy: 0, hold: 0, owed: 0, wb_entry: '0, line: '0};
     req_credits = 0;
     rsp_credits = 0;
     dat_credits = 0;
@@ -714,6 +913,27 @@ module tb_ingress;
     repeat (LINK_UP_DELAY) step();
     link_up = 1'b1;
     n_resets++;
+  endtask
+
+  // The hazard unit's link check must flag a broken wait list. It is run on a
+  // hand-built table of one line with three entries, whose middle entry is
+  // then made free while the head still points at it.
+  task automatic check_hazard_checks();
+    logic [NUM_HOME_IDS-1:0] valid, active, tail;
+    hid_t next[NUM_HOME_IDS];
+    next = '{default: '0};
+    next[0] = hid_t'(1);
+    next[1] = hid_t'(2);
+    valid = 'b111;
+    active = 'b001;
+    tail = 'b100;
+    if (u_hazard.links_to_free(valid, active, tail, next) !== 1'b0) begin
+      fail("hazard link check fires on a good list");
+    end
+    valid = 'b101;
+    if (u_hazard.links_to_free(valid, active, tail, next) !== 1'b1) begin
+      fail("hazard link check misses a link to a free entry");
+    end
   endtask
 
   initial begin
@@ -737,6 +957,17 @@ module tb_ingress;
     dat_credits = 0;
     generate_on = 1'b0;
     flush_beat1_due = 1'b0;
+    slot_beat1_due = 1'b0;
+    claim_pending = 1'b0;
+    claim_in_flight = 1'b0;
+    claim_slot = 0;
+    claim_pending_line = '0;
+    claim_wait = 0;
+    claim_valid = 1'b0;
+    slot_release_valid = 1'b0;
+    slot_release_hid = '0;
+    pct_claim = 0;
+    for (int i = 0; i < NUM_BI_SLOTS; i++) slot[i] = '{busy: 0, hold: 0, owed: 0, wb_entry: '0, line: '0};
     for (int i = 0; i < 4; i++) free_pipe[i] = '1;
     for (int t = 0; t < NUM_TRACKERS; t++)
     trk[t] = '{busy: 0, looked_up: 0, hold: 0, req: '0, line: '0};
@@ -774,6 +1005,7 @@ module tb_ingress;
       pct_wb_free = 80;
       pct_ctl_ready = (phase == 1) ? 60 : 90;
       pct_send = 80;
+      pct_claim = (phase == 2) ? 40 : 10;
       hold_min = (phase == 1) ? 30 : 2;
       hold_max = (phase == 1) ? 120 : 30;
       free_delay = (phase == 3) ? 1 : phase;
@@ -793,14 +1025,50 @@ module tb_ingress;
       generate_on = 1'b0;
       while ((count_outstanding() != 0 || evicts.size() != 0 || req_send_q.size() != 0 ||
               dat_send_q.size() != 0 || wait_list.num() != 0 || io_q.size() != 0 ||
-              io_expect_q.size() != 0) && cycle < MAX_CYCLES - 1000) begin
+              io_expect_q.size() != 0 || claim_pending || claim_in_flight) &&
+             cycle < MAX_CYCLES - 1000) begin
         step();
       end
       repeat (40) step();
-      if (count_outstanding() != 0 || evicts.size() != 0 || wait_list.num() != 0) begin
+      if (count_outstanding() != 0 || evicts.size() != 0 || wait_list.num() != 0 ||
+          snoop_expect_q.size() != 0 || buffer_expect_q.size() != 0 ||
+          slot_wb_expect_q.size() != 0) begin
         fail("traffic left after drain");
       end
+      foreach (err_expect[a]) if (err_expect[a] != 0) fail($sformatf("no error event for agent %0d", a));
       $display("phase %0d done at cycle %0d", phase, cycle);
+    end
+
+    // a burst of requests keeps lane R searching while a slot claims, so the
+    // claim has to take the R port by stalling the lane
+    begin
+      pct_send = 100;
+      pct_lane_ready = 100;
+      pct_claim = 0;
+      hold_min = 40;
+      hold_max = 60;
+      build_pool(16);
+      for (int i = 0; i < 12; i++) begin
+        req_flit_t flit;
+        agent_t agent;
+        agent = agent_t'(i % NUM_AGENTS);
+        flit = '0;
+        flit.op = REQ_FETCH_SHARED;
+        flit.src = agent;
+        flit.txn = txn_t'(next_txn[agent]++);
+        flit.line = pool[i];
+        outstanding[agent][flit.txn] = '{flit: flit, retried: 0};
+        req_send_q.push_back(flit);
+      end
+      repeat (4) step();
+      claim_pending = 1'b1;
+      claim_slot = 0;
+      claim_pending_line = pool[15];
+      while ((count_outstanding() != 0 || wait_list.num() != 0 || claim_pending ||
+              claim_in_flight) && cycle < MAX_CYCLES - 1000) begin
+        step();
+      end
+      repeat (10) step();
     end
 
     // a resend without a grant is reported and served as a new request
@@ -824,13 +1092,21 @@ module tb_ingress;
       if (errors_expected != 0) fail("no error event for a resend without a grant");
     end
 
+    check_hazard_checks();
+
     $display("allocs %0d waits %0d woken %0d spec %0d retries %0d grants %0d resent %0d", n_alloc,
              n_wait, n_woken, n_spec, n_retry, n_resend_grant, n_resent);
     $display("I/O accesses %0d, resets in traffic %0d", n_io, n_resets);
     $display("absorbs %0d rmw %0d drop-acks %0d snoop data %0d responses %0d slot writes %0d",
              n_absorb, n_rmw, n_dropack, n_snoop, n_rsp, n_slot_writes);
+    $display("claims %0d (busy %0d), lane R stalls %0d, slot absorbs %0d, slot wakes %0d",
+             n_claims, n_claims_busy, n_stalls, n_slot_absorb, n_slot_wakes);
+    $display("slot snoop data %0d (to write-back %0d), refused home ids %0d (first done-ack id %0d)",
+             n_slot_snoop, n_slot_dirty, n_bad_snoop, n_first_done_ack_snoop);
     if (n_retry == 0 || n_resent == 0 || n_wait == 0 || n_woken == 0 || n_absorb == 0 ||
-        n_rmw == 0 || n_snoop == 0 || n_io == 0) begin
+        n_rmw == 0 || n_snoop == 0 || n_io == 0 || n_claims == 0 || n_claims_busy == 0 ||
+        n_stalls == 0 || n_slot_absorb == 0 || n_slot_wakes == 0 || n_slot_dirty == 0 ||
+        n_bad_snoop == 0 || n_first_done_ack_snoop == 0) begin
       fail("a cover point was not reached");
     end
     if (req_credits != REQ_LINK_DEPTH || dat_credits != DAT_LINK_DEPTH ||
