@@ -1,10 +1,11 @@
 // One snoop-filter bank: queues, one RAM per way, lookup, eviction update and repair
 //
-// Each cycle the bank does one RAM operation: an eviction write-back, a
-// completion write, an error replay or the read of the operation at its queue
-// head, in that order. A read whose set shows any nonzero syndrome is replayed. The
-// replay reads the set again, registers the syndromes, and evaluates the held
-// RAM output corrected, writing back the repaired ways in the same cycle.
+// Each cycle the bank does one RAM operation: an update write (eviction or
+// victim invalidation), a completion write, an error replay or the read of the
+// operation at its queue head, in that order. A read whose set shows any nonzero
+// syndrome is replayed. The replay reads the set again, registers the
+// syndromes, and evaluates the held RAM output corrected, writing back the
+// repaired ways in the same cycle.
 module sph_sf_bank
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -15,10 +16,11 @@ module sph_sf_bank
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
+    input  slice_t                          slice_id_i,
     // Init sweep
     input  logic                            init_active_i,
     input  bank_set_t                       init_set_i,
-    // Queue inputs: lane eviction, lane lookup, lookup again
+    // Queue inputs: lane eviction, lane lookup, lookup again, victim read
     input  logic           [ OP_PUSHES-1:0] push_i,
     input  sf_op_t         [ OP_PUSHES-1:0] push_op_i,
     output logic           [OP_COUNT_W-1:0] op_count_o,
@@ -35,6 +37,7 @@ module sph_sf_bank
     output logic                            query_o,
     output bank_set_t                       query_set_o,
     input  way_mask_t                       busy_i,
+    input  way_mask_t                       live_i,
     // Lookup result
     output logic                            rsp_valid_o,
     output sf_lookup_rsp_t                  rsp_o,
@@ -44,6 +47,9 @@ module sph_sf_bank
     input  logic                            wake_i,
     input  logic                            wake_next_i,
     output logic                            evict_write_o,
+    // Victim read done, in the cycle of its invalidating write
+    output logic                            victim_done_o,
+    output sf_victim_rsp_t                  victim_rsp_o,
     // Error events
     output logic                            proto_valid_o,
     output err_event_t                      proto_o,
@@ -141,6 +147,8 @@ module sph_sf_bank
   syndrome_t [SF_WAYS-1:0] fix_dir_q;
 
   logic s4_valid_q;
+  logic s4_victim_q;
+  hid_t s4_hid_q;
   line_addr_t s4_line_q;
   agent_t s4_agent_q;
   logic s4_hit_q;
@@ -149,14 +157,19 @@ module sph_sf_bank
   logic s4_exempt_q;
 
   logic s5_valid_q;
-  line_addr_t s5_line_q;
+  logic s5_victim_q;
+  logic s5_write_q;
+  hid_t s5_hid_q;
+  bank_set_t s5_set_q;
+  sf_tag_t s5_tag_q;
   way_t s5_way_q;
   sf_dir_t s5_dir_q;
+  sf_dir_t s5_victim_dir_q;
 
   way_mask_t rotate_mask_q;
   sf_fault_e [SF_WAYS-1:0] fault_q;
-  line_addr_t fault_line_q;
-  agent_t fault_agent_q;
+  sf_tag_t [SF_WAYS-1:0] fault_tag_q;
+  bank_set_t fault_set_q;
 
   logic [ERR_COUNT_W-1:0] proto_count;
 
@@ -176,7 +189,7 @@ module sph_sf_bank
 
   assign frozen = s3_valid_q && s3_pass_q != PASS_NORMAL;
   assign port_free = !init_active_i && !s5_valid_q && !frozen;
-  assign evict_in_flight = (s3_valid_q && s3_op_q.kind == OP_RMW) || s4_valid_q || s5_valid_q;
+  assign evict_in_flight = (s3_valid_q && s3_op_q.kind != OP_LOOKUP) || s4_valid_q || s5_valid_q;
 
   always_comb begin
     fault_pending = 1'b0;
@@ -191,7 +204,7 @@ module sph_sf_bank
   assign replay_ready = port_free && wr_empty && !replay_empty && !evict_in_flight
       && !fault_pending;
   assign replay_req_o = replay_ready && replay_head.kind == OP_LOOKUP;
-  assign replay_issue = replay_ready && (replay_head.kind == OP_RMW || replay_grant_i);
+  assign replay_issue = replay_ready && (replay_head.kind != OP_LOOKUP || replay_grant_i);
   assign replay_pop = replay_issue;
 
   assign write_issue = port_free && !wr_empty;
@@ -206,7 +219,7 @@ module sph_sf_bank
   assign head_set = set_of(head.line);
   assign s3_set = set_of(s3_op_q.line);
   assign s4_set = set_of(s4_line_q);
-  assign s5_set = set_of(s5_line_q);
+  assign s5_set = s5_set_q;
   assign hazard = (s3_valid_q && s3_set == head_set) || (s4_valid_q && s4_set == head_set)
       || (s5_valid_q && s5_set == head_set);
 
@@ -231,6 +244,9 @@ module sph_sf_bank
   sf_fault_e [SF_WAYS-1:0] fault;
   logic hit;
   way_t hit_way;
+  sf_tag_t [SF_WAYS-1:0] fixed_tag;
+  logic named_match;
+  sf_dir_t named_dir;
   sf_dir_t hit_dir;
   logic hit_busy;
   logic free_valid;
@@ -251,7 +267,9 @@ module sph_sf_bank
       .fix_tag_i          (fix_tag_q),
       .fix_dir_i          (fix_dir_q),
       .busy_i             (busy_i),
+      .live_i             (live_i),
       .line_i             (s3_op_q.line),
+      .named_way_i        (s3_op_q.way),
       .rotate_mask_i      (rotate_mask_q),
       .tag_syndrome_o     (tag_syndrome),
       .dir_syndrome_o     (dir_syndrome),
@@ -269,17 +287,22 @@ module sph_sf_bank
       .retired_in_set_o   (retired_in_set),
       .shared_all_in_set_o(shared_all_in_set),
       .repair_o           (repair),
-      .repair_word_o      (repair_word)
+      .repair_word_o      (repair_word),
+      .fixed_tag_o        (fixed_tag),
+      .named_match_o      (named_match),
+      .named_dir_o        (named_dir)
   );
 
   logic s3_done;
   logic s3_lookup_done;
-  logic s3_evict_done;
+  logic s3_update_done;
+  logic s3_victim;
 
   assign replay_push = s3_valid_q && s3_pass_q == PASS_NORMAL && syndrome_any;
   assign s3_done = s3_valid_q && (correct || (s3_pass_q == PASS_NORMAL && !syndrome_any));
   assign s3_lookup_done = s3_done && s3_op_q.kind == OP_LOOKUP;
-  assign s3_evict_done = s3_done && s3_op_q.kind == OP_RMW;
+  assign s3_update_done = s3_done && s3_op_q.kind != OP_LOOKUP;
+  assign s3_victim = s3_op_q.kind == OP_VICTIM;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -332,6 +355,7 @@ module sph_sf_bank
   always_comb begin
     rsp_o = '0;
     rsp_o.hid = s3_op_q.hid;
+    rsp_o.set = line_index(s3_op_q.line);
     rsp_o.wake_seen = s3_seen_q || wake_i || wake_next_i;
     rsp_reserve_o = 1'b0;
     if (hit) begin
@@ -369,25 +393,18 @@ module sph_sf_bank
     end
   end
 
-  // Eviction update
-  dir_live_t s4_live;
-  logic s4_listed;
-  sf_dir_t s4_new_dir;
+  // Eviction and victim updates
+  sf_drop_t s4_drop;
   logic proto_push;
 
-  always_comb begin
-    s4_live = dir_decode(s4_dir_q);
-    s4_listed = (s4_live.owner_valid && s4_live.owner == s4_agent_q)
-        || (s4_live.kind == DIR_EXACT && s4_live.sharers[s4_agent_q])
-        || (s4_live.kind == DIR_COUNT && s4_live.count != '0);
-    s4_new_dir = dir_encode(dir_remove(s4_live, s4_agent_q));
-  end
-
-  assign proto_push = s4_valid_q && !s4_exempt_q && !(s4_hit_q && s4_listed);
+  assign s4_drop = dir_drop(s4_dir_q, s4_agent_q);
+  assign proto_push = s4_valid_q && !s4_victim_q && !s4_exempt_q && !(s4_hit_q && s4_drop.listed);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s4_valid_q <= 1'b0;
+      s4_victim_q <= 1'b0;
+      s4_hid_q <= '0;
       s4_line_q <= '0;
       s4_agent_q <= '0;
       s4_hit_q <= 1'b0;
@@ -395,29 +412,46 @@ module sph_sf_bank
       s4_dir_q <= '0;
       s4_exempt_q <= 1'b0;
       s5_valid_q <= 1'b0;
-      s5_line_q <= '0;
+      s5_victim_q <= 1'b0;
+      s5_write_q <= 1'b0;
+      s5_hid_q <= '0;
+      s5_set_q <= '0;
+      s5_tag_q <= '0;
       s5_way_q <= '0;
       s5_dir_q <= '0;
+      s5_victim_dir_q <= '0;
     end else begin
-      s4_valid_q <= s3_evict_done;
-      if (s3_evict_done) begin
+      s4_valid_q <= s3_update_done;
+      if (s3_update_done) begin
+        s4_victim_q <= s3_victim;
+        s4_hid_q <= s3_op_q.hid;
         s4_line_q <= s3_op_q.line;
         s4_agent_q <= s3_op_q.agent;
-        s4_hit_q <= hit;
-        s4_way_q <= hit_way;
-        s4_dir_q <= hit_dir;
+        s4_hit_q <= s3_victim ? named_match : hit;
+        s4_way_q <= s3_victim ? s3_op_q.way : hit_way;
+        s4_dir_q <= s3_victim ? named_dir : hit_dir;
         s4_exempt_q <= retired_in_set || shared_all_in_set;
       end
-      s5_valid_q <= s4_valid_q && s4_hit_q;
+
+      // A victim read always passes through, so that it answers even when
+      // it writes nothing
+      s5_valid_q <= s4_valid_q && (s4_hit_q || s4_victim_q);
       if (s4_valid_q) begin
-        s5_line_q <= s4_line_q;
-        s5_way_q  <= s4_way_q;
-        s5_dir_q  <= s4_new_dir;
+        s5_victim_q <= s4_victim_q;
+        s5_write_q <= s4_hit_q;
+        s5_hid_q <= s4_hid_q;
+        s5_set_q <= s4_set;
+        s5_tag_q <= s4_victim_q ? '0 : line_tag(s4_line_q);
+        s5_way_q <= s4_way_q;
+        s5_dir_q <= s4_victim_q ? '0 : s4_drop.dir;
+        s5_victim_dir_q <= s4_hit_q ? s4_dir_q : '0;
       end
     end
   end
 
-  assign evict_write_o = s5_valid_q;
+  assign evict_write_o = s5_valid_q && s5_write_q && !s5_victim_q;
+  assign victim_done_o = s5_valid_q && s5_victim_q;
+  assign victim_rsp_o = '{hid: s5_hid_q, valid: s5_write_q, dir: s5_victim_dir_q};
 
   // Protocol errors of evictions
   logic proto_empty;
@@ -426,7 +460,7 @@ module sph_sf_bank
   assign proto_event = '{
           class_: ERR_PROTOCOL,
           set: line_index(s4_line_q),
-          way: s4_way_q,
+          way: '0,
           line: s4_line_q,
           agent: s4_agent_q
       };
@@ -469,24 +503,45 @@ module sph_sf_bank
     endcase
   end
 
+  // The record names the faulty way's own line, which is unknown after a tag
+  // double error
+  sf_index_t fault_index;
+  sf_tag_t fault_tag;
+  line_addr_t fault_line;
+
+  assign fault_index = {fault_set_q, bank_t'(BANK)};
+
+  always_comb begin
+    fault_tag = '0;
+    for (int w = 0; w < SF_WAYS; w++) begin
+      if (fault_way == way_t'(w)) begin
+        fault_tag = fault_tag_q[w];
+      end
+    end
+    fault_line = {fault_tag, fault_index, slice_id_i};
+    if (fault_class == ERR_SF_TAG_DOUBLE) begin
+      fault_line = '0;
+    end
+  end
+
   assign ecc_valid_o = fault_pending;
   assign ecc_o = '{
           class_: fault_class,
-          set: line_index(fault_line_q),
+          set: fault_index,
           way: fault_way,
-          line: fault_line_q,
-          agent: fault_agent_q
+          line: fault_line,
+          agent: '0
       };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_q <= '{default: FAULT_NONE};
-      fault_line_q <= '0;
-      fault_agent_q <= '0;
+      fault_tag_q <= '0;
+      fault_set_q <= '0;
     end else if (s3_done && correct) begin
       fault_q <= fault;
-      fault_line_q <= s3_op_q.line;
-      fault_agent_q <= s3_op_q.agent;
+      fault_tag_q <= fixed_tag;
+      fault_set_q <= s3_set;
     end else if (ecc_pop_i) begin
       fault_q[fault_way] <= FAULT_NONE;
     end
@@ -513,10 +568,10 @@ module sph_sf_bank
     write_dir = '0;
     if (init_active_i) begin
       write_ways = '1;
-    end else if (s5_valid_q) begin
+    end else if (s5_valid_q && s5_write_q) begin
       write_set  = s5_set;
       write_ways = way_mask_t'(1) << s5_way_q;
-      write_tag  = line_tag(s5_line_q);
+      write_tag  = s5_tag_q;
       write_dir  = s5_dir_q;
     end else if (write_issue) begin
       write_set  = set_of(wr_head.line);
@@ -582,5 +637,7 @@ module sph_sf_bank
               rst_ni)
   `SPH_ASSERT(no_write_in_freeze_a, !(frozen && (write_issue || s5_valid_q)), clk_i, rst_ni)
   `SPH_ASSERT(result_known_a, !rsp_valid_o || !$isunknown(rsp_o), clk_i, rst_ni)
+  `SPH_ASSERT(victim_reads_reserved_way_a,
+              !(s3_update_done && s3_victim) || busy_i[s3_op_q.way], clk_i, rst_ni)
 
 endmodule

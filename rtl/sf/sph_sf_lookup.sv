@@ -4,7 +4,8 @@
 // is nonzero. Its fix syndromes are zero, so the correction XOR passes the
 // data unchanged. In the correcting pass the RAM output is held and the
 // registered syndromes of the first pass correct it. The same pass classifies
-// each way's fault and builds the repair words for the ways that are not busy.
+// each way's fault and builds the repair words for the ways that are not held
+// by a tracker or slot. A victim read looks at the one way that it names.
 module sph_sf_lookup
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -14,7 +15,9 @@ module sph_sf_lookup
     input  syndrome_t  [SF_WAYS-1:0] fix_tag_i,
     input  syndrome_t  [SF_WAYS-1:0] fix_dir_i,
     input  way_mask_t                busy_i,
+    input  way_mask_t                live_i,
     input  line_addr_t               line_i,
+    input  way_t                     named_way_i,
     input  way_mask_t                rotate_mask_i,
     output syndrome_t  [SF_WAYS-1:0] tag_syndrome_o,
     output syndrome_t  [SF_WAYS-1:0] dir_syndrome_o,
@@ -32,7 +35,10 @@ module sph_sf_lookup
     output logic                     retired_in_set_o,
     output logic                     shared_all_in_set_o,
     output way_mask_t                repair_o,
-    output sf_word_t   [SF_WAYS-1:0] repair_word_o
+    output sf_word_t   [SF_WAYS-1:0] repair_word_o,
+    output sf_tag_t    [SF_WAYS-1:0] fixed_tag_o,
+    output logic                     named_match_o,
+    output sf_dir_t                  named_dir_o
 );
 
   sf_tag_t [SF_WAYS-1:0] tag;
@@ -93,13 +99,14 @@ module sph_sf_lookup
       end
     end
 
-    // View of the way. A lost tag in a busy way matches nothing, because that
-    // way's holder rewrites it whole at completion.
+    // View of the way. A lost tag in a way held by a tracker or slot matches
+    // nothing, because the holder rewrites the way whole at completion. A
+    // done-ack entry's way is final, so it is retired like an idle one.
     always_comb begin
       tag[w]  = fixed_tag[w];
       dir[w]  = sf_dir_t'(fixed_dir[w][SF_DIR_W-1:0]);
       lost[w] = 1'b0;
-      if (tag_double[w] && busy_i[w]) begin
+      if (tag_double[w] && live_i[w]) begin
         lost[w] = 1'b1;
       end else if (tag_double[w]) begin
         dir[w] = RetiredDir;
@@ -122,8 +129,10 @@ module sph_sf_lookup
         .word_o(repair_word_o[w])
     );
 
-    assign repair_o[w] = (fault_o[w] != FAULT_NONE) && !busy_i[w];
+    assign repair_o[w] = (fault_o[w] != FAULT_NONE) && !live_i[w];
   end
+
+  assign fixed_tag_o = fixed_tag;
 
   assign syndrome_any_o = (syndrome_nonzero != '0);
 
@@ -168,6 +177,36 @@ module sph_sf_lookup
     end
   end
   assign retired_in_set_o = (retired != '0);
+
+  // Named way of a victim read. The way is reserved, so a lost tag can only
+  // have been the victim's own, and a directory field that still shows a copy
+  // is then recovered by broadcast.
+  sf_dir_t named_raw_dir;
+  logic named_tag_double;
+  logic named_dir_double;
+
+  always_comb begin
+    named_raw_dir = '0;
+    named_tag_double = 1'b0;
+    named_dir_double = 1'b0;
+    named_match_o = 1'b0;
+    for (int w = 0; w < SF_WAYS; w++) begin
+      if (named_way_i == way_t'(w)) begin
+        named_raw_dir = sf_dir_t'(fixed_dir[w][SF_DIR_W-1:0]);
+        named_tag_double = tag_double[w];
+        named_dir_double = dir_double[w];
+        named_match_o = match[w];
+      end
+    end
+    named_dir_o = named_raw_dir;
+    if (named_tag_double) begin
+      named_match_o = named_dir_double || (named_raw_dir.kind != DIR_INVALID
+          && named_raw_dir.kind != DIR_RETIRED);
+      named_dir_o = SharedAllDir;
+    end else if (named_dir_double) begin
+      named_dir_o = SharedAllDir;
+    end
+  end
 
   always_comb begin
     shared_all_in_set_o = 1'b0;

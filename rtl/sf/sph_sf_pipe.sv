@@ -1,11 +1,11 @@
 // Snoop-filter pipeline: banked lookup and update of the directory entries
 //
-// Lookups, evictions and completion writes are steered to their bank by the
-// low index bits and queued there. A bank reads all ways of a set in cycle 2,
-// compares tags and chooses ways in cycle 3, and the result register drives
-// lk_rsp_o in cycle 4. Results share one port, so at most one lookup read is
-// started per cycle over all banks. Busy-way records, the error log port and
-// the init sweep are common to the banks.
+// Lookups, evictions, victim reads and completion writes are steered to their
+// bank by the low index bits and queued there. A bank reads all ways of a set
+// in cycle 2, compares tags and chooses ways in cycle 3, and the result
+// register drives lk_rsp_o in cycle 4. Results share one port, so at most one
+// lookup read is started per cycle over all banks. Busy-way records, victim
+// answers, the error port and the init sweep are common to the banks.
 module sph_sf_pipe
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -13,6 +13,7 @@ module sph_sf_pipe
 (
     input  logic                          clk_i,
     input  logic                          rst_ni,
+    input  slice_t                        slice_id_i,
     // Lanes
     output logic                          lane_ready_o,
     input  logic                          lane_lk_valid_i,
@@ -27,6 +28,12 @@ module sph_sf_pipe
     input  logic                          wr_valid_i,
     output logic                          wr_ready_o,
     input  sf_write_t                     wr_i,
+    // Victim reads of the back-invalidation slots
+    input  logic                          vic_valid_i,
+    output logic                          vic_ready_o,
+    input  sf_victim_t                    vic_i,
+    output logic                          vic_rsp_valid_o,
+    output sf_victim_rsp_t                vic_rsp_o,
     // Results
     output logic                          lk_rsp_valid_o,
     output sf_lookup_rsp_t                lk_rsp_o,
@@ -74,9 +81,11 @@ module sph_sf_pipe
   sf_op_t lane_lk_op;
   sf_op_t lane_rmw_op;
   sf_op_t relk_op;
+  sf_op_t vic_op;
   bank_t  lane_lk_bank;
   bank_t  lane_rmw_bank;
   bank_t  relk_bank;
+  bank_t  vic_bank;
   bank_t  wr_bank;
 
   assign lane_lk_op = '{
@@ -84,21 +93,32 @@ module sph_sf_pipe
           hid: lane_lk_i.hid,
           line: lane_lk_i.line,
           alloc: lane_lk_i.alloc,
-          agent: '0
+          agent: '0,
+          way: '0
       };
   assign lane_rmw_op = '{
           kind: OP_RMW,
           hid: '0,
           line: lane_rmw_i.line,
           alloc: 1'b0,
-          agent: lane_rmw_i.agent
+          agent: lane_rmw_i.agent,
+          way: '0
       };
   assign relk_op = '{
           kind: OP_LOOKUP,
           hid: relk_i.hid,
           line: relk_i.line,
           alloc: relk_i.alloc,
-          agent: '0
+          agent: '0,
+          way: '0
+      };
+  assign vic_op = '{
+          kind: OP_VICTIM,
+          hid: vic_i.hid,
+          line: vic_i.line,
+          alloc: 1'b0,
+          agent: '0,
+          way: vic_i.way
       };
   assign lane_lk_bank = line_bank(lane_lk_i.line);
   assign lane_rmw_bank = line_bank(lane_rmw_i.line);
@@ -109,18 +129,22 @@ module sph_sf_pipe
   assign unused_flush = lane_rmw_i.flush;
   /* verilator lint_on UNUSEDSIGNAL */
   assign relk_bank = line_bank(relk_i.line);
+  assign vic_bank = line_bank(vic_i.line);
   assign wr_bank = line_bank(wr_i.line);
 
   // Queue room. Lane operations are granted two cycles ahead, so room is kept
-  // for those granted last cycle and this cycle before a relookup takes an entry.
+  // for those granted last cycle and this cycle before a relookup takes an
+  // entry. A victim read also leaves room for a relookup in the same cycle.
   logic lane_ready_q;
   logic lane_allowed_q;
   logic [SF_BANKS-1:0][OP_COUNT_W-1:0] op_count;
   logic [SF_BANKS-1:0][OP_PUSHES-1:0] push;
   logic [SF_BANKS-1:0] relk_room;
+  logic [SF_BANKS-1:0] vic_room;
   logic [SF_BANKS-1:0] lane_room;
   logic [SF_BANKS-1:0] wr_full;
   logic relk_fire;
+  logic vic_fire;
   logic wr_fire;
 
   for (genvar b = 0; b < SF_BANKS; b++) begin : g_room
@@ -129,17 +153,21 @@ module sph_sf_pipe
 
     assign reserved = (lane_allowed_q ? LANE_OPS : 0) + (lane_ready_q ? LANE_OPS : 0);
     assign relk_room[b] = int'(op_count[b]) + int'(reserved) + 1 <= int'(OP_QUEUE_DEPTH);
-    assign pushes = int'(push[b][0]) + int'(push[b][1]) + int'(push[b][2]);
+    assign vic_room[b] = int'(op_count[b]) + int'(reserved) + 2 <= int'(OP_QUEUE_DEPTH);
+    assign pushes = int'(push[b][0]) + int'(push[b][1]) + int'(push[b][2]) + int'(push[b][3]);
     assign lane_room[b] = int'(op_count[b]) + int'(pushes) + (lane_ready_q ? LANE_OPS : 0)
         + LANE_OPS <= int'(OP_QUEUE_DEPTH);
 
     assign push[b][0] = lane_rmw_valid_i && lane_rmw_bank == bank_t'(b);
     assign push[b][1] = lane_lk_valid_i && lane_lk_bank == bank_t'(b);
     assign push[b][2] = relk_fire && relk_bank == bank_t'(b);
+    assign push[b][3] = vic_fire && vic_bank == bank_t'(b);
   end
 
   assign relk_ready_o = init_done && relk_room[relk_bank];
   assign relk_fire = relk_valid_i && relk_ready_o;
+  assign vic_ready_o = init_done && vic_room[vic_bank];
+  assign vic_fire = vic_valid_i && vic_ready_o;
   assign wr_ready_o = init_done && (!wr_i.write || !wr_full[wr_bank]);
   assign wr_fire = wr_valid_i && wr_ready_o;
 
@@ -159,6 +187,7 @@ module sph_sf_pipe
   logic [SF_BANKS-1:0] query;
   bank_set_t [SF_BANKS-1:0] query_set;
   way_mask_t [SF_BANKS-1:0] busy;
+  way_mask_t [SF_BANKS-1:0] live;
   logic record_set;
   hid_t record_hid;
   bank_t record_bank;
@@ -179,24 +208,31 @@ module sph_sf_pipe
       .set_way_i       (record_way),
       .clear_valid_i   (wr_fire),
       .clear_hid_i     (wr_i.hid),
+      .handoff_i       (wr_i.write && wr_i.handoff),
+      .handoff_to_i    (wr_i.next_hid),
       .query_i         (query),
       .query_set_i     (query_set),
       .busy_o          (busy),
+      .live_o          (live),
       .clear_found_o   (clear_found),
       .clear_bank_o    (clear_bank),
       .clear_bank_set_o(clear_bank_set),
       .clear_way_o     (clear_way)
   );
 
-  // Wake: a completion write or release accepted, an eviction written, a slot ended
+  // Wake: a busy record released in the bank, an eviction written, a slot
+  // ended. A completion write with handoff set keeps its record busy, so it
+  // wakes nothing.
   logic [SF_BANKS-1:0] wake_d;
   logic [SF_BANKS-1:0] wake_q;
   logic [SF_BANKS-1:0] evict_write;
+  logic release_fire;
+
+  assign release_fire = wr_fire && !(wr_i.write && wr_i.handoff) && clear_found;
 
   always_comb begin
     for (int b = 0; b < SF_BANKS; b++) begin
-      wake_d[b] = slot_end_i || evict_write[b]
-          || (wr_fire && (wr_bank == bank_t'(b) || (clear_found && clear_bank == bank_t'(b))));
+      wake_d[b] = slot_end_i || evict_write[b] || (release_fire && clear_bank == bank_t'(b));
     end
   end
 
@@ -282,6 +318,8 @@ module sph_sf_pipe
   err_event_t [SF_BANKS-1:0] ecc_event;
   logic [ERR_SOURCES-1:0] err_grant;
   logic [SF_BANKS-1:0] inj_apply;
+  logic [SF_BANKS-1:0] victim_done;
+  sf_victim_rsp_t [SF_BANKS-1:0] victim_rsp;
 
   for (genvar b = 0; b < SF_BANKS; b++) begin : g_bank
     sph_sf_bank #(
@@ -289,10 +327,11 @@ module sph_sf_pipe
     ) u_bank (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
+        .slice_id_i       (slice_id_i),
         .init_active_i    (init_active),
         .init_set_i       (init_set),
         .push_i           (push[b]),
-        .push_op_i        ({relk_op, lane_lk_op, lane_rmw_op}),
+        .push_op_i        ({vic_op, relk_op, lane_lk_op, lane_rmw_op}),
         .op_count_o       (op_count[b]),
         .wr_push_i        (wr_fire && wr_i.write && wr_bank == bank_t'(b)),
         .wr_i             (wr_i),
@@ -305,6 +344,7 @@ module sph_sf_pipe
         .query_o          (query[b]),
         .query_set_o      (query_set[b]),
         .busy_i           (busy[b]),
+        .live_i           (live[b]),
         .rsp_valid_o      (rsp_valid[b]),
         .rsp_o            (rsp[b]),
         .rsp_reserve_o    (rsp_reserve[b]),
@@ -313,6 +353,8 @@ module sph_sf_pipe
         .wake_i           (wake_q[b]),
         .wake_next_i      (wake_d[b]),
         .evict_write_o    (evict_write[b]),
+        .victim_done_o    (victim_done[b]),
+        .victim_rsp_o     (victim_rsp[b]),
         .proto_valid_o    (proto_valid[b]),
         .proto_o          (proto_event[b]),
         .proto_pop_i      (err_grant[b]),
@@ -371,6 +413,101 @@ module sph_sf_pipe
   assign lk_rsp_valid_o = rsp_valid_q;
   assign lk_rsp_o = rsp_q;
   assign lk_rsp_hit_reserved_o = hit_reserved_q;
+
+  // Victim answers, one entry per slot from acceptance to answer. An answer
+  // is taken from the entry in the cycle after the invalidating write.
+  typedef struct packed {
+    logic      outstanding;
+    logic      done;
+    bank_t     bank;
+    bank_set_t set;
+    way_t      way;
+    logic      valid;
+    sf_dir_t   dir;
+  } victim_entry_t;
+
+  victim_entry_t [NUM_BI_SLOTS-1:0] victim_q;
+  logic [NUM_BI_SLOTS-1:0] victim_ready;
+  logic [NUM_BI_SLOTS-1:0] victim_grant;
+  logic victim_any;
+
+  function automatic slot_t slot_of(hid_t hid);
+    return slot_t'(hid - hid_t'(SLOT_HID_BASE));
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_q <= '0;
+    end else begin
+      for (int slot = 0; slot < NUM_BI_SLOTS; slot++) begin
+        if (victim_grant[slot]) begin
+          victim_q[slot].outstanding <= 1'b0;
+          victim_q[slot].done <= 1'b0;
+        end
+        if (vic_fire && slot_of(vic_i.hid) == slot_t'(slot)) begin
+          victim_q[slot] <= '{
+              outstanding: 1'b1,
+              done: 1'b0,
+              bank: vic_bank,
+              set: line_bank_set(vic_i.line),
+              way: vic_i.way,
+              valid: 1'b0,
+              dir: '0
+          };
+        end
+        for (int b = 0; b < SF_BANKS; b++) begin
+          if (victim_done[b] && slot_of(victim_rsp[b].hid) == slot_t'(slot)) begin
+            victim_q[slot].done <= 1'b1;
+            victim_q[slot].valid <= victim_rsp[b].valid;
+            victim_q[slot].dir <= victim_rsp[b].dir;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < NUM_BI_SLOTS; slot++) begin : g_victim_ready
+    assign victim_ready[slot] = victim_q[slot].done;
+  end
+
+  sph_rr_arb #(
+      .N(NUM_BI_SLOTS)
+  ) u_victim_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (victim_ready),
+      .update_i     (1'b1),
+      .grant_o      (victim_grant),
+      .grant_index_o(),
+      .grant_valid_o(victim_any)
+  );
+
+  always_comb begin
+    vic_rsp_o = '0;
+    for (int slot = 0; slot < NUM_BI_SLOTS; slot++) begin
+      if (victim_grant[slot]) begin
+        vic_rsp_o.hid = hid_t'(SLOT_HID_BASE + slot);
+        vic_rsp_o.valid = victim_q[slot].valid;
+        vic_rsp_o.dir = victim_q[slot].dir;
+      end
+    end
+  end
+
+  assign vic_rsp_valid_o = victim_any;
+
+  // A completion write must not reach a way before its victim read has
+  // written it invalid
+  logic write_to_open_victim;
+
+  always_comb begin
+    write_to_open_victim = 1'b0;
+    for (int slot = 0; slot < NUM_BI_SLOTS; slot++) begin
+      if (victim_q[slot].outstanding && !victim_q[slot].done && victim_q[slot].bank == wr_bank
+          && victim_q[slot].set == line_bank_set(wr_i.line) && victim_q[slot].way == wr_i.way) begin
+        write_to_open_victim = 1'b1;
+      end
+    end
+  end
 
   // Error port
   logic [ERR_SOURCES-1:0] err_request;
@@ -436,5 +573,82 @@ module sph_sf_pipe
   `SPH_ASSERT_STABLE(inj_stable_a, inj_valid_i, inj_ready_o, inj_i, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(rsp_valid_known_a, lk_rsp_valid_o, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(err_valid_known_a, err_valid_o, clk_i, rst_ni)
+  `SPH_ASSERT_KNOWN(vic_rsp_valid_known_a, vic_rsp_valid_o, clk_i, rst_ni)
+  `SPH_ASSERT_STABLE(vic_stable_a, vic_valid_i, vic_ready_o, vic_i, clk_i, rst_ni)
+  `SPH_ASSERT(vic_from_slot_a, !vic_valid_i || hid_is_slot(vic_i.hid), clk_i, rst_ni)
+  `SPH_ASSERT(vic_one_per_slot_a, !vic_fire || !victim_q[slot_of(vic_i.hid)].outstanding, clk_i,
+              rst_ni)
+  `SPH_ASSERT(no_write_to_open_victim_a, !(wr_fire && wr_i.write && write_to_open_victim), clk_i,
+              rst_ni)
+  `SPH_ASSERT(handoff_with_write_a, !(wr_valid_i && wr_i.handoff) || wr_i.write, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Result-slot fairness. Counting the cycles that do not follow a replay
+  // read, the lane never loses two in a row, and neither do the queued
+  // lookups of the other banks. A bank whose lookup read waits without a
+  // break is passed over by at most 2 * SF_BANKS grants: once as a lane
+  // lookup, then SF_BANKS - 1 round-robin turns with a lane grant before
+  // each, and one more lane grant.
+  localparam int unsigned LOOKUP_PASS_LIMIT = 2 * SF_BANKS;
+  // A bank whose replay waits without a break is passed over by at most
+  // SF_BANKS - 1 replay grants, and the bank that took the last replay grant
+  // loses every tie for the next one.
+  localparam int unsigned REPLAY_PASS_LIMIT = SF_BANKS - 1;
+
+  logic lookup_granting;
+  logic lane_loses;
+  logic others_lose;
+  logic lane_lost_q;
+  logic others_lost_q;
+  logic [SF_BANKS-1:0] last_replay_q;
+  int unsigned lookup_passed_q[SF_BANKS];
+  int unsigned replay_passed_q[SF_BANKS];
+
+  assign lookup_granting = lookup_grant != '0;
+  assign lane_loses = lookup_granting && lookup_req_lane != '0 && !lane_first;
+  assign others_lose = lookup_granting && other_valid && lane_first;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_lost_q <= 1'b0;
+      others_lost_q <= 1'b0;
+      last_replay_q <= '0;
+      for (int b = 0; b < SF_BANKS; b++) begin
+        lookup_passed_q[b] <= 0;
+        replay_passed_q[b] <= 0;
+      end
+    end else begin
+      if (!replay_issued_q) begin
+        lane_lost_q <= lane_loses;
+        others_lost_q <= others_lose;
+      end
+      if (replay_valid) begin
+        last_replay_q <= replay_grant;
+      end
+      for (int b = 0; b < SF_BANKS; b++) begin
+        if (!lookup_req[b] || lookup_grant[b]) begin
+          lookup_passed_q[b] <= 0;
+        end else if (lookup_granting) begin
+          lookup_passed_q[b] <= lookup_passed_q[b] + 1;
+        end
+        if (!replay_req[b] || replay_grant[b]) begin
+          replay_passed_q[b] <= 0;
+        end else if (replay_valid) begin
+          replay_passed_q[b] <= replay_passed_q[b] + 1;
+        end
+      end
+    end
+  end
+
+  `SPH_ASSERT(lane_not_passed_twice_a, !(lane_loses && lane_lost_q), clk_i, rst_ni)
+  `SPH_ASSERT(others_not_passed_twice_a, !(others_lose && others_lost_q), clk_i, rst_ni)
+  `SPH_ASSERT(replay_tie_to_other_bank_a,
+              $countones(replay_req) < 2 || (replay_grant & last_replay_q) == '0, clk_i, rst_ni)
+
+  for (genvar b = 0; b < SF_BANKS; b++) begin : g_fairness
+    `SPH_ASSERT(lookup_pass_limit_a, lookup_passed_q[b] <= LOOKUP_PASS_LIMIT, clk_i, rst_ni)
+    `SPH_ASSERT(replay_pass_limit_a, replay_passed_q[b] <= REPLAY_PASS_LIMIT, clk_i, rst_ni)
+  end
+`endif
 
 endmodule

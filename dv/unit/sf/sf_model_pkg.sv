@@ -4,8 +4,8 @@
 // an unresolved lookup may or may not have seen. A lookup result is legal if
 // it is legal for the set as read at some cycle between its acceptance and
 // two cycles before the result. Operations that travel through the bank
-// queue (lookups and evictions) are applied in acceptance order, and
-// completion writes and releases take effect for reads in later cycles.
+// queue (lookups, evictions and victim reads) are applied in acceptance order,
+// and completion writes and releases take effect for reads in later cycles.
 package sf_model_pkg;
 
   import sph_cfg_pkg::*;
@@ -16,8 +16,12 @@ package sf_model_pkg;
     EV_RELEASE,
     EV_RECORD,
     EV_EVICT,
+    EV_VICTIM,
     EV_READ
   } event_kind_e;
+
+  // Slice number of the slice under test, for rebuilt line addresses
+  slice_t slice_id;
 
   // Fault of one code word: 0 none, 1 single, 2 double
   class SetState;
@@ -62,6 +66,16 @@ package sf_model_pkg;
       return 1'b0;
     endfunction
 
+    // Held by a tracker or slot. A done-ack entry's way is final.
+    function bit live(int way);
+      for (int h = 0; h < DONE_ACK_HID_BASE; h++) begin
+        if (record_valid[h] && record_way[h] == way) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
     function bit valid(int way);
       return dir[way].kind != DIR_INVALID && dir[way].kind != DIR_RETIRED;
     endfunction
@@ -91,6 +105,11 @@ package sf_model_pkg;
 
   class Event;
     event_kind_e kind;
+    bit handoff;
+    int next_hid;
+    bit applied;
+    bit expect_valid;
+    sf_dir_t expect_dir;
     longint time_;
     longint seq;
     int hid;
@@ -141,9 +160,9 @@ package sf_model_pkg;
       last_result = 0;
     endfunction
 
-    // Faults seen by a read: classified, and repaired in ways that are not busy
-    function void read_faults(SetState state, bit commit, line_addr_t line, agent_t agent,
-                              bit optional = 1'b0);
+    // Faults seen by a read: classified, and repaired in ways that are not held
+    // by a tracker or slot. The record names the way's own line.
+    function void read_faults(SetState state, bit commit, bit optional = 1'b0);
       for (int w = 0; w < SF_WAYS; w++) begin
         if (state.tag_fault[w] != 0 || state.dir_fault[w] != 0) begin
           if (commit) begin
@@ -152,16 +171,16 @@ package sf_model_pkg;
                 (state.dir_fault[w] == 2) ? ERR_SF_DIR_DOUBLE : ERR_SF_SINGLE;
             e.set = index;
             e.way = way_t'(w);
-            e.line = line;
-            e.agent = agent;
+            e.line = (state.tag_fault[w] == 2) ? '0 : {state.tag[w], index, slice_id};
+            e.agent = '0;
             e.optional = optional;
             expected.push_back(e);
             if (trace) begin
-              $display("model: expect class %0d set %0d way %0d busy %b", e.class_, index, w,
-                       state.busy(w));
+              $display("model: expect class %0d set %0d way %0d busy %b line %h optional %b",
+                       e.class_, index, w, state.busy(w), e.line, optional);
             end
           end
-          if (!state.busy(w)) begin
+          if (!state.live(w)) begin
             if (state.tag_fault[w] == 2) begin
               state.tag[w] = '0;
               state.dir[w] = RETIRED_DIR;
@@ -193,6 +212,10 @@ package sf_model_pkg;
             state.tag_fault[e.way] = e.tag_fault;
             state.dir_fault[e.way] = e.dir_fault;
           end
+          if (e.handoff && state.record_valid[e.hid]) begin
+            state.record_valid[e.next_hid] = 1'b1;
+            state.record_way[e.next_hid] = state.record_way[e.hid];
+          end
           state.record_valid[e.hid] = 1'b0;
         end
         EV_RELEASE: state.record_valid[e.hid] = 1'b0;
@@ -200,8 +223,9 @@ package sf_model_pkg;
           state.record_valid[e.hid] = 1'b1;
           state.record_way[e.hid]   = e.way;
         end
-        EV_READ: read_faults(state, commit, e.line, '0, e.optional);
+        EV_READ: read_faults(state, commit, e.optional);
         EV_EVICT: evict(state, e, commit);
+        EV_VICTIM: victim(state, e, commit);
         default: ;
       endcase
     endfunction
@@ -211,7 +235,7 @@ package sf_model_pkg;
       bit exempt;
       bit listed;
       dir_live_t live;
-      read_faults(state, commit, e.line, e.agent);
+      read_faults(state, commit);
       way = -1;
       exempt = 1'b0;
       for (int w = 0; w < SF_WAYS; w++) begin
@@ -239,12 +263,66 @@ package sf_model_pkg;
       end
     endfunction
 
+    // The named way as a victim read sees it. The way is reserved, so a lost
+    // tag can only be the victim's, and a field that still shows a copy is
+    // answered as shared by all.
+    function void named_view(SetState state, Event e, output bit match, output sf_dir_t dir);
+      int w;
+      w = e.way;
+      if (state.tag_fault[w] == 2) begin
+        match = state.dir_fault[w] == 2 || state.valid(w);
+        dir = SHARED_ALL_DIR;
+      end else begin
+        dir = (state.dir_fault[w] == 2) ? SHARED_ALL_DIR : state.dir[w];
+        match = dir.kind != DIR_INVALID && dir.kind != DIR_RETIRED && state.tag[w] == e.tag;
+      end
+      if (!match) dir = '0;
+    endfunction
+
+    function void victim(SetState state, Event e, bit commit);
+      bit match;
+      sf_dir_t dir;
+      named_view(state, e, match, dir);
+      read_faults(state, commit);
+      if (commit) begin
+        e.applied = 1'b1;
+        e.expect_valid = match;
+        e.expect_dir = dir;
+      end
+      if (match) begin
+        state.tag[e.way] = '0;
+        state.dir[e.way] = '0;
+        state.tag_fault[e.way] = e.tag_fault;
+        state.dir_fault[e.way] = e.dir_fault;
+      end
+    endfunction
+
+    // Expected answer of a victim read, from the state just before it
+    function void victim_expect(Event e, output bit match, output sf_dir_t dir);
+      SetState state;
+      if (e.applied) begin
+        match = e.expect_valid;
+        dir = e.expect_dir;
+        return;
+      end
+      state = base.copy();
+      foreach (log[i]) begin
+        if (log[i] == e) break;
+        apply(state, log[i], 1'b0);
+      end
+      named_view(state, e, match, dir);
+    endfunction
+
     // State after every logged event, for picking evictions and final checks
     function SetState latest();
       SetState state;
       state = base.copy();
       foreach (log[i]) apply(state, log[i], 1'b0);
       return state;
+    endfunction
+
+    function bit queued(Event e);
+      return e.kind == EV_EVICT || e.kind == EV_VICTIM;
     endfunction
 
     function void fold();
@@ -257,7 +335,7 @@ package sf_model_pkg;
         if (pending[i].seq < min_seq) min_seq = pending[i].seq;
       end
       while (log.size() > 0) begin
-        if (log[0].kind == EV_EVICT ? (log[0].seq >= min_seq) : (log[0].time_ >= min_accept)) begin
+        if (queued(log[0]) ? (log[0].seq >= min_seq) : (log[0].time_ >= min_accept)) begin
           break;
         end
         apply(base, log[0], 1'b1);
@@ -270,16 +348,19 @@ package sf_model_pkg;
       SetState state;
       state = base.copy();
       foreach (log[i]) begin
-        if (log[i].kind == EV_EVICT ? (log[i].seq < lookup.seq) : (log[i].time_ < read_cycle)) begin
+        if (queued(log[i]) ? (log[i].seq < lookup.seq) : (log[i].time_ < read_cycle)) begin
           apply(state, log[i], 1'b0);
         end
       end
       return state;
     endfunction
 
-    // Legality of one result against one state; an empty string is legal
+    // Legality of one result against one state; an empty string is legal.
+    // A victim is an invalid way, else a way with no owner, else any way that
+    // is not busy, and among those allowed it is the first one above the last
+    // victim of the bank (last_victim), wrapping around.
     function string judge(Lookup lookup, SetState read_state, sf_lookup_rsp_t rsp, bit hit_reserved,
-                          output bit faults_seen);
+                          int last_victim, output bit faults_seen);
       SetState state;
       bit lost[SF_WAYS];
       int hit_way;
@@ -292,18 +373,18 @@ package sf_model_pkg;
       state = read_state.copy();
       faults_seen = has_faults(state);
       for (int w = 0; w < SF_WAYS; w++) begin
-        lost[w] = state.busy(w) && state.tag_fault[w] == 2;
-        view[w] = (state.busy(w) && state.tag_fault[w] != 2 && state.dir_fault[w] == 2) ?
+        lost[w] = state.live(w) && state.tag_fault[w] == 2;
+        view[w] = (state.live(w) && state.tag_fault[w] != 2 && state.dir_fault[w] == 2) ?
             SHARED_ALL_DIR : state.dir[w];
       end
-      read_faults(state, 1'b0, lookup.line, '0);
+      read_faults(state, 1'b0);
       hit_way = -1;
       any_free = 1'b0;
       any_candidate = 1'b0;
       any_no_owner = 1'b0;
       retired = 1'b0;
       for (int w = 0; w < SF_WAYS; w++) begin
-        if (!lost[w] && !state.busy(w)) view[w] = state.dir[w];
+        if (!lost[w] && !state.live(w)) view[w] = state.dir[w];
         if (!lost[w] && view[w].kind == DIR_RETIRED) retired = 1'b1;
         if (!lost[w] && view[w].kind != DIR_INVALID && view[w].kind != DIR_RETIRED) begin
           if (state.tag[w] == line_tag(lookup.line)) begin
@@ -346,9 +427,22 @@ package sf_model_pkg;
         return "";
       end
       if (any_candidate) begin
+        int expected_way;
+        expected_way = -1;
+        for (int step = 1; step <= SF_WAYS; step++) begin
+          int w;
+          w = (last_victim + step + SF_WAYS) % SF_WAYS;
+          if (expected_way < 0 && !lost[w] && !state.busy(w) && state.valid(w)
+              && (!any_no_owner || !view[w].owner_valid)) begin
+            expected_way = w;
+          end
+        end
         if (!rsp.need_victim || rsp.park) return "expected a victim";
         if (lost[way] || state.busy(way) || !state.valid(way)) return "victim way not allowed";
         if (any_no_owner && view[way].owner_valid) return "victim has an owner";
+        if (way != expected_way) begin
+          return $sformatf("victim way %0d, expected %0d after %0d", way, expected_way, last_victim);
+        end
         if (rsp.victim.tag != state.tag[way] || rsp.victim.dir != view[way]) begin
           return $sformatf(
               "victim entry differs: expected %h %h got %h %h",

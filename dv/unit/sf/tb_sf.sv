@@ -53,10 +53,22 @@ module tb_sf;
   logic inj_valid;
   logic inj_ready;
   sf_inject_t inj;
+  slice_t slice_id;
+  logic vic_valid;
+  logic vic_ready;
+  sf_victim_t vic;
+  logic vic_rsp_valid;
+  sf_victim_rsp_t vic_rsp;
 
   sph_sf_pipe u_dut (
       .clk_i                (clk),
       .rst_ni               (rst_n),
+      .slice_id_i           (slice_id),
+      .vic_valid_i          (vic_valid),
+      .vic_ready_o          (vic_ready),
+      .vic_i                (vic),
+      .vic_rsp_valid_o      (vic_rsp_valid),
+      .vic_rsp_o            (vic_rsp),
       .lane_ready_o         (lane_ready),
       .lane_lk_valid_i      (lane_lk_valid),
       .lane_lk_i            (lane_lk),
@@ -86,13 +98,13 @@ module tb_sf;
   sf_index_t pool_index[POOL_SETS];
   line_addr_t pool_line[POOL_LINES];
   int line_holder[POOL_LINES];
+  bit evict_pending[POOL_LINES];
   int failures;
 
   function automatic line_addr_t make_line(sf_index_t index, sf_tag_t tag);
     line_addr_t line;
     line = '0;
-    line[SLICE_BITS+:SF_INDEX_W] = index;
-    line[LINE_ADDR_W-1-:SF_TAG_W] = tag;
+    line = {tag, index, slice_id};
     return line;
   endfunction
 
@@ -101,6 +113,10 @@ module tb_sf;
       if (pool_index[s] == line_index(line)) return s;
     end
     return -1;
+  endfunction
+
+  function automatic int set_bank(int set);
+    return int'(pool_index[set]) % SF_BANKS;
   endfunction
 
   function automatic int pool_of_line(line_addr_t line);
@@ -125,9 +141,13 @@ module tb_sf;
   int knob_stall_pct;
   int knob_hold_max;
   int knob_alloc_pct;
+  int knob_handoff_pct;
+  int knob_victim_evict_pct;
   bit traffic_on;
   bit trace;
   bit inject_on;
+  bit force_inject;
+  bit hold_forever;
 
   // Tracker and slot state
   typedef enum int {
@@ -137,7 +157,10 @@ module tb_sf;
     H_PARKED,
     H_WAIT_SLOT,
     H_WRITING,
-    H_REGIVE
+    H_REGIVE,
+    H_VICTIM,
+    H_RECALL,
+    H_DONE_ACK
   } home_state_e;
 
   home_state_e state[NUM_HOME_IDS];
@@ -171,10 +194,29 @@ module tb_sf;
   int hot_set;
   bit set_retired[POOL_SETS];
   longint inj_raised;
+  longint inj_deadline;
+  // Injection into the invalidating write of the victim read being offered
+  bit vic_inject;
+  sf_inject_t vic_injection;
+  int vic_tag_fault;
+  int vic_dir_fault;
   longint last_latency;
 
   Lookup outstanding[NUM_HOME_IDS];
   err_event_t seen_errors[$];
+
+  // Victim reads, the open one of each slot, and the last victim way of each bank
+  sf_victim_t vic_queue[$];
+  Event victim_event[NUM_HOME_IDS];
+  int last_victim[SF_BANKS];
+
+  // Wakes: those that must come next cycle, and the last eviction per bank,
+  // whose write may wake its bank at a time the testbench does not know
+  bit wake_due[SF_BANKS];
+  longint wake_cycle[SF_BANKS];
+  longint last_bank_evict[SF_BANKS];
+  bit slot_end_pending;
+  longint slot_end_at;
 
   // Counters for the report
   int count_lookups;
@@ -188,10 +230,22 @@ module tb_sf;
   int count_wake_seen;
   int count_injections;
   int count_replays;
+  int count_victim_reads;
+  int count_victim_hits;
+  int count_handoffs;
+  int count_done_ack_releases;
+  int count_rotations;
 
   // Helpers
   function automatic int free_slot();
-    for (int h = NUM_TRACKERS; h < NUM_HOME_IDS; h++) begin
+    for (int h = SLOT_HID_BASE; h < DONE_ACK_HID_BASE; h++) begin
+      if (state[h] == H_IDLE) return h;
+    end
+    return -1;
+  endfunction
+
+  function automatic int free_done_ack();
+    for (int h = DONE_ACK_HID_BASE; h < NUM_HOME_IDS; h++) begin
       if (state[h] == H_IDLE) return h;
     end
     return -1;
@@ -261,11 +315,14 @@ module tb_sf;
   endfunction
 
   function automatic void queue_write(int hid, bit write, int line, int way, sf_dir_t dir,
-                                      bit inject);
+                                      bit inject, int handoff_to = -1);
     write_item_t item;
     int set;
+    item.entry = '0;
     item.entry.hid = hid_t'(hid);
     item.entry.write = write;
+    item.entry.handoff = handoff_to >= 0;
+    item.entry.next_hid = hid_t'(handoff_to >= 0 ? handoff_to : 0);
     item.entry.line = pool_line[line];
     item.entry.way = way_t'(way);
     item.entry.dir = dir;
@@ -276,9 +333,8 @@ module tb_sf;
     set = set_of_line(pool_line[line]);
     // No injection while an eviction of the set may still be on its way, because
     // its read could fall either side of the faulty write
-    if (inject && write && inject_on && cycle - last_evict[set] > 200 && $urandom_range(
-            99
-        ) < 40) begin
+    if (inject && write && (force_inject || inject_on && cycle - last_evict[set] > 200
+        && $urandom_range(99) < 40)) begin
       item.injected = 1'b1;
       item.injection =
           random_injection(pool_index[set], way, set_retired[set], item.tag_fault, item.dir_fault);
@@ -290,7 +346,8 @@ module tb_sf;
 
   // Flip mask: single or double error in the tag or the directory code word
   function automatic sf_inject_t random_injection(sf_index_t set, int way, bit no_tag_double,
-                                                  output int tag_fault, output int dir_fault);
+                                                  output int tag_fault, output int dir_fault,
+                                                  input bit no_dir_double = 1'b0);
     sf_inject_t injection;
     int kind;
     int first;
@@ -314,7 +371,7 @@ module tb_sf;
       first = $urandom_range(COLUMN_W - 1);
       injection.flip[COLUMN_W+first] = 1'b1;
       dir_fault = 1;
-      if (kind == 3) begin
+      if (kind == 3 && !no_dir_double) begin
         do second = $urandom_range(COLUMN_W - 1); while (second == first);
         injection.flip[COLUMN_W+second] = 1'b1;
         dir_fault = 2;
@@ -337,6 +394,7 @@ module tb_sf;
     bit clean_legal;
     longint chosen;
     int hid;
+    int bank;
 
     hid = int'(lk_rsp.hid);
     if (trace) begin
@@ -368,7 +426,7 @@ module tb_sf;
       first = (lookup.accept > model.last_result) ? lookup.accept : model.last_result;
       points.push_back(first);
       foreach (model.log[i]) begin
-        if (model.log[i].kind != EV_EVICT && model.log[i].time_ + 1 > first
+        if (!model.queued(model.log[i]) && model.log[i].time_ + 1 > first
             && model.log[i].time_ + 1 <= cycle - 2) begin
           points.push_back(model.log[i].time_ + 1);
         end
@@ -382,10 +440,11 @@ module tb_sf;
     clean_legal = 1'b0;
     first_verdict = "";
     chosen = points[points.size()-1];
+    bank = int'(line_bank(lookup.line));
     foreach (points[p]) begin
       if (!lk_rsp.wake_seen && p != points.size() - 1) continue;
       verdict = model.judge(lookup, model.state_at(lookup, points[p]), lk_rsp, lk_rsp_hit_reserved,
-                            faults_seen);
+                            last_victim[bank], faults_seen);
       if (verdict == "") begin
         if (!faults_seen) clean_legal = 1'b1;
         if (!legal || (faults_seen && !any_faults)) begin
@@ -419,6 +478,17 @@ module tb_sf;
       end
     end
 
+    // A wake of the bank from the read to the result must be reported. The
+    // read is two cycles before the result, or three when every legal read
+    // saw a fault and the lookup was replayed.
+    if (!lk_rsp.wake_seen && wake_cycle[bank] >= cycle - ((legal && !clean_legal) ? 3 : 2)) begin
+      fail($sformatf("home id %0d: wake at %0d not reported", hid, wake_cycle[bank]));
+    end
+    if (lk_rsp.need_victim) begin
+      if (last_victim[bank] >= 0 && int'(lk_rsp.way) <= last_victim[bank]) count_rotations++;
+      last_victim[bank] = int'(lk_rsp.way);
+    end
+
     // Effects on the model
     // The read's repairs go where the read was
     if (any_faults) begin
@@ -431,12 +501,25 @@ module tb_sf;
       e.optional = clean_legal;
       position = 0;
       foreach (model.log[i]) begin
-        if (model.log[i].kind == EV_EVICT ? (model.log[i].seq < lookup.seq)
+        if (model.queued(model.log[i]) ? (model.log[i].seq < lookup.seq)
             : (model.log[i].time_ < chosen)) begin
           position = i + 1;
         end
       end
-      model.log.insert(position, e);
+      // Queued operations behind the lookup read after it, so any of them
+      // logged ahead of that point move behind the read
+      begin
+        Event later[$];
+        for (int i = position - 1; i >= 0; i--) begin
+          if (model.queued(model.log[i]) && model.log[i].seq > lookup.seq) begin
+            later.push_front(model.log[i]);
+            model.log.delete(i);
+            position--;
+          end
+        end
+        model.log.insert(position, e);
+        foreach (later[i]) model.log.insert(position + 1 + i, later[i]);
+      end
       count_replays++;
     end
     if (lk_rsp.hit || lk_rsp.need_victim || (lookup.alloc && !lk_rsp.park)) begin
@@ -464,23 +547,13 @@ module tb_sf;
     react(hid, set);
   endtask
 
-  // What a tracker or slot does with its result
+  // What a tracker does with its result
   task automatic react(int hid, int set);
     home_way[hid] = int'(lk_rsp.way);
     home_hit[hid] = lk_rsp.hit;
     home_dir[hid] = lk_rsp.dir;
     if (hid >= NUM_TRACKERS) begin
-      // Slot: invalidate the victim way it read, then hand the way to the requester
-      int requester;
-      requester = home_partner[hid];
-      if (lk_rsp.hit) begin
-        queue_write(hid, 1'b1, home_line[hid], home_way[hid], '0, 1'b1);
-      end else begin
-        line_holder[home_line[hid]] = -1;
-        state[hid] = H_IDLE;
-        state[requester] = H_HOLD;
-        home_timer[requester] = $urandom_range(knob_hold_max);
-      end
+      fail($sformatf("lookup result for home id %0d, which is not a tracker", hid));
       return;
     end
 
@@ -508,11 +581,31 @@ module tb_sf;
         home_timer[hid] = -1;
         return;
       end
+      // The slot claims the victim line and reads the way the requester holds
       line_holder[victim_line] = slot;
       home_partner[slot] = hid;
       home_line[slot] = victim_line;
+      home_way[slot] = home_way[hid];
       state[hid] = H_WAIT_SLOT;
-      start_lookup(slot, victim_line, 1'b0);
+      state[slot] = H_VICTIM;
+      // Sometimes a holder's eviction of the victim passed the hazard unit
+      // just before the claim, so the read finds the entry edited or emptied
+      if (!inject_on && !force_inject && $urandom_range(99) < knob_victim_evict_pct) begin
+        dir_live_t live;
+        sf_rmw_t rmw;
+        live = dir_decode(lk_rsp.victim.dir);
+        rmw.line = pool_line[victim_line];
+        rmw.flush = 1'b0;
+        rmw.agent = live.owner;
+        if (!live.owner_valid) begin
+          for (int a = NUM_AGENTS - 1; a >= 0; a--) begin
+            if (live.sharers[a]) rmw.agent = agent_t'(a);
+          end
+        end
+        evict_pending[victim_line] = 1'b1;
+        evict_queue.push_back(rmw);
+      end
+      vic_queue.push_back('{hid: hid_t'(slot), line: pool_line[victim_line], way: lk_rsp.way});
       return;
     end
 
@@ -535,6 +628,18 @@ module tb_sf;
     end
     write = $urandom_range(99) >= knob_release_pct;
     dir   = random_dir(home_dir[hid], home_hit[hid] && home_dir[hid].kind != DIR_SHARED_ALL);
+    if (write && $urandom_range(99) < knob_handoff_pct) begin
+      int entry;
+      entry = free_done_ack();
+      if (entry >= 0) begin
+        // The done-ack entry takes the line and the record with the write
+        state[entry] = H_WRITING;
+        home_line[entry] = home_line[hid];
+        home_way[entry] = home_way[hid];
+        queue_write(hid, 1'b1, home_line[hid], home_way[hid], dir, 1'b1, entry);
+        return;
+      end
+    end
     queue_write(hid, write, home_line[hid], home_way[hid], dir, 1'b1);
   endfunction
 
@@ -555,6 +660,8 @@ module tb_sf;
     e.tag = line_tag(entry.line);
     e.dir = entry.dir;
     e.write = entry.write;
+    e.handoff = entry.handoff;
+    e.next_hid = int'(entry.next_hid);
     e.tag_fault = item.tag_fault;
     e.dir_fault = item.dir_fault;
     if (trace) begin
@@ -567,18 +674,33 @@ module tb_sf;
     end
     sets[set].log.push_back(e);
     sets[set].fold();
+
+    // A record given back wakes its bank, and a hand-off does not
+    if (home_record[hid] && !(entry.write && entry.handoff)) begin
+      wake_due[set_bank(home_record_set[hid])] = 1'b1;
+    end
+    if (entry.write && entry.handoff) begin
+      int next;
+      next = int'(entry.next_hid);
+      home_record[next] = home_record[hid];
+      home_record_set[next] = home_record_set[hid];
+      state[next] = H_DONE_ACK;
+      home_timer[next] = $urandom_range(knob_hold_max);
+      line_holder[home_line[hid]] = next;
+      home_record[hid] = 1'b0;
+      state[hid] = H_IDLE;
+      count_handoffs++;
+      count_writes++;
+      return;
+    end
     home_record[hid] = 1'b0;
     if (entry.write) count_writes++;
     else count_releases++;
 
-    if (hid >= NUM_TRACKERS) begin
-      int requester;
-      requester = home_partner[hid];
-      line_holder[home_line[hid]] = -1;
+    if (hid >= DONE_ACK_HID_BASE) begin
+      line_holder[home_line[hid]] = evict_pending[home_line[hid]] ? EVICT_HOLDER : -1;
       state[hid] = H_IDLE;
-      state[requester] = H_HOLD;
-      home_timer[requester] = $urandom_range(knob_hold_max);
-      home_hit[requester] = 1'b0;
+      count_done_ack_releases++;
       return;
     end
     if (home_timer[hid] == -1 && !entry.write) begin
@@ -604,7 +726,9 @@ module tb_sf;
     SetState latest;
     sf_rmw_t rmw;
     line = pick_line();
-    if (line_holder[line] != -1) return;
+    // A line whose record is with a done-ack entry is idle for evictions
+    if (evict_pending[line]) return;
+    if (line_holder[line] != -1 && !(line_holder[line] >= DONE_ACK_HID_BASE)) return;
     set = set_of_line(pool_line[line]);
     latest = sets[set].latest();
     // An eviction near a faulty entry could be read either side of the repair
@@ -644,16 +768,17 @@ module tb_sf;
   // The eviction owns its line from here until the lane takes it, as it would
   // in the hazard unit
   function automatic void queue_evict(int line, sf_rmw_t rmw);
-    line_holder[line] = EVICT_HOLDER;
+    if (line_holder[line] == -1) line_holder[line] = EVICT_HOLDER;
+    evict_pending[line] = 1'b1;
     evict_queue.push_back(rmw);
   endfunction
 
   // Port drivers and the cycle loop
   bit lane_ready_prev;
   bit relk_fire;
+  bit vic_fire;
   bit wr_fire;
   bit inj_fire;
-  longint wake_cycle[SF_BANKS];
 
   int hold_set;
 
@@ -666,14 +791,9 @@ module tb_sf;
     for (int b = 0; b < SF_BANKS; b++) begin
       if (wake[b]) wake_cycle[b] = cycle;
     end
-    if (lk_rsp_valid) begin
-      if (!lk_rsp.wake_seen && outstanding[int'(lk_rsp.hid)] != null) begin
-        int bank;
-        bank = int'(line_bank(outstanding[int'(lk_rsp.hid)].line));
-        if (wake_cycle[bank] >= cycle - 1) fail("wake in the result window not reported");
-      end
-      take_result();
-    end
+    check_wakes();
+    if (lk_rsp_valid) take_result();
+    if (vic_rsp_valid) take_victim_answer();
     if (err_valid) begin
       seen_errors.push_back(err);
       if (trace) begin
@@ -694,13 +814,26 @@ module tb_sf;
     end
 
     // Timers
-    for (int h = 0; h < NUM_TRACKERS; h++) begin
-      if (state[h] == H_HOLD) begin
+    for (int h = 0; h < NUM_HOME_IDS; h++) begin
+      if (state[h] == H_HOLD && !hold_forever) begin
         if (home_timer[h] > 0) home_timer[h]--;
         else finish_hold(h);
       end else if (state[h] == H_REGIVE) begin
         if (home_timer[h] > 0) home_timer[h]--;
         else start_lookup(h, home_line[h], 1'b1);
+      end else if (state[h] == H_DONE_ACK && !hold_forever) begin
+        // The done-ack entry gives its record back once the ack is in
+        if (home_timer[h] > 0) home_timer[h]--;
+        else queue_write(h, 1'b0, home_line[h], home_way[h], '0, 1'b0);
+      end else if (state[h] == H_RECALL) begin
+        // The slot ends once its recall is done
+        if (home_timer[h] > 0) begin
+          home_timer[h]--;
+        end else if (!slot_end_pending) begin
+          slot_end_pending = 1'b1;
+          line_holder[home_line[h]] = -1;
+          state[h] = H_IDLE;
+        end
       end
     end
 
@@ -722,7 +855,8 @@ module tb_sf;
     // A write that adds or may clear a fault waits until no lookup of its set
     // is in flight, because such a lookup could read either side of it
     hold_set = -1;
-    if (!wr_valid && wr_queue.size() > 0 && !(inj_valid && wr_queue[0].injected)) begin
+    if (!wr_valid && wr_queue.size() > 0
+        && !((inj_valid || vic_valid && vic_inject) && wr_queue[0].injected)) begin
       int set;
       bit set_busy;
       bit offer;
@@ -730,6 +864,10 @@ module tb_sf;
       if (wr_queue[0].injected || sets[set].has_faults(sets[set].latest())) hold_set = set;
       set_busy = sets[set].pending.size() != 0;
       if (relk_valid && set_of_line(relk.line) == set) set_busy = 1'b1;
+      if (vic_valid && set_of_line(vic.line) == set) set_busy = 1'b1;
+      for (int h = SLOT_HID_BASE; h < DONE_ACK_HID_BASE; h++) begin
+        if (victim_event[h] != null && set_of_line(victim_event[h].line) == set) set_busy = 1'b1;
+      end
       offer = $urandom_range(99) >= knob_stall_pct;
       if (offer && (hold_set < 0 || !set_busy)) begin
         wr_valid = 1'b1;
@@ -776,22 +914,74 @@ module tb_sf;
       relk_valid = 1'b1;
       relk = relk_queue.pop_front();
     end
-    // Slot ends are only extra wakes here
-    slot_end = traffic_on && $urandom_range(99) < 2;
+    // Victim reads hold their payload until taken
+    if (!vic_valid && vic_queue.size() > 0 && $urandom_range(99) >= knob_stall_pct
+        && !injecting_into(vic_queue[0].line) && !evict_pending[pool_of_line(vic_queue[0].line)]) begin
+      vic_valid = 1'b1;
+      vic = vic_queue.pop_front();
+      vic_inject = 1'b0;
+      // Sometimes the way invalidation carries an error, which then sits in a
+      // way that its requester holds until the requester writes it
+      if (inject_on && !inj_valid && !wr_valid && wr_queue.size() == 0 && $urandom_range(99) < 30)
+          begin
+        int set;
+        bit match;
+        sf_dir_t dir;
+        Event probe;
+        set = set_of_line(vic.line);
+        probe = new();
+        probe.way = int'(vic.way);
+        probe.tag = line_tag(vic.line);
+        sets[set].named_view(sets[set].latest(), probe, match, dir);
+        // An eviction still to come could read the set either side of the
+        // requester's release, and so see the error or not
+        foreach (evict_queue[i]) begin
+          if (set_of_line(evict_queue[i].line) == set) match = 1'b0;
+        end
+        if (match) begin
+          vic_inject = 1'b1;
+          // A double error in the field of an empty way would become a
+          // shared-by-all entry of a line outside the pool, so it is left out
+          vic_injection = random_injection(pool_index[set], int'(vic.way), set_retired[set],
+                                           vic_tag_fault, vic_dir_fault, 1'b1);
+          if (vic_tag_fault == 2) set_retired[set] = 1'b1;
+        end
+      end
+    end
+
+    // Slot ends, and a few more as extra wakes
+    slot_end = slot_end_pending || cycle == slot_end_at || (traffic_on && $urandom_range(99) < 1);
+    slot_end_pending = 1'b0;
+    if (slot_end) begin
+      for (int b = 0; b < SF_BANKS; b++) wake_due[b] = 1'b1;
+    end
 
     #1;
     lane_ready_prev = lane_ready;
     relk_fire = relk_valid && relk_ready;
+    vic_fire = vic_valid && vic_ready;
     wr_fire = wr_valid && wr_ready;
     inj_fire = inj_valid && inj_ready;
     if (relk_fire) accept_lookup(relk, 2);
+    if (vic_fire) accept_victim(vic);
     if (wr_fire) write_accepted(wr_item);
-    if (inj_valid && !inj_fire && cycle - inj_raised > 40) fail("injection not applied");
+    if (inj_valid && !inj_fire && cycle > inj_deadline) fail("injection not applied");
   endtask
 
   // Handshakes that completed at the clock edge
   task automatic after_edge();
     if (relk_fire) relk_valid = 1'b0;
+    if (vic_fire) begin
+      vic_valid = 1'b0;
+      if (vic_inject) begin
+        inj_valid = 1'b1;
+        inj = vic_injection;
+        inj_raised = cycle;
+        inj_deadline = cycle + 300;
+        vic_inject = 1'b0;
+      end
+    end
+    vic_fire = 1'b0;
     if (wr_fire) begin
       wr_valid = 1'b0;
       if (wr_item.injected) begin
@@ -799,6 +989,7 @@ module tb_sf;
         inj_valid = 1'b1;
         inj = wr_item.injection;
         inj_raised = cycle;
+        inj_deadline = cycle + 40;
       end
     end
     if (inj_fire) inj_valid = 1'b0;
@@ -824,6 +1015,86 @@ module tb_sf;
     sets[set].pending.push_back(entry);
   endfunction
 
+  // Victim read taken: ordered in its bank like an eviction
+  function automatic void accept_victim(sf_victim_t read);
+    Event e;
+    int set;
+    int slot;
+    slot = int'(read.hid);
+    set = set_of_line(read.line);
+    e = new();
+    e.kind = EV_VICTIM;
+    e.time_ = cycle;
+    e.seq = cycle * 4 + 3;
+    e.line = read.line;
+    e.tag = line_tag(read.line);
+    e.way = int'(read.way);
+    e.hid = slot;
+    if (vic_inject) begin
+      e.tag_fault = vic_tag_fault;
+      e.dir_fault = vic_dir_fault;
+      last_inject[set] = cycle;
+      count_injections++;
+    end
+    if (trace) $display("%0d: accept victim read slot %0d line %h way %0d", cycle, slot, read.line,
+                        read.way);
+    if (victim_event[slot] != null) fail($sformatf("slot %0d has two victim reads open", slot));
+    victim_event[slot] = e;
+    sets[set].log.push_back(e);
+    sets[set].fold();
+    count_victim_reads++;
+  endfunction
+
+  // Victim answer: the way's field as the model had it just before the read.
+  // The requester may write its way from here on.
+  task automatic take_victim_answer();
+    int slot;
+    int set;
+    int requester;
+    bit match;
+    sf_dir_t dir;
+    Event e;
+    slot = int'(vic_rsp.hid);
+    if (trace) begin
+      $display("%0d: victim answer slot %0d valid %b dir %h", cycle, slot, vic_rsp.valid,
+               vic_rsp.dir);
+    end
+    if (slot < SLOT_HID_BASE || slot >= DONE_ACK_HID_BASE || victim_event[slot] == null) begin
+      fail($sformatf("victim answer for home id %0d without a read", slot));
+      return;
+    end
+    e = victim_event[slot];
+    victim_event[slot] = null;
+    set = set_of_line(e.line);
+    sets[set].victim_expect(e, match, dir);
+    if (vic_rsp.valid != match || (match && vic_rsp.dir != dir)) begin
+      fail($sformatf("victim answer slot %0d line %h way %0d: valid %b dir %h, expected %b %h%s",
+                     slot, e.line, e.way, vic_rsp.valid, vic_rsp.dir, match, dir,
+                     describe(sets[set].latest())));
+    end
+    if (vic_rsp.valid) count_victim_hits++;
+    requester = home_partner[slot];
+    state[requester] = H_HOLD;
+    home_timer[requester] = $urandom_range(knob_hold_max);
+    home_hit[requester] = 1'b0;
+    state[slot] = H_RECALL;
+    home_timer[slot] = $urandom_range(knob_hold_max);
+  endtask
+
+  // A release or a slot end wakes its bank one cycle later. Any other wake
+  // must follow an eviction of that bank.
+  localparam int unsigned EVICT_WAKE_WINDOW = 100;
+
+  function automatic void check_wakes();
+    for (int b = 0; b < SF_BANKS; b++) begin
+      if (wake_due[b] && !wake[b]) fail($sformatf("bank %0d: release or slot end did not wake", b));
+      if (wake[b] && !wake_due[b] && cycle - last_bank_evict[b] > EVICT_WAKE_WINDOW) begin
+        fail($sformatf("bank %0d: wake without a release, slot end or eviction", b));
+      end
+      wake_due[b] = 1'b0;
+    end
+  endfunction
+
   function automatic void accept_evict(sf_rmw_t rmw, int port);
     Event e;
     int   set;
@@ -833,8 +1104,10 @@ module tb_sf;
     e.seq = cycle * 4 + longint'(port);
     e.line = rmw.line;
     e.agent = rmw.agent;
-    line_holder[pool_of_line(rmw.line)] = -1;
+    if (line_holder[pool_of_line(rmw.line)] == EVICT_HOLDER) line_holder[pool_of_line(rmw.line)] = -1;
+    evict_pending[pool_of_line(rmw.line)] = 1'b0;
     set = set_of_line(rmw.line);
+    last_bank_evict[set_bank(set)] = cycle;
     if (trace) $display("%0d: accept evict line %h agent %0d", cycle, rmw.line, rmw.agent);
     sets[set].log.push_back(e);
     sets[set].fold();
@@ -857,7 +1130,8 @@ module tb_sf;
       if (state[h] != H_IDLE) return 1'b0;
     end
     return lane_queue.size() == 0 && evict_queue.size() == 0 && relk_queue.size() == 0
-        && wr_queue.size() == 0 && !relk_valid && !wr_valid && !inj_valid;
+        && wr_queue.size() == 0 && vic_queue.size() == 0 && !relk_valid && !wr_valid && !inj_valid
+        && !vic_valid && !slot_end_pending;
   endfunction
 
   task automatic drain();
@@ -905,9 +1179,8 @@ module tb_sf;
       found = 1'b0;
       foreach (expected[j]) begin
         if (expected[j].class_ == seen_errors[i].class_ && expected[j].set == seen_errors[i].set
-            && (seen_errors[i].class_ == ERR_PROTOCOL ?
-                (expected[j].line == seen_errors[i].line
-                 && expected[j].agent == seen_errors[i].agent) :
+            && expected[j].line == seen_errors[i].line
+            && (seen_errors[i].class_ == ERR_PROTOCOL ? expected[j].agent == seen_errors[i].agent :
                 expected[j].way == seen_errors[i].way)) begin
           expected.delete(j);
           found = 1'b1;
@@ -947,6 +1220,10 @@ module tb_sf;
     relk_valid = 1'b0;
     wr_valid = 1'b0;
     inj_valid = 1'b0;
+    vic_valid = 1'b0;
+    vic = '0;
+    vic_fire = 1'b0;
+    vic_inject = 1'b0;
     slot_end = 1'b0;
     lane_lk = '0;
     lane_rmw = '0;
@@ -971,7 +1248,7 @@ module tb_sf;
       #1;
       cycles++;
       cycle++;
-      if (!init_done && (lane_ready || relk_ready || wr_ready)) begin
+      if (!init_done && (lane_ready || relk_ready || wr_ready || vic_ready)) begin
         fail($sformatf(
              "ready before init done: lane %b relk %b wr %b init %b %b",
              lane_ready,
@@ -991,13 +1268,25 @@ module tb_sf;
     for (int s = 0; s < POOL_SETS; s++) begin
       sets[s] = new(pool_index[s]);
     end
-    for (int l = 0; l < POOL_LINES; l++) line_holder[l] = -1;
+    for (int l = 0; l < POOL_LINES; l++) begin
+      line_holder[l] = -1;
+      evict_pending[l] = 1'b0;
+    end
     for (int h = 0; h < NUM_HOME_IDS; h++) begin
       state[h] = H_IDLE;
       home_record[h] = 1'b0;
       outstanding[h] = null;
+      victim_event[h] = null;
     end
-    for (int b = 0; b < SF_BANKS; b++) wake_cycle[b] = -10;
+    for (int b = 0; b < SF_BANKS; b++) begin
+      wake_cycle[b] = -10;
+      last_victim[b] = -1;
+      wake_due[b] = 1'b0;
+      last_bank_evict[b] = -1000;
+    end
+    vic_queue.delete();
+    slot_end_pending = 1'b0;
+    slot_end_at = -1;
     lane_queue.delete();
     evict_queue.delete();
     relk_queue.delete();
@@ -1046,6 +1335,105 @@ module tb_sf;
     drain();
   endtask
 
+  task automatic wait_for(int hid, home_state_e target, int limit, string what);
+    int waited;
+    waited = 0;
+    while (state[hid] != target) begin
+      run_cycles(1);
+      waited++;
+      if (waited > limit) begin
+        fail($sformatf("home id %0d: %s (state %s)", hid, what, state[hid].name()));
+        return;
+      end
+    end
+  endtask
+
+  // Every way of a set reserved, then a miss parks. It must stay parked until
+  // a way of its own bank is given back, and then look up again.
+  task automatic park_and_wake(int set);
+    int holders[$];
+    int waiter;
+    hold_forever = 1'b1;
+    for (int w = 0; w < SF_WAYS; w++) begin
+      int hid;
+      hid = free_tracker();
+      line_holder[set*POOL_TAGS+w] = hid;
+      start_lookup(hid, set * POOL_TAGS + w, 1'b1);
+      holders.push_back(hid);
+      run_cycles(1);
+    end
+    foreach (holders[i]) wait_for(holders[i], H_HOLD, 200, "reserving lookup did not finish");
+    waiter = free_tracker();
+    line_holder[set*POOL_TAGS+SF_WAYS] = waiter;
+    start_lookup(waiter, set * POOL_TAGS + SF_WAYS, 1'b1);
+    wait_for(waiter, H_PARKED, 200, "miss in a full set did not park");
+    run_cycles(30);
+    if (state[waiter] != H_PARKED) fail("parked lookup looked up again without a wake");
+    queue_write(holders[0], 1'b0, home_line[holders[0]], home_way[holders[0]], '0, 1'b0);
+    wait_for(waiter, H_HOLD, 60, "parked lookup not woken by the release in its bank");
+    hold_forever = 1'b0;
+    drain();
+  endtask
+
+  // A lookup that is replayed for a fault, with a slot end at each offset from
+  // its start, so that the wake falls on every cycle between read and result
+  task automatic replay_wake_sweep();
+    int saved_release;
+    int saved_handoff;
+    int saved_hold;
+    saved_release = knob_release_pct;
+    saved_handoff = knob_handoff_pct;
+    saved_hold = knob_hold_max;
+    knob_release_pct = 0;
+    knob_handoff_pct = 0;
+    knob_hold_max = 0;
+    for (int offset = 0; offset < 8; offset++) begin
+      int line;
+      int writer;
+      int reader;
+      line = (offset % POOL_SETS) * POOL_TAGS + SF_WAYS + 1 + offset / POOL_SETS;
+      writer = free_tracker();
+      line_holder[line] = writer;
+      force_inject = 1'b1;
+      start_lookup(writer, line, 1'b1);
+      while (state[writer] != H_IDLE || inj_valid || wr_queue.size() != 0) run_cycles(1);
+      force_inject = 1'b0;
+      run_cycles(4);
+      reader = free_tracker();
+      line_holder[line] = reader;
+      start_lookup(reader, line, 1'b0);
+      slot_end_at = cycle + 1 + offset;
+      drain();
+    end
+    slot_end_at = -1;
+    knob_release_pct = saved_release;
+    knob_handoff_pct = saved_handoff;
+    knob_hold_max = saved_hold;
+  endtask
+
+  // Lookups from the lane in every cycle with relookups queued in other banks
+  task automatic lane_burst(int cycles);
+    int saved_lookup;
+    int saved_alloc;
+    int saved_stall;
+    int saved_evict;
+    saved_lookup = knob_lookup_pct;
+    saved_alloc = knob_alloc_pct;
+    saved_stall = knob_stall_pct;
+    saved_evict = knob_evict_pct;
+    knob_lookup_pct = 100;
+    knob_alloc_pct = 0;
+    knob_stall_pct = 0;
+    knob_evict_pct = 0;
+    traffic_on = 1'b1;
+    run_cycles(cycles);
+    knob_lookup_pct = saved_lookup;
+    knob_alloc_pct = saved_alloc;
+    knob_stall_pct = saved_stall;
+    knob_evict_pct = saved_evict;
+    drain();
+  endtask
+
   initial begin
     string test;
     failures = 0;
@@ -1055,6 +1443,8 @@ module tb_sf;
     trace = $test$plusargs("trace");
     sf_model_pkg::trace = trace;
     void'($urandom(seed));
+    slice_id = slice_t'($urandom);
+    sf_model_pkg::slice_id = slice_id;
     $display("tb_sf: test %s seed %0d, %0d ways, %0d banks", test, seed, SF_WAYS, SF_BANKS);
 
     for (int s = 0; s < POOL_SETS; s++) begin
@@ -1071,14 +1461,25 @@ module tb_sf;
     knob_stall_pct = 20;
     knob_hold_max = 30;
     knob_alloc_pct = 85;
+    knob_handoff_pct = 40;
+    knob_victim_evict_pct = 30;
     traffic_on = 1'b0;
     inject_on = 1'b0;
+    force_inject = 1'b0;
+    hold_forever = 1'b0;
     hot_set = -1;
 
     reset_model();
     reset_dut();
     wait_init();
     check_latency();
+
+    // Directed cases on a clean filter
+    park_and_wake(0);
+    park_and_wake(2);
+    replay_wake_sweep();
+    lane_burst(2000);
+    sweep_pool();
 
     // Random traffic without errors
     traffic_on = 1'b1;
@@ -1126,12 +1527,19 @@ module tb_sf;
              count_wake_seen);
     $display("evictions %0d writes %0d releases %0d injections %0d reads with faults %0d",
              count_evicts, count_writes, count_releases, count_injections, count_replays);
+    $display("victim reads %0d with a copy %0d, hand-offs %0d done-ack releases %0d rotations %0d",
+             count_victim_reads, count_victim_hits, count_handoffs, count_done_ack_releases,
+             count_rotations);
     // The stimulus must have reached the cases it is for
     if (count_parks == 0) fail("no lookup parked");
     if (count_victims == 0) fail("no victim chosen");
     if (count_reserved_hits == 0) fail("no hit in a reserved way");
     if (count_replays == 0) fail("no read saw an injected error");
     if (count_wake_seen == 0) fail("no result reported a wake");
+    if (count_victim_hits == 0) fail("no victim read found its line");
+    if (count_victim_hits == count_victim_reads) fail("no victim read found its way emptied");
+    if (count_done_ack_releases == 0) fail("no done-ack entry released its record");
+    if (count_rotations == 0) fail("the victim pointer never wrapped");
     if (failures != 0) $fatal(1, "%0d checks failed", failures);
     $display("TEST PASSED");
     $finish;
