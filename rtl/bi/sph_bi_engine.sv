@@ -1,0 +1,455 @@
+// Back-invalidation engine. A lookup that needs a victim way takes the lowest
+// free slot, and the slot then claims the victim line, reads and invalidates
+// the victim entry and recalls every copy it lists. The slots share one port
+// each to the hazard unit, the snoop filter, the memory master and the snoop
+// unit, and we tell the requesting tracker when it may go on and when its
+// completion write may reach the victim's way.
+module sph_bi_engine
+  import sph_cfg_pkg::*;
+  import sph_pkg::*;
+(
+    input logic   clk_i,
+    input logic   rst_ni,
+    input slice_t slice_id_i,
+
+    // Lookup results; only those that need a victim matter here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic           lk_rsp_valid_i,
+    input sf_lookup_rsp_t lk_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Requesting trackers
+    output logic     slot_free_o,
+    output logic     go_valid_o,
+    output tracker_t go_tracker_o,
+    output logic     go_refused_o,
+    output logic     done_valid_o,
+    output tracker_t done_tracker_o,
+
+    // Hazard unit
+    output logic       claim_valid_o,
+    input  logic       claim_ready_i,
+    output hid_t       claim_hid_o,
+    output line_addr_t claim_line_o,
+    input  logic       claim_done_valid_i,
+    input  logic       claim_done_busy_i,
+    input  hid_t       claim_done_hid_i,
+    output logic       slot_release_valid_o,
+    output hid_t       slot_release_hid_o,
+
+    // Snoop filter
+    output logic           vic_valid_o,
+    input  logic           vic_ready_i,
+    output sf_victim_t     vic_o,
+    input  logic           vic_rsp_valid_i,
+    input  sf_victim_rsp_t vic_rsp_i,
+    output logic           slot_end_o,
+
+    // Write-back entries
+    output logic                          wb_rsv_valid_o,
+    input  logic                          wb_rsv_ready_i,
+    output line_addr_t                    wb_rsv_line_o,
+    input  wb_t                           wb_rsv_entry_i,
+    output logic                          wb_cancel_valid_o,
+    output wb_t                           wb_cancel_entry_o,
+    output wb_t        [NUM_BI_SLOTS-1:0] slot_wb_entry_o,
+
+    // Snoop jobs
+    output logic     snp_job_valid_o,
+    input  logic     snp_job_ready_i,
+    output snp_job_t snp_job_o,
+
+    // Answers and absorbed evictions
+    input logic         rsp_in_valid_i,
+    input rsp_in_flit_t rsp_in_i,
+    input logic         snoop_data_valid_i,
+    input snoop_data_t  snoop_data_i,
+    input logic         absorb_valid_i,
+    // A flush absorbed by a slot goes to memory through its own entry
+    /* verilator lint_off UNUSEDSIGNAL */
+    input absorb_t      absorb_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic       err_valid_o,
+    output err_event_t err_o
+);
+
+  `include "sph_assert.svh"
+
+  // The hazard unit takes a waiting claim within two cycles of giving it priority
+  localparam int unsigned CLAIM_WAIT_LIMIT = CLAIM_PRIORITY_CYCLES + 2;
+
+  localparam int unsigned N = NUM_BI_SLOTS;
+
+  typedef logic [N-1:0] slot_vec_t;
+
+  function automatic hid_t slot_hid(slot_t slot);
+    return hid_t'(SLOT_HID_BASE) + hid_t'(slot);
+  endfunction
+
+  function automatic slot_vec_t slot_match(hid_t hid);
+    slot_vec_t vec;
+    for (int s = 0; s < N; s++) begin
+      vec[s] = (hid == hid_t'(SLOT_HID_BASE + s));
+    end
+    return vec;
+  endfunction
+
+  // Per-slot signals
+  slot_vec_t reserve;
+  slot_vec_t free;
+  slot_vec_t free_next;
+  slot_vec_t owed_go;
+  tracker_t tracker[N];
+  line_addr_t line[N];
+  way_t way[N];
+  slot_vec_t claim_req, claim_take, claim_done;
+  slot_vec_t vic_req, vic_take, vic_rsp;
+  slot_vec_t wb_req, wb_take, wb_held;
+  wb_t wb_entry[N];
+  slot_vec_t job_req, job_take;
+  snp_job_t job[N];
+  slot_vec_t rsp_hit, rsp_expected;
+  slot_vec_t data_hit, data_expected;
+  slot_vec_t absorb_hit;
+  slot_vec_t end_req, end_cancel, end_take;
+
+  // Reservation
+  logic reserve_valid;
+  logic tracker_result;
+  slot_vec_t lowest_free;
+  line_addr_t victim_line;
+  logic slot_free_q;
+
+  assign tracker_result = hid_is_tracker(lk_rsp_i.hid);
+  assign reserve_valid = lk_rsp_valid_i && lk_rsp_i.need_victim && tracker_result && slot_free_q;
+  assign lowest_free = free & (~free + 1'b1);
+  assign reserve = reserve_valid ? lowest_free : '0;
+  assign victim_line = {lk_rsp_i.victim.tag, lk_rsp_i.set, slice_id_i};
+
+  // Answers by home id
+  assign rsp_hit = rsp_in_valid_i ? slot_match(rsp_in_i.hid) : '0;
+  assign data_hit = snoop_data_valid_i ? slot_match(snoop_data_i.hid) : '0;
+  assign absorb_hit = absorb_valid_i ? slot_match(absorb_i.hid) : '0;
+  assign claim_done = claim_done_valid_i ? slot_match(claim_done_hid_i) : '0;
+  assign vic_rsp = vic_rsp_valid_i ? slot_match(vic_rsp_i.hid) : '0;
+
+  for (genvar s = 0; s < N; s++) begin : g_slot
+    sph_bi_slot #(
+        .SLOT(s)
+    ) u_slot (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .reserve_i        (reserve[s]),
+        .reserve_tracker_i(tracker_t'(lk_rsp_i.hid)),
+        .reserve_line_i   (victim_line),
+        .reserve_way_i    (lk_rsp_i.way),
+        .free_o           (free[s]),
+        .free_next_o      (free_next[s]),
+        .owed_go_o        (owed_go[s]),
+        .tracker_o        (tracker[s]),
+        .line_o           (line[s]),
+        .way_o            (way[s]),
+        .claim_req_o      (claim_req[s]),
+        .claim_take_i     (claim_take[s]),
+        .claim_done_i     (claim_done[s]),
+        .claim_busy_i     (claim_done_busy_i),
+        .vic_req_o        (vic_req[s]),
+        .vic_take_i       (vic_take[s]),
+        .vic_rsp_i        (vic_rsp[s]),
+        .vic_found_i      (vic_rsp_i.valid),
+        .vic_dir_i        (vic_rsp_i.dir),
+        .wb_req_o         (wb_req[s]),
+        .wb_take_i        (wb_take[s]),
+        .wb_entry_i       (wb_rsv_entry_i),
+        .wb_held_o        (wb_held[s]),
+        .wb_entry_o       (wb_entry[s]),
+        .job_req_o        (job_req[s]),
+        .job_o            (job[s]),
+        .job_take_i       (job_take[s]),
+        .rsp_valid_i      (rsp_hit[s] && rsp_in_i.op == RIN_SNOOP_ACK),
+        .rsp_agent_i      (rsp_in_i.src),
+        .rsp_state_i      (rsp_in_i.state),
+        .rsp_expected_o   (rsp_expected[s]),
+        .data_valid_i     (data_hit[s]),
+        .data_agent_i     (snoop_data_i.agent),
+        .data_state_i     (snoop_data_i.state),
+        .data_expected_o  (data_expected[s]),
+        .absorb_valid_i   (absorb_hit[s]),
+        .absorb_agent_i   (absorb_i.agent),
+        .end_req_o        (end_req[s]),
+        .end_cancel_o     (end_cancel[s]),
+        .end_take_i       (end_take[s])
+    );
+
+    assign slot_wb_entry_o[s] = wb_entry[s];
+  end
+
+  // Claims
+  slot_t claim_index;
+
+  sph_bi_arb #(
+      .N(N)
+  ) u_claim_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(claim_req),
+      .ready_i  (claim_ready_i),
+      .valid_o  (claim_valid_o),
+      .index_o  (claim_index),
+      .take_o   (claim_take)
+  );
+
+  assign claim_hid_o  = slot_hid(claim_index);
+  assign claim_line_o = line[claim_index];
+
+  // Victim reads
+  slot_t vic_index;
+
+  sph_bi_arb #(
+      .N(N)
+  ) u_vic_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(vic_req),
+      .ready_i  (vic_ready_i),
+      .valid_o  (vic_valid_o),
+      .index_o  (vic_index),
+      .take_o   (vic_take)
+  );
+
+  assign vic_o = '{hid: slot_hid(vic_index), line: line[vic_index], way: way[vic_index]};
+
+  // Write-back entry reservations
+  slot_t wb_index;
+
+  sph_bi_arb #(
+      .N(N)
+  ) u_wb_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(wb_req),
+      .ready_i  (wb_rsv_ready_i),
+      .valid_o  (wb_rsv_valid_o),
+      .index_o  (wb_index),
+      .take_o   (wb_take)
+  );
+
+  assign wb_rsv_line_o = line[wb_index];
+
+  // Snoop jobs
+  slot_t job_index;
+
+  sph_bi_arb #(
+      .N(N)
+  ) u_job_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(job_req),
+      .ready_i  (snp_job_ready_i),
+      .valid_o  (snp_job_valid_o),
+      .index_o  (job_index),
+      .take_o   (job_take)
+  );
+
+  assign snp_job_o = job[job_index];
+
+  // Slot ends, one a cycle because the release and cancel ports are single
+  slot_t end_index;
+  logic  end_valid;
+
+  sph_bi_arb #(
+      .N(N)
+  ) u_end_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(end_req),
+      .ready_i  (1'b1),
+      .valid_o  (end_valid),
+      .index_o  (end_index),
+      .take_o   (end_take)
+  );
+
+  // Registered outputs
+  logic go_valid_q;
+  tracker_t go_tracker_q;
+  logic go_refused_q;
+  logic done_valid_q;
+  tracker_t done_tracker_q;
+  logic release_valid_q;
+  hid_t release_hid_q;
+  logic cancel_valid_q;
+  wb_t cancel_entry_q;
+  logic slot_end_q;
+  tracker_t claim_done_tracker;
+  tracker_t vic_rsp_tracker;
+  logic refused;
+
+  always_comb begin
+    claim_done_tracker = '0;
+    vic_rsp_tracker = '0;
+    for (int s = 0; s < N; s++) begin
+      if (claim_done[s]) begin
+        claim_done_tracker = claim_done_tracker | tracker[s];
+      end
+      if (vic_rsp[s]) begin
+        vic_rsp_tracker = vic_rsp_tracker | tracker[s];
+      end
+    end
+  end
+
+  assign refused = (claim_done != '0) && claim_done_busy_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_free_q <= 1'b1;
+      go_valid_q <= 1'b0;
+      done_valid_q <= 1'b0;
+      release_valid_q <= 1'b0;
+      cancel_valid_q <= 1'b0;
+      slot_end_q <= 1'b0;
+    end else begin
+      slot_free_q <= (free_next != '0);
+      go_valid_q <= (claim_done != '0);
+      done_valid_q <= (vic_rsp != '0);
+      release_valid_q <= end_valid;
+      cancel_valid_q <= end_valid && end_cancel[end_index];
+      slot_end_q <= end_valid || refused;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    go_tracker_q   <= claim_done_tracker;
+    go_refused_q   <= claim_done_busy_i;
+    done_tracker_q <= vic_rsp_tracker;
+    release_hid_q  <= slot_hid(end_index);
+    cancel_entry_q <= wb_entry[end_index];
+  end
+
+  assign slot_free_o = slot_free_q;
+  assign go_valid_o = go_valid_q;
+  assign go_tracker_o = go_tracker_q;
+  assign go_refused_o = go_refused_q;
+  assign done_valid_o = done_valid_q;
+  assign done_tracker_o = done_tracker_q;
+  assign slot_release_valid_o = release_valid_q;
+  assign slot_release_hid_o = release_hid_q;
+  assign wb_cancel_valid_o = cancel_valid_q;
+  assign wb_cancel_entry_o = cancel_entry_q;
+  assign slot_end_o = slot_end_q;
+
+  // Unexpected answers. A response error goes out first, and a data error of
+  // the same cycle follows it.
+  logic rsp_error;
+  logic data_error;
+  err_event_t rsp_event;
+  err_event_t data_event;
+  slot_t rsp_slot;
+  slot_t data_slot;
+  logic rsp_pending_q;
+  logic data_pending_q, data_pending_d;
+  err_event_t rsp_event_q;
+  err_event_t data_event_q;
+  logic err_valid_q;
+  err_event_t err_q;
+
+  always_comb begin
+    rsp_slot  = '0;
+    data_slot = '0;
+    for (int s = 0; s < N; s++) begin
+      if (rsp_hit[s]) begin
+        rsp_slot = rsp_slot | slot_t'(s);
+      end
+      if (data_hit[s]) begin
+        data_slot = data_slot | slot_t'(s);
+      end
+    end
+  end
+
+  assign rsp_error = (rsp_hit != '0) &&
+      (rsp_in_i.op != RIN_SNOOP_ACK || (rsp_hit & rsp_expected) == '0);
+  assign data_error = (data_hit != '0) && ((data_hit & data_expected) == '0);
+
+  assign rsp_event = '{
+          class_: ERR_PROTOCOL,
+          set: line_index(line[rsp_slot]),
+          way: way[rsp_slot],
+          line: line[rsp_slot],
+          agent: rsp_in_i.src
+      };
+  assign data_event = '{
+          class_: ERR_PROTOCOL,
+          set: line_index(line[data_slot]),
+          way: way[data_slot],
+          line: line[data_slot],
+          agent: snoop_data_i.agent
+      };
+
+  assign data_pending_d = data_error || (data_pending_q && rsp_pending_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_pending_q <= 1'b0;
+      data_pending_q <= 1'b0;
+      err_valid_q <= 1'b0;
+    end else begin
+      rsp_pending_q <= rsp_error;
+      data_pending_q <= data_pending_d;
+      err_valid_q <= rsp_pending_q || data_pending_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_error) begin
+      rsp_event_q <= rsp_event;
+    end
+    if (data_error) begin
+      data_event_q <= data_event;
+    end
+    err_q <= rsp_pending_q ? rsp_event_q : data_event_q;
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o = err_q;
+
+  // Handshakes
+  `SPH_ASSERT_STABLE(claim_stable_a, claim_valid_o, claim_ready_i, {claim_hid_o, claim_line_o},
+                     clk_i, rst_ni)
+  `SPH_ASSERT_STABLE(victim_stable_a, vic_valid_o, vic_ready_i, vic_o, clk_i, rst_ni)
+  `SPH_ASSERT_STABLE(entry_stable_a, wb_rsv_valid_o, wb_rsv_ready_i, wb_rsv_line_o, clk_i, rst_ni)
+  `SPH_ASSERT_STABLE(job_stable_a, snp_job_valid_o, snp_job_ready_i, snp_job_o, clk_i, rst_ni)
+  `SPH_ASSERT(claim_done_for_claim_a, claim_done_valid_i |-> (claim_done & owed_go) != '0, clk_i,
+              rst_ni)
+  `SPH_ASSERT(victim_answer_for_read_a, vic_rsp_valid_i |-> vic_rsp != '0, clk_i, rst_ni)
+
+  // Ownership
+  `SPH_ASSERT_ONEHOT0(reserve_onehot_a, reserve, clk_i, rst_ni)
+  `SPH_ASSERT(free_flag_a, slot_free_q == (free != '0), clk_i, rst_ni)
+  `SPH_ASSERT(entry_before_snoop_a, snp_job_valid_o |-> wb_held[job_index], clk_i, rst_ni)
+
+  for (genvar a = 0; a < N; a++) begin : g_pair
+    for (genvar b = a + 1; b < N; b++) begin : g_other
+      `SPH_ASSERT(one_slot_per_line_a, (!free[a] && !free[b]) |-> line[a] != line[b], clk_i, rst_ni)
+      `SPH_ASSERT(one_slot_per_tracker_a, (owed_go[a] && owed_go[b]) |-> tracker[a] != tracker[b],
+                  clk_i, rst_ni)
+    end
+  end
+
+  // Bounded claim wait
+`ifndef SYNTHESIS
+  int unsigned claim_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_wait_q <= 0;
+    end else if (claim_valid_o && !claim_ready_i) begin
+      claim_wait_q <= claim_wait_q + 1;
+    end else begin
+      claim_wait_q <= 0;
+    end
+  end
+
+  `SPH_ASSERT(claim_wait_bounded_a, claim_wait_q <= CLAIM_WAIT_LIMIT, clk_i, rst_ni)
+`endif
+
+endmodule
