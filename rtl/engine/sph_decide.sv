@@ -1,201 +1,401 @@
-// Directory decision of cycle 4, which all trackers share.
-// The lookup result is decoded, the evictions that the tracker absorbed before
-// its lookup are taken out, and the request type picks the snoops, the data
-// source, the granted state and the live directory state the line will end in.
-// Answers that arrive later only edit the forwarding owner's entry.
+// Directory decision shared by all trackers, over cycles 4 and 5. Cycle 4
+// registers the lookup result with its directory field decoded and the
+// evictions absorbed by the tracker it names taken out, one absorbed in cycle 4
+// included, together with the terms the plan is built from. Cycle 5 picks the
+// plan, which the tracker loads, and offers its first snoop job or memory read
+// straight to the engine ports.
 module sph_decide
   import sph_cfg_pkg::*;
   import sph_pkg::*;
   import sph_engine_pkg::*;
 (
-    // The home id and victim entry are consumed elsewhere
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Cycle 4
+    input logic                          lk_valid_i,
+    // The victim entry is for the back-invalidation slots
     /* verilator lint_off UNUSEDSIGNAL */
-    input  sf_lookup_rsp_t lk_rsp_i,
+    input sf_lookup_rsp_t                lk_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  decide_in_t     tracker_i,
-    output decision_t      decision_o
+    input logic                          lk_victim_i,
+    input decide_in_t                    trackers_i    [NUM_TRACKERS],
+    input logic                          absorb_valid_i,
+    input hid_t                          absorb_hid_i,
+    input agent_t                        absorb_agent_i,
+    input logic                          absorb_flush_i,
+    input logic           [SF_BANKS-1:0] wake_i,
+
+    // Cycle 5
+    output logic      [NUM_TRACKERS-1:0] decision_hit_o,
+    output tracker_t                     decision_tracker_o,
+    output logic                         decision_victim_o,
+    output decision_t                    decision_o,
+
+    output logic     direct_job_valid_o,
+    output snp_job_t direct_job_o,
+    output logic     direct_read_valid_o,
+    output mem_rd_t  direct_read_o
 );
 
-  dir_live_t  stored;
-  dir_live_t  live;
-  agent_vec_t requester_bit;
-  agent_vec_t owner_bit;
-  agent_vec_t other_owner_bit;
-  agent_vec_t all_agents;
-  agent_vec_t others;
-  logic       count_mode;
-  logic       owner_gone;
-  logic       owner_is_requester;
-  logic       other_owner;
-  logic       recover;
-  logic       upgrade_in_place;
-  logic       alone;
+  `include "sph_assert.svh"
 
-  assign all_agents = '1;
+  // Lookup result as registered in cycle 4
+  typedef struct packed {
+    logic      park;
+    logic      need_victim;
+    logic      recover;
+    logic      wake_seen;
+    way_t      way;
+    dir_live_t stored;
+  } lookup_stage_t;
 
-  // Stored state with absorbed evictions taken out
+  typedef struct packed {
+    dir_live_t  live;
+    agent_vec_t requester_bit;
+    agent_vec_t owner_bit;
+    agent_vec_t others;
+    logic       count_mode;
+    logic       owner_is_requester;
+    logic       other_owner;
+    logic       alone;
+    logic       upgrade_in_place;
+    logic       others_any;
+    logic       kill_any;
+    logic       op_shared;
+    logic       op_owned;
+    logic       op_upgrade;
+    agent_cnt_t count_next;
+  } plan_terms_t;
+
+  logic                             valid_q;
+  logic          [NUM_TRACKERS-1:0] hit_q;
+  tracker_t                         tracker_q;
+  logic                             victim_q;
+  lookup_stage_t                    lookup_q;
+  lookup_stage_t                    lookup_d;
+  decide_in_t                       tracker_in_q;
+  decide_in_t                       tracker_in_d;
+  plan_terms_t                      terms_q;
+  plan_terms_t                      terms_d;
+  tracker_t                         lookup_tracker;
+  logic                             absorb_now;
+
+  // Only the bits that pick the direct job and read are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  decision_t                        early;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                             job_first_q;
+  logic                             read_first_q;
+
+  // Cycle 4
+  assign lookup_tracker = tracker_t'(lk_rsp_i.hid);
+  assign absorb_now = absorb_valid_i && absorb_hid_i == lk_rsp_i.hid;
+
   always_comb begin
-    stored = lk_rsp_i.hit ? dir_decode(lk_rsp_i.dir) : '0;
-    live = stored;
-    owner_gone = stored.owner_valid && tracker_i.absorbed[stored.owner];
-    if (owner_gone) begin
-      live.owner_valid = 1'b0;
-    end
-    live.sharers = stored.sharers & ~tracker_i.absorbed;
-    if (stored.kind == DIR_COUNT) begin
-      live.count = stored.count - tracker_i.absorbed_count + agent_cnt_t'(owner_gone);
+    lookup_d.park = lk_rsp_i.park;
+    lookup_d.need_victim = lk_rsp_i.need_victim;
+    lookup_d.recover = lk_rsp_i.recover || (lk_rsp_i.hit &&
+        (lk_rsp_i.dir.kind == DIR_SHARED_ALL || lk_rsp_i.dir.kind == DIR_RETIRED));
+    lookup_d.way = lk_rsp_i.way;
+    lookup_d.stored = lk_rsp_i.hit ? dir_decode(lk_rsp_i.dir) : '0;
+    // A wake of the bank in this cycle would reach neither the snoop filter's
+    // flag nor the tracker, which only sees the decision in cycle 5
+    lookup_d.wake_seen = lk_rsp_i.wake_seen || wake_i[lk_rsp_i.set[BANK_W-1:0]];
+
+    // An eviction absorbed in this cycle lands in the tracker before its
+    // decision, so it is folded in here as the tracker will count it
+    tracker_in_d = trackers_i[lookup_tracker];
+    if (absorb_now) begin
+      tracker_in_d.absorbed[absorb_agent_i] = 1'b1;
+      tracker_in_d.absorbed_count = tracker_in_d.absorbed_count + 1'b1;
+      if (absorb_flush_i) begin
+        tracker_in_d.read_needed = 1'b0;
+      end
     end
   end
 
-  assign recover = lk_rsp_i.recover || (lk_rsp_i.hit &&
-      (lk_rsp_i.dir.kind == DIR_SHARED_ALL || lk_rsp_i.dir.kind == DIR_RETIRED));
-  assign count_mode = (live.kind == DIR_COUNT);
-  assign requester_bit = agent_vec_t'(1) << tracker_i.agent;
-  assign owner_bit = live.owner_valid ? (agent_vec_t'(1) << live.owner) : '0;
-  assign owner_is_requester = live.owner_valid && (live.owner == tracker_i.agent);
-  assign other_owner = live.owner_valid && !owner_is_requester;
-  assign other_owner_bit = other_owner ? owner_bit : '0;
-  assign others = live.sharers & ~requester_bit & ~owner_bit;
-  assign alone = count_mode ? (live.count == '0) : (others == '0);
-  assign upgrade_in_place = (tracker_i.op == HOP_UPGRADE) &&
-      (owner_is_requester || (!count_mode && live.sharers[tracker_i.agent]));
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q   <= 1'b0;
+      hit_q     <= '0;
+      tracker_q <= '0;
+      victim_q  <= 1'b0;
+    end else begin
+      valid_q   <= lk_valid_i;
+      hit_q     <= lk_valid_i ? (NUM_TRACKERS'(1) << lookup_tracker) : '0;
+      tracker_q <= lookup_tracker;
+      victim_q  <= lk_valid_i && lk_victim_i;
+    end
+  end
 
-  always_comb begin
-    decision_o = '0;
-    decision_o.way = lk_rsp_i.way;
-    decision_o.wake_seen = lk_rsp_i.wake_seen;
-    decision_o.comp_kind = COMP_FILL;
-    decision_o.grant = ST_M;
-    decision_o.snooped_owner = live.owner;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_q <= '0;
+      tracker_in_q <= '0;
+      terms_q <= '0;
+    end else if (lk_valid_i) begin
+      lookup_q <= lookup_d;
+      tracker_in_q <= tracker_in_d;
+      terms_q <= terms_d;
+    end
+  end
+
+  // Terms of the plan that only need the stored state and the tracker's inputs.
+  // They are worked out in cycle 4 and registered, which leaves cycle 5 with the
+  // choice of plan and the fan-out to the trackers.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic plan_terms_t plan_terms(lookup_stage_t lookup, decide_in_t tracker);
+    /* verilator lint_on UNUSEDSIGNAL */
+    plan_terms_t terms;
+    logic        owner_gone;
+
+    // Stored state with absorbed evictions taken out
+    terms.live = lookup.stored;
+    owner_gone = lookup.stored.owner_valid && tracker.absorbed[lookup.stored.owner];
+    if (owner_gone) begin
+      terms.live.owner_valid = 1'b0;
+    end
+    terms.live.sharers = lookup.stored.sharers & ~tracker.absorbed;
+    if (lookup.stored.kind == DIR_COUNT) begin
+      terms.live.count = lookup.stored.count - tracker.absorbed_count + agent_cnt_t'(owner_gone);
+    end
+
+    terms.count_mode = (terms.live.kind == DIR_COUNT);
+    terms.requester_bit = agent_vec_t'(1) << tracker.agent;
+    terms.owner_bit = terms.live.owner_valid ? (agent_vec_t'(1) << terms.live.owner) : '0;
+    terms.owner_is_requester = terms.live.owner_valid && (terms.live.owner == tracker.agent);
+    terms.other_owner = terms.live.owner_valid && !terms.owner_is_requester;
+    terms.others = terms.live.sharers & ~terms.requester_bit & ~terms.owner_bit;
+    terms.alone = terms.count_mode ? (terms.live.count == '0) : (terms.others == '0);
+    terms.count_next = terms.live.count + 1'b1;
+    terms.others_any = (terms.others != '0);
+    terms.kill_any = terms.others_any || terms.other_owner;
+    terms.op_shared = (tracker.op == HOP_FETCH_SHARED);
+    terms.op_owned = (tracker.op == HOP_FETCH_OWNED);
+    terms.op_upgrade = (tracker.op == HOP_UPGRADE);
+    terms.upgrade_in_place = (tracker.op == HOP_UPGRADE) &&
+        (terms.owner_is_requester || (!terms.count_mode && terms.live.sharers[tracker.agent]));
+    return terms;
+  endfunction
+
+  // The plan for one lookup result. It runs in cycle 5 on the registered terms,
+  // and in cycle 4 on the fresh ones, where only the bits that pick the direct
+  // job and read are kept, so that those leave cycle 5 straight from flops.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic decision_t plan(lookup_stage_t lookup, decide_in_t tracker,
+                                     plan_terms_t terms);
+    /* verilator lint_on UNUSEDSIGNAL */
+    decision_t  decision;
+    dir_live_t  live;
+    agent_vec_t requester_bit;
+    agent_vec_t owner_bit;
+    agent_vec_t other_owner_bit;
+    agent_vec_t all_agents;
+    agent_vec_t others;
+    logic       count_mode;
+    logic       owner_is_requester;
+    logic       other_owner;
+    logic       upgrade_in_place;
+    logic       alone;
+
+    live = terms.live;
+    count_mode = terms.count_mode;
+    requester_bit = terms.requester_bit;
+    owner_bit = terms.owner_bit;
+    owner_is_requester = terms.owner_is_requester;
+    other_owner = terms.other_owner;
+    others = terms.others;
+    alone = terms.alone;
+    upgrade_in_place = terms.upgrade_in_place;
+    all_agents = '1;
+    other_owner_bit = other_owner ? owner_bit : '0;
+
+    decision = '0;
+    decision.way = lookup.way;
+    decision.wake_seen = lookup.wake_seen;
+    decision.comp_kind = COMP_FILL;
+    decision.grant = ST_M;
+    decision.snooped_owner = live.owner;
 
     // Requester as sole owner, the end state of every request for M
-    decision_o.live = '0;
-    decision_o.live.kind = DIR_EXACT;
-    decision_o.live.owner_valid = 1'b1;
-    decision_o.live.owner = tracker_i.agent;
+    decision.live = '0;
+    decision.live.kind = DIR_EXACT;
+    decision.live.owner_valid = 1'b1;
+    decision.live.owner = tracker.agent;
 
-    if (lk_rsp_i.park || lk_rsp_i.need_victim) begin
-      decision_o.park = 1'b1;
-      decision_o.give_back = lk_rsp_i.need_victim;
-      decision_o.live = '0;
+    if (lookup.park || lookup.need_victim) begin
+      decision.park = 1'b1;
+      decision.give_back = lookup.need_victim;
+      decision.live = '0;
 
-    end else if (recover) begin
+    end else if (lookup.recover) begin
       // Every agent answers and gives up its copy, an owner with its data
-      decision_o.job_a_valid = 1'b1;
-      decision_o.job_a_op = SNP_RECOVER;
-      decision_o.job_a_targets = all_agents;
-      decision_o.owed = all_agents;
-      decision_o.must = all_agents;
-      decision_o.comp_needed = 1'b1;
-      decision_o.data_src = SRC_RECALL;
-      decision_o.grant = (tracker_i.op == HOP_FETCH_SHARED) ? ST_E : ST_M;
-      decision_o.error = !(tracker_i.op inside {HOP_FETCH_SHARED, HOP_FETCH_OWNED, HOP_UPGRADE});
+      decision.job_a_valid = 1'b1;
+      decision.job_a_op = SNP_RECOVER;
+      decision.job_a_targets = all_agents;
+      decision.owed = all_agents;
+      decision.must = all_agents;
+      decision.comp_needed = 1'b1;
+      decision.data_src = SRC_RECALL;
+      decision.grant = terms.op_shared ? ST_E : ST_M;
+      decision.error = !(terms.op_shared || terms.op_owned || terms.op_upgrade);
 
     end else begin
-      unique case (tracker_i.op)
-        HOP_FETCH_SHARED: begin
-          decision_o.comp_needed = 1'b1;
-          decision_o.data_src = SRC_MEMORY;
+      // One-hot by construction; checked below, because the terms are
+      // unknown before the first reset
+      case (1'b1)
+        terms.op_shared: begin
+          decision.comp_needed = 1'b1;
+          decision.data_src = SRC_MEMORY;
           if (other_owner) begin
-            decision_o.job_a_valid = 1'b1;
-            decision_o.job_a_op = SNP_FWD_SHARED;
-            decision_o.job_a_targets = owner_bit;
-            decision_o.owed = owner_bit;
-            decision_o.must = owner_bit;
-            decision_o.comp_needed = 1'b0;
-            decision_o.data_src = SRC_FORWARD;
-            decision_o.owner_snooped = 1'b1;
-            decision_o.forward_shared = 1'b1;
+            decision.job_a_valid = 1'b1;
+            decision.job_a_op = SNP_FWD_SHARED;
+            decision.job_a_targets = owner_bit;
+            decision.owed = owner_bit;
+            decision.must = owner_bit;
+            decision.comp_needed = 1'b0;
+            decision.data_src = SRC_FORWARD;
+            decision.owner_snooped = 1'b1;
+            decision.forward_shared = 1'b1;
           end
-          decision_o.error = owner_is_requester;
+          decision.error = owner_is_requester;
           if (!live.owner_valid && alone) begin
-            decision_o.grant = ST_E;
+            decision.grant = ST_E;
           end else begin
-            decision_o.grant = ST_S;
-            decision_o.live = live;
-            decision_o.live.kind = count_mode ? DIR_COUNT : DIR_EXACT;
+            decision.grant = ST_S;
+            decision.live = live;
+            decision.live.kind = count_mode ? DIR_COUNT : DIR_EXACT;
             if (count_mode) begin
-              decision_o.live.count = live.count + 1'b1;
+              decision.live.count = terms.count_next;
             end else begin
-              decision_o.live.sharers = live.sharers | requester_bit;
+              decision.live.sharers = live.sharers | requester_bit;
             end
           end
         end
 
-        HOP_FETCH_OWNED, HOP_UPGRADE: begin
-          decision_o.comp_needed = 1'b1;
-          decision_o.data_src = SRC_MEMORY;
-          decision_o.error = (tracker_i.op == HOP_FETCH_OWNED) && owner_is_requester;
+        terms.op_owned, terms.op_upgrade: begin
+          decision.comp_needed = 1'b1;
+          decision.data_src = SRC_MEMORY;
+          decision.error = terms.op_owned && owner_is_requester;
 
           if (upgrade_in_place) begin
             // Requester keeps its data, every other copy is killed
-            decision_o.comp_kind = COMP_UPGRADED;
-            decision_o.data_src  = SRC_NONE;
+            decision.comp_kind = COMP_UPGRADED;
+            decision.data_src  = SRC_NONE;
             if (count_mode && !alone) begin
-              decision_o.job_a_valid = 1'b1;
-              decision_o.job_a_op = SNP_KILL_ALL;
-              decision_o.job_a_targets = ~requester_bit;
-              decision_o.owed = ~requester_bit;
-              decision_o.counted = ~requester_bit;
-              decision_o.holders_needed = live.count;
-            end else if (!count_mode && (others | other_owner_bit) != '0) begin
-              decision_o.job_a_valid = 1'b1;
-              decision_o.job_a_op = SNP_KILL;
-              decision_o.job_a_targets = others | other_owner_bit;
-              decision_o.owed = others | other_owner_bit;
-              decision_o.must = others | other_owner_bit;
+              decision.job_a_valid = 1'b1;
+              decision.job_a_op = SNP_KILL_ALL;
+              decision.job_a_targets = ~requester_bit;
+              decision.owed = ~requester_bit;
+              decision.counted = ~requester_bit;
+              decision.holders_needed = live.count;
+            end else if (!count_mode && terms.kill_any) begin
+              decision.job_a_valid = 1'b1;
+              decision.job_a_op = SNP_KILL;
+              decision.job_a_targets = others | other_owner_bit;
+              decision.owed = others | other_owner_bit;
+              decision.must = others | other_owner_bit;
             end
 
           end else if (other_owner && alone) begin
-            decision_o.job_a_valid = 1'b1;
-            decision_o.job_a_op = SNP_FWD_OWNED;
-            decision_o.job_a_targets = owner_bit;
-            decision_o.owed = owner_bit;
-            decision_o.must = owner_bit;
-            decision_o.comp_needed = 1'b0;
-            decision_o.data_src = SRC_FORWARD;
-            decision_o.owner_snooped = 1'b1;
+            decision.job_a_valid = 1'b1;
+            decision.job_a_op = SNP_FWD_OWNED;
+            decision.job_a_targets = owner_bit;
+            decision.owed = owner_bit;
+            decision.must = owner_bit;
+            decision.comp_needed = 1'b0;
+            decision.data_src = SRC_FORWARD;
+            decision.owner_snooped = 1'b1;
 
           end else begin
             // Kill the sharers, and take the data from the owner or memory
             if (count_mode && !alone) begin
-              decision_o.job_a_valid = 1'b1;
-              decision_o.job_a_op = SNP_KILL_ALL;
-              if (tracker_i.op == HOP_UPGRADE) begin
-                decision_o.job_a_targets = ~owner_bit;
-                decision_o.must = requester_bit;
+              decision.job_a_valid = 1'b1;
+              decision.job_a_op = SNP_KILL_ALL;
+              if (terms.op_upgrade) begin
+                decision.job_a_targets = ~owner_bit;
+                decision.must = requester_bit;
               end else begin
-                decision_o.job_a_targets = ~owner_bit & ~requester_bit;
+                decision.job_a_targets = ~owner_bit & ~requester_bit;
               end
-              decision_o.owed = decision_o.job_a_targets;
-              decision_o.counted = decision_o.job_a_targets;
-              decision_o.holders_needed = live.count;
-            end else if (!count_mode && others != '0) begin
-              decision_o.job_a_valid = 1'b1;
-              decision_o.job_a_op = SNP_KILL;
-              decision_o.job_a_targets = others;
-              decision_o.owed = others;
-              decision_o.must = others;
+              decision.owed = decision.job_a_targets;
+              decision.counted = decision.job_a_targets;
+              decision.holders_needed = live.count;
+            end else if (!count_mode && terms.others_any) begin
+              decision.job_a_valid = 1'b1;
+              decision.job_a_op = SNP_KILL;
+              decision.job_a_targets = others;
+              decision.owed = others;
+              decision.must = others;
             end
             if (other_owner) begin
-              decision_o.job_b_valid = 1'b1;
-              decision_o.job_b_op = SNP_RECALL;
-              decision_o.job_b_targets = owner_bit;
-              decision_o.owed = decision_o.owed | owner_bit;
-              decision_o.must = decision_o.must | owner_bit;
-              decision_o.data_src = SRC_RECALL;
-              decision_o.owner_snooped = 1'b1;
+              decision.job_b_valid = 1'b1;
+              decision.job_b_op = SNP_RECALL;
+              decision.job_b_targets = owner_bit;
+              decision.owed = decision.owed | owner_bit;
+              decision.must = decision.must | owner_bit;
+              decision.data_src = SRC_RECALL;
+              decision.owner_snooped = 1'b1;
             end
           end
         end
 
         default: begin
           // Atomics and I/O are not served yet, so the entry is left as found
-          decision_o.error = 1'b1;
-          decision_o.live  = live;
+          decision.error = 1'b1;
+          decision.live  = live;
         end
       endcase
     end
+    return decision;
+  endfunction
+
+  // Cycle 5
+  assign terms_d = plan_terms(lookup_d, tracker_in_d);
+  assign early = plan(lookup_d, tracker_in_d, terms_d);
+  assign decision_o = plan(lookup_q, tracker_in_q, terms_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_first_q  <= 1'b0;
+      read_first_q <= 1'b0;
+    end else if (lk_valid_i) begin
+      job_first_q <= !early.park && early.job_a_valid;
+      read_first_q <= !early.park && early.comp_needed && early.data_src == SRC_MEMORY &&
+          tracker_in_d.read_needed;
+    end
   end
+
+  assign decision_hit_o = hit_q;
+  assign decision_tracker_o = tracker_q;
+  assign decision_victim_o = victim_q;
+
+  // First job and memory read, unless the tracker holds its miss for a victim
+  assign direct_job_valid_o = valid_q && !victim_q && job_first_q;
+  assign direct_job_o = '{
+          hid: hid_t'(tracker_q),
+          ack_hid: hid_t'(tracker_q),
+          op: decision_o.job_a_op,
+          targets: decision_o.job_a_targets,
+          line: tracker_in_q.line,
+          requester: tracker_in_q.agent,
+          requester_txn: tracker_in_q.txn
+      };
+
+  assign direct_read_valid_o = valid_q && !victim_q && read_first_q;
+  assign direct_read_o = '{tracker: tracker_q, line: tracker_in_q.line};
+
+  `SPH_ASSERT(lookup_for_tracker_a, lk_valid_i |-> int'(lk_rsp_i.hid) < NUM_TRACKERS, clk_i, rst_ni)
+  `SPH_ASSERT_KNOWN(decision_hit_known_a, decision_hit_o, clk_i, rst_ni)
+  `SPH_ASSERT_ONEHOT0(decision_hit_onehot_a, decision_hit_o, clk_i, rst_ni)
+  `SPH_ASSERT_ONEHOT0(op_onehot_a, {terms_q.op_shared, terms_q.op_owned, terms_q.op_upgrade}, clk_i,
+                      rst_ni)
+  `SPH_ASSERT(early_job_a, valid_q |-> job_first_q == (!decision_o.park && decision_o.job_a_valid),
+              clk_i, rst_ni)
+  `SPH_ASSERT(
+      early_read_a,
+      valid_q |-> read_first_q == (!decision_o.park && decision_o.comp_needed && decision_o.data_src == SRC_MEMORY && tracker_in_q.read_needed),
+      clk_i, rst_ni)
 
 endmodule

@@ -12,15 +12,20 @@ package sph_engine_pkg;
     SRC_RECALL  = 2'd3
   } data_src_e;
 
-  // What a tracker tells the shared decision logic
+  // What a tracker tells the shared decision logic. read_needed is set while
+  // the tracker would still issue a memory read for a memory-sourced fill (no
+  // read outstanding or returned, no flush or snoop data in its slot).
   typedef struct packed {
     home_op_e   op;
     agent_t     agent;
+    txn_t       txn;
+    line_addr_t line;
     agent_vec_t absorbed;
     agent_cnt_t absorbed_count;
+    logic       read_needed;
   } decide_in_t;
 
-  // Plan for one transaction, loaded into its tracker at the end of cycle 4
+  // Plan for one transaction, loaded into its tracker at the end of cycle 5
   typedef struct packed {
     logic       park;
     logic       give_back;
@@ -47,46 +52,21 @@ package sph_engine_pkg;
     logic       error;
   } decision_t;
 
-  function automatic agent_cnt_t count_ones(agent_vec_t vec);
-    agent_cnt_t partial[NUM_AGENTS];
-    for (int a = 0; a < NUM_AGENTS; a++) begin
-      partial[a] = agent_cnt_t'(vec[a]);
-    end
-    for (int width = 1; width < NUM_AGENTS; width = width * 2) begin
-      for (int a = 0; a + width < NUM_AGENTS; a = a + 2 * width) begin
-        partial[a] = partial[a] + partial[a+width];
-      end
-    end
-    return partial[0];
-  endfunction
-
-  // Same result as dir_encode. The pointer slots come from prefix counts of
-  // the sharer vector, so no carry chain runs through all agents.
-  function automatic sf_dir_t dir_pack(dir_live_t live);
-    localparam int unsigned RANK_W = PTR_NUM_W;
-    localparam logic [RANK_W-1:0] RANK_MAX = '1;
-    logic [RANK_W-1:0] prefix[NUM_AGENTS];
-    logic [RANK_W:0] sum;
-    logic [RANK_W-1:0] rank;
-    agent_cnt_t count;
-    agent_t pointer;
+`ifndef SYNTHESIS
+  // The directory encoder as first written, with a pointer carried from agent
+  // to agent. Kept for the assertion that dir_encode still matches it.
+  function automatic sf_dir_t dir_encode_serial(dir_live_t live);
     sf_dir_t dir;
-
-    for (int a = 0; a < NUM_AGENTS; a++) begin
-      prefix[a] = RANK_W'(live.sharers[a]);
-    end
-    for (int distance = 1; distance < NUM_AGENTS; distance = distance * 2) begin
-      for (int a = NUM_AGENTS - 1; a >= distance; a--) begin
-        sum = {1'b0, prefix[a]} + {1'b0, prefix[a-distance]};
-        prefix[a] = sum[RANK_W] ? RANK_MAX : sum[RANK_W-1:0];
-      end
-    end
-
-    count = count_ones(live.sharers);
+    agent_cnt_t count;
+    logic [PTR_NUM_W-1:0] num;
     dir = '0;
     dir.kind = live.kind;
     dir.owner_valid = live.owner_valid;
     dir.owner = live.owner_valid ? live.owner : '0;
+    count = '0;
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      count = count + agent_cnt_t'(live.sharers[a]);
+    end
     unique case (live.kind)
       DIR_EXACT: begin
         if (!live.owner_valid && count == '0) begin
@@ -95,17 +75,14 @@ package sph_engine_pkg;
           dir.kind = DIR_COUNT;
           dir.sharers[AGENT_CNT_W-1:0] = count;
         end else if (SF_POINTER_MODE) begin
-          for (int p = 0; p < MAX_POINTERS; p++) begin
-            pointer = '0;
-            for (int a = 0; a < NUM_AGENTS; a++) begin
-              rank = prefix[a] - RANK_W'(live.sharers[a]);
-              if (live.sharers[a] && rank == RANK_W'(p)) begin
-                pointer = pointer | agent_t'(a);
-              end
+          num = '0;
+          for (int a = 0; a < NUM_AGENTS; a++) begin
+            if (live.sharers[a] && num < PTR_NUM_W'(MAX_POINTERS)) begin
+              dir.sharers[num*AGENT_W+:AGENT_W] = agent_t'(a);
+              num = num + 1'b1;
             end
-            dir.sharers[p*AGENT_W+:AGENT_W] = pointer;
           end
-          dir.sharers[MAX_POINTERS*AGENT_W+:PTR_NUM_W] = PTR_NUM_W'(count);
+          dir.sharers[MAX_POINTERS*AGENT_W+:PTR_NUM_W] = num;
         end else begin
           dir.sharers = SHARER_FIELD_W'(live.sharers);
         end
@@ -127,5 +104,6 @@ package sph_engine_pkg;
     endcase
     return dir;
   endfunction
+`endif
 
 endpackage

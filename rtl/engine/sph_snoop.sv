@@ -1,8 +1,8 @@
-// Snoop issue: a queue of snoop jobs, sent as one flit per target a cycle.
-// The head job sits in a register and loses its lowest target bit with every
-// flit, and the next job is loaded in the cycle its last flit goes, so
-// back-to-back jobs leave without a gap. A job that reaches an idle unit skips
-// the queue. Flits go only while the link is up and a credit is held.
+// Snoop issue. Jobs from the trackers and the back-invalidation slots queue up,
+// and the head job, held in a register, sends one flit per target bit a cycle
+// while the link is up and a credit is held. The next job loads in the cycle the
+// last flit goes, and a job that finds the unit idle skips the queue. A slot job
+// that had to wait takes the next free place ahead of the trackers.
 module sph_snoop
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -16,6 +16,10 @@ module sph_snoop
     input  logic     job_valid_i,
     output logic     job_ready_o,
     input  snp_job_t job_i,
+
+    input  logic     bi_job_valid_i,
+    output logic     bi_job_ready_o,
+    input  snp_job_t bi_job_i,
 
     output logic      snp_valid_o,
     output snp_flit_t snp_flit_o,
@@ -37,33 +41,62 @@ module sph_snoop
   logic       [   JOB_W-1:0] queue_data;
   logic       [ COUNT_W-1:0] queue_count;
   snp_job_t                  queue_head;
+  agent_vec_t                at_or_above;
   agent_vec_t                lowest;
   agent_vec_t                remaining;
   agent_t                    destination;
   logic                      send;
   logic                      advance;
   logic                      bypass;
+  logic                      space;
+  logic                      bi_turn_q;
+  logic                      job_take;
+  logic                      bi_job_take;
+  logic                      new_valid;
+  snp_job_t                  new_job;
 
-  // Next target
-  assign lowest = head_q.targets & (~head_q.targets + 1'b1);
+  // Next target, by a prefix fill rather than the carry chain of x & -x
+  always_comb begin
+    at_or_above = head_q.targets;
+    for (int distance = 1; distance < NUM_AGENTS; distance = distance * 2) begin
+      at_or_above = at_or_above | (at_or_above << distance);
+    end
+  end
+
+  assign lowest = head_q.targets & ~(at_or_above << 1);
   assign remaining = head_q.targets & ~lowest;
 
   always_comb begin
     destination = '0;
     for (int a = 0; a < NUM_AGENTS; a++) begin
-      if (lowest[a]) begin
-        destination = agent_t'(a);
-      end
+      destination = destination | (lowest[a] ? agent_t'(a) : '0);
     end
   end
 
   assign send = head_valid_q && link_up_i && (credit_q != '0);
   assign advance = !head_valid_q || (send && remaining == '0);
 
+  // Job sources. A slot job waits one cycle for its turn and then goes ahead
+  // of the trackers, so slot readiness never depends on a tracker request.
+  assign space = !queue_full;
+  assign bi_job_ready_o = space && bi_turn_q;
+  assign job_ready_o = space && !(bi_turn_q && bi_job_valid_i);
+  assign bi_job_take = bi_job_valid_i && bi_job_ready_o;
+  assign job_take = job_valid_i && job_ready_o;
+  assign new_valid = job_take || bi_job_take;
+  assign new_job = bi_job_take ? bi_job_i : job_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bi_turn_q <= 1'b0;
+    end else begin
+      bi_turn_q <= bi_job_valid_i && !bi_job_take;
+    end
+  end
+
   // Job queue
-  assign job_ready_o = !queue_full;
-  assign bypass = advance && queue_empty && job_valid_i;
-  assign queue_push = job_valid_i && job_ready_o && !bypass;
+  assign bypass = advance && queue_empty && new_valid;
+  assign queue_push = new_valid && !bypass;
   assign queue_pop = advance && !queue_empty;
   assign queue_head = snp_job_t'(queue_data);
 
@@ -74,7 +107,7 @@ module sph_snoop
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (queue_push),
-      .data_i (job_i),
+      .data_i (new_job),
       .full_o (queue_full),
       .pop_i  (queue_pop),
       .data_o (queue_data),
@@ -92,7 +125,7 @@ module sph_snoop
       if (queue_pop) begin
         head_q <= queue_head;
       end else if (bypass) begin
-        head_q <= job_i;
+        head_q <= new_job;
       end
     end else if (send) begin
       head_q.targets <= remaining;
@@ -115,14 +148,22 @@ module sph_snoop
           op: head_q.op,
           dst: destination,
           hid: head_q.hid,
+          ack_hid: head_q.ack_hid,
           line: head_q.line,
           requester: head_q.requester,
           requester_txn: head_q.requester_txn
       };
 
   `SPH_ASSERT(job_has_target_a, job_valid_i |-> job_i.targets != '0, clk_i, rst_ni)
+  `SPH_ASSERT(bi_job_has_target_a, bi_job_valid_i |-> bi_job_i.targets != '0, clk_i, rst_ni)
+  `SPH_ASSERT(one_source_a, !(job_take && bi_job_take), clk_i, rst_ni)
   `SPH_ASSERT(head_has_target_a, head_valid_q |-> head_q.targets != '0, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(job_stable_a, job_valid_i, job_ready_o, job_i, clk_i, rst_ni)
+  `SPH_ASSERT_STABLE(bi_job_stable_a, bi_job_valid_i, bi_job_ready_o, bi_job_i, clk_i, rst_ni)
+  // Fairness: neither source is passed over twice in a row while there is space
+  `SPH_ASSERT(bi_job_fair_a, (bi_job_valid_i && !bi_job_take && space) |=> bi_job_take || !space,
+              clk_i, rst_ni)
+  `SPH_ASSERT(job_fair_a, (job_valid_i && bi_job_take) |=> !bi_job_take, clk_i, rst_ni)
   `SPH_ASSERT(credit_no_wrap_a, !(snp_credit_i && !send && credit_q == '1), clk_i, rst_ni)
   `SPH_ASSERT(credit_only_when_up_a, !link_up_i |-> !snp_credit_i, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(snp_valid_known_a, snp_valid_o, clk_i, rst_ni)

@@ -2,7 +2,9 @@
 // for its lookup (parking and looking up again while the set is full), then runs
 // the plan from sph_decide: snoops, a memory read and the completion. Meanwhile
 // we collect the answers and apply absorbed evictions to our live copy of the
-// directory entry, which is written back before the line is released.
+// directory entry. Once the outcome is final the entry is written, and the line
+// either passes to the done-ack entry named in the completion or is released by
+// the tracker itself after the requester's done-ack.
 module sph_tracker
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -22,6 +24,7 @@ module sph_tracker
     // Lookup result and decision
     output decide_in_t                decide_o,
     input  logic                      lookup_valid_i,
+    input  logic                      lookup_victim_i,
     input  decision_t                 decision_i,
     input  logic       [SF_BANKS-1:0] wake_i,
 
@@ -37,6 +40,12 @@ module sph_tracker
     input agent_t  snoop_data_agent_i,
     input state_e  snoop_data_state_i,
     input logic    rd_done_i,
+    input logic    fill_done_i,
+
+    // Victim slot outcome
+    input logic victim_go_i,
+    input logic victim_refused_i,
+    input logic victim_done_i,
 
     // Snoop filter
     output logic      relk_req_o,
@@ -47,8 +56,17 @@ module sph_tracker
     output way_t      way_o,
     input  logic      wr_accept_i,
     input  logic      wr_done_i,
+    output logic      wr_handoff_o,
     output logic      release_req_o,
     input  logic      release_accept_i,
+
+    // Done-ack entry
+    output logic      ack_named_o,
+    input  logic      bind_valid_i,
+    input  done_ack_t bind_entry_i,
+    output done_ack_t entry_o,
+    output logic      handoff_req_o,
+    input  logic      handoff_accept_i,
 
     // Memory
     output logic rd_req_o,
@@ -88,7 +106,9 @@ module sph_tracker
     TRK_WRITE          = 4'd9,
     TRK_WRITE_WAIT     = 4'd10,
     TRK_RELEASE        = 4'd11,
-    TRK_DRAIN          = 4'd12
+    TRK_DRAIN          = 4'd12,
+    TRK_VICTIM         = 4'd13,
+    TRK_HANDOFF        = 4'd14
   } trk_state_e;
 
   trk_state_e state_q, state_d;
@@ -128,8 +148,19 @@ module sph_tracker
   logic owner_snooped_q, owner_snooped_d;
   agent_t snooped_owner_q, snooped_owner_d;
   logic forward_shared_q, forward_shared_d;
-  logic done_ack_owed_q, done_ack_owed_d;
   logic done_ack_seen_q, done_ack_seen_d;
+  logic fill_pending_q, fill_pending_d;
+
+  // Name that the requester acknowledges: a done-ack entry or the tracker
+  logic ack_named_q, ack_named_d;
+  logic entry_valid_q, entry_valid_d;
+  done_ack_t entry_q, entry_d;
+
+  // Victim slot
+  logic victim_q, victim_d;
+  logic victim_done_q, victim_done_d;
+  logic go_seen_q, go_seen_d;
+  logic refused_seen_q, refused_seen_d;
 
   // Snoop filter write
   logic wake_latched_q, wake_latched_d;
@@ -150,6 +181,7 @@ module sph_tracker
   logic       all_in;
   agent_vec_t owed;
   agent_vec_t owed_now;
+  agent_vec_t evicted_now;
 
   logic       deciding;
   logic       before_plan;
@@ -160,6 +192,16 @@ module sph_tracker
   logic       mem_wanted;
   logic       finished;
   logic       done_ack_now;
+  logic       self_ack_owed;
+  logic       naming;
+  hid_t       ack_hid;
+  logic       job_forward;
+  logic       victim_clear;
+  logic       go_now;
+  logic       refused_now;
+  logic       held_recover;
+  agent_vec_t collect_owed;
+  logic       usable_read;
   logic       write_now;
   logic       fresh_memory;
   logic       rsp_error;
@@ -169,21 +211,37 @@ module sph_tracker
 
   assign wake_now = wake_i[line_bank(req_q.line)];
   assign deciding = (state_q == TRK_LOOKUP) && lookup_valid_i;
+  assign go_now = (state_q == TRK_VICTIM) && (victim_go_i || go_seen_q);
+  assign refused_now = (state_q == TRK_VICTIM) && !go_now && (victim_refused_i || refused_seen_q);
+
+  // A held miss counts as before its plan until the slot says go, so an
+  // eviction met meanwhile is kept for the lookup that follows a refusal
   assign before_plan = (state_q inside {TRK_LOOKUP, TRK_GIVE_BACK, TRK_GIVE_BACK_WAIT, TRK_PARK,
-                                        TRK_RELOOK}) && !(deciding && !decision_i.park);
-  assign collect_load = deciding && !decision_i.park;
+                                        TRK_RELOOK, TRK_VICTIM}) &&
+      !(deciding && !decision_i.park && !lookup_victim_i) && !go_now;
+
+  // A held miss has no snoops, or a recover broadcast when its set has a
+  // retired way, so its answer plan is rebuilt from the loaded job at go
+  assign held_recover = job_a_valid_q && (job_a_op_q == SNP_RECOVER);
+  assign collect_load = (deciding && !decision_i.park && !lookup_victim_i) || go_now;
+  assign collect_owed = go_now ? (held_recover ? '1 : '0) : decision_i.owed;
   assign absorb_edit = absorb_valid_i && !before_plan && !evict_owes;
   assign rsp_answer = rsp_valid_i && (rsp_op_i != RIN_DONE_ACK);
-  assign owed_now = collect_load ? decision_i.owed : owed;
+  assign owed_now = collect_load ? collect_owed : owed;
+
+  // An owner's eviction can be absorbed in the cycle its forward-done arrives,
+  // and the answer must already see it
+  assign evicted_now = evicted_owed_q |
+      ((absorb_valid_i && !before_plan && evict_owes) ? (agent_vec_t'(1) << absorb_agent_i) : '0);
 
   sph_snoop_collect u_collect (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .load_i          (collect_load),
-      .owed_i          (decision_i.owed),
-      .must_i          (decision_i.must),
-      .counted_i       (decision_i.counted),
-      .holders_needed_i(decision_i.holders_needed),
+      .owed_i          (collect_owed),
+      .must_i          (go_now ? collect_owed : decision_i.must),
+      .counted_i       (go_now ? '0 : decision_i.counted),
+      .holders_needed_i(go_now ? '0 : decision_i.holders_needed),
       .rsp_valid_i     (rsp_answer),
       .rsp_agent_i     (rsp_agent_i),
       .rsp_holder_i    (rsp_op_i == RIN_SNOOP_ACK && rsp_state_i != ST_I),
@@ -199,23 +257,35 @@ module sph_tracker
       .all_in_o        (all_in)
   );
 
-  // Data and completion readiness. Memory data is in the slot in the cycle of
-  // its done report, so the completion can leave in that cycle.
+  // Data and completion readiness. A fill from memory goes to the router once
+  // memory is settled as the source and a read that will land in the slot is
+  // out, and the router waits there for the beats. A read that met the drop
+  // flag may have lost a beat, so it is waited for and read again.
   assign fresh_memory = rd_done_i && !read_tainted_q && !rd_drop_q;
+  assign usable_read = mem_valid_q || fresh_memory ||
+      (read_outstanding_q && !read_tainted_q && !rd_drop_q);
   assign data_ready = link_data_q ||
-      (data_src_q == SRC_MEMORY && (mem_valid_q || fresh_memory) && !flush_seen_q);
+      (data_src_q == SRC_MEMORY && usable_read && !flush_seen_q);
   assign comp_ready = (state_q == TRK_RUN) && comp_needed_q && !comp_sent_q &&
       (comp_kind_q == COMP_UPGRADED || data_ready) && needed_in;
   assign mem_wanted = (state_q == TRK_RUN) && comp_needed_q && !comp_sent_q &&
       (data_src_q == SRC_MEMORY) && !flush_seen_q && !link_data_q && !mem_valid_q &&
       !read_outstanding_q;
-  assign done_ack_now = rsp_valid_i && (rsp_op_i == RIN_DONE_ACK) && done_ack_owed_q &&
+  // Only a tracker that named itself waits for the done-ack before its write
+  assign self_ack_owed = ack_named_q && !entry_valid_q;
+  assign done_ack_now = rsp_valid_i && (rsp_op_i == RIN_DONE_ACK) && self_ack_owed &&
       !done_ack_seen_q;
+  assign job_forward = deciding ?
+      (decision_i.job_a_valid && (decision_i.job_a_op inside {SNP_FWD_SHARED, SNP_FWD_OWNED})) :
+      (job_a_valid_q && (job_a_op_q inside {SNP_FWD_SHARED, SNP_FWD_OWNED}));
+  assign naming = !ack_named_q && (comp_accept_i || (job_accept_i && job_forward));
+  assign victim_clear = !victim_q || victim_done_q;
+
   // Flush beats reach the slot two cycles after their absorb
   assign finished = (state_q == TRK_RUN) && !job_a_valid_q && !job_b_valid_q && all_in &&
       (!comp_needed_q || comp_sent_q) && !comp_pending_q &&
-      (!done_ack_owed_q || done_ack_seen_q || done_ack_now) && (flush_delay_q == '0);
-  assign write_now = finished && !mw_needed_q;
+      (!self_ack_owed || done_ack_seen_q || done_ack_now) && (flush_delay_q == '0);
+  assign write_now = finished && !mw_needed_q && victim_clear;
 
   always_comb begin
     state_d = state_q;
@@ -248,8 +318,15 @@ module sph_tracker
     owner_snooped_d = owner_snooped_q;
     snooped_owner_d = snooped_owner_q;
     forward_shared_d = forward_shared_q;
-    done_ack_owed_d = done_ack_owed_q;
     done_ack_seen_d = done_ack_seen_q;
+    fill_pending_d = fill_pending_q && !fill_done_i;
+    ack_named_d = ack_named_q || naming;
+    entry_valid_d = entry_valid_q;
+    entry_d = entry_q;
+    victim_d = victim_q;
+    victim_done_d = victim_done_q || victim_done_i;
+    go_seen_d = go_seen_q || victim_go_i;
+    refused_seen_d = refused_seen_q || victim_refused_i;
     wake_latched_d = wake_latched_q;
     rewrite_d = rewrite_q;
     written_live_d = written_live_q;
@@ -277,7 +354,9 @@ module sph_tracker
             state_d = decision_i.give_back ? TRK_GIVE_BACK : TRK_PARK;
             wake_latched_d = decision_i.wake_seen || wake_now;
           end else begin
-            state_d = TRK_RUN;
+            state_d = lookup_victim_i ? TRK_VICTIM : TRK_RUN;
+            victim_d = lookup_victim_i;
+            wake_latched_d = lookup_victim_i && (decision_i.wake_seen || wake_now);
             live_d = decision_i.live;
             job_a_valid_d = decision_i.job_a_valid;
             job_a_op_d = decision_i.job_a_op;
@@ -292,8 +371,22 @@ module sph_tracker
             owner_snooped_d = decision_i.owner_snooped;
             snooped_owner_d = decision_i.snooped_owner;
             forward_shared_d = decision_i.forward_shared;
-            done_ack_owed_d = decision_i.data_src == SRC_FORWARD;
           end
+        end
+      end
+
+      // The miss is decided but nothing leaves until the slot has claimed the
+      // victim's line. A refusal gives the way back as a parked lookup does.
+      TRK_VICTIM: begin
+        wake_latched_d = wake_latched_q || wake_now;
+        if (go_now) begin
+          state_d = TRK_RUN;
+          go_seen_d = 1'b0;
+        end else if (refused_now) begin
+          state_d = TRK_GIVE_BACK;
+          refused_seen_d = 1'b0;
+          victim_d = 1'b0;
+          victim_done_d = 1'b0;
         end
       end
 
@@ -358,18 +451,24 @@ module sph_tracker
 
       TRK_WRITE_WAIT: begin
         if (wr_done_i) begin
-          state_d = rewrite_q ? TRK_WRITE : TRK_RELEASE;
+          state_d = rewrite_q ? TRK_WRITE : entry_valid_q ? TRK_HANDOFF : TRK_RELEASE;
         end
       end
 
       TRK_RELEASE: begin
         if (release_accept_i) begin
+          state_d = (read_outstanding_q || rd_pending_q || fill_pending_q) ? TRK_DRAIN : TRK_FREE;
+        end
+      end
+
+      TRK_HANDOFF: begin
+        if (handoff_accept_i) begin
           state_d = (read_outstanding_q || rd_pending_q) ? TRK_DRAIN : TRK_FREE;
         end
       end
 
       TRK_DRAIN: begin
-        if (!read_outstanding_q && !rd_pending_q) begin
+        if (!read_outstanding_q && !rd_pending_q && !fill_pending_q) begin
           state_d = TRK_FREE;
         end
       end
@@ -378,8 +477,9 @@ module sph_tracker
     endcase
 
     // Jobs
+    // In the deciding cycle only the first job can go, on the direct path
     if (job_accept_i) begin
-      if (job_a_valid_q) begin
+      if (job_a_valid_q || deciding) begin
         job_a_valid_d = 1'b0;
       end else begin
         job_b_valid_d = 1'b0;
@@ -390,7 +490,13 @@ module sph_tracker
     comp_pending_d = (comp_ready || comp_pending_q) && !comp_accept_i;
     if (comp_accept_i) begin
       comp_sent_d = 1'b1;
-      done_ack_owed_d = 1'b1;
+      fill_pending_d = (comp_kind_q != COMP_UPGRADED);
+    end
+
+    // Done-ack name, fixed by the first message that carries it
+    if (bind_valid_i) begin
+      entry_valid_d = 1'b1;
+      entry_d = bind_entry_i;
     end
 
     // Memory read
@@ -412,7 +518,7 @@ module sph_tracker
       end else if (owner_snooped_q && rsp_agent_i == snooped_owner_q) begin
         if (rsp_op_i == RIN_FWD_DONE && data_src_q == SRC_FORWARD) begin
           if (forward_shared_q) begin
-            if (evicted_owed_q[rsp_agent_i] || rsp_state_i == ST_I) begin
+            if (evicted_now[rsp_agent_i] || rsp_state_i == ST_I) begin
               live_d.owner_valid = 1'b0;
             end else if (rsp_state_i == ST_S) begin
               live_d.owner_valid = 1'b0;
@@ -489,8 +595,8 @@ module sph_tracker
         state_d = TRK_WRITE;
       end else if (state_q == TRK_WRITE_WAIT) begin
         rewrite_d = 1'b1;
-      end else if (state_q == TRK_RELEASE) begin
-        // The array drops a release granted in the cycle of such an eviction
+      end else if (state_q inside {TRK_RELEASE, TRK_HANDOFF}) begin
+        // The array drops a release or hand-off granted in the cycle of such an eviction
         state_d = TRK_WRITE;
       end
     end
@@ -526,8 +632,14 @@ module sph_tracker
       data_src_d = SRC_NONE;
       owner_snooped_d = 1'b0;
       forward_shared_d = 1'b0;
-      done_ack_owed_d = 1'b0;
       done_ack_seen_d = 1'b0;
+      fill_pending_d = 1'b0;
+      ack_named_d = 1'b0;
+      entry_valid_d = 1'b0;
+      victim_d = 1'b0;
+      victim_done_d = 1'b0;
+      go_seen_d = 1'b0;
+      refused_seen_d = 1'b0;
       wake_latched_d = 1'b0;
       rewrite_d = 1'b0;
       written_live_d = 1'b0;
@@ -568,8 +680,15 @@ module sph_tracker
       owner_snooped_q <= 1'b0;
       snooped_owner_q <= '0;
       forward_shared_q <= 1'b0;
-      done_ack_owed_q <= 1'b0;
       done_ack_seen_q <= 1'b0;
+      fill_pending_q <= 1'b0;
+      ack_named_q <= 1'b0;
+      entry_valid_q <= 1'b0;
+      entry_q <= '0;
+      victim_q <= 1'b0;
+      victim_done_q <= 1'b0;
+      go_seen_q <= 1'b0;
+      refused_seen_q <= 1'b0;
       wake_latched_q <= 1'b0;
       rewrite_q <= 1'b0;
       written_live_q <= 1'b0;
@@ -608,8 +727,15 @@ module sph_tracker
       owner_snooped_q <= owner_snooped_d;
       snooped_owner_q <= snooped_owner_d;
       forward_shared_q <= forward_shared_d;
-      done_ack_owed_q <= done_ack_owed_d;
       done_ack_seen_q <= done_ack_seen_d;
+      fill_pending_q <= fill_pending_d;
+      ack_named_q <= ack_named_d;
+      entry_valid_q <= entry_valid_d;
+      entry_q <= entry_d;
+      victim_q <= victim_d;
+      victim_done_q <= victim_done_d;
+      go_seen_q <= go_seen_d;
+      refused_seen_q <= refused_seen_d;
       wake_latched_q <= wake_latched_d;
       rewrite_q <= rewrite_d;
       written_live_q <= written_live_d;
@@ -623,25 +749,36 @@ module sph_tracker
   assign decide_o = '{
           op: req_q.op,
           agent: req_q.agent,
+          txn: req_q.txn,
+          line: req_q.line,
           absorbed: absorbed_q,
-          absorbed_count: absorbed_count_q
+          absorbed_count: absorbed_count_q,
+          read_needed: !read_outstanding_q && !mem_valid_q && !flush_seen_q && !link_data_q
       };
 
   assign relk_req_o = (state_q == TRK_RELOOK);
-  assign wr_req_o = (state_q == TRK_GIVE_BACK) || (state_q == TRK_WRITE) || write_now;
+  assign wr_req_o = (state_q == TRK_GIVE_BACK) || (state_q == TRK_WRITE && victim_clear) ||
+      write_now;
   assign wr_write_o = (state_q != TRK_GIVE_BACK);
+  assign wr_handoff_o = entry_valid_q && (state_q != TRK_GIVE_BACK);
   assign live_o = live_q;
   assign way_o = way_q;
 
   assign release_req_o = (state_q == TRK_RELEASE);
+  assign handoff_req_o = (state_q == TRK_HANDOFF) && !fill_pending_q;
+  assign ack_named_o = ack_named_q;
+  assign entry_o = entry_q;
 
   assign rd_req_o = mem_wanted || rd_pending_q;
   assign rd_drop_o = rd_drop_q;
   assign mw_req_o = (state_q == TRK_MEM_WRITE);
 
+  assign ack_hid = entry_valid_q ? hid_t'(DONE_ACK_HID_BASE + int'(entry_q)) : hid_t'(ID);
+
   assign job_req_o = (state_q == TRK_RUN) && (job_a_valid_q || job_b_valid_q);
   assign job_o = '{
           hid: hid_t'(ID),
+          ack_hid: ack_hid,
           op: job_a_valid_q ? job_a_op_q : job_b_op_q,
           targets: job_a_valid_q ? job_a_targets_q : job_b_targets_q,
           line: req_q.line,
@@ -652,6 +789,7 @@ module sph_tracker
   assign comp_req_o = comp_ready || comp_pending_q;
   assign comp_o = '{
           tracker: tracker_t'(ID),
+          ack_hid: ack_hid,
           kind: comp_kind_q,
           dst: req_q.agent,
           txn: req_q.txn,
@@ -688,9 +826,25 @@ module sph_tracker
               clk_i, rst_ni)
   `SPH_ASSERT(
       free_is_clean_a,
-      (state_q != TRK_FREE && state_d == TRK_FREE) |-> (!read_outstanding_q && owed == '0 && !comp_pending_q),
+      (state_q != TRK_FREE && state_d == TRK_FREE) |-> (!read_outstanding_q && owed == '0 && !comp_pending_q && !fill_pending_q),
       clk_i, rst_ni)
-  `SPH_ASSERT(owed_only_after_plan_a, (owed_now != '0) |-> state_q inside {TRK_LOOKUP, TRK_RUN},
+  `SPH_ASSERT(bind_on_first_name_a, bind_valid_i |-> naming, clk_i, rst_ni)
+  `SPH_ASSERT(fill_done_owed_a, fill_done_i |-> fill_pending_q, clk_i, rst_ni)
+  `SPH_ASSERT(handoff_with_entry_a, (state_q == TRK_HANDOFF) |-> entry_valid_q, clk_i, rst_ni)
+  `SPH_ASSERT(victim_outcome_when_held_a,
+              (victim_go_i || victim_refused_i) |-> state_q inside {TRK_LOOKUP, TRK_VICTIM}, clk_i,
+              rst_ni)
+  `SPH_ASSERT(victim_done_when_held_a, victim_done_i |-> (victim_q || state_q == TRK_LOOKUP), clk_i,
+              rst_ni)
+  `SPH_ASSERT(victim_write_after_read_a, (wr_accept_i && wr_write_o) |-> victim_clear, clk_i,
+              rst_ni)
+  // A held miss plans no snoops but a recover broadcast
+  `SPH_ASSERT(
+      held_plan_simple_a,
+      (deciding && !decision_i.park && lookup_victim_i) |-> (!decision_i.job_b_valid && decision_i.counted == '0 && decision_i.owed == decision_i.must && decision_i.owed == ((decision_i.job_a_valid && decision_i.job_a_op == SNP_RECOVER) ? '1 : '0)),
+      clk_i, rst_ni)
+  `SPH_ASSERT(owed_only_after_plan_a,
+              (owed_now != '0) |-> state_q inside {TRK_LOOKUP, TRK_RUN, TRK_VICTIM},
               clk_i, rst_ni)
 
 `ifndef SYNTHESIS

@@ -1,8 +1,9 @@
-// Protocol engine: the trackers, their shared decision logic and the snoop unit.
-// Events from the front end, snoop filter and memory master are steered to the
-// tracker named by their id, and round-robin arbiters share every outbound port.
-// The tracker decided in the last cycle has priority on the snoop job and read
-// ports, so a cycle 4 decision puts its first snoop or read request out in cycle 5.
+// Protocol engine: the trackers, their shared decision logic, the done-ack table
+// and the snoop unit. Events from the front end, snoop filter and memory master
+// are steered to the tracker or done-ack entry named by their id, and round-robin
+// arbiters share every outbound port. The tracker decided in the last cycle has
+// priority on the snoop job and read ports, so a cycle 4 decision puts its first
+// snoop or read request out in cycle 5.
 module sph_tracker_array
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -32,6 +33,9 @@ module sph_tracker_array
     input  rsp_in_flit_t                    rsp_in_i,
     input  logic                            snoop_data_valid_i,
     input  snoop_data_t                     snoop_data_i,
+    output logic                            handoff_valid_o,
+    output hid_t                            handoff_hid_o,
+    output hid_t                            handoff_to_o,
 
     // Snoop filter
     input  logic                          lk_rsp_valid_i,
@@ -66,6 +70,19 @@ module sph_tracker_array
     output logic      comp_valid_o,
     input  logic      comp_ready_i,
     output comp_req_t comp_o,
+    input  logic      fill_done_valid_i,
+    input  tracker_t  fill_done_tracker_i,
+
+    // Back-invalidation engine
+    input  logic     bi_job_valid_i,
+    output logic     bi_job_ready_o,
+    input  snp_job_t bi_job_i,
+    input  logic     bi_slot_free_i,
+    input  logic     bi_go_valid_i,
+    input  tracker_t bi_go_tracker_i,
+    input  logic     bi_go_refused_i,
+    input  logic     bi_done_valid_i,
+    input  tracker_t bi_done_tracker_i,
 
     // Snoop link
     output logic      snp_valid_o,
@@ -98,6 +115,14 @@ module sph_tracker_array
   logic       [N-1:0] rd_done_hit;
   logic       [N-1:0] mw_done_hit;
   logic       [N-1:0] wr_done_hit;
+  logic       [N-1:0] fill_done_hit;
+  logic       [N-1:0] go_hit;
+  logic       [N-1:0] refused_hit;
+  logic       [N-1:0] victim_done_hit;
+  logic       [N-1:0] wr_handoff;
+  logic       [N-1:0] ack_named;
+  logic       [N-1:0] bind_valid;
+  done_ack_t          entry       [N];
 
   logic [N-1:0] relk_req, relk_accept;
   logic [N-1:0] wr_req, wr_accept, wr_write;
@@ -107,6 +132,7 @@ module sph_tracker_array
   logic [N-1:0] job_req, job_accept;
   logic [N-1:0] comp_req, comp_accept;
   logic [N-1:0] err_req, err_accept;
+  logic [N-1:0] handoff_req, handoff_accept;
 
   tracker_t relk_index, wr_index, release_index, rd_index, mw_index, job_index, comp_index;
   tracker_t err_index;
@@ -114,14 +140,28 @@ module sph_tracker_array
   logic      job_ready;
 
   logic      lookup_ours;
-  tracker_t  lookup_index;
+  logic      lookup_victim;
+  sf_lookup_rsp_t decide_rsp;
   decision_t decision;
-  logic      fresh_valid_q;
-  tracker_t  fresh_index_q;
+  logic [N-1:0] decision_hit;
+  tracker_t     decision_tracker;
+  logic         decision_victim;
+  logic         direct_job_valid;
+  snp_job_t     direct_job;
+  logic         direct_job_go;
+  logic         direct_read_valid;
+  mem_rd_t      direct_read;
+  logic         direct_read_go;
+  logic         job_stalled_q;
+  logic         rd_stalled_q;
+  logic [N-1:0] decided_bit;
+  snp_job_t     job_base;
 
   typedef struct packed {
     hid_t       hid;
     logic       write;
+    logic       handoff;
+    hid_t       next_hid;
     line_addr_t line;
     way_t       way;
     dir_live_t  live;
@@ -136,23 +176,87 @@ module sph_tracker_array
   hid_t         release_hid_q;
   logic         wr_load;
 
-  // Lookup results for trackers go through the shared decision
+  // Done-ack table and hand-off
+  logic       comp_name_valid;
+  done_ack_t  comp_name;
+  logic       job_name_valid;
+  done_ack_t  job_name;
+  logic       comp_want;
+  logic       comp_take;
+  logic       job_want;
+  logic       job_take;
+  logic       job_is_forward;
+  logic       ack_valid;
+  done_ack_t  ack_entry;
+  logic       table_wr_valid;
+  logic       table_wr_ready;
+  done_ack_t  table_wr_entry;
+  line_addr_t table_wr_line;
+  way_t       table_wr_way;
+  logic       table_wr_done;
+  done_ack_t  table_wr_done_entry;
+  logic       table_release_valid;
+  logic       table_release_ready;
+  done_ack_t  table_release_entry;
+  logic       table_err_valid;
+  err_event_t table_err;
+  // Occupancy is read only by the testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_DONE_ACKS-1:0] done_ack_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic       handoff_grant_valid;
+  tracker_t   handoff_index;
+  logic       handoff_valid_q;
+  tracker_t   handoff_tracker_q;
+  done_ack_t  handoff_entry_q;
+
+  // Lookup results for trackers go through the shared decision. A miss that
+  // needs a victim while a slot is free is decided as a plain miss, and the
+  // tracker holds it until the slot has claimed the victim's line.
   assign lookup_ours  = lk_rsp_valid_i && (lk_rsp_i.hid < hid_t'(N));
-  assign lookup_index = tracker_t'(lk_rsp_i.hid);
+  assign lookup_victim = lk_rsp_i.need_victim && bi_slot_free_i;
+
+  always_comb begin
+    decide_rsp = lk_rsp_i;
+    decide_rsp.need_victim = lk_rsp_i.need_victim && !bi_slot_free_i;
+  end
 
   sph_decide u_decide (
-      .lk_rsp_i  (lk_rsp_i),
-      .tracker_i (decide_in[lookup_index]),
-      .decision_o(decision)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .lk_valid_i         (lookup_ours),
+      .lk_rsp_i           (decide_rsp),
+      .lk_victim_i        (lookup_victim),
+      .trackers_i         (decide_in),
+      .absorb_valid_i     (absorb_valid_i),
+      .absorb_hid_i       (absorb_i.hid),
+      .absorb_agent_i     (absorb_i.agent),
+      .absorb_flush_i     (absorb_i.flush),
+      .wake_i             (wake_i),
+      .decision_hit_o     (decision_hit),
+      .decision_tracker_o (decision_tracker),
+      .decision_victim_o  (decision_victim),
+      .decision_o         (decision),
+      .direct_job_valid_o (direct_job_valid),
+      .direct_job_o       (direct_job),
+      .direct_read_valid_o(direct_read_valid),
+      .direct_read_o      (direct_read)
   );
+
+  // The decided tracker's first job and read skip the arbiters when their
+  // port is free and holds no stalled grant
+  assign decided_bit = N'(1) << decision_tracker;
+  assign direct_job_go = direct_job_valid && job_ready && !job_stalled_q;
+  assign direct_read_go = direct_read_valid && rd_ready_i && !rd_stalled_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fresh_valid_q <= 1'b0;
-      fresh_index_q <= '0;
+      job_stalled_q <= 1'b0;
+      rd_stalled_q  <= 1'b0;
     end else begin
-      fresh_valid_q <= lookup_ours && !decision.park;
-      fresh_index_q <= lookup_index;
+      job_stalled_q <= job_valid && !job_ready;
+      rd_stalled_q  <= rd_valid_o && !rd_ready_i;
     end
   end
 
@@ -161,13 +265,19 @@ module sph_tracker_array
     for (int t = 0; t < N; t++) begin
       alloc_hit[t] = alloc_valid_i && (alloc_tracker_i == tracker_t'(t));
       spec_hit[t] = spec_issued_valid_i && (spec_issued_tracker_i == tracker_t'(t));
-      lookup_hit[t] = lookup_ours && (lookup_index == tracker_t'(t));
+      lookup_hit[t] = decision_hit[t];
       absorb_hit[t] = absorb_valid_i && (absorb_i.hid == hid_t'(t));
       rsp_hit[t] = rsp_in_valid_i && (rsp_in_i.hid == hid_t'(t));
       data_hit[t] = snoop_data_valid_i && (snoop_data_i.hid == hid_t'(t));
       rd_done_hit[t] = rd_done_valid_i && (rd_done_tracker_i == tracker_t'(t));
       mw_done_hit[t] = mw_done_valid_i && (mw_done_tracker_i == tracker_t'(t));
       wr_done_hit[t] = wr_valid_q && wr_ready_i && (wr_q.hid == hid_t'(t));
+      fill_done_hit[t] = fill_done_valid_i && (fill_done_tracker_i == tracker_t'(t));
+      go_hit[t] = bi_go_valid_i && !bi_go_refused_i && (bi_go_tracker_i == tracker_t'(t));
+      refused_hit[t] = bi_go_valid_i && bi_go_refused_i && (bi_go_tracker_i == tracker_t'(t));
+      victim_done_hit[t] = bi_done_valid_i && (bi_done_tracker_i == tracker_t'(t));
+      bind_valid[t] = (comp_take && comp_index == tracker_t'(t)) ||
+          (job_take && job_index == tracker_t'(t));
     end
   end
 
@@ -184,6 +294,7 @@ module sph_tracker_array
         .spec_issued_i     (spec_hit[t]),
         .decide_o          (decide_in[t]),
         .lookup_valid_i    (lookup_hit[t]),
+        .lookup_victim_i   (decision_victim),
         .decision_i        (decision),
         .wake_i            (wake_i),
         .absorb_valid_i    (absorb_hit[t]),
@@ -197,6 +308,10 @@ module sph_tracker_array
         .snoop_data_agent_i(snoop_data_i.agent),
         .snoop_data_state_i(snoop_data_i.state),
         .rd_done_i         (rd_done_hit[t]),
+        .fill_done_i       (fill_done_hit[t]),
+        .victim_go_i       (go_hit[t]),
+        .victim_refused_i  (refused_hit[t]),
+        .victim_done_i     (victim_done_hit[t]),
         .relk_req_o        (relk_req[t]),
         .relk_accept_i     (relk_accept[t]),
         .wr_req_o          (wr_req[t]),
@@ -205,8 +320,15 @@ module sph_tracker_array
         .way_o             (way[t]),
         .wr_accept_i       (wr_accept[t]),
         .wr_done_i         (wr_done_hit[t]),
+        .wr_handoff_o      (wr_handoff[t]),
         .release_req_o     (release_req[t]),
         .release_accept_i  (release_accept[t]),
+        .ack_named_o       (ack_named[t]),
+        .bind_valid_i      (bind_valid[t]),
+        .bind_entry_i      (comp_take && comp_index == tracker_t'(t) ? comp_name : job_name),
+        .entry_o           (entry[t]),
+        .handoff_req_o     (handoff_req[t]),
+        .handoff_accept_i  (handoff_accept[t]),
         .rd_req_o          (rd_req[t]),
         .rd_accept_i       (rd_accept[t]),
         .rd_drop_o         (rd_drop_o[t]),
@@ -244,9 +366,64 @@ module sph_tracker_array
 
   assign relk_o = '{hid: hid_t'(relk_index), line: line[relk_index], alloc: 1'b1};
 
+  // Done-ack table
+  function automatic hid_t done_ack_hid(done_ack_t index);
+    return hid_t'(DONE_ACK_HID_BASE + int'(index));
+  endfunction
+
+  assign ack_valid = rsp_in_valid_i && hid_is_done_ack(rsp_in_i.hid);
+  assign ack_entry = done_ack_t'(rsp_in_i.hid - hid_t'(DONE_ACK_HID_BASE));
+  assign table_wr_done = wr_valid_q && wr_ready_i && hid_is_done_ack(wr_q.hid);
+  assign table_wr_done_entry = done_ack_t'(wr_q.hid - hid_t'(DONE_ACK_HID_BASE));
+
+  sph_done_ack u_done_ack (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .comp_want_i       (comp_want),
+      .comp_name_valid_o (comp_name_valid),
+      .comp_name_o       (comp_name),
+      .comp_hold_i       (comp_want && !comp_ready_i),
+      .comp_take_i       (comp_take),
+      .comp_tracker_i    (comp_index),
+      .comp_line_i       (line[comp_index]),
+      .comp_way_i        (way[comp_index]),
+      .job_name_valid_o  (job_name_valid),
+      .job_name_o        (job_name),
+      .job_hold_i        (job_want && !job_ready),
+      .job_take_i        (job_take),
+      .job_tracker_i     (job_index),
+      .job_line_i        (line[job_index]),
+      .job_way_i         (direct_job_go ? decision.way : way[job_index]),
+      .handoff_valid_i   (handoff_valid_q),
+      .handoff_entry_i   (handoff_entry_q),
+      .handoff_tracker_i (handoff_tracker_q),
+      .ack_valid_i       (ack_valid),
+      .ack_entry_i       (ack_entry),
+      .ack_op_i          (rsp_in_i.op),
+      .ack_agent_i       (rsp_in_i.src),
+      .wr_valid_o        (table_wr_valid),
+      .wr_ready_i        (table_wr_ready),
+      .wr_entry_o        (table_wr_entry),
+      .wr_line_o         (table_wr_line),
+      .wr_way_o          (table_wr_way),
+      .wr_done_i         (table_wr_done),
+      .wr_done_entry_i   (table_wr_done_entry),
+      .release_valid_o   (table_release_valid),
+      .release_ready_i   (table_release_ready),
+      .release_entry_o   (table_release_entry),
+      .err_valid_o       (table_err_valid),
+      .err_o             (table_err),
+      .busy_o            (done_ack_busy)
+  );
+
   // Snoop filter write. The winner's live state is registered first and
   // encoded in the next stage, because the encoder is too deep to follow the
-  // arbiter and its 64-way mux in one cycle.
+  // arbiter and its 64-way mux in one cycle. Trackers and done-ack entries
+  // take turns when both want the stage.
+  logic trk_wr_ready;
+  logic pick_table_wr;
+  logic last_wr_table_q;
+
   sph_engine_arb #(
       .N(N)
   ) u_wr_arb (
@@ -255,7 +432,7 @@ module sph_tracker_array
       .request_i       (wr_req),
       .priority_valid_i(1'b0),
       .priority_index_i('0),
-      .ready_i         (stage_load),
+      .ready_i         (trk_wr_ready),
       .valid_o         (wr_grant_valid),
       .index_o         (wr_index),
       .accept_o        (wr_accept)
@@ -263,17 +440,36 @@ module sph_tracker_array
 
   assign wr_load = !wr_valid_q || wr_ready_i;
   assign stage_load = !stage_valid_q || wr_load;
+  assign pick_table_wr = table_wr_valid && (!wr_grant_valid || !last_wr_table_q);
+  assign trk_wr_ready = stage_load && !pick_table_wr;
+  assign table_wr_ready = stage_load && pick_table_wr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
       stage_q <= '0;
+      last_wr_table_q <= 1'b0;
     end else if (stage_load) begin
-      stage_valid_q <= wr_grant_valid;
-      if (wr_grant_valid) begin
+      stage_valid_q <= wr_grant_valid || table_wr_valid;
+      if (wr_grant_valid || table_wr_valid) begin
+        last_wr_table_q <= pick_table_wr;
+      end
+      if (pick_table_wr) begin
+        stage_q <= '{
+            hid: done_ack_hid(table_wr_entry),
+            write: 1'b0,
+            handoff: 1'b0,
+            next_hid: '0,
+            line: table_wr_line,
+            way: table_wr_way,
+            live: '0
+        };
+      end else if (wr_grant_valid) begin
         stage_q <= '{
             hid: hid_t'(wr_index),
             write: wr_write[wr_index],
+            handoff: wr_handoff[wr_index],
+            next_hid: done_ack_hid(entry[wr_index]),
             line: line[wr_index],
             way: way[wr_index],
             live: live[wr_index]
@@ -292,9 +488,11 @@ module sph_tracker_array
         wr_q <= '{
             hid: stage_q.hid,
             write: stage_q.write,
+            handoff: stage_q.handoff,
+            next_hid: stage_q.handoff ? stage_q.next_hid : '0,
             line: stage_q.line,
             way: stage_q.way,
-            dir: stage_q.write ? dir_pack(stage_q.live) : '0
+            dir: stage_q.write ? dir_encode(stage_q.live) : '0
         };
       end
     end
@@ -305,7 +503,12 @@ module sph_tracker_array
 
   // Line release. The release is registered, and a release granted in the
   // cycle in which its tracker absorbs an eviction is dropped, because the
-  // tracker must write the edited entry first.
+  // tracker must write the edited entry first. A done-ack entry is never
+  // the target of an eviction, so its release always goes.
+  logic trk_release_ready;
+  logic pick_table_release;
+  logic last_release_table_q;
+
   sph_engine_arb #(
       .N(N)
   ) u_release_arb (
@@ -314,24 +517,70 @@ module sph_tracker_array
       .request_i       (release_req),
       .priority_valid_i(1'b0),
       .priority_index_i('0),
-      .ready_i         (1'b1),
+      .ready_i         (trk_release_ready),
       .valid_o         (release_grant_valid),
       .index_o         (release_index),
       .accept_o        (release_accept)
   );
 
+  assign pick_table_release = table_release_valid &&
+      (!release_grant_valid || !last_release_table_q);
+  assign trk_release_ready = !pick_table_release;
+  assign table_release_ready = pick_table_release;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_valid_q <= 1'b0;
       release_hid_q   <= '0;
+      last_release_table_q <= 1'b0;
     end else begin
-      release_valid_q <= release_grant_valid && !absorb_hit[release_index];
-      release_hid_q   <= hid_t'(release_index);
+      if (release_grant_valid || table_release_valid) begin
+        last_release_table_q <= pick_table_release;
+      end
+      if (pick_table_release) begin
+        release_valid_q <= 1'b1;
+        release_hid_q   <= done_ack_hid(table_release_entry);
+      end else begin
+        release_valid_q <= release_grant_valid && !absorb_hit[release_index];
+        release_hid_q   <= hid_t'(release_index);
+      end
     end
   end
 
   assign release_valid_o = release_valid_q;
   assign release_hid_o   = release_hid_q;
+
+  // Hand-off of a line to its done-ack entry, registered and dropped on an
+  // absorb in the grant cycle as a release is
+  sph_engine_arb #(
+      .N(N)
+  ) u_handoff_arb (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .request_i       (handoff_req),
+      .priority_valid_i(1'b0),
+      .priority_index_i('0),
+      .ready_i         (1'b1),
+      .valid_o         (handoff_grant_valid),
+      .index_o         (handoff_index),
+      .accept_o        (handoff_accept)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handoff_valid_q <= 1'b0;
+      handoff_tracker_q <= '0;
+      handoff_entry_q <= '0;
+    end else begin
+      handoff_valid_q <= handoff_grant_valid && !absorb_hit[handoff_index];
+      handoff_tracker_q <= handoff_index;
+      handoff_entry_q <= entry[handoff_index];
+    end
+  end
+
+  assign handoff_valid_o = handoff_valid_q;
+  assign handoff_hid_o = hid_t'(handoff_tracker_q);
+  assign handoff_to_o = done_ack_hid(handoff_entry_q);
 
   // Memory reads and writes
   sph_engine_arb #(
@@ -339,16 +588,16 @@ module sph_tracker_array
   ) u_rd_arb (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .request_i       (rd_req),
-      .priority_valid_i(fresh_valid_q),
-      .priority_index_i(fresh_index_q),
+      .request_i       (rd_req | (direct_read_go ? decided_bit : '0)),
+      .priority_valid_i(direct_read_go),
+      .priority_index_i(decision_tracker),
       .ready_i         (rd_ready_i),
       .valid_o         (rd_valid_o),
       .index_o         (rd_index),
       .accept_o        (rd_accept)
   );
 
-  assign rd_o = '{tracker: rd_index, line: line[rd_index]};
+  assign rd_o = direct_read_go ? direct_read : '{tracker: rd_index, line: line[rd_index]};
 
   sph_engine_arb #(
       .N(N)
@@ -366,36 +615,54 @@ module sph_tracker_array
 
   assign mw_o = '{tracker: mw_index, line: line[mw_index], strobe: '1};
 
-  // Snoop jobs
+  // Snoop jobs. A forward from a tracker that has not yet named its done-ack
+  // target names a free entry, or the tracker when none is free.
+  snp_job_t job_out;
+
   sph_engine_arb #(
       .N(N)
   ) u_job_arb (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .request_i       (job_req),
-      .priority_valid_i(fresh_valid_q),
-      .priority_index_i(fresh_index_q),
+      .request_i       (job_req | (direct_job_go ? decided_bit : '0)),
+      .priority_valid_i(direct_job_go),
+      .priority_index_i(decision_tracker),
       .ready_i         (job_ready),
       .valid_o         (job_valid),
       .index_o         (job_index),
       .accept_o        (job_accept)
   );
 
+  assign job_base = direct_job_go ? direct_job : job[job_index];
+  assign job_is_forward = job_base.op inside {SNP_FWD_SHARED, SNP_FWD_OWNED};
+  assign job_want = job_valid && job_is_forward && !ack_named[job_index];
+  assign job_take = job_want && job_ready && job_name_valid;
+
+  always_comb begin
+    job_out = job_base;
+    if (job_want && job_name_valid) begin
+      job_out.ack_hid = done_ack_hid(job_name);
+    end
+  end
+
   sph_snoop #(
       .QUEUE_DEPTH(SNOOP_QUEUE_DEPTH)
   ) u_snoop (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .link_up_i   (link_up_i),
-      .job_valid_i (job_valid),
-      .job_ready_o (job_ready),
-      .job_i       (job[job_index]),
-      .snp_valid_o (snp_valid_o),
-      .snp_flit_o  (snp_flit_o),
-      .snp_credit_i(snp_credit_i)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .link_up_i     (link_up_i),
+      .job_valid_i   (job_valid),
+      .job_ready_o   (job_ready),
+      .job_i         (job_out),
+      .bi_job_valid_i(bi_job_valid_i),
+      .bi_job_ready_o(bi_job_ready_o),
+      .bi_job_i      (bi_job_i),
+      .snp_valid_o   (snp_valid_o),
+      .snp_flit_o    (snp_flit_o),
+      .snp_credit_i  (snp_credit_i)
   );
 
-  // Completions
+  // Completions, named the same way
   sph_engine_arb #(
       .N(N)
   ) u_comp_arb (
@@ -410,9 +677,17 @@ module sph_tracker_array
       .accept_o        (comp_accept)
   );
 
-  assign comp_o = comp[comp_index];
+  assign comp_want = comp_valid_o && !ack_named[comp_index];
+  assign comp_take = comp_want && comp_ready_i && comp_name_valid;
 
-  // Error events
+  always_comb begin
+    comp_o = comp[comp_index];
+    if (comp_want && comp_name_valid) begin
+      comp_o.ack_hid = done_ack_hid(comp_name);
+    end
+  end
+
+  // Error events. The table's are rare and go first.
   sph_engine_arb #(
       .N(N)
   ) u_err_arb (
@@ -421,14 +696,14 @@ module sph_tracker_array
       .request_i       (err_req),
       .priority_valid_i(1'b0),
       .priority_index_i('0),
-      .ready_i         (1'b1),
+      .ready_i         (!table_err_valid),
       .valid_o         (err_grant_valid),
       .index_o         (err_index),
       .accept_o        (err_accept)
   );
 
-  assign err_valid_o = err_grant_valid;
-  assign err_o = err[err_index];
+  assign err_valid_o = err_grant_valid || table_err_valid;
+  assign err_o = table_err_valid ? table_err : err[err_index];
 
   // Handshakes and invariants
   `SPH_ASSERT_STABLE(relk_stable_a, relk_valid_o, relk_ready_i, relk_o, clk_i, rst_ni)
@@ -436,6 +711,7 @@ module sph_tracker_array
   `SPH_ASSERT_STABLE(rd_stable_a, rd_valid_o, rd_ready_i, rd_o, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(mw_stable_a, mw_valid_o, mw_ready_i, mw_o, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(comp_stable_a, comp_valid_o, comp_ready_i, comp_o, clk_i, rst_ni)
+  `SPH_ASSERT_STABLE(job_stable_a, job_valid, job_ready, job_out, clk_i, rst_ni)
   `SPH_ASSERT(job_not_free_a, job_valid |-> !trk_free_o[job_index], clk_i, rst_ni)
   `SPH_ASSERT(alloc_free_a, alloc_valid_i |-> trk_free_o[alloc_tracker_i], clk_i, rst_ni)
   `SPH_ASSERT(active_alloc_known_a, alloc_valid_i |-> !$isunknown(alloc_active_i), clk_i, rst_ni)
@@ -443,7 +719,15 @@ module sph_tracker_array
   `SPH_ASSERT(lookup_in_range_a, lk_rsp_valid_i |-> lk_rsp_i.hid < hid_t'(NUM_HOME_IDS), clk_i,
               rst_ni)
   `SPH_ASSERT_KNOWN(free_known_a, trk_free_o, clk_i, rst_ni)
-  `SPH_ASSERT(pack_matches_encode_a, stage_valid_q |-> dir_pack(stage_q.live) == dir_encode(
-                                     stage_q.live), clk_i, rst_ni)
+  `SPH_ASSERT(encode_matches_serial_a, stage_valid_q |-> dir_encode(stage_q.live) ==
+              dir_encode_serial(stage_q.live), clk_i, rst_ni)
+  `SPH_ASSERT(one_bind_per_tracker_a, !(comp_take && job_take && comp_index == job_index), clk_i,
+              rst_ni)
+  `SPH_ASSERT(victim_lookup_for_tracker_a, (lk_rsp_valid_i && lookup_victim) |-> lookup_ours,
+              clk_i, rst_ni)
+  `SPH_ASSERT(handoff_not_with_release_a,
+              !(handoff_valid_o && release_valid_o && handoff_hid_o == release_hid_o), clk_i,
+              rst_ni)
+  `SPH_ASSERT_KNOWN(handoff_known_a, handoff_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -8,5 +8,6 @@ rtl/engine/sph_decide.sv
 rtl/engine/sph_snoop_collect.sv
 rtl/engine/sph_snoop.sv
 rtl/engine/sph_tracker.sv
+rtl/engine/sph_done_ack.sv
 rtl/engine/sph_tracker_array.sv
 dv/unit/engine/tb_engine.sv

@@ -7,6 +7,7 @@ module tb_engine;
   localparam int unsigned MEMORY_LATENCY = 12;
   localparam int unsigned WATCHDOG_CYCLES = 20000;
   localparam int unsigned PARTNER_CREDITS = 4;
+  localparam int unsigned FILL_DELAY = 3;
 
   logic clk;
   logic rst_n;
@@ -57,6 +58,22 @@ module tb_engine;
   logic comp_valid;
   logic comp_ready;
   comp_req_t comp;
+  logic fill_done_valid;
+  tracker_t fill_done_tracker;
+
+  // Back-invalidation engine and hazard hand-off
+  logic bi_job_valid;
+  logic bi_job_ready;
+  snp_job_t bi_job;
+  logic bi_slot_free;
+  logic bi_go_valid;
+  tracker_t bi_go_tracker;
+  logic bi_go_refused;
+  logic bi_done_valid;
+  tracker_t bi_done_tracker;
+  logic handoff_valid;
+  hid_t handoff_hid;
+  hid_t handoff_to;
 
   // Snoop link and errors
   logic snp_valid;
@@ -84,6 +101,9 @@ module tb_engine;
       .rsp_in_i             (rsp_in),
       .snoop_data_valid_i   (snoop_data_valid),
       .snoop_data_i         (snoop_data),
+      .handoff_valid_o      (handoff_valid),
+      .handoff_hid_o        (handoff_hid),
+      .handoff_to_o         (handoff_to),
       .lk_rsp_valid_i       (lk_rsp_valid),
       .lk_rsp_i             (lk_rsp),
       .relk_valid_o         (relk_valid),
@@ -110,6 +130,17 @@ module tb_engine;
       .comp_valid_o         (comp_valid),
       .comp_ready_i         (comp_ready),
       .comp_o               (comp),
+      .fill_done_valid_i    (fill_done_valid),
+      .fill_done_tracker_i  (fill_done_tracker),
+      .bi_job_valid_i       (bi_job_valid),
+      .bi_job_ready_o       (bi_job_ready),
+      .bi_job_i             (bi_job),
+      .bi_slot_free_i       (bi_slot_free),
+      .bi_go_valid_i        (bi_go_valid),
+      .bi_go_tracker_i      (bi_go_tracker),
+      .bi_go_refused_i      (bi_go_refused),
+      .bi_done_valid_i      (bi_done_valid),
+      .bi_done_tracker_i    (bi_done_tracker),
       .snp_valid_o          (snp_valid),
       .snp_flit_o           (snp_flit),
       .snp_credit_i         (snp_credit),
@@ -161,19 +192,48 @@ module tb_engine;
     mem_wr_t     write;
   } mem_write_seen_t;
 
+  typedef struct {
+    int unsigned cycle;
+    hid_t        hid;
+    hid_t        to;
+  } handoff_seen_t;
+
   mem_write_seen_t mem_writes[$];
   hid_t            releases  [$];
+  int unsigned     release_cycles[$];
+  handoff_seen_t   handoffs  [$];
+  int unsigned     fill_done_cycles[$];
   sf_lookup_t      relooks   [$];
   err_event_t      errors    [$];
 
+  // Name that each agent and tracker must see acknowledged, from the last
+  // completion or forward snoop that carried one
+  hid_t ack_of_agent  [int unsigned];
+  hid_t ack_of_tracker[int unsigned];
+
   always @(posedge clk) begin
     if (rst_n) begin
-      if (snp_valid) snoops.push_back('{cycle, snp_flit});
-      if (comp_valid && comp_ready) comps.push_back('{cycle, comp});
+      if (snp_valid) begin
+        snoops.push_back('{cycle, snp_flit});
+        if (snp_flit.op inside {SNP_FWD_SHARED, SNP_FWD_OWNED}) begin
+          ack_of_agent[snp_flit.requester] = snp_flit.ack_hid;
+          ack_of_tracker[snp_flit.hid] = snp_flit.ack_hid;
+        end
+      end
+      if (comp_valid && comp_ready) begin
+        comps.push_back('{cycle, comp});
+        ack_of_agent[comp.dst] = comp.ack_hid;
+        ack_of_tracker[comp.tracker] = comp.ack_hid;
+      end
       if (wr_valid && wr_ready) writes.push_back('{cycle, wr});
       if (rd_valid && rd_ready) reads.push_back('{cycle, rd});
       if (mw_valid && mw_ready) mem_writes.push_back('{cycle, mw});
-      if (release_valid) releases.push_back(release_hid);
+      if (release_valid) begin
+        releases.push_back(release_hid);
+        release_cycles.push_back(cycle);
+      end
+      if (handoff_valid) handoffs.push_back('{cycle, handoff_hid, handoff_to});
+      if (fill_done_valid) fill_done_cycles.push_back(cycle);
       if (relk_valid && relk_ready) relooks.push_back(relk);
       if (err_valid) errors.push_back(err);
     end
@@ -205,6 +265,7 @@ module tb_engine;
   end
 
   // Memory writes are done a few cycles after they are taken
+  int unsigned write_latency = 4;
   int unsigned write_done_due;
   tracker_t write_done_tracker;
 
@@ -213,7 +274,7 @@ module tb_engine;
       write_done_due <= 0;
       write_done_tracker <= '0;
     end else if (mw_valid && mw_ready) begin
-      write_done_due <= cycle + 4;
+      write_done_due <= cycle + write_latency;
       write_done_tracker <= mw.tracker;
     end
   end
@@ -257,6 +318,34 @@ module tb_engine;
     end
   end
 
+  // Router: the last beat of a fill leaves a few cycles after both the
+  // completion and the tracker's memory data are in
+  int unsigned fill_due[NUM_TRACKERS];
+  logic fill_hold;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < NUM_TRACKERS; t++) fill_due[t] <= 0;
+    end else begin
+      if (comp_valid && comp_ready && comp.kind != COMP_UPGRADED) begin
+        fill_due[comp.tracker] <= ((read_due[comp.tracker] > cycle) ? read_due[comp.tracker] : cycle)
+            + FILL_DELAY;
+      end
+      if (fill_done_valid) fill_due[fill_done_tracker] <= 0;
+    end
+  end
+
+  always_comb begin
+    fill_done_valid   = 1'b0;
+    fill_done_tracker = '0;
+    for (int t = NUM_TRACKERS - 1; t >= 0; t--) begin
+      if (fill_due[t] != 0 && fill_due[t] <= cycle && !fill_hold) begin
+        fill_done_valid   = 1'b1;
+        fill_done_tracker = tracker_t'(t);
+      end
+    end
+  end
+
   // Drivers
   task automatic step(int unsigned n = 1);
     repeat (n) @(posedge clk);
@@ -279,6 +368,13 @@ module tb_engine;
     lk_rsp_valid = 1'b0;
     lk_rsp = '0;
     wake = '0;
+    bi_job_valid = 1'b0;
+    bi_job = '0;
+    bi_go_valid = 1'b0;
+    bi_go_tracker = '0;
+    bi_go_refused = 1'b0;
+    bi_done_valid = 1'b0;
+    bi_done_tracker = '0;
   endtask
 
   function automatic line_addr_t make_line(int unsigned n);
@@ -346,6 +442,16 @@ module tb_engine;
     rsp_in_valid = 1'b0;
   endtask
 
+  // Done-ack of an agent's last completion, to the name it carried
+  task automatic done_ack(int unsigned agent);
+    check(ack_of_agent.exists(agent), $sformatf("done-ack of agent %0d with no completion", agent));
+    answer(ack_of_agent.exists(agent) ? ack_of_agent[agent] : 0, RIN_DONE_ACK, agent, ST_I);
+  endtask
+
+  function automatic hid_t tracker_ack_name(int unsigned tracker);
+    return ack_of_tracker.exists(tracker) ? ack_of_tracker[tracker] : hid_t'(tracker);
+  endfunction
+
   task automatic send_snoop_data(int unsigned tracker, int unsigned agent, state_e state);
     snoop_data_valid = 1'b1;
     snoop_data = '{hid: hid_t'(tracker), agent: agent_t'(agent), state: state};
@@ -379,7 +485,9 @@ module tb_engine;
     SEEN_READS,
     SEEN_RELEASES,
     SEEN_MEM_WRITES,
-    SEEN_RELOOKS
+    SEEN_RELOOKS,
+    SEEN_HANDOFFS,
+    SEEN_ERRORS
   } seen_e;
 
   function automatic int unsigned seen_count(seen_e which);
@@ -390,6 +498,8 @@ module tb_engine;
       SEEN_READS: return reads.size();
       SEEN_RELEASES: return releases.size();
       SEEN_MEM_WRITES: return mem_writes.size();
+      SEEN_HANDOFFS: return handoffs.size();
+      SEEN_ERRORS: return errors.size();
       default: return relooks.size();
     endcase
   endfunction
@@ -413,8 +523,13 @@ module tb_engine;
     reads.delete();
     mem_writes.delete();
     releases.delete();
+    release_cycles.delete();
+    handoffs.delete();
+    fill_done_cycles.delete();
     relooks.delete();
     errors.delete();
+    ack_of_agent.delete();
+    ack_of_tracker.delete();
   endtask
 
   task automatic expect_snoop(int unsigned index, snp_op_e op, int unsigned dst, int unsigned hid);
@@ -455,19 +570,33 @@ module tb_engine;
         ));
   endtask
 
-  // Completion write, release and free, with the entry compared field by field
+  // Completion write, release and free, with the entry compared field by field.
+  // A tracker whose completion named a done-ack entry writes with the hand-off
+  // flag, hands the line over, and the entry gives back the way before it
+  // releases the line.
   task automatic expect_finish(int unsigned tracker, sf_dir_t expected);
     dir_live_t seen_live;
     dir_live_t expected_live;
+    hid_t name;
+    int found;
+    int give_back;
+    bit handed;
+    name = tracker_ack_name(tracker);
     wait_for(SEEN_WRITES, 1, "snoop filter write");
     wait_for(SEEN_RELEASES, 1, "release");
-    if (writes.size() != 0) begin
-      seen_live = dir_decode(writes[writes.size()-1].write.dir);
+    found = -1;
+    give_back = -1;
+    foreach (writes[i]) begin
+      if (writes[i].write.hid == hid_t'(tracker) && writes[i].write.write) found = i;
+      if (writes[i].write.hid == name && !writes[i].write.write && hid_is_done_ack(name)) begin
+        give_back = i;
+      end
+    end
+    check(found >= 0, "completion write missing its write flag or home id");
+    if (found >= 0) begin
+      seen_live = dir_decode(writes[found].write.dir);
       expected_live = dir_decode(expected);
-      check(
-          writes[writes.size()-1].write.write && writes[writes.size()-1].write.hid == hid_t'(tracker),
-          "completion write missing its write flag or home id");
-      check(writes[writes.size()-1].write.dir.kind == expected.kind && seen_live == expected_live,
+      check(writes[found].write.dir.kind == expected.kind && seen_live == expected_live,
             $sformatf(
             "entry: expected kind %0d owner %0d/%0d sharers %h count %0d, seen kind %0d owner %0d/%0d sharers %h count %0d",
             expected.kind,
@@ -475,15 +604,38 @@ module tb_engine;
             expected_live.owner,
             expected_live.sharers,
             expected_live.count,
-            writes[writes.size()-1].write.dir.kind,
+            writes[found].write.dir.kind,
             seen_live.owner_valid,
             seen_live.owner,
             seen_live.sharers,
             seen_live.count
             ));
+      check(writes[found].write.handoff == hid_is_done_ack(name) &&
+                (!hid_is_done_ack(name) || writes[found].write.next_hid == name),
+            $sformatf("completion write hand-off %0d to %0d, named %0d", writes[found].write.handoff,
+                      writes[found].write.next_hid, name));
     end
     if (releases.size() != 0) begin
-      check(releases[0] == hid_t'(tracker), "release of the wrong home id");
+      check(releases[0] == name, $sformatf("release of home id %0d, expected %0d", releases[0], name));
+    end
+    if (hid_is_done_ack(name)) begin
+      handed = 1'b0;
+      foreach (handoffs[i]) begin
+        if (handoffs[i].hid == hid_t'(tracker) && handoffs[i].to == name) handed = 1'b1;
+      end
+      check(handed, "no hand-off to the named done-ack entry");
+      check(give_back >= 0, "done-ack entry did not give its way back");
+      if (give_back >= 0 && releases.size() != 0) begin
+        check(writes[give_back].cycle < release_cycles[0], "line released before the way give-back");
+        check(writes[give_back].write.line == writes[found].write.line &&
+                  writes[give_back].write.way == writes[found].write.way,
+              "way give-back for another line or way");
+      end
+      if (handoffs.size() != 0 && releases.size() != 0) begin
+        check(handoffs[0].cycle < release_cycles[0], "done-ack entry released before its hand-off");
+      end
+    end else begin
+      check(handoffs.size() == 0, "hand-off of a tracker that named itself");
     end
     step(MEMORY_LATENCY + 4);
     check(trk_free[tracker], "tracker not free at the end");
@@ -499,10 +651,10 @@ module tb_engine;
     allocate(5, HOP_FETCH_SHARED, 3, make_line(100), 1'b1);
     lookup(5, 1'b0, '0);
     expect_comp(5, COMP_FILL, 3, ST_E);
-    check(comps.size() != 0 && comps[0].cycle >= start + MEMORY_LATENCY,
-          "fill before the memory data");
+    check(comps.size() != 0 && comps[0].cycle < start + MEMORY_LATENCY,
+          "fill not cut through ahead of the memory data");
     check(snoops.size() == 0 && reads.size() == 0, "snoop or second read for an uncached line");
-    answer(5, RIN_DONE_ACK, 3, ST_I);
+    done_ack(3);
     expect_finish(5, make_dir(1'b1, 3, '0));
   endtask
 
@@ -520,7 +672,7 @@ module tb_engine;
           "forward snoop not two cycles after the decision");
     check(snoops.size() != 0 && snoops[0].flit.requester == agent_t'(2),
           "forward without requester");
-    answer(1, RIN_DONE_ACK, 2, ST_I);
+    done_ack(2);
     answer(1, RIN_FWD_DONE, 7, ST_O);
     step(2);
     check(comps.size() == 0, "home completion for forwarded data");
@@ -535,7 +687,7 @@ module tb_engine;
     wait_for(SEEN_SNOOPS, 1, "forward snoop");
     expect_snoop(0, SNP_FWD_SHARED, 0, 1);
     answer(1, RIN_FWD_DONE, 0, ST_S);
-    answer(1, RIN_DONE_ACK, 6, ST_I);
+    done_ack(6);
     expect_finish(1, make_dir(1'b0, 0, (agent_vec_t'(1) << 0) | (agent_vec_t'(1) << 6)));
   endtask
 
@@ -553,7 +705,7 @@ module tb_engine;
     check(reads.size() != 0 && reads[0].read.tracker == tracker_t'(2),
           "read for the wrong tracker");
     expect_comp(2, COMP_FILL, 4, ST_S);
-    answer(2, RIN_DONE_ACK, 4, ST_I);
+    done_ack(4);
     expect_finish(2, make_dir(1'b0, 0, (agent_vec_t'(1) << 6) | (agent_vec_t'(1) << 4)));
   endtask
 
@@ -573,7 +725,7 @@ module tb_engine;
     check(comps.size() == 0, "fill before every kill was answered");
     answer(3, RIN_SNOOP_ACK, 4, ST_S);
     expect_comp(3, COMP_FILL, 0, ST_M);
-    answer(3, RIN_DONE_ACK, 0, ST_I);
+    done_ack(0);
     expect_finish(3, make_dir(1'b1, 0, '0));
   endtask
 
@@ -588,7 +740,7 @@ module tb_engine;
     check(comps.size() == 0, "upgraded before the kill was answered");
     answer(4, RIN_SNOOP_ACK, 5, ST_S);
     expect_comp(4, COMP_UPGRADED, 2, ST_M);
-    answer(4, RIN_DONE_ACK, 2, ST_I);
+    done_ack(2);
     expect_finish(4, make_dir(1'b1, 2, '0));
   endtask
 
@@ -599,7 +751,7 @@ module tb_engine;
     lookup(4, 1'b1, make_dir(1'b1, 3, '0));
     expect_comp(4, COMP_UPGRADED, 3, ST_M);
     check(snoops.size() == 0, "snoop for an owner alone with its line");
-    answer(4, RIN_DONE_ACK, 3, ST_I);
+    done_ack(3);
     expect_finish(4, make_dir(1'b1, 3, '0));
     clear_seen();
     allocate(4, HOP_UPGRADE, 3, make_line(126), 1'b0);
@@ -610,7 +762,7 @@ module tb_engine;
     check(snoops.size() == 1, "the upgrading owner was snooped");
     answer(4, RIN_SNOOP_ACK, 6, ST_S);
     expect_comp(4, COMP_UPGRADED, 3, ST_M);
-    answer(4, RIN_DONE_ACK, 3, ST_I);
+    done_ack(3);
     expect_finish(4, make_dir(1'b1, 3, '0));
   endtask
 
@@ -626,7 +778,7 @@ module tb_engine;
     answer(6, RIN_SNOOP_ACK, 7, ST_I);
     expect_comp(6, COMP_FILL, 1, ST_S);
     check(reads.size() == 0, "memory read although flush data was in the slot");
-    answer(6, RIN_DONE_ACK, 1, ST_I);
+    done_ack(1);
     expect_finish(6, make_dir(1'b0, 0, agent_vec_t'(1) << 1));
   endtask
 
@@ -637,7 +789,7 @@ module tb_engine;
     evict(7, 4, 1'b0, ST_S);
     lookup(7, 1'b1, make_dir(1'b0, 0, agent_vec_t'(1) << 4));
     expect_comp(7, COMP_FILL, 0, ST_E);
-    answer(7, RIN_DONE_ACK, 0, ST_I);
+    done_ack(0);
     expect_finish(7, make_dir(1'b1, 0, '0));
   endtask
 
@@ -648,7 +800,7 @@ module tb_engine;
     allocate(8, HOP_FETCH_SHARED, 5, make_line(107), 1'b1);
     lookup(8, 1'b1, make_dir(1'b0, 0, agent_vec_t'(1) << 3));
     expect_comp(8, COMP_FILL, 5, ST_S);
-    answer(8, RIN_DONE_ACK, 5, ST_I);
+    done_ack(5);
     step(3);
     evict(8, 5, 1'b0, ST_S);
     wr_ready = 1'b1;
@@ -662,7 +814,7 @@ module tb_engine;
     allocate(10, HOP_FETCH_SHARED, 2, make_line(118), 1'b1);
     lookup(10, 1'b1, make_dir(1'b0, 0, agent_vec_t'(1) << 7));
     expect_comp(10, COMP_FILL, 2, ST_S);
-    answer(10, RIN_DONE_ACK, 2, ST_I);
+    done_ack(2);
     while (!wr_valid) step();
     wr_ready = 1'b1;
     step();
@@ -694,7 +846,7 @@ module tb_engine;
     writes.delete();
     lookup(9, 1'b0, '0);
     expect_comp(9, COMP_FILL, 1, ST_M);
-    answer(9, RIN_DONE_ACK, 1, ST_I);
+    done_ack(1);
     expect_finish(9, make_dir(1'b1, 1, '0));
   endtask
 
@@ -716,9 +868,15 @@ module tb_engine;
     wait_for(SEEN_SNOOPS, 1, "forward-owned snoop");
     expect_snoop(0, SNP_FWD_OWNED, 2, 13);
     answer(13, RIN_FWD_DONE, 2, ST_I);
-    answer(13, RIN_DONE_ACK, 4, ST_I);
-    wait_for(SEEN_RELEASES, 1, "release");
-    check(!trk_free[13], "tracker freed before its speculative read returned");
+    if (hid_is_done_ack(tracker_ack_name(13))) begin
+      wait_for(SEEN_HANDOFFS, 1, "hand-off");
+      check(!trk_free[13], "tracker freed before its speculative read returned");
+      done_ack(4);
+    end else begin
+      done_ack(4);
+      wait_for(SEEN_RELEASES, 1, "release");
+      check(!trk_free[13], "tracker freed before its speculative read returned");
+    end
     check(comps.size() == 0, "home completion for forwarded data");
     expect_finish(13, make_dir(1'b1, 4, '0));
   endtask
@@ -737,10 +895,9 @@ module tb_engine;
     wait_for(SEEN_READS, 1, "memory read after the recall came back empty", 60);
     check(!rd_drop[14] || reads.size() == 0, "memory read issued while its data would be dropped");
     expect_comp(14, COMP_FILL, 1, ST_M);
-    check(
-        comps.size() != 0 && reads.size() != 0 && comps[0].cycle > reads[0].cycle + MEMORY_LATENCY - 1,
-        "fill before the second memory read returned");
-    answer(14, RIN_DONE_ACK, 1, ST_I);
+    check(comps.size() != 0 && reads.size() != 0 && comps[0].cycle > reads[0].cycle,
+          "fill before the second memory read was issued");
+    done_ack(1);
     expect_finish(14, make_dir(1'b1, 1, '0));
   endtask
 
@@ -753,7 +910,7 @@ module tb_engine;
     expect_snoop(0, SNP_KILL, 2, 0);
     answer(0, RIN_SNOOP_ACK, 2, ST_S);
     expect_comp(0, COMP_FILL, 6, ST_M);
-    answer(0, RIN_DONE_ACK, 6, ST_I);
+    done_ack(6);
     expect_finish(0, make_dir(1'b1, 6, '0));
   endtask
 
@@ -781,8 +938,8 @@ module tb_engine;
     expect_snoop(4, SNP_RECALL, 6, 15);
     send_snoop_data(15, 6, ST_O);
     expect_comp(15, COMP_FILL, 0, ST_M);
-    answer(15, RIN_DONE_ACK, 0, ST_I);
-    answer(15, RIN_DONE_ACK, 0, ST_I);
+    done_ack(0);
+    done_ack(0);
     step(3);
     check(errors.size() == 1, "second done-ack not reported");
     errors.delete();
@@ -811,7 +968,7 @@ module tb_engine;
       else answer(3, RIN_SNOOP_ACK, a, ST_I);
     end
     expect_comp(3, COMP_FILL, 2, ST_E);
-    answer(3, RIN_DONE_ACK, 2, ST_I);
+    done_ack(2);
     wait_for(SEEN_MEM_WRITES, 1, "memory write of the recovered data");
     check(mem_writes.size() != 0 && mem_writes[0].write.tracker == tracker_t'(3),
           "memory write for the wrong tracker");
@@ -837,7 +994,7 @@ module tb_engine;
     check(comps.size() == 0, "fill after one of three holders");
     answer(16, RIN_SNOOP_ACK, 9, ST_S);
     expect_comp(16, COMP_FILL, 1, ST_M);
-    answer(16, RIN_DONE_ACK, 1, ST_I);
+    done_ack(1);
     for (int a = 0; a < NUM_AGENTS; a++) begin
       if (a != 1 && a != 4 && a != 9) answer(16, RIN_SNOOP_ACK, a, ST_I);
     end
@@ -852,9 +1009,44 @@ module tb_engine;
     wait_for(SEEN_SNOOPS, 1, "forward snoop");
     evict(2, 5, 1'b0, ST_S);
     answer(2, RIN_FWD_DONE, 5, ST_S);
-    answer(2, RIN_DONE_ACK, 3, ST_I);
+    done_ack(3);
     check(comps.size() == 0, "home completion although the owner forwarded");
     expect_finish(2, make_dir(1'b0, 0, agent_vec_t'(1) << 3));
+  endtask
+
+  // The owner's eviction and its forward-done reach the slice in one cycle
+  task automatic evict_with_forward_done(int unsigned tracker, int unsigned agent, logic flush,
+                                         state_e new_state);
+    absorb_valid = 1'b1;
+    absorb = '0;
+    absorb.hid = hid_t'(tracker);
+    absorb.agent = agent_t'(agent);
+    absorb.flush = flush;
+    absorb.state = flush ? ST_O : ST_S;
+    rsp_in_valid = 1'b1;
+    rsp_in = '{op: RIN_FWD_DONE, src: agent_t'(agent), hid: hid_t'(tracker), state: new_state};
+    step();
+    absorb_valid = 1'b0;
+    rsp_in_valid = 1'b0;
+  endtask
+
+  task automatic test_forwarder_drops_same_cycle();
+    $display("test: forwarder's drop and its forward-done in the same cycle");
+    clear_seen();
+    allocate(3, HOP_FETCH_SHARED, 6, make_line(127), 1'b1);
+    lookup(3, 1'b1, make_dir(1'b1, 5, '0));
+    wait_for(SEEN_SNOOPS, 1, "forward snoop");
+    evict_with_forward_done(3, 5, 1'b0, ST_S);
+    done_ack(6);
+    expect_finish(3, make_dir(1'b0, 0, agent_vec_t'(1) << 6));
+    $display("test: dirty forwarder's flush and its forward-done O in the same cycle");
+    clear_seen();
+    allocate(4, HOP_FETCH_SHARED, 1, make_line(128), 1'b1);
+    lookup(4, 1'b1, make_dir(1'b1, 2, agent_vec_t'(1) << 7));
+    wait_for(SEEN_SNOOPS, 1, "forward snoop");
+    evict_with_forward_done(4, 2, 1'b1, ST_O);
+    done_ack(1);
+    expect_finish(4, make_dir(1'b0, 0, (agent_vec_t'(1) << 7) | (agent_vec_t'(1) << 1)));
   endtask
 
   task automatic test_read_port_stall();
@@ -871,11 +1063,44 @@ module tb_engine;
     check(reads.size() == 2 && reads[0].read.tracker == tracker_t'(4),
           "stalled read overtaken by a newer one");
     wait_for(SEEN_COMPS, 2, "both fills");
-    answer(4, RIN_DONE_ACK, 1, ST_I);
-    answer(5, RIN_DONE_ACK, 2, ST_I);
+    done_ack(1);
+    done_ack(2);
     wait_for(SEEN_RELEASES, 2, "both releases");
     step(MEMORY_LATENCY + 4);
     check(trk_free[4] && trk_free[5], "trackers busy after the stalled reads");
+  endtask
+
+  task automatic test_read_port_order();
+    int unsigned decided;
+    bit read_seen[NUM_TRACKERS];
+    $display("test: a fresh decision's read passes trackers waiting on the read port");
+    clear_seen();
+    rd_ready = 1'b0;
+    for (int t = 1; t <= 4; t++) begin
+      allocate(t, HOP_FETCH_SHARED, t, make_line(130 + t), 1'b0);
+      lookup(t, 1'b0, '0);
+    end
+    allocate(5, HOP_FETCH_SHARED, 5, make_line(135), 1'b0);
+    step(2);
+    rd_ready = 1'b1;
+    step();
+    decided = cycle;
+    lookup(5, 1'b0, '0);
+    wait_for(SEEN_READS, 5, "five reads");
+    foreach (reads[i]) begin
+      check(!read_seen[reads[i].read.tracker], "second read for one tracker");
+      read_seen[reads[i].read.tracker] = 1'b1;
+      if (reads[i].read.tracker == tracker_t'(5)) begin
+        check(reads[i].cycle == decided + 1, "fresh read waited behind older trackers");
+      end
+    end
+    wait_for(SEEN_COMPS, 5, "five fills");
+    for (int agent = 1; agent <= 5; agent++) begin
+      done_ack(agent);
+    end
+    wait_for(SEEN_RELEASES, 5, "five releases");
+    step(MEMORY_LATENCY + 4);
+    check(trk_free[1] && trk_free[5], "trackers busy after the reads");
   endtask
 
   task automatic test_wake_before_park();
@@ -892,8 +1117,320 @@ module tb_engine;
     wait_for(SEEN_RELOOKS, 1, "relook without a wake pulse", 10);
     lookup(6, 1'b0, '0);
     expect_comp(6, COMP_FILL, 0, ST_E);
-    answer(6, RIN_DONE_ACK, 0, ST_I);
+    done_ack(0);
     expect_finish(6, make_dir(1'b1, 0, '0));
+  endtask
+
+  // Done-ack table and hand-off
+  function automatic int writes_of(hid_t hid, bit write_flag);
+    int n;
+    n = 0;
+    foreach (writes[i]) begin
+      if (writes[i].write.hid == hid && writes[i].write.write == write_flag) n++;
+    end
+    return n;
+  endfunction
+
+  task automatic test_ack_after_handoff();
+    hid_t name;
+    $display("test: line handed to a done-ack entry, done-ack after the hand-off");
+    clear_seen();
+    allocate(2, HOP_FETCH_SHARED, 3, make_line(130), 1'b1);
+    lookup(2, 1'b0, '0);
+    expect_comp(2, COMP_FILL, 3, ST_E);
+    name = tracker_ack_name(2);
+    check(hid_is_done_ack(name), "completion with a free table did not name a done-ack entry");
+    wait_for(SEEN_HANDOFFS, 1, "hand-off");
+    check(fill_done_cycles.size() != 0 && handoffs.size() != 0 &&
+              handoffs[0].cycle > fill_done_cycles[0],
+          "hand-off before the fill left its slot");
+    check(writes_of(hid_t'(2), 1'b1) == 1, "no single completion write before the hand-off");
+    step(MEMORY_LATENCY + 4);
+    check(trk_free[2], "tracker still busy after its hand-off");
+    check(releases.size() == 0, "line released before its done-ack");
+    done_ack(3);
+    expect_finish(2, make_dir(1'b1, 3, '0));
+  endtask
+
+  task automatic test_early_ack_forward();
+    $display("test: done-ack of a forward overtakes the owner's forward-done");
+    clear_seen();
+    allocate(4, HOP_FETCH_OWNED, 1, make_line(131), 1'b1);
+    lookup(4, 1'b1, make_dir(1'b1, 6, '0));
+    wait_for(SEEN_SNOOPS, 1, "forward-owned snoop");
+    expect_snoop(0, SNP_FWD_OWNED, 6, 4);
+    check(snoops.size() != 0 && hid_is_done_ack(snoops[0].flit.ack_hid),
+          "forward did not name a done-ack entry");
+    done_ack(1);
+    step(8);
+    check(writes.size() == 0 && handoffs.size() == 0 && releases.size() == 0,
+          "line moved on before the forward-done");
+    answer(4, RIN_FWD_DONE, 6, ST_I);
+    expect_finish(4, make_dir(1'b1, 1, '0));
+  endtask
+
+  task automatic test_early_ack_slow_write();
+    $display("test: done-ack before the recovered data's memory write has its response");
+    clear_seen();
+    write_latency = 60;
+    allocate(3, HOP_FETCH_SHARED, 2, make_line(132), 1'b1);
+    lk_rsp_valid = 1'b1;
+    lk_rsp = '0;
+    lk_rsp.hid = hid_t'(3);
+    lk_rsp.hit = 1'b1;
+    lk_rsp.dir.kind = DIR_SHARED_ALL;
+    lk_rsp.recover = 1'b1;
+    step();
+    lk_rsp_valid = 1'b0;
+    wait_for(SEEN_SNOOPS, NUM_AGENTS, "recover broadcast", 600);
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      if (a == 1) send_snoop_data(3, a, ST_O);
+      else answer(3, RIN_SNOOP_ACK, a, ST_I);
+    end
+    expect_comp(3, COMP_FILL, 2, ST_E);
+    wait_for(SEEN_MEM_WRITES, 1, "memory write of the recovered data");
+    done_ack(2);
+    step(20);
+    check(writes.size() == 0 && handoffs.size() == 0 && releases.size() == 0,
+          "line moved on before the memory write response");
+    write_latency = 4;
+    expect_finish(3, make_dir(1'b1, 2, '0));
+  endtask
+
+  // Completions and forwards while every entry is bound
+  task automatic test_table_full();
+    hid_t names[$];
+    hid_t forward_name;
+    int unsigned fills;
+    int unsigned forward_a;
+    int unsigned forward_b;
+    int unsigned plain;
+    $display("test: done-ack table full, messages name their tracker");
+    clear_seen();
+    fills = NUM_DONE_ACKS - 1;
+    forward_a = fills;
+    plain = fills + 1;
+    forward_b = fills + 2;
+    allocate(forward_a, HOP_FETCH_SHARED, 5, make_line(151), 1'b0);
+    lookup(forward_a, 1'b1, make_dir(1'b1, 6, '0));
+    wait_for(SEEN_SNOOPS, 1, "forward that takes a free entry");
+    forward_name = snoops.size() != 0 ? snoops[0].flit.ack_hid : '0;
+    check(hid_is_done_ack(forward_name), "forward named its tracker with entries free");
+    for (int t = 0; t < fills; t++) begin
+      allocate(t, HOP_FETCH_SHARED, t, make_line(140 + t), 1'b0);
+      lookup(t, 1'b0, '0);
+    end
+    wait_for(SEEN_COMPS, fills, "completions that take the other entries");
+    foreach (comps[i]) begin
+      check(hid_is_done_ack(comps[i].comp.ack_hid) && comps[i].comp.ack_hid != forward_name &&
+                !(comps[i].comp.ack_hid inside {names}),
+            "completion did not name a free entry of its own");
+      names.push_back(comps[i].comp.ack_hid);
+    end
+    allocate(plain, HOP_FETCH_SHARED, plain % NUM_AGENTS, make_line(150), 1'b0);
+    lookup(plain, 1'b0, '0);
+    wait_for(SEEN_COMPS, fills + 1, "completion with the table full");
+    check(comps.size() > fills && comps[fills].comp.ack_hid == hid_t'(plain),
+          "completion with the table full did not name its tracker");
+    allocate(forward_b, HOP_FETCH_SHARED, 6, make_line(152), 1'b0);
+    lookup(forward_b, 1'b1, make_dir(1'b1, 7, '0));
+    wait_for(SEEN_SNOOPS, 2, "forward with the table full");
+    check(snoops.size() == 2 && snoops[1].flit.ack_hid == hid_t'(forward_b),
+          "forward with the table full did not name its tracker");
+
+    // The trackers that named themselves keep their lines until their done-acks
+    answer(forward_b, RIN_FWD_DONE, 7, ST_O);
+    step(10);
+    check(writes_of(hid_t'(forward_b), 1'b1) == 0, "self-named tracker wrote before its done-ack");
+    answer(forward_b, RIN_DONE_ACK, 6, ST_I);
+    answer(forward_a, RIN_FWD_DONE, 6, ST_O);
+    answer(forward_name, RIN_DONE_ACK, 5, ST_I);
+    answer(plain, RIN_DONE_ACK, plain % NUM_AGENTS, ST_I);
+    foreach (names[i]) answer(names[i], RIN_DONE_ACK, i, ST_I);
+    wait_for(SEEN_RELEASES, fills + 3, "every release", 600);
+    check(releases.size() == fills + 3, "release count");
+    foreach (writes[i]) begin
+      if (writes[i].write.hid == hid_t'(forward_b) || writes[i].write.hid == hid_t'(plain)) begin
+        check(!writes[i].write.handoff, "self-named tracker wrote with the hand-off flag");
+      end
+    end
+    check(hid_t'(plain) inside {releases} && hid_t'(forward_b) inside {releases},
+          "self-named trackers did not release their own lines");
+    step(MEMORY_LATENCY + 4);
+    check(trk_free == '1, "trackers busy after the table drained");
+    check(errors.size() == 0, "unexpected error event");
+  endtask
+
+  task automatic test_fill_done_wait();
+    $display("test: hand-off waits until the router has read the fill out of the slot");
+    clear_seen();
+    fill_hold = 1'b1;
+    allocate(6, HOP_FETCH_OWNED, 4, make_line(133), 1'b1);
+    lookup(6, 1'b0, '0);
+    expect_comp(6, COMP_FILL, 4, ST_M);
+    wait_for(SEEN_WRITES, 1, "early completion write");
+    step(MEMORY_LATENCY + 10);
+    check(handoffs.size() == 0 && !trk_free[6], "hand-off or free while the fill is in the slot");
+    fill_hold = 1'b0;
+    wait_for(SEEN_HANDOFFS, 1, "hand-off after the fill left");
+    done_ack(4);
+    expect_finish(6, make_dir(1'b1, 4, '0));
+  endtask
+
+  task automatic test_evict_in_handoff_cycle();
+    int unsigned waited;
+    $display("test: sharer drop absorbed in the cycle the hand-off is granted");
+    clear_seen();
+    allocate(7, HOP_FETCH_SHARED, 1, make_line(134), 1'b0);
+    lookup(7, 1'b1, make_dir(1'b0, 0, (agent_vec_t'(1) << 5) | (agent_vec_t'(1) << 6)));
+    expect_comp(7, COMP_FILL, 1, ST_S);
+    waited = 0;
+    while (!(dut.handoff_grant_valid && dut.handoff_index == tracker_t'(7)) && waited < 200) begin
+      step();
+      waited++;
+    end
+    check(writes_of(hid_t'(7), 1'b1) == 1, "hand-off granted before the completion write");
+    evict(7, 5, 1'b0, ST_S);
+    step();
+    check(handoffs.size() == 0, "hand-off went out with an eviction left to write");
+    wait_for(SEEN_HANDOFFS, 1, "hand-off after the rewrite");
+    check(writes_of(hid_t'(7), 1'b1) == 2, "eviction in the hand-off cycle was not written again");
+    done_ack(1);
+    expect_finish(7, make_dir(1'b0, 0, (agent_vec_t'(1) << 6) | (agent_vec_t'(1) << 1)));
+  endtask
+
+  task automatic test_evict_waiting_handoff();
+    $display("test: requester drop absorbed while the hand-off waits for the fill");
+    clear_seen();
+    fill_hold = 1'b1;
+    allocate(8, HOP_FETCH_SHARED, 2, make_line(135), 1'b0);
+    lookup(8, 1'b1, make_dir(1'b0, 0, agent_vec_t'(1) << 4));
+    expect_comp(8, COMP_FILL, 2, ST_S);
+    wait_for(SEEN_WRITES, 1, "early completion write");
+    step(MEMORY_LATENCY + 4);
+    evict(8, 4, 1'b0, ST_S);
+    step(6);
+    check(writes_of(hid_t'(8), 1'b1) == 2, "drop while waiting for the fill was not written");
+    fill_hold = 1'b0;
+    done_ack(2);
+    expect_finish(8, make_dir(1'b0, 0, agent_vec_t'(1) << 2));
+  endtask
+
+  // Back-invalidation hooks
+  task automatic victim_outcome(int unsigned tracker, bit refused);
+    bi_go_valid = 1'b1;
+    bi_go_tracker = tracker_t'(tracker);
+    bi_go_refused = refused;
+    step();
+    bi_go_valid = 1'b0;
+    bi_go_refused = 1'b0;
+  endtask
+
+  task automatic victim_done(int unsigned tracker);
+    bi_done_valid = 1'b1;
+    bi_done_tracker = tracker_t'(tracker);
+    step();
+    bi_done_valid = 1'b0;
+  endtask
+
+  task automatic test_victim_go();
+    $display("test: miss that takes a victim slot waits for go, then its write for the victim read");
+    clear_seen();
+    bi_slot_free = 1'b1;
+    allocate(9, HOP_FETCH_OWNED, 3, make_line(136), 1'b1);
+    lookup(9, 1'b0, '0, 1'b0, 1'b1);
+    bi_slot_free = 1'b0;
+    step(MEMORY_LATENCY + 4);
+    check(comps.size() == 0 && reads.size() == 0 && snoops.size() == 0 && writes.size() == 0,
+          "held miss acted before go");
+    victim_outcome(9, 1'b0);
+    expect_comp(9, COMP_FILL, 3, ST_M);
+    step(10);
+    check(writes.size() == 0, "completion write before the victim read");
+    victim_done(9);
+    done_ack(3);
+    expect_finish(9, make_dir(1'b1, 3, '0));
+  endtask
+
+  task automatic test_victim_refused();
+    $display("test: refused victim claim gives the way back and parks");
+    clear_seen();
+    bi_slot_free = 1'b1;
+    allocate(10, HOP_FETCH_SHARED, 4, make_line(137), 1'b0);
+    lookup(10, 1'b0, '0, 1'b0, 1'b1);
+    bi_slot_free = 1'b0;
+    step(3);
+    evict(10, 2, 1'b0, ST_S);
+    victim_outcome(10, 1'b1);
+    wait_for(SEEN_WRITES, 1, "way give-back");
+    check(writes.size() != 0 && !writes[0].write.write && writes[0].write.hid == hid_t'(10),
+          "refusal did not give the way back");
+    check(comps.size() == 0 && reads.size() == 0, "refused miss acted");
+    step(4);
+    check(relooks.size() == 0, "looked up again before a wake");
+    wake[line_bank(make_line(137))] = 1'b1;
+    step();
+    wake = '0;
+    wait_for(SEEN_RELOOKS, 1, "relook");
+    writes.delete();
+    lookup(10, 1'b1, make_dir(1'b0, 0, agent_vec_t'(1) << 2));
+    expect_comp(10, COMP_FILL, 4, ST_E);
+    done_ack(4);
+    expect_finish(10, make_dir(1'b1, 4, '0));
+  endtask
+
+  task automatic test_victim_recover();
+    $display("test: held miss in a set with a retired way recovers only after go");
+    clear_seen();
+    bi_slot_free = 1'b1;
+    allocate(11, HOP_FETCH_SHARED, 0, make_line(138), 1'b1);
+    lk_rsp_valid = 1'b1;
+    lk_rsp = '0;
+    lk_rsp.hid = hid_t'(11);
+    lk_rsp.need_victim = 1'b1;
+    lk_rsp.recover = 1'b1;
+    lk_rsp.way = way_t'(1);
+    step();
+    lk_rsp_valid = 1'b0;
+    bi_slot_free = 1'b0;
+    step(6);
+    check(snoops.size() == 0, "recover broadcast before go");
+    victim_outcome(11, 1'b0);
+    wait_for(SEEN_SNOOPS, NUM_AGENTS, "recover broadcast", 600);
+    for (int a = 0; a < NUM_AGENTS; a++) answer(11, RIN_SNOOP_ACK, a, ST_I);
+    expect_comp(11, COMP_FILL, 0, ST_E);
+    victim_done(11);
+    done_ack(0);
+    expect_finish(11, make_dir(1'b1, 0, '0));
+  endtask
+
+  task automatic test_slot_ids_ignored();
+    $display("test: answers naming slots pass by, a done-ack to an idle entry is an error");
+    clear_seen();
+    bi_job_valid = 1'b1;
+    bi_job = '0;
+    bi_job.hid = hid_t'(SLOT_HID_BASE + 2);
+    bi_job.op = SNP_KILL;
+    bi_job.targets = (agent_vec_t'(1) << 1) | (agent_vec_t'(1) << 3);
+    bi_job.line = make_line(139);
+    while (!bi_job_ready) step();
+    step();
+    bi_job_valid = 1'b0;
+    wait_for(SEEN_SNOOPS, 2, "slot snoops");
+    check(snoops.size() == 2 && snoops[0].flit.hid == hid_t'(SLOT_HID_BASE + 2) &&
+              snoops[0].flit.dst == agent_t'(1) && snoops[1].flit.dst == agent_t'(3),
+          "slot job did not reach the snoop link");
+    answer(SLOT_HID_BASE + 2, RIN_SNOOP_ACK, 1, ST_S);
+    send_snoop_data(SLOT_HID_BASE + 2, 3, ST_M);
+    evict(SLOT_HID_BASE + 2, 5, 1'b1, ST_M);
+    step(4);
+    check(errors.size() == 0, "error for an answer to a slot");
+    answer(DONE_ACK_HID_BASE + NUM_DONE_ACKS - 1, RIN_DONE_ACK, 2, ST_I);
+    step(3);
+    check(errors.size() == 1 && errors[0].class_ == ERR_PROTOCOL && errors[0].agent == agent_t'(2),
+          "no protocol error for a done-ack to an idle entry");
+    errors.delete();
+    check(trk_free == '1 && releases.size() == 0, "slot answers touched a tracker");
   endtask
 
   // Every tracker busy at once, with the outbound ports stalling at random
@@ -926,19 +1463,22 @@ module tb_engine;
     foreach (snoops[i]) begin
       owner = snoops[i].flit.dst;
       answer(snoops[i].flit.hid, RIN_FWD_DONE, owner, ST_S);
-      answer(snoops[i].flit.hid, RIN_DONE_ACK, snoops[i].flit.requester, ST_I);
+      answer(snoops[i].flit.ack_hid, RIN_DONE_ACK, snoops[i].flit.requester, ST_I);
     end
     wait_for(SEEN_COMPS, fills, "fills", 2000);
     foreach (comps[i]) begin
       check(comps[i].comp.state == ST_E && comps[i].comp.tracker % 2 == 0,
             "fill to the wrong tracker or in the wrong state");
-      answer(comps[i].comp.tracker, RIN_DONE_ACK, comps[i].comp.dst, ST_I);
+      answer(comps[i].comp.ack_hid, RIN_DONE_ACK, comps[i].comp.dst, ST_I);
     end
     wait_for(SEEN_RELEASES, NUM_TRACKERS, "releases", 4000);
     foreach (releases[i]) begin
-      check(!seen[releases[i]], "line released twice");
-      seen[releases[i]] = 1'b1;
+      if (hid_is_tracker(releases[i])) begin
+        check(!seen[releases[i]], "line released twice");
+        seen[releases[i]] = 1'b1;
+      end
     end
+    check(releases.size() == NUM_TRACKERS, "one release per transaction");
     stall_ports = 1'b0;
     step();
     relk_ready = 1'b1;
@@ -974,7 +1514,7 @@ module tb_engine;
     check(comps.size() == 0, "completion before the upgrader answered");
     answer(11, RIN_SNOOP_ACK, 9, ST_S);
     expect_comp(11, COMP_FILL, 9, ST_M);
-    answer(11, RIN_DONE_ACK, 9, ST_I);
+    done_ack(9);
     step(3);
     check(writes.size() == 0, "entry written before every broadcast answer");
     for (int a = 16; a < NUM_AGENTS; a++) begin
@@ -994,7 +1534,7 @@ module tb_engine;
       answer(17, RIN_SNOOP_ACK, a, (a == 3 || a == 4) ? ST_S : ST_I);
     end
     expect_comp(17, COMP_FILL, 0, ST_M);
-    answer(17, RIN_DONE_ACK, 0, ST_I);
+    done_ack(0);
     expect_finish(17, make_dir(1'b1, 0, '0));
   endtask
 
@@ -1005,7 +1545,7 @@ module tb_engine;
     evict(18, 2, 1'b0, ST_S);
     lookup(18, 1'b1, make_count_dir(1'b0, 0, 5));
     expect_comp(18, COMP_FILL, 9, ST_S);
-    answer(18, RIN_DONE_ACK, 9, ST_I);
+    done_ack(9);
     expect_finish(18, make_count_dir(1'b0, 0, 5));
   endtask
 
@@ -1019,7 +1559,7 @@ module tb_engine;
     allocate(12, HOP_FETCH_SHARED, 8, make_line(110), 1'b1);
     lookup(12, 1'b1, make_dir(1'b0, 0, sharers));
     expect_comp(12, COMP_FILL, 8, ST_S);
-    answer(12, RIN_DONE_ACK, 8, ST_I);
+    done_ack(8);
     expected = make_count_dir(1'b0, 0, 5);
     expect_finish(12, expected);
   endtask
@@ -1036,6 +1576,8 @@ module tb_engine;
     comp_ready = 1'b1;
     credit_hold = 1'b0;
     stall_ports = 1'b0;
+    fill_hold = 1'b0;
+    bi_slot_free = 1'b0;
     idle_inputs();
     step(4);
     rst_n = 1'b1;
@@ -1062,8 +1604,21 @@ module tb_engine;
     test_credit_stall();
     test_recover();
     test_forwarder_drops();
+    test_forwarder_drops_same_cycle();
     test_read_port_stall();
+    test_read_port_order();
     test_wake_before_park();
+    test_ack_after_handoff();
+    test_early_ack_forward();
+    test_early_ack_slow_write();
+    test_table_full();
+    test_fill_done_wait();
+    test_evict_in_handoff_cycle();
+    test_evict_waiting_handoff();
+    test_victim_go();
+    test_victim_refused();
+    test_victim_recover();
+    test_slot_ids_ignored();
     test_all_trackers();
     if (SF_POINTER_MODE) begin
       test_count_upgrade();
