@@ -98,7 +98,9 @@ module sph_data_buf
     end
   end
 
-  assign fill_rd_ready_o = fill_grant;
+  // Fill ready does not wait for the fill's own valid, so that the router's
+  // start logic stays off the path from its valid
+  assign fill_rd_ready_o = !second_q && (!mw_rd_valid_i || fill_prio_q);
   assign mw_rd_ready_o   = mw_grant;
 
   always_comb begin
@@ -161,8 +163,6 @@ module sph_data_buf
   assign mw_data_o = rd_data;
 
   // Assertions
-  `SPH_ASSERT_STABLE(fill_rd_stable_a, fill_rd_valid_i, fill_rd_ready_o, fill_rd_slot_i, clk_i,
-                     rst_ni)
   `SPH_ASSERT_STABLE(mw_rd_stable_a, mw_rd_valid_i, mw_rd_ready_o, mw_rd_slot_i, clk_i, rst_ni)
   `SPH_ASSERT(mem_wr_stable_a,
               (mem_wr_valid_i && !mem_wr_ready_o && !mem_wr_drop_i) |=> (mem_wr_valid_i && $stable

@@ -1,6 +1,6 @@
 // Memory AXI4 master: the read side and the write-back buffer, with their
 // error events merged. Reads of a line wait for every write-back of that line
-// allocated before them, so a read never passes a write to its line.
+// allocated or reserved before them, so a read never passes a write to its line.
 module sph_mem_axi
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -22,7 +22,10 @@ module sph_mem_axi
     output tracker_t rd_done_tracker_o,
     output logic     rd_done_error_o,
 
-    input logic [NUM_TRACKERS-1:0] rd_drop_i,
+    input  logic [NUM_TRACKERS-1:0] rd_drop_i,
+    output logic [NUM_TRACKERS-1:0] slot_wait_o,
+    output logic                    rd_last_valid_o,
+    output tracker_t                rd_last_tracker_o,
 
     // Write-back entries for lane E
     output logic       wb_free_valid_o,
@@ -41,6 +44,14 @@ module sph_mem_axi
     input  mem_wr_t  mw_i,
     output logic     mw_done_valid_o,
     output tracker_t mw_done_tracker_o,
+
+    // Entries reserved for back-invalidation slots
+    input  logic       wb_rsv_valid_i,
+    output logic       wb_rsv_ready_o,
+    input  line_addr_t wb_rsv_line_i,
+    output wb_t        wb_rsv_entry_o,
+    input  logic       wb_cancel_valid_i,
+    input  wb_t        wb_cancel_entry_i,
 
     output logic       err_valid_o,
     output err_event_t err_o,
@@ -133,6 +144,9 @@ module sph_mem_axi
       .rd_done_tracker_o(rd_done_tracker_o),
       .rd_done_error_o  (rd_done_error_o),
       .rd_drop_i        (rd_drop_i),
+      .slot_wait_o      (slot_wait_o),
+      .rd_last_valid_o  (rd_last_valid_o),
+      .rd_last_tracker_o(rd_last_tracker_o),
       .wb_line_i        (wb_line),
       .wb_pending_i     (wb_pending),
       .wb_done_i        (wb_done),
@@ -184,6 +198,12 @@ module sph_mem_axi
       .mw_i                (mw_i),
       .mw_done_valid_o     (mw_done_valid_o),
       .mw_done_tracker_o   (mw_done_tracker_o),
+      .wb_rsv_valid_i      (wb_rsv_valid_i),
+      .wb_rsv_ready_o      (wb_rsv_ready_o),
+      .wb_rsv_line_i       (wb_rsv_line_i),
+      .wb_rsv_entry_o      (wb_rsv_entry_o),
+      .wb_cancel_valid_i   (wb_cancel_valid_i),
+      .wb_cancel_entry_i   (wb_cancel_entry_i),
       .dbuf_rd_valid_o     (dbuf_rd_valid_o),
       .dbuf_rd_ready_i     (dbuf_rd_ready_i),
       .dbuf_rd_slot_o      (dbuf_rd_slot_o),

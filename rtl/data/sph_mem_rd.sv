@@ -31,6 +31,12 @@ module sph_mem_rd
 
     input logic [NUM_TRACKERS-1:0] rd_drop_i,
 
+    // Memory data still due in a tracker's slot, and the last beat of a read
+    // being written into its slot in this cycle
+    output logic [NUM_TRACKERS-1:0] slot_wait_o,
+    output logic                    rd_last_valid_o,
+    output tracker_t                rd_last_tracker_o,
+
     // Pending write-backs
     input line_addr_t                  wb_line_i   [WB_ENTRIES],
     input logic       [WB_ENTRIES-1:0] wb_pending_i,
@@ -208,11 +214,15 @@ module sph_mem_rd
       ar_valid_d[AR_DEPTH-1] = 1'b0;
     end
     if (ar_push) begin
-      for (int i = AR_DEPTH - 1; i >= 0; i--) begin
-        if (!ar_valid_d[i] && (i == 0 || ar_valid_d[i-1])) begin
+      for (int i = AR_DEPTH - 1; i > 0; i--) begin
+        if (!ar_valid_d[i] && ar_valid_d[i-1]) begin
           ar_valid_d[i] = 1'b1;
           ar_slot_d[i]  = ar_push_entry;
         end
+      end
+      if (!ar_valid_d[0]) begin
+        ar_valid_d[0] = 1'b1;
+        ar_slot_d[0]  = ar_push_entry;
       end
     end
     ar_count_d = '0;
@@ -366,6 +376,9 @@ module sph_mem_rd
 
   assign m_axi_rready_o = active_q && !r_full;
 
+  // A fill waits while its read is out, unless the read is being dropped
+  assign slot_wait_o = outstanding_q & ~rd_drop_i;
+
   assign r_tracker = tracker_t'(r_head.id);
   assign r_drop = rd_drop_i[r_tracker];
   assign r_error = r_head.resp[1];
@@ -378,6 +391,9 @@ module sph_mem_rd
   assign dbuf_wr_beat_o = r_head.last;
   assign dbuf_wr_data_o = r_head.data;
   assign r_pop = dbuf_wr_valid_o && (dbuf_wr_ready_i || r_drop);
+
+  assign rd_last_valid_o = r_pop && r_done && !r_drop;
+  assign rd_last_tracker_o = r_tracker;
 
   // Done and error reports
   always_ff @(posedge clk_i or negedge rst_ni) begin

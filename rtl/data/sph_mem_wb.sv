@@ -1,9 +1,10 @@
 // Write-back buffer of the memory master. Lane E allocates an entry for a
-// flush and sends its beats, and a tracker-sourced write takes an entry and
-// has its data slot copied in. An entry is written to memory once its data is
-// complete and every older entry for the same line has had its B response,
-// and it frees at its own B. Nothing here waits on the rest of the slice, so
-// the buffer always drains.
+// flush and sends its beats, a tracker-sourced write takes an entry and has
+// its data slot copied in, and a back-invalidation slot reserves an entry that
+// its snoop data fills later or that it cancels. An entry is written to memory
+// once its data is complete and every older entry for the same line is done,
+// and it frees at its own B or cancel. Nothing here waits on the rest of the
+// slice, so the buffer always drains.
 module sph_mem_wb
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -33,6 +34,14 @@ module sph_mem_wb
     input  mem_wr_t  mw_i,
     output logic     mw_done_valid_o,
     output tracker_t mw_done_tracker_o,
+
+    // Entries reserved for back-invalidation slots
+    input  logic       wb_rsv_valid_i,
+    output logic       wb_rsv_ready_o,
+    input  line_addr_t wb_rsv_line_i,
+    output wb_t        wb_rsv_entry_o,
+    input  logic       wb_cancel_valid_i,
+    input  wb_t        wb_cancel_entry_i,
 
     // Data slot reads for the copies
     output logic     dbuf_rd_valid_o,
@@ -130,18 +139,34 @@ module sph_mem_wb
   wb_vec_t issued_d;
   wb_vec_t done;
 
+  // Entry offers: lane E gets the lowest free entry, the side port (copies
+  // and reservations) the highest
   logic free_valid_q;
   wb_t free_entry_q;
-  logic mw_free_valid_q;
+  logic side_valid_q;
+  wb_t side_entry_q;
+  logic lone_q;
+  logic side_turn_q;
+  logic side_turn_d;
+  logic rsv_first_q;
   logic [WB_W:0] free_count;
-  wb_t mw_entry_q;
+  logic lone;
+  wb_t lowest_free;
+  wb_t highest_free;
 
   wb_vec_t alloc_match;
-  wb_vec_t mw_match;
+  wb_vec_t side_match;
   logic [AR_COUNT_W-1:0] ar_wait_q[WB_ENTRIES];
   logic alloc_read_ahead;
-  logic mw_read_ahead;
+  logic side_read_ahead;
+  logic mw_can;
   logic mw_take;
+  logic rsv_take;
+  logic side_take;
+  line_addr_t side_line;
+
+  logic cancel_valid_q;
+  wb_t cancel_entry_q;
 
   // Copy engine
   logic copy_full;
@@ -209,55 +234,88 @@ module sph_mem_wb
     end
   end
 
-  // Same-line compares at allocation. A flush and a copy allocated in the
+  // Side port: copies and reservations take turns when both wait
+  assign mw_can = active_q && side_valid_q && !copy_full;
+  assign mw_ready_o = mw_can && !(wb_rsv_valid_i && rsv_first_q);
+  assign wb_rsv_ready_o = active_q && side_valid_q && !(mw_valid_i && mw_can && !rsv_first_q);
+  assign wb_rsv_entry_o = side_entry_q;
+  assign mw_take = mw_valid_i && mw_ready_o;
+  assign rsv_take = wb_rsv_valid_i && wb_rsv_ready_o;
+  assign side_take = mw_take || rsv_take;
+  assign side_line = rsv_take ? wb_rsv_line_i : mw_i.line;
+
+  // Same-line compares at allocation. A flush and a side entry taken in the
   // same cycle are ordered flush first.
   always_comb begin
     for (int e = 0; e < WB_ENTRIES; e++) begin
       alloc_match[e] = pending_q[e] && !done[e] && (line_q[e] == wb_alloc_line_i);
-      mw_match[e] = pending_q[e] && !done[e] && (line_q[e] == mw_i.line);
+      side_match[e]  = pending_q[e] && !done[e] && (line_q[e] == side_line);
     end
-    if (wb_alloc_valid_i && wb_alloc_line_i == mw_i.line) begin
-      mw_match[free_entry_q] = 1'b1;
+    if (wb_alloc_valid_i && wb_alloc_line_i == side_line) begin
+      side_match[free_entry_q] = 1'b1;
     end
   end
 
-  assign done = b_valid_q ? (wb_vec_t'(1) << b_entry_q) : '0;
+  // An entry is done at its B response or, for a reservation, at its cancel
+  assign done = (b_valid_q ? (wb_vec_t'(1) << b_entry_q) : '0) |
+      (cancel_valid_q ? (wb_vec_t'(1) << cancel_entry_q) : '0);
 
   // A read already past its check must reach AR before this write's AW, or
   // the two would be open on AXI together. The entry waits for as many AR
   // handshakes as the AR queue will hold at the end of this cycle.
   always_comb begin
     alloc_read_ahead = 1'b0;
-    mw_read_ahead = 1'b0;
+    side_read_ahead  = 1'b0;
     for (int i = 0; i < FLIGHT_READS; i++) begin
       if (flight_valid_i[i] && flight_line_i[i] == wb_alloc_line_i) begin
         alloc_read_ahead = 1'b1;
       end
-      if (flight_valid_i[i] && flight_line_i[i] == mw_i.line) begin
-        mw_read_ahead = 1'b1;
+      if (flight_valid_i[i] && flight_line_i[i] == side_line) begin
+        side_read_ahead = 1'b1;
       end
     end
   end
-
-  assign mw_ready_o = active_q && mw_free_valid_q && !copy_full;
-  assign mw_take = mw_valid_i && mw_ready_o;
 
   always_comb begin
     pending_d = pending_q & ~done;
     if (wb_alloc_valid_i) begin
       pending_d[free_entry_q] = 1'b1;
     end
-    if (mw_take) begin
-      pending_d[mw_entry_q] = 1'b1;
+    if (side_take) begin
+      pending_d[side_entry_q] = 1'b1;
     end
   end
 
-  // Next free entries: lane E takes the lowest, copies the highest when
-  // at least two are free
+  // Next offers. With two or more entries free both sides get one. A lone
+  // free entry alternates between lane E and the side port whenever both
+  // want it, so that neither can starve the other: an offer passes on once
+  // it is taken, or once it goes unused while the other side is asking.
   always_comb begin
-    free_count = '0;
+    free_count   = '0;
+    lowest_free  = '0;
+    highest_free = '0;
     for (int e = 0; e < WB_ENTRIES; e++) begin
       free_count = free_count + (WB_W + 1)'(!pending_d[e]);
+      if (!pending_d[e]) begin
+        highest_free = wb_t'(e);
+      end
+    end
+    for (int e = WB_ENTRIES - 1; e >= 0; e--) begin
+      if (!pending_d[e]) begin
+        lowest_free = wb_t'(e);
+      end
+    end
+  end
+
+  assign lone = (free_count == (WB_W + 1)'(1));
+
+  always_comb begin
+    side_turn_d = side_turn_q;
+    if (lone_q && free_valid_q && (wb_alloc_valid_i || mw_valid_i || wb_rsv_valid_i)) begin
+      side_turn_d = 1'b1;
+    end
+    if (lone_q && side_valid_q) begin
+      side_turn_d = 1'b0;
     end
   end
 
@@ -265,25 +323,23 @@ module sph_mem_wb
     if (!rst_ni) begin
       free_valid_q <= 1'b0;
       free_entry_q <= '0;
-      mw_free_valid_q <= 1'b0;
-      mw_entry_q <= '0;
+      side_valid_q <= 1'b0;
+      side_entry_q <= '0;
+      lone_q <= 1'b0;
+      side_turn_q <= 1'b0;
+      rsv_first_q <= 1'b0;
     end else begin
-      free_valid_q <= 1'b0;
-      free_entry_q <= '0;
-      mw_free_valid_q <= 1'b0;
-      mw_entry_q <= '0;
-      for (int e = WB_ENTRIES - 1; e >= 0; e--) begin
-        if (!pending_d[e]) begin
-          free_valid_q <= 1'b1;
-          free_entry_q <= wb_t'(e);
-        end
+      free_valid_q <= (free_count > (WB_W + 1)'(1)) || (lone && !side_turn_d);
+      free_entry_q <= lowest_free;
+      side_valid_q <= (free_count > (WB_W + 1)'(1)) || (lone && side_turn_d);
+      side_entry_q <= highest_free;
+      lone_q <= lone;
+      side_turn_q <= side_turn_d;
+      if (mw_take) begin
+        rsv_first_q <= 1'b1;
+      end else if (rsv_take) begin
+        rsv_first_q <= 1'b0;
       end
-      for (int e = 0; e < WB_ENTRIES; e++) begin
-        if (!pending_d[e]) begin
-          mw_entry_q <= wb_t'(e);
-        end
-      end
-      mw_free_valid_q <= (free_count >= 2);
     end
   end
 
@@ -294,8 +350,8 @@ module sph_mem_wb
     if (wb_alloc_valid_i) begin
       line_q[free_entry_q] <= wb_alloc_line_i;
     end
-    if (mw_take) begin
-      line_q[mw_entry_q] <= mw_i.line;
+    if (side_take) begin
+      line_q[side_entry_q] <= side_line;
     end
   end
 
@@ -305,8 +361,8 @@ module sph_mem_wb
     if (wb_alloc_valid_i) begin
       complete_d[free_entry_q] = 1'b0;
     end
-    if (mw_take) begin
-      complete_d[mw_entry_q] = 1'b0;
+    if (side_take) begin
+      complete_d[side_entry_q] = 1'b0;
     end
     if (wb_data_valid_i && wb_data_beat_i) begin
       complete_d[wb_data_entry_i] = 1'b1;
@@ -346,9 +402,9 @@ module sph_mem_wb
         older_q[free_entry_q]   <= alloc_match;
         ar_wait_q[free_entry_q] <= alloc_read_ahead ? ar_backlog_i : '0;
       end
-      if (mw_take) begin
-        older_q[mw_entry_q]   <= mw_match;
-        ar_wait_q[mw_entry_q] <= mw_read_ahead ? ar_backlog_i : '0;
+      if (side_take) begin
+        older_q[side_entry_q]   <= side_match;
+        ar_wait_q[side_entry_q] <= side_read_ahead ? ar_backlog_i : '0;
       end
     end
   end
@@ -365,7 +421,7 @@ module sph_mem_wb
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (mw_take),
-      .data_i ({mw_entry_q, mw_i.tracker, mw_i.strobe}),
+      .data_i ({side_entry_q, mw_i.tracker, mw_i.strobe}),
       .full_o (copy_full),
       .pop_i  (dbuf_rd_valid_o && dbuf_rd_ready_i),
       .data_o (copy_head),
@@ -551,6 +607,19 @@ module sph_mem_wb
   assign m_axi_wstrb_o  = w_head.row.data_strobe;
   assign m_axi_wlast_o  = w_head.last;
 
+  // Cancels free their entry one cycle later, like a B response
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cancel_valid_q <= 1'b0;
+      cancel_entry_q <= '0;
+    end else begin
+      cancel_valid_q <= wb_cancel_valid_i;
+      if (wb_cancel_valid_i) begin
+        cancel_entry_q <= wb_cancel_entry_i;
+      end
+    end
+  end
+
   // B frees the entry one cycle after the handshake. We hold off the next B
   // while a write error event waits, so that no event is lost.
   assign m_axi_bready_o = active_q && !err_valid_q && !(b_valid_q && b_error_q);
@@ -592,6 +661,27 @@ module sph_mem_wb
   logic same_line_issued;
   logic data_entry_open;
   logic b_entry_issued;
+  logic cancel_entry_open;
+  wb_vec_t reserved_q;
+
+  // Reserved entries, so that only they can be cancelled
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+    end else begin
+      reserved_q <= reserved_q & ~done;
+      if (wb_alloc_valid_i) begin
+        reserved_q[free_entry_q] <= 1'b0;
+      end
+      if (side_take) begin
+        reserved_q[side_entry_q] <= rsv_take;
+      end
+    end
+  end
+
+  assign cancel_entry_open = pending_q[wb_cancel_entry_i] && reserved_q[wb_cancel_entry_i] &&
+      !done[wb_cancel_entry_i] && !complete_q[wb_cancel_entry_i] &&
+      !issued_q[wb_cancel_entry_i] && !(cancel_valid_q && cancel_entry_q == wb_cancel_entry_i);
 
   // Beat 0 of a flush may come with its allocation
   assign data_entry_open = (pending_q[wb_data_entry_i] ||
@@ -613,14 +703,21 @@ module sph_mem_wb
 
   `SPH_ASSERT(one_write_per_line_a, !same_line_issued, clk_i, rst_ni)
   `SPH_ASSERT(alloc_free_a, wb_alloc_valid_i |-> wb_free_valid_o, clk_i, rst_ni)
-  `SPH_ASSERT(alloc_distinct_a, (wb_alloc_valid_i && mw_take) |-> (free_entry_q != mw_entry_q),
+  `SPH_ASSERT(alloc_distinct_a, (wb_alloc_valid_i && side_take) |-> (free_entry_q != side_entry_q),
               clk_i, rst_ni)
+  `SPH_ASSERT(offers_distinct_a, (free_valid_q && side_valid_q) |-> (free_entry_q != side_entry_q),
+              clk_i, rst_ni)
+  `SPH_ASSERT(side_one_take_a, !(mw_take && rsv_take), clk_i, rst_ni)
+  `SPH_ASSERT(side_free_a, side_valid_q |-> !pending_q[side_entry_q], clk_i, rst_ni)
+  `SPH_ASSERT(lane_e_free_a, free_valid_q |-> !pending_q[free_entry_q], clk_i, rst_ni)
+  `SPH_ASSERT(cancel_reserved_a, wb_cancel_valid_i |-> cancel_entry_open, clk_i, rst_ni)
   `SPH_ASSERT(data_allocated_a, wb_data_valid_i |-> data_entry_open, clk_i, rst_ni)
   `SPH_ASSERT(b_issued_a, (m_axi_bvalid_i && m_axi_bready_o) |-> b_entry_issued, clk_i, rst_ni)
   `SPH_ASSERT(copy_read_idle_a, dbuf_rd_data_valid_i |-> copy_busy_q, clk_i, rst_ni)
   `SPH_ASSERT(no_w_overflow_a, w_read_q |-> !w_full, clk_i, rst_ni)
   `SPH_ASSERT(issue_complete_a, issue |-> (issue_grant & ~complete_q) == '0, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(mw_stable_a, mw_valid_i, mw_ready_o, mw_i, clk_i, rst_ni)
+  `SPH_ASSERT_STABLE(rsv_stable_a, wb_rsv_valid_i, wb_rsv_ready_o, wb_rsv_line_i, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(dbuf_rd_stable_a, dbuf_rd_valid_o, dbuf_rd_ready_i, dbuf_rd_slot_o, clk_i,
                      rst_ni)
   `SPH_ASSERT_STABLE(aw_stable_a, m_axi_awvalid_o, m_axi_awready_i, {m_axi_awid_o, m_axi_awaddr_o},
@@ -631,6 +728,8 @@ module sph_mem_wb
   `SPH_ASSERT_KNOWN(alloc_valid_known_a, wb_alloc_valid_i, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(data_valid_known_a, wb_data_valid_i, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(mw_valid_known_a, mw_valid_i, clk_i, rst_ni)
+  `SPH_ASSERT_KNOWN(rsv_valid_known_a, wb_rsv_valid_i, clk_i, rst_ni)
+  `SPH_ASSERT_KNOWN(cancel_valid_known_a, wb_cancel_valid_i, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(bvalid_known_a, m_axi_bvalid_i, clk_i, rst_ni)
 
 endmodule

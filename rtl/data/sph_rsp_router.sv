@@ -1,8 +1,10 @@
 // Outbound response and data links. Control flits from ingress and upgraded
-// completions share the response link in turn. Fill and atomic-old
-// completions read their tracker's slot and go out as two data flits on
-// consecutive cycles, started only with two credits in hand so that a packet
-// never splits. Both links restart their credit count from zero at link-up.
+// completions share the response link in turn. A fill or atomic-old waits in a
+// per-tracker table until no memory data is still due in its slot, or starts
+// in the cycle in which its last memory beat is written, and goes out as two
+// data flits on consecutive cycles. A packet starts only with two credits in
+// hand, so it never splits, and packets of different trackers may leave in
+// any order. Both links restart their credit count at link-up.
 module sph_rsp_router
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -20,6 +22,16 @@ module sph_rsp_router
     input  logic      comp_valid_i,
     output logic      comp_ready_o,
     input  comp_req_t comp_i,
+
+    // Memory data still due in each tracker's slot, and the last beat of a
+    // read being written into its slot
+    input logic     [NUM_TRACKERS-1:0] slot_wait_i,
+    input logic                        rd_last_valid_i,
+    input tracker_t                    rd_last_tracker_i,
+
+    // Last beat of a fill read out of its slot
+    output logic     fill_done_valid_o,
+    output tracker_t fill_done_tracker_o,
 
     // Data buffer, fill read port
     output logic     fill_rd_valid_o,
@@ -42,26 +54,38 @@ module sph_rsp_router
 
   `include "sph_assert.svh"
 
-  localparam int unsigned COMP_DEPTH = 2;
+  localparam int unsigned UPG_DEPTH = 2;
 
   typedef logic [CREDIT_W-1:0] credit_t;
+  typedef logic [NUM_TRACKERS-1:0] tracker_vec_t;
 
   localparam credit_t CREDIT_MAX = '1;
   localparam credit_t PACKET_CREDITS = credit_t'(BEATS_PER_LINE);
 
-  // Completion queues, one per link
+  // Data packet header as kept per tracker
+  typedef struct packed {
+    logic       atomic;
+    hid_t       ack_hid;
+    agent_t     dst;
+    txn_t       txn;
+    state_e     state;
+    line_addr_t line;
+  } fill_header_t;
+
+  // Completion intake
   logic comp_upgraded;
+  logic comp_take;
+  logic fill_take;
+  fill_header_t comp_header;
+
+  // Upgraded completions
   logic upg_full;
   logic upg_empty;
   logic upg_pop;
   // verilator lint_off UNUSEDSIGNAL
-  // Kind and state of an upgraded completion are not sent
+  // Kind, state and tracker of an upgraded completion are not sent
   comp_req_t upg_head;
   // verilator lint_on UNUSEDSIGNAL
-  logic dat_full;
-  logic dat_empty;
-  logic dat_pop;
-  comp_req_t dat_head;
 
   // Response link
   credit_t rsp_credit_q;
@@ -72,52 +96,76 @@ module sph_rsp_router
   logic rsp_valid_q;
   rsp_out_flit_t rsp_flit_q;
 
+  // Waiting fills and the next one picked
+  tracker_vec_t waiting_q;
+  tracker_vec_t waiting_d;
+  tracker_vec_t ready;
+  tracker_vec_t pick_grant;
+  tracker_t pick_index;
+  logic pick_any;
+  logic pick_load;
+  logic pick_valid_q;
+  tracker_t pick_q;
+  logic pick_read_now;
+  logic pick_header_due_q;
+  logic pick_start;
+
+  // Start in the cycle of the last memory beat
+  logic direct_try;
+  logic direct_start;
+  logic direct_fresh_q;
+
+  logic header_read;
+  tracker_t header_read_index;
+  fill_header_t header_ram_data;
+  fill_header_t header;
+
   // Data link
   credit_t dat_credit_q;
   credit_t dat_credit_d;
+  logic packet_room;
   logic dat_start;
-  comp_req_t header_q;
+  fill_header_t header_q;
+  tracker_t header_tracker_q;
   logic dat_valid_q;
   dat_out_flit_t dat_flit_q;
+  logic fill_done_valid_q;
+  tracker_t fill_done_tracker_q;
 
   // verilator lint_off UNUSEDSIGNAL
   // Queue occupancy is only needed as full and empty here
-  logic [$clog2(COMP_DEPTH+1)-1:0] upg_count;
-  logic [$clog2(COMP_DEPTH+1)-1:0] dat_count;
+  logic [$clog2(UPG_DEPTH+1)-1:0] upg_count;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Completion split
-  assign comp_ready_o  = link_up_i && !upg_full && !dat_full;
+  // Completion split. Fills are always taken, because each tracker has its
+  // own place in the table.
   assign comp_upgraded = (comp_i.kind == COMP_UPGRADED);
+  assign comp_ready_o = link_up_i && !(comp_upgraded && upg_full);
+  assign comp_take = comp_valid_i && comp_ready_o;
+  assign fill_take = comp_take && !comp_upgraded;
+
+  assign comp_header = '{
+          atomic: (comp_i.kind == COMP_ATOMIC_OLD),
+          ack_hid: comp_i.ack_hid,
+          dst: comp_i.dst,
+          txn: comp_i.txn,
+          state: comp_i.state,
+          line: comp_i.line
+      };
 
   sph_fifo #(
       .WIDTH($bits(comp_req_t)),
-      .DEPTH(COMP_DEPTH)
+      .DEPTH(UPG_DEPTH)
   ) u_upg_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (comp_valid_i && comp_ready_o && comp_upgraded),
+      .push_i (comp_take && comp_upgraded),
       .data_i (comp_i),
       .full_o (upg_full),
       .pop_i  (upg_pop),
       .data_o (upg_head),
       .empty_o(upg_empty),
       .count_o(upg_count)
-  );
-
-  sph_fifo #(
-      .WIDTH($bits(comp_req_t)),
-      .DEPTH(COMP_DEPTH)
-  ) u_dat_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (comp_valid_i && comp_ready_o && !comp_upgraded),
-      .data_i (comp_i),
-      .full_o (dat_full),
-      .pop_i  (dat_pop),
-      .data_o (dat_head),
-      .empty_o(dat_empty),
-      .count_o(dat_count)
   );
 
   // Response link: control flits and upgraded completions take turns
@@ -155,7 +203,7 @@ module sph_rsp_router
               op: ROUT_UPGRADED,
               dst: upg_head.dst,
               txn: upg_head.txn,
-              hid: hid_t'(upg_head.tracker),
+              hid: upg_head.ack_hid,
               line: upg_head.line
           };
         end else begin
@@ -168,11 +216,96 @@ module sph_rsp_router
   assign rsp_out_valid_o = rsp_valid_q;
   assign rsp_out_flit_o = rsp_flit_q;
 
+  // Fill headers by tracker. A pick's header is read when the pick loads and
+  // stays on the RAM output until its packet starts, because nothing else
+  // reads the RAM while a pick is held. A direct start reads its header in
+  // the start cycle and takes it from the RAM output one cycle later. A pick
+  // that loads in that cycle reads its header in the next one, and cannot
+  // start before.
+  assign pick_read_now = pick_load && pick_any && !direct_try;
+  assign header_read = direct_try || pick_read_now || pick_header_due_q;
+
+  always_comb begin
+    if (direct_try) begin
+      header_read_index = rd_last_tracker_i;
+    end else if (pick_header_due_q) begin
+      header_read_index = pick_q;
+    end else begin
+      header_read_index = pick_index;
+    end
+  end
+
+  sph_ram_1r1w #(
+      .WIDTH($bits(fill_header_t)),
+      .DEPTH(NUM_TRACKERS)
+  ) u_header_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (fill_take),
+      .wr_addr_i(comp_i.tracker),
+      .wr_data_i(comp_header),
+      .rd_en_i  (header_read),
+      .rd_addr_i(header_read_index),
+      .rd_data_o(header_ram_data)
+  );
+
+  // A fill whose last memory beat is being written can start at once, if no
+  // pick is held. The beat-0 row was written earlier and the beat-1 row is
+  // read one cycle later, after this write.
+  assign direct_try = rd_last_valid_i && waiting_q[rd_last_tracker_i] && !pick_valid_q;
+
+  // Otherwise waiting fills whose slot holds all its data are picked in turn
+  assign ready = waiting_q & ~slot_wait_i;
+  assign pick_load = !pick_valid_q || pick_start;
+
+  sph_rr_arb #(
+      .N(NUM_TRACKERS)
+  ) u_pick_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (ready),
+      .update_i     (pick_load),
+      .grant_o      (pick_grant),
+      .grant_index_o(pick_index),
+      .grant_valid_o(pick_any)
+  );
+
+  always_comb begin
+    waiting_d = waiting_q;
+    if (pick_load) begin
+      waiting_d = waiting_d & ~pick_grant;
+    end
+    if (direct_start) begin
+      waiting_d[rd_last_tracker_i] = 1'b0;
+    end
+    if (fill_take) begin
+      waiting_d[comp_i.tracker] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= '0;
+      pick_valid_q <= 1'b0;
+      pick_q <= '0;
+      pick_header_due_q <= 1'b0;
+    end else begin
+      waiting_q <= waiting_d;
+      if (pick_load) begin
+        pick_valid_q <= pick_any;
+        pick_q <= pick_index;
+      end
+      pick_header_due_q <= pick_load && pick_any && direct_try;
+    end
+  end
+
   // Data link: a packet starts with its slot read and both credits taken
-  assign fill_rd_valid_o = link_up_i && !dat_empty && (dat_credit_q >= PACKET_CREDITS);
-  assign fill_rd_slot_o = dat_head.tracker;
-  assign dat_start = fill_rd_valid_o && fill_rd_ready_i;
-  assign dat_pop = dat_start;
+  assign packet_room = link_up_i && (dat_credit_q >= PACKET_CREDITS);
+  assign pick_start = packet_room && pick_valid_q && !pick_header_due_q && fill_rd_ready_i;
+  assign direct_start = packet_room && direct_try && fill_rd_ready_i;
+  assign fill_rd_valid_o = packet_room && ((pick_valid_q && !pick_header_due_q) || direct_try);
+  assign fill_rd_slot_o = pick_valid_q ? pick_q : rd_last_tracker_i;
+  assign dat_start = pick_start || direct_start;
+  assign header = direct_fresh_q ? header_ram_data : header_q;
 
   always_comb begin
     dat_credit_d = dat_credit_q;
@@ -192,38 +325,61 @@ module sph_rsp_router
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dat_credit_q <= '0;
+      direct_fresh_q <= 1'b0;
       header_q <= '0;
+      header_tracker_q <= '0;
       dat_valid_q <= 1'b0;
       dat_flit_q <= '0;
+      fill_done_valid_q <= 1'b0;
+      fill_done_tracker_q <= '0;
     end else begin
-      dat_credit_q <= dat_credit_d;
+      dat_credit_q   <= dat_credit_d;
+      direct_fresh_q <= direct_start;
+      if (pick_start || direct_fresh_q) begin
+        header_q <= header_ram_data;
+      end
       if (dat_start) begin
-        header_q <= dat_head;
+        header_tracker_q <= fill_rd_slot_o;
       end
       dat_valid_q <= fill_data_valid_i;
       if (fill_data_valid_i) begin
         dat_flit_q <= '{
-            op: (header_q.kind == COMP_ATOMIC_OLD) ? DOUT_ATOMIC_OLD : DOUT_FILL,
-            dst: header_q.dst,
-            txn: header_q.txn,
-            hid: hid_t'(header_q.tracker),
-            state: header_q.state,
-            line: header_q.line,
+            op: header.atomic ? DOUT_ATOMIC_OLD : DOUT_FILL,
+            dst: header.dst,
+            txn: header.txn,
+            hid: header.ack_hid,
+            state: header.state,
+            line: header.line,
             beat: fill_data_beat_i,
             data: fill_data_i
         };
+      end
+      // Beat 0 comes out of the RAM while the beat-1 row is read, so the
+      // slot is free from the next cycle on
+      fill_done_valid_q <= fill_data_valid_i && !fill_data_beat_i;
+      if (fill_data_valid_i && !fill_data_beat_i) begin
+        fill_done_tracker_q <= header_tracker_q;
       end
     end
   end
 
   assign dat_out_valid_o = dat_valid_q;
-  assign dat_out_flit_o  = dat_flit_q;
+  assign dat_out_flit_o = dat_flit_q;
+  assign fill_done_valid_o = fill_done_valid_q;
+  assign fill_done_tracker_o = fill_done_tracker_q;
 
   // Assertions
   `SPH_ASSERT_STABLE(ctl_stable_a, ctl_valid_i, ctl_ready_o, ctl_i, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(comp_stable_a, comp_valid_i, comp_ready_o, comp_i, clk_i, rst_ni)
-  `SPH_ASSERT_STABLE(fill_rd_stable_a, fill_rd_valid_o, fill_rd_ready_i, fill_rd_slot_o, clk_i,
-                     rst_ni)
+  `SPH_ASSERT(pick_held_a, (pick_valid_q && !pick_start) |=> (pick_valid_q && $stable(pick_q)),
+              clk_i, rst_ni)
+  `SPH_ASSERT(direct_slot_full_a, direct_try |-> slot_wait_i[rd_last_tracker_i], clk_i, rst_ni)
+  `SPH_ASSERT(start_granted_a, dat_start |-> (fill_rd_valid_o && fill_rd_ready_i), clk_i, rst_ni)
+  `SPH_ASSERT(
+      one_fill_per_tracker_a,
+      fill_take |-> !(waiting_q[comp_i.tracker] || (pick_valid_q && pick_q == comp_i.tracker)),
+      clk_i, rst_ni)
+  `SPH_ASSERT(pick_slot_full_a, pick_valid_q |-> !slot_wait_i[pick_q], clk_i, rst_ni)
   `SPH_ASSERT(rsp_credit_overflow_a,
               !(rsp_out_credit_i && !rsp_send && rsp_credit_q == CREDIT_MAX), clk_i, rst_ni)
   `SPH_ASSERT(dat_credit_overflow_a,
@@ -242,8 +398,11 @@ module sph_rsp_router
       dat_beats_back_to_back_a,
       (dat_out_valid_o && !dat_out_flit_o.beat) |=> (dat_out_valid_o && dat_out_flit_o.beat),
       clk_i, rst_ni)
+  `SPH_ASSERT(fill_done_with_beat_zero_a,
+              fill_done_valid_o |-> (dat_out_valid_o && !dat_out_flit_o.beat), clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(ctl_valid_known_a, ctl_valid_i, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(comp_valid_known_a, comp_valid_i, clk_i, rst_ni)
+  `SPH_ASSERT_KNOWN(slot_wait_known_a, slot_wait_i, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(credit_known_a, {rsp_out_credit_i, dat_out_credit_i}, clk_i, rst_ni)
 
 endmodule

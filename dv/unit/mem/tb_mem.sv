@@ -40,6 +40,9 @@ module tb_mem;
     line_data_t     rdata;
     line_data_t     slot;
     int             links;
+    bit             comp_pushed;
+    bit             fill_done;
+    logic [1:0]     mem_beats_in;
   } tracker_rec_t;
 
   // A write-back as the reference sees it
@@ -47,11 +50,22 @@ module tb_mem;
     line_addr_t   line;
     longint       alloc;
     bit           copy;
+    bit           reserved;
     int           entry;
     bit           issued;
     line_data_t   data;
     line_strobe_t strobe;
   } write_rec_t;
+
+  // A reservation made for a back-invalidation slot, which later gets its
+  // data or is cancelled
+  typedef struct {
+    line_addr_t line;
+    bit         cancel;
+    line_data_t data;
+    longint     due;
+    int         entry;
+  } reservation_t;
 
   typedef struct {
     longint due;
@@ -66,9 +80,13 @@ module tb_mem;
     data_t    data;
   } link_beat_t;
 
+  // A fill or atomic-old the router holds. A fill from memory takes its
+  // data from the tracker's read when its packet leaves.
   typedef struct {
     comp_req_t  comp;
     line_data_t data;
+    bit         from_memory;
+    longint     read_cycle;
   } fill_exp_t;
 
   logic clk;
@@ -100,6 +118,17 @@ module tb_mem;
   mem_wr_t mw;
   logic mw_done_valid;
   tracker_t mw_done_tracker;
+  logic wb_rsv_valid;
+  logic wb_rsv_ready;
+  line_addr_t wb_rsv_line;
+  wb_t wb_rsv_entry;
+  logic wb_cancel_valid;
+  wb_t wb_cancel_entry;
+  logic [NUM_TRACKERS-1:0] slot_wait;
+  logic rd_last_valid;
+  tracker_t rd_last_tracker;
+  logic fill_done_valid;
+  tracker_t fill_done_tracker;
   logic err_valid;
   err_event_t err;
 
@@ -188,6 +217,9 @@ module tb_mem;
       .rd_done_tracker_o   (rd_done_tracker),
       .rd_done_error_o     (rd_done_error),
       .rd_drop_i           (rd_drop),
+      .slot_wait_o         (slot_wait),
+      .rd_last_valid_o     (rd_last_valid),
+      .rd_last_tracker_o   (rd_last_tracker),
       .wb_free_valid_o     (wb_free_valid),
       .wb_free_entry_o     (wb_free_entry),
       .wb_alloc_valid_i    (wb_alloc_valid),
@@ -201,6 +233,12 @@ module tb_mem;
       .mw_i                (mw),
       .mw_done_valid_o     (mw_done_valid),
       .mw_done_tracker_o   (mw_done_tracker),
+      .wb_rsv_valid_i      (wb_rsv_valid),
+      .wb_rsv_ready_o      (wb_rsv_ready),
+      .wb_rsv_line_i       (wb_rsv_line),
+      .wb_rsv_entry_o      (wb_rsv_entry),
+      .wb_cancel_valid_i   (wb_cancel_valid),
+      .wb_cancel_entry_i   (wb_cancel_entry),
       .err_valid_o         (err_valid),
       .err_o               (err),
       .dbuf_wr_valid_o     (dbuf_wr_valid),
@@ -278,27 +316,32 @@ module tb_mem;
   );
 
   sph_rsp_router u_router (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .link_up_i        (link_up),
-      .ctl_valid_i      (ctl_valid),
-      .ctl_ready_o      (ctl_ready),
-      .ctl_i            (ctl),
-      .comp_valid_i     (comp_valid),
-      .comp_ready_o     (comp_ready),
-      .comp_i           (comp),
-      .fill_rd_valid_o  (fill_rd_valid),
-      .fill_rd_ready_i  (fill_rd_ready),
-      .fill_rd_slot_o   (fill_rd_slot),
-      .fill_data_valid_i(fill_data_valid),
-      .fill_data_beat_i (fill_data_beat),
-      .fill_data_i      (fill_data),
-      .rsp_out_valid_o  (rsp_out_valid),
-      .rsp_out_flit_o   (rsp_out_flit),
-      .rsp_out_credit_i (rsp_out_credit),
-      .dat_out_valid_o  (dat_out_valid),
-      .dat_out_flit_o   (dat_out_flit),
-      .dat_out_credit_i (dat_out_credit)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .link_up_i          (link_up),
+      .ctl_valid_i        (ctl_valid),
+      .ctl_ready_o        (ctl_ready),
+      .ctl_i              (ctl),
+      .comp_valid_i       (comp_valid),
+      .comp_ready_o       (comp_ready),
+      .comp_i             (comp),
+      .slot_wait_i        (slot_wait),
+      .rd_last_valid_i    (rd_last_valid),
+      .rd_last_tracker_i  (rd_last_tracker),
+      .fill_done_valid_o  (fill_done_valid),
+      .fill_done_tracker_o(fill_done_tracker),
+      .fill_rd_valid_o    (fill_rd_valid),
+      .fill_rd_ready_i    (fill_rd_ready),
+      .fill_rd_slot_o     (fill_rd_slot),
+      .fill_data_valid_i  (fill_data_valid),
+      .fill_data_beat_i   (fill_data_beat),
+      .fill_data_i        (fill_data),
+      .rsp_out_valid_o    (rsp_out_valid),
+      .rsp_out_flit_o     (rsp_out_flit),
+      .rsp_out_credit_i   (rsp_out_credit),
+      .dat_out_valid_o    (dat_out_valid),
+      .dat_out_flit_o     (dat_out_flit),
+      .dat_out_credit_i   (dat_out_credit)
   );
 
   tb_mem_slave u_slave (
@@ -369,10 +412,28 @@ module tb_mem;
   comp_req_t comp_q[$];
   rsp_out_flit_t ctl_q[$];
 
-  fill_exp_t fill_exp[$];
+  // Fills waiting in the router by ack_hid, which the testbench keeps unique
+  fill_exp_t fills[int];
+  int fill_hid_of[int];
+  int dat_hid;
+  int last_cut_latency;
   comp_req_t upg_exp[$];
   rsp_out_flit_t ctl_exp[$];
   int dat_beat_seen;
+
+  reservation_t rsv_req_q[$];
+  reservation_t rsv_open[$];
+  int rsv_active;
+  int lane_e_grants;
+  longint alloc_cycles[$];
+  int rsv_grants;
+  int fill_dones;
+  int cut_fills;
+  int reset_cycles;
+  bit first_after_reset;
+  int quiet_checks;
+  longint last_beat_write[NUM_TRACKERS];
+  int cancel_now;
   int expect_ar;
   bit ar_waiting;
   bit beat0_with_alloc;
@@ -407,6 +468,14 @@ module tb_mem;
   int upgraded_pct;
   int partial_pct;
   bit overwrite_after_mw;
+  int cut_pct;
+  int rsv_pct;
+  int rsv_cancel_pct;
+  int rsv_max;
+  int rsv_delay_min;
+  int rsv_delay_max;
+  int lane_e_take_pct;
+  bit hold_dat_credits;
 
   int reads_done;
   int fills_checked;
@@ -516,10 +585,16 @@ module tb_mem;
     mw_q.delete();
     comp_q.delete();
     ctl_q.delete();
-    fill_exp.delete();
+    fills.delete();
+    fill_hid_of.delete();
+    dat_hid = -1;
+    cancel_now = -1;
     upg_exp.delete();
     ctl_exp.delete();
     dat_beat_seen = 0;
+    rsv_req_q.delete();
+    rsv_open.delete();
+    rsv_active = 0;
     err_exp.delete();
     err_seen.delete();
     rsp_credit_given = 0;
@@ -541,12 +616,49 @@ module tb_mem;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (first_after_reset) check_quiet("in the first cycle after reset");
+      first_after_reset = 1'b0;
+      reset_cycles = 0;
       monitor_latency();
       monitor_inputs();
       monitor_axi();
       monitor_outputs();
+    end else begin
+      // The first edge of a reset may still see values from before it
+      if (reset_cycles > 0) check_quiet("in reset");
+      reset_cycles++;
+      first_after_reset = 1'b1;
     end
   end
+
+  // In reset and in the first cycle after it, no port offers or accepts a transfer
+  function automatic void check_quiet(string when);
+    logic [19:0] outputs;
+    outputs = {
+      spec_ready,
+      rd_ready,
+      mw_ready,
+      wb_rsv_ready,
+      wb_free_valid,
+      rd_done_valid,
+      mw_done_valid,
+      err_valid,
+      arvalid,
+      awvalid,
+      wvalid,
+      rready,
+      bready,
+      comp_ready,
+      ctl_ready,
+      rsp_out_valid,
+      dat_out_valid,
+      fill_done_valid,
+      fill_rd_valid,
+      dbuf_rd_valid
+    };
+    if (outputs != '0) fail($sformatf("outputs %b high %s", outputs, when));
+    quiet_checks++;
+  endfunction
 
   task automatic monitor_inputs();
     // A speculative offer lasts one cycle, and a refused one becomes a normal read
@@ -556,6 +668,7 @@ module tb_mem;
       if (spec_ready) begin
         trackers[t].accepted = 1'b1;
         trackers[t].accept = cycle;
+        trackers[t].mem_beats_in = '0;
         trackers[t].state = T_READ;
       end else begin
         rd_q.push_back(spec);
@@ -564,7 +677,8 @@ module tb_mem;
     end
     if (rd_valid && rd_ready) begin
       trackers[rd.tracker].accepted = 1'b1;
-      trackers[rd.tracker].accept   = cycle;
+      trackers[rd.tracker].accept = cycle;
+      trackers[rd.tracker].mem_beats_in = '0;
       void'(rd_q.pop_front());
     end
     if ((spec_valid && spec_ready) || (rd_valid && rd_ready)) begin
@@ -591,10 +705,13 @@ module tb_mem;
       longint due;
       data = flush_data_q.pop_front();
       void'(flush_line_q.pop_front());
+      lane_e_grants++;
+      alloc_cycles.push_back(cycle);
       write = '{
           line: wb_alloc_line,
           alloc: cycle,
           copy: 1'b0,
+          reserved: 1'b0,
           entry: int'(wb_free_entry),
           issued: 1'b0,
           data: data,
@@ -621,6 +738,7 @@ module tb_mem;
           line: mw.line,
           alloc: cycle,
           copy: 1'b1,
+          reserved: 1'b0,
           entry: -1,
           issued: 1'b0,
           data: trackers[t].slot,
@@ -630,6 +748,34 @@ module tb_mem;
       note_version(mw.line, merge(last_value(mw.line), trackers[t].slot, mw.strobe));
       void'(mw_q.pop_front());
       trackers[t].state = T_MW_WAIT;
+    end
+    // Reservations come after flushes and copies of the same cycle
+    if (wb_rsv_valid && wb_rsv_ready) begin
+      reservation_t reservation;
+      reservation = rsv_req_q.pop_front();
+      reservation.entry = int'(wb_rsv_entry);
+      reservation.due = cycle + 1 + $urandom_range(rsv_delay_max, rsv_delay_min);
+      if (find_entry(reservation.entry) >= 0) begin
+        fail($sformatf("entry %0d reserved while in use", wb_rsv_entry));
+      end
+      if (mw_valid && mw_ready) fail("copy and reservation taken in one cycle");
+      writes.push_back('{line: reservation.line, alloc: cycle, copy: 1'b0, reserved: 1'b1,
+                       entry: reservation.entry, issued: 1'b0, data: reservation.data,
+                       strobe: '1});
+      if (!reservation.cancel) note_version(reservation.line, reservation.data);
+      rsv_open.push_back(reservation);
+      rsv_grants++;
+    end
+    if (wb_cancel_valid) begin
+      int index;
+      index = find_entry(int'(wb_cancel_entry));
+      if (index < 0 || !writes[index].reserved || writes[index].issued) begin
+        fail($sformatf("cancel of entry %0d that is not an open reservation", wb_cancel_entry));
+      end else begin
+        writes.delete(index);
+        rsv_active--;
+        last_progress = cycle;
+      end
     end
     if (wb_data_valid && !beat0_with_alloc) begin
       void'(wb_beat_q.pop_front());
@@ -746,6 +892,40 @@ module tb_mem;
       start_drop(dbuf_wr_slot);
     end
 
+    // A fill reads its slot only once no memory data is due there
+    if (fill_rd_valid && fill_rd_ready) begin
+      tracker_t t;
+      bit writing_last;
+      t = fill_rd_slot;
+      writing_last = dbuf_wr_valid && dbuf_wr_ready && !dbuf_wr_drop && dbuf_wr_beat &&
+          dbuf_wr_slot == t;
+      if (!fill_hid_of.exists(int'(t))) begin
+        fail($sformatf("slot of tracker %0d read with no fill waiting", t));
+      end else begin
+        int hid;
+        hid = fill_hid_of[int'(t)];
+        if (fills[hid].read_cycle >= 0) fail($sformatf("fill of tracker %0d read twice", t));
+        fills[hid].read_cycle = cycle;
+        // Beat 0 must be in already, and beat 1 may land in this cycle
+        // because its row is read in the next
+        if (fills[hid].from_memory && !(trackers[t].mem_beats_in[0] &&
+                                        (trackers[t].mem_beats_in[1] || writing_last))) begin
+          fail($sformatf(
+               "fill of tracker %0d read with memory beats %b in its slot",
+               t,
+               trackers[t].mem_beats_in
+               ));
+        end
+      end
+    end
+
+    // Memory beats landing in a slot
+    if (dbuf_wr_valid && dbuf_wr_ready && !dbuf_wr_drop) begin
+      trackers[dbuf_wr_slot].mem_beats_in[dbuf_wr_beat] = 1'b1;
+      if (dbuf_wr_beat) last_beat_write[dbuf_wr_slot] = cycle;
+    end
+
+
     // Writes of one line go out one at a time, in allocation order
     if (awvalid && awready) begin
       line_addr_t line;
@@ -838,6 +1018,15 @@ module tb_mem;
         end
         if (!trackers[t].dropped) trackers[t].slot = trackers[t].rdata;
         trackers[t].state = T_CHECK;
+        // A completion issued ahead of the data is either out or still waiting
+        if (trackers[t].comp_pushed) begin
+          if (trackers[t].fill_done) begin
+            drop_bits[t] = 1'b0;
+            trackers[t].state = T_IDLE;
+          end else begin
+            trackers[t].state = T_COMP;
+          end
+        end
         // A bare drop leaves the slot undefined, so it is not read back
         if (trackers[t].drop_mode == 4) begin
           drop_bits[t] = 1'b0;
@@ -868,46 +1057,62 @@ module tb_mem;
 
     if (err_valid) err_seen.push_back(err);
 
-    // Data link: packets in completion order, beats back to back
+    // Data link: beats back to back, packets in any order, and fill_done
+    // with the first beat
     if (dat_out_valid) begin
       if (dat_first < 0) dat_first = cycle;
       dat_last = cycle;
       dat_flits++;
       dat_owed++;
       if (dat_flits > dat_credit_given) fail("data flit without a credit");
-      if (fill_exp.size() == 0) begin
-        fail("unexpected data flit");
-      end else begin
-        fill_exp_t expected;
-        expected = fill_exp[0];
-        if (dat_out_flit.beat != logic'(dat_beat_seen)) fail("data beats out of order");
-        if (dat_out_flit.op != (expected.comp.kind == COMP_ATOMIC_OLD ? DOUT_ATOMIC_OLD : DOUT_FILL) ||
-            dat_out_flit.dst != expected.comp.dst || dat_out_flit.txn != expected.comp.txn ||
-            dat_out_flit.hid != hid_t'(expected.comp.tracker) ||
-            dat_out_flit.state != expected.comp.state || dat_out_flit.line != expected.comp.line) begin
-          fail($sformatf("data flit header for tracker %0d", expected.comp.tracker));
-        end
-        if (dat_out_flit.data != expected.data[dat_beat_seen*DATA_W+:DATA_W]) begin
-          fail($sformatf("data flit %0d of tracker %0d", dat_beat_seen, expected.comp.tracker));
-        end
-        if (dat_beat_seen == 1) begin
+      if (dat_beat_seen == 0) begin
+        if (dat_out_flit.beat != 1'b0) fail("data packet starts with beat 1");
+        if (!fills.exists(int'(dat_out_flit.hid))) begin
+          fail($sformatf("data flit with hid %0d that no waiting fill has", dat_out_flit.hid));
+          if (fill_done_valid) fail("fill_done with an unknown packet");
+        end else begin
           tracker_t t;
-          t = expected.comp.tracker;
-          void'(fill_exp.pop_front());
-          dat_beat_seen = 0;
+          dat_hid = int'(dat_out_flit.hid);
+          t = fills[dat_hid].comp.tracker;
+          dat_beat_seen = 1;
+          check_data_flit(0);
+          // The tracker may reuse its slot from here, so beat 1 is checked
+          // against the data as it stands now
+          if (fills[dat_hid].from_memory) begin
+            last_cut_latency = int'(cycle - last_beat_write[t]);
+            fills[dat_hid].data = trackers[t].rdata;
+            fills[dat_hid].from_memory = 1'b0;
+          end
+          if (!fill_done_valid || fill_done_tracker != t) begin
+            fail($sformatf("no fill_done for tracker %0d with its first beat", t));
+          end
+          fill_hid_of.delete(int'(t));
+          fill_dones++;
+          trackers[t].fill_done = 1'b1;
           if (trackers[t].state == T_COMP) begin
             drop_bits[t] = 1'b0;
             trackers[t].state = T_IDLE;
           end
-          fills_checked++;
-          last_progress = cycle;
-        end else begin
-          dat_beat_seen = 1;
+          // Scribble over the slot to catch a fill_done that comes early
+          if (overwrite_after_mw) queue_link(t, random_line_data());
         end
+      end else begin
+        if (dat_out_flit.beat != 1'b1 || int'(dat_out_flit.hid) != dat_hid) begin
+          fail("data packet interleaved with another");
+        end
+        check_data_flit(1);
+        if (fill_done_valid) fail("fill_done with beat 1");
+        fills.delete(dat_hid);
+        dat_beat_seen = 0;
+        fills_checked++;
+        last_progress = cycle;
       end
-    end else if (dat_beat_seen == 1) begin
-      fail("data packet split");
-      dat_beat_seen = 0;
+    end else begin
+      if (dat_beat_seen == 1) begin
+        fail("data packet split");
+        dat_beat_seen = 0;
+      end
+      if (fill_done_valid) fail("fill_done without a data flit");
     end
 
     if (rsp_out_valid) begin
@@ -921,7 +1126,7 @@ module tb_mem;
           comp_req_t expected;
           expected = upg_exp.pop_front();
           if (rsp_out_flit.dst != expected.dst || rsp_out_flit.txn != expected.txn ||
-              rsp_out_flit.hid != hid_t'(expected.tracker) || rsp_out_flit.line != expected.line) begin
+              rsp_out_flit.hid != expected.ack_hid || rsp_out_flit.line != expected.line) begin
             fail("upgraded flit fields");
           end
         end
@@ -934,6 +1139,23 @@ module tb_mem;
       end
     end
   endtask
+
+  // Header and data of one data flit against the waiting fill
+  function automatic void check_data_flit(int beat);
+    fill_exp_t  expected;
+    line_data_t data;
+    expected = fills[dat_hid];
+    data = expected.from_memory ? trackers[expected.comp.tracker].rdata : expected.data;
+    if (expected.read_cycle < 0) fail("data flit before its slot was read");
+    if (dat_out_flit.op != (expected.comp.kind == COMP_ATOMIC_OLD ? DOUT_ATOMIC_OLD : DOUT_FILL) ||
+        dat_out_flit.dst != expected.comp.dst || dat_out_flit.txn != expected.comp.txn ||
+        dat_out_flit.state != expected.comp.state || dat_out_flit.line != expected.comp.line) begin
+      fail($sformatf("data flit header for tracker %0d", expected.comp.tracker));
+    end
+    if (dat_out_flit.data != data[beat*DATA_W+:DATA_W]) begin
+      fail($sformatf("data flit %0d of tracker %0d", beat, expected.comp.tracker));
+    end
+  endfunction
 
   // Drivers, on the falling edge
 
@@ -954,10 +1176,21 @@ module tb_mem;
     queue_link(t, marker);
   endfunction
 
-  function automatic void push_comp(tracker_t t, comp_kind_e kind);
+  function automatic hid_t unused_hid();
+    int hid;
+    do begin
+      hid = $urandom_range(NUM_HOME_IDS - 1);
+    end while (fills.exists(
+        hid
+    ));
+    return hid_t'(hid);
+  endfunction
+
+  function automatic void push_comp(tracker_t t, comp_kind_e kind, bit from_memory);
     comp_req_t request;
     request = '{
         tracker: t,
+        ack_hid: (kind == COMP_UPGRADED) ? hid_t'($urandom_range(NUM_HOME_IDS - 1)) : unused_hid(),
         kind: kind,
         dst: agent_t'($urandom()),
         txn: txn_t'($urandom()),
@@ -965,8 +1198,23 @@ module tb_mem;
         line: trackers[t].line
     };
     comp_q.push_back(request);
-    if (kind == COMP_UPGRADED) upg_exp.push_back(request);
-    else fill_exp.push_back('{comp: request, data: trackers[t].slot});
+    if (kind == COMP_UPGRADED) begin
+      upg_exp.push_back(request);
+    end else begin
+      fills[int'(request.ack_hid)] = '{
+          comp: request,
+          data: trackers[t].slot,
+          from_memory: from_memory,
+          read_cycle: -1
+      };
+      fill_hid_of[int'(t)] = int'(request.ack_hid);
+      trackers[t].comp_pushed = 1'b1;
+      trackers[t].fill_done = 1'b0;
+    end
+  endfunction
+
+  function automatic comp_kind_e random_fill_kind();
+    return $urandom_range(1) ? COMP_FILL : COMP_ATOMIC_OLD;
   endfunction
 
   function automatic void start_read(tracker_t t, line_addr_t line, bit speculative, int drop_mode);
@@ -999,10 +1247,23 @@ module tb_mem;
           if (trackers[t].drop_mode == 1 && trackers[t].accepted && $urandom_range(99) < 5) begin
             start_drop(tracker_t'(t));
           end
+          // Completions ahead of the data: from memory once the read is
+          // accepted, or from link data while a dropped read is still out
+          if (trackers[t].accepted && !trackers[t].comp_pushed && $urandom_range(
+                  99
+              ) < cut_pct) begin
+            if (trackers[t].drop_mode == 0) begin
+              push_comp(tracker_t'(t), random_fill_kind(), 1'b1);
+              cut_fills++;
+            end else if (trackers[t].drop_mode == 3 && trackers[t].dropped &&
+                         trackers[t].links == 0) begin
+              push_comp(tracker_t'(t), random_fill_kind(), 1'b0);
+            end
+          end
         end
         T_CHECK: begin
           if (trackers[t].links == 0) begin
-            push_comp(tracker_t'(t), $urandom_range(1) ? COMP_FILL : COMP_ATOMIC_OLD);
+            push_comp(tracker_t'(t), random_fill_kind(), 1'b0);
             trackers[t].state = T_COMP;
           end
         end
@@ -1041,9 +1302,41 @@ module tb_mem;
       // Upgraded completions never touch the slot, so any idle tracker will do
       int t;
       t = $urandom_range(NUM_TRACKERS - 1);
-      if (trackers[t].state == T_IDLE) push_comp(tracker_t'(t), COMP_UPGRADED);
+      if (trackers[t].state == T_IDLE) push_comp(tracker_t'(t), COMP_UPGRADED, 1'b0);
+    end
+
+    // Reservations: requested, then filled or cancelled after a delay
+    if (traffic && rsv_active < rsv_max && $urandom_range(999) < rsv_pct) begin
+      queue_reservation(pool[$urandom_range(pool_size-1)], $urandom_range(99) < rsv_cancel_pct);
+    end
+    for (int i = 0; i < rsv_open.size(); i++) begin
+      if (rsv_open[i].due <= cycle) begin
+        if (rsv_open[i].cancel) begin
+          if (cancel_now < 0) begin
+            cancel_now = rsv_open[i].entry;
+            rsv_open.delete(i);
+            break;
+          end
+        end else begin
+          longint due;
+          due = cycle + $urandom_range(2);
+          wb_beat_q.push_back('{due: due, entry: wb_t'(rsv_open[i].entry), beat: 1'b0,
+                              data: rsv_open[i].data[DATA_W-1:0]});
+          wb_beat_q.push_back('{due: due + $urandom_range(8), entry: wb_t'(rsv_open[i].entry),
+                              beat: 1'b1, data: rsv_open[i].data[2*DATA_W-1:DATA_W]});
+          rsv_open.delete(i);
+          rsv_active--;
+          break;
+        end
+      end
     end
   endtask
+
+  function automatic void queue_reservation(line_addr_t line, bit cancel);
+    rsv_req_q.push_back('{line: line, cancel: cancel, data: random_line_data(), due: 0,
+                        entry: -1});
+    rsv_active++;
+  endfunction
 
   task automatic drive();
     rd_drop <= drop_bits;
@@ -1057,6 +1350,18 @@ module tb_mem;
     ctl_valid <= 1'b0;
     rsp_out_credit <= 1'b0;
     dat_out_credit <= 1'b0;
+    wb_rsv_valid <= 1'b0;
+    wb_cancel_valid <= 1'b0;
+
+    if (rsv_req_q.size() != 0) begin
+      wb_rsv_valid <= 1'b1;
+      wb_rsv_line  <= rsv_req_q[0].line;
+    end
+    if (cancel_now >= 0) begin
+      wb_cancel_valid <= 1'b1;
+      wb_cancel_entry <= wb_t'(cancel_now);
+      cancel_now = -1;
+    end
 
     if (spec_q.size() != 0) begin
       tracker_t t;
@@ -1070,7 +1375,7 @@ module tb_mem;
     end
     // Lane E sends beat 0 of a flush with its allocation when the beat is in hand
     beat0_with_alloc = 1'b0;
-    if (flush_line_q.size() != 0 && wb_free_valid && $urandom_range(3) != 0) begin
+    if (flush_line_q.size() != 0 && wb_free_valid && $urandom_range(99) < lane_e_take_pct) begin
       wb_alloc_valid <= 1'b1;
       wb_alloc_line  <= flush_line_q[0];
       if (!(wb_beat_q.size() != 0 && wb_beat_q[0].due <= cycle) && $urandom_range(1)) begin
@@ -1115,9 +1420,10 @@ module tb_mem;
         rsp_credit_given++;
         if (rsp_credit_given > rsp_credit_init) rsp_owed--;
       end
-      if (dat_credit_given < dat_credit_init || (dat_owed > 0 && $urandom_range(
+      if (!hold_dat_credits && (dat_credit_given < dat_credit_init ||
+                                (dat_owed > 0 && $urandom_range(
               credit_delay_max
-          ) == 0)) begin
+          ) == 0))) begin
         dat_out_credit <= 1'b1;
         dat_credit_given++;
         if (dat_credit_given > dat_credit_init) dat_owed--;
@@ -1153,6 +1459,14 @@ module tb_mem;
     upgraded_pct = 20;
     partial_pct = 50;
     overwrite_after_mw = 1'b1;
+    cut_pct = 20;
+    rsv_pct = 20;
+    rsv_cancel_pct = 40;
+    rsv_max = NUM_BI_SLOTS;
+    rsv_delay_min = 0;
+    rsv_delay_max = 120;
+    lane_e_take_pct = 75;
+    hold_dat_credits = 1'b0;
     credit_delay_max = 4;
     u_slave.ar_ready_pct = 80;
     u_slave.aw_ready_pct = 80;
@@ -1163,6 +1477,8 @@ module tb_mem;
     u_slave.latency_max = 60;
     u_slave.read_error_pct = 0;
     u_slave.write_error_pct = 0;
+    u_slave.beat_gap_min = 0;
+    u_slave.beat_gap_max = 0;
     u_slave.hold_aw = 1'b0;
   endfunction
 
@@ -1173,7 +1489,8 @@ module tb_mem;
     return rd_q.size() == 0 && spec_q.size() == 0 && flush_line_q.size() == 0 &&
         wb_beat_q.size() == 0 && link_q.size() == 0 && mw_q.size() == 0 &&
         comp_q.size() == 0 && ctl_q.size() == 0 && writes.size() == 0 &&
-        fill_exp.size() == 0 && upg_exp.size() == 0 && ctl_exp.size() == 0;
+        fills.num() == 0 && upg_exp.size() == 0 && ctl_exp.size() == 0 &&
+        rsv_req_q.size() == 0 && rsv_open.size() == 0 && cancel_now < 0;
   endfunction
 
   task automatic drain(string phase);
@@ -1183,7 +1500,7 @@ module tb_mem;
       @(posedge clk);
       if (cycle - last_progress > STALL_LIMIT) begin
         $fatal(1, "%s: no progress for %0d cycles (writes %0d, fills %0d)", phase, STALL_LIMIT,
-               writes.size(), fill_exp.size());
+               writes.size(), fills.num());
       end
     end
     repeat (20) @(posedge clk);
@@ -1211,9 +1528,9 @@ module tb_mem;
     if (u_slave.errors != 0)
       fail($sformatf("%s: memory model saw %0d faults", phase, u_slave.errors));
     $display(
-        "%s: done at cycle %0d, reads %0d (%0d timed), fills %0d, copies %0d, writes %0d, errors %0d",
-        phase, cycle, reads_done, latency_checks, fills_checked, mw_done_count, flushes_done,
-        errors);
+        "%s: done at cycle %0d, reads %0d (%0d timed), fills %0d (%0d ahead of data), copies %0d, writes %0d, flush entries %0d, reservations %0d, quiet checks %0d, errors %0d",
+        phase, cycle, reads_done, latency_checks, fills_checked, cut_fills, mw_done_count,
+        flushes_done, lane_e_grants, rsv_grants, quiet_checks, errors);
   endtask
 
   task automatic do_reset(int cycles);
@@ -1338,10 +1655,10 @@ module tb_mem;
     repeat (4) @(negedge clk);
     dat_first = -1;
     for (int t = 0; t < count; t++) begin
-      push_comp(tracker_t'(t), COMP_FILL);
+      push_comp(tracker_t'(t), COMP_FILL, 1'b0);
       trackers[t].state = T_COMP;
     end
-    while (fill_exp.size() != 0) @(negedge clk);
+    while (fills.num() != 0) @(negedge clk);
     first = dat_first;
     last  = dat_last;
     if (last - first + 1 != 2 * count) begin
@@ -1359,6 +1676,7 @@ module tb_mem;
     u_slave.r_valid_pct = 100;
     u_slave.latency_min = 30;
     u_slave.latency_max = 30;
+    overwrite_after_mw = 1'b0;
     count = (NUM_TRACKERS < 32) ? NUM_TRACKERS : 32;
     for (int t = 0; t < count; t++) begin
       start_read(tracker_t'(t), random_line(), t % 2 == 0, (t % 3 == 0) ? 4 : 0);
@@ -1367,6 +1685,141 @@ module tb_mem;
     drain("read rate");
     if (r_stalls != 0) fail($sformatf("RREADY low for %0d beats with the slots idle", r_stalls));
     check_phase("read rate");
+  endtask
+
+  task automatic wait_reserved(int count);
+    while (rsv_req_q.size() != 0 || rsv_open.size() < count) @(negedge clk);
+  endtask
+
+  // A reserved entry blocks reads of its line and orders later write-backs
+  // of it until its data is written or it is cancelled
+  task automatic test_reservation();
+    default_knobs();
+    set_pool(4);
+    cut_pct = 0;
+    u_slave.latency_min = 40;
+    u_slave.latency_max = 60;
+    rsv_delay_min = 150;
+    rsv_delay_max = 150;
+    queue_reservation(pool[0], 1'b0);
+    wait_reserved(1);
+    queue_flush(pool[0]);
+    start_read(tracker_t'(0), pool[0], 1'b1, 0);
+    rsv_delay_min = 100;
+    rsv_delay_max = 100;
+    queue_reservation(pool[1], 1'b1);
+    wait_reserved(2);
+    start_read(tracker_t'(1), pool[1], 1'b0, 0);
+    queue_flush(pool[1]);
+    start_read(tracker_t'(2), pool[2], 1'b0, 0);
+    repeat (90) @(negedge clk);
+    if (trackers[0].ar_seen || trackers[1].ar_seen) fail("read of a reserved line issued");
+    if (!trackers[2].ar_seen) fail("read of another line held behind a reservation");
+    drain("reservation");
+    check_phase("reservation");
+  endtask
+
+  // Completions issued ahead of their memory data
+  task automatic test_cut_through();
+    default_knobs();
+    set_pool(8);
+    cut_pct = 100;
+    credit_delay_max = 0;
+
+    // The completion comes with the read's handshake, on an idle link
+    while (rd_q.size() != 0 || comp_q.size() != 0) @(negedge clk);
+    start_read(tracker_t'(3), pool[3], 1'b0, 0);
+    push_comp(tracker_t'(3), COMP_FILL, 1'b1);
+    last_cut_latency = -1;
+    while (trackers[3].state != T_IDLE) @(negedge clk);
+    if (last_cut_latency != 2) begin
+      fail($sformatf("beat 0 left %0d cycles after the last memory beat, not 2", last_cut_latency));
+    end
+
+    // Beats arriving apart
+    u_slave.beat_gap_min = 5;
+    u_slave.beat_gap_max = 60;
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      start_read(tracker_t'(t), pool[t%8], t % 3 == 0, (t % 5 == 4) ? 3 : 0);
+    end
+    drain("cut-through, beats apart");
+
+    // Data link credits withheld while data arrives
+    u_slave.beat_gap_max = 10;
+    hold_dat_credits = 1'b1;
+    repeat (30) @(negedge clk);
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      start_read(tracker_t'(t), pool[t%8], t % 2 == 0, 0);
+    end
+    repeat (400) @(negedge clk);
+    if (dat_flits > dat_credit_given) fail("data flits sent while credits were withheld");
+    hold_dat_credits = 1'b0;
+    drain("cut-through, credits withheld");
+    check_phase("cut-through");
+  endtask
+
+  // With entries free, lane E allocates every cycle while the side port
+  // takes reservations beside it
+  task automatic test_flush_rate();
+    int reservations_before;
+    default_knobs();
+    set_pool(8);
+    cut_pct = 0;
+    lane_e_take_pct = 100;
+    rsv_cancel_pct = 0;
+    alloc_cycles.delete();
+    reservations_before = rsv_grants;
+    for (int i = 0; i < 8; i++) queue_flush(pool[i]);
+    for (int i = 0; i < 3; i++) queue_reservation(pool[i], 1'b0);
+    repeat (12) @(negedge clk);
+    if (alloc_cycles.size() != 8 || alloc_cycles[7] - alloc_cycles[0] != 7) begin
+      fail($sformatf("8 flushes allocated in %0d cycles", alloc_cycles[$] - alloc_cycles[0] + 1));
+    end
+    if (rsv_grants - reservations_before != 3) fail("reservations held back by flushes");
+    drain("flush rate");
+    check_phase("flush rate");
+  endtask
+
+  // Flushes and reservations both keep getting entries from a full buffer
+  task automatic test_entry_fairness();
+    int flushes_before;
+    int reservations_before;
+    int lane_e_share;
+    int side_share;
+    int starved_cycles;
+    default_knobs();
+    set_pool(8);
+    cut_pct = 0;
+    lane_e_take_pct = 100;
+    rsv_max = WB_ENTRIES;
+    rsv_cancel_pct = 0;
+    rsv_delay_max = 2;
+    u_slave.aw_ready_pct = 100;
+    u_slave.w_ready_pct = 100;
+    u_slave.b_valid_pct = 100;
+    u_slave.latency_min = 60;
+    u_slave.latency_max = 60;
+    flushes_before = lane_e_grants;
+    reservations_before = rsv_grants;
+    starved_cycles = 0;
+    repeat (3000) begin
+      @(negedge clk);
+      if (flush_line_q.size() < 4) queue_flush(pool[$urandom_range(7)]);
+      if (rsv_req_q.size() == 0 && rsv_active < WB_ENTRIES) begin
+        queue_reservation(pool[$urandom_range(7)], 1'b0);
+      end
+      if (!wb_free_valid && !wb_rsv_ready) starved_cycles++;
+    end
+    lane_e_share = lane_e_grants - flushes_before;
+    side_share   = rsv_grants - reservations_before;
+    $display("entry fairness: %0d flushes, %0d reservations, %0d cycles with no entry free",
+             lane_e_share, side_share, starved_cycles);
+    if (starved_cycles < 1000) fail("the buffer never ran short of entries");
+    if (lane_e_share * 3 < side_share || side_share * 3 < lane_e_share) begin
+      fail($sformatf("entries shared %0d to %0d", lane_e_share, side_share));
+    end
+    drain("entry fairness");
+    check_phase("entry fairness");
   endtask
 
   task automatic run_random(string phase, int cycles, int pool_lines);
@@ -1410,6 +1863,7 @@ module tb_mem;
     start_read(tracker_t'(0), random_line(), 1'b1, 0);
     start_read(tracker_t'(1), random_line(), 1'b0, 0);
     queue_flush(random_line());
+    queue_reservation(random_line(), 1'b0);
     @(negedge clk);
     rst_n <= 1'b1;
     // The partners come back with the fewest credits that still move a packet
@@ -1442,6 +1896,10 @@ module tb_mem;
     test_buffer_full();
     test_fill_rate();
     test_read_rate();
+    test_reservation();
+    test_flush_rate();
+    test_cut_through();
+    test_entry_fairness();
     run_random("random small pool", 40_000, 4);
     run_random("random large pool", 40_000, POOL_MAX);
     run_errors();

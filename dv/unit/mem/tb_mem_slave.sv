@@ -72,6 +72,8 @@ module tb_mem_slave
   int unsigned latency_max = 60;
   int unsigned read_error_pct = 0;
   int unsigned write_error_pct = 0;
+  int unsigned beat_gap_min = 0;
+  int unsigned beat_gap_max = 0;
   bit hold_aw = 1'b0;
 
   line_data_t mem[line_addr_t];
@@ -177,6 +179,7 @@ module tb_mem_slave
             reads.delete(pick);
           end else begin
             reads[pick].beat = 1;
+            reads[pick].due  = cycle + 1 + longint'($urandom_range(beat_gap_max, beat_gap_min));
           end
         end
       end
