@@ -28,7 +28,11 @@ rtl/engine/sph_decide.sv
 rtl/engine/sph_snoop_collect.sv
 rtl/engine/sph_snoop.sv
 rtl/engine/sph_tracker.sv
+rtl/engine/sph_done_ack.sv
 rtl/engine/sph_tracker_array.sv
+rtl/bi/sph_bi_arb.sv
+rtl/bi/sph_bi_slot.sv
+rtl/bi/sph_bi_engine.sv
 rtl/data/sph_mem_rd.sv
 rtl/data/sph_mem_wb.sv
 rtl/data/sph_mem_axi.sv

@@ -3,9 +3,11 @@ module sph_top
   import sph_cfg_pkg::*;
   import sph_pkg::*;
 (
-    input  logic clk_i,
-    input  logic rst_ni,
-    output logic link_up_o,
+    input  logic   clk_i,
+    input  logic   rst_ni,
+    // Slice number, stable while out of reset
+    input  slice_t slice_id_i,
+    output logic   link_up_o,
 
     // Request link
     input  logic      req_valid_i,
@@ -155,6 +157,43 @@ module sph_top
   hid_t wake_hid;
   logic release_valid;
   hid_t release_hid;
+  logic hz_r_stall;
+  logic handoff_valid;
+  hid_t handoff_hid;
+  hid_t handoff_to;
+
+  // Back-invalidation engine
+  logic bi_slot_free;
+  logic bi_go_valid;
+  tracker_t bi_go_tracker;
+  logic bi_go_refused;
+  logic bi_done_valid;
+  tracker_t bi_done_tracker;
+  logic claim_valid;
+  logic claim_ready;
+  hid_t claim_hid;
+  line_addr_t claim_line;
+  logic claim_done_valid;
+  logic claim_done_busy;
+  hid_t claim_done_hid;
+  logic slot_release_valid;
+  hid_t slot_release_hid;
+  logic vic_valid;
+  logic vic_ready;
+  sf_victim_t vic;
+  logic vic_rsp_valid;
+  sf_victim_rsp_t vic_rsp;
+  logic slot_end;
+  logic wb_rsv_valid;
+  logic wb_rsv_ready;
+  line_addr_t wb_rsv_line;
+  wb_t wb_rsv_entry;
+  logic wb_cancel_valid;
+  wb_t wb_cancel_entry;
+  wb_t [NUM_BI_SLOTS-1:0] slot_wb_entry;
+  logic bi_job_valid;
+  logic bi_job_ready;
+  snp_job_t bi_job;
 
   // Snoop filter and engine
   logic relk_valid;
@@ -191,6 +230,9 @@ module sph_top
   mem_wr_t mw;
   logic mw_done_valid;
   tracker_t mw_done_tracker;
+  logic [NUM_TRACKERS-1:0] slot_wait;
+  logic rd_last_valid;
+  tracker_t rd_last_tracker;
 
   // Data buffer ports
   logic link_wr_valid;
@@ -223,6 +265,8 @@ module sph_top
   logic comp_valid;
   logic comp_ready;
   comp_req_t comp;
+  logic fill_done_valid;
+  tracker_t fill_done_tracker;
 
   // Error events go to the register block, which is not built yet
   /* verilator lint_off UNUSEDSIGNAL */
@@ -234,12 +278,10 @@ module sph_top
   err_event_t engine_err;
   logic mem_err_valid;
   err_event_t mem_err;
+  logic bi_err_valid;
+  err_event_t bi_err;
   logic sf_hit_reserved;
   logic sf_inj_ready;
-  logic claim_ready;
-  logic claim_done_valid;
-  logic claim_done_busy;
-  hid_t claim_done_hid;
   logic io_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -296,6 +338,7 @@ module sph_top
       .wb_data_entry_o      (wb_data_entry),
       .wb_data_beat_o       (wb_data_beat),
       .wb_data_o            (wb_data),
+      .slot_wb_entry_i      (slot_wb_entry),
       .link_wr_valid_o      (link_wr_valid),
       .link_wr_slot_o       (link_wr_slot),
       .link_wr_beat_o       (link_wr_beat),
@@ -305,6 +348,7 @@ module sph_top
       .hz_r_busy_i          (hz_r_busy),
       .hz_r_insert_valid_o  (hz_r_insert_valid),
       .hz_r_insert_hid_o    (hz_r_insert_hid),
+      .r_stall_i            (hz_r_stall),
       .hz_e_search_valid_o  (hz_e_search_valid),
       .hz_e_search_line_o   (hz_e_search_line),
       .hz_e_busy_i          (hz_e_busy),
@@ -321,7 +365,7 @@ module sph_top
       .err_o                (ingress_err)
   );
 
-  // The back-invalidation claim port stays idle until that engine is built
+  // Hazard unit
   sph_hazard u_hazard (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
@@ -330,19 +374,25 @@ module sph_top
       .r_busy_o          (hz_r_busy),
       .r_insert_valid_i  (hz_r_insert_valid),
       .r_insert_hid_i    (hz_r_insert_hid),
+      .r_stall_o         (hz_r_stall),
       .e_search_valid_i  (hz_e_search_valid),
       .e_search_line_i   (hz_e_search_line),
       .e_busy_o          (hz_e_busy),
       .e_active_hid_o    (hz_e_hid),
-      .claim_valid_i     (1'b0),
-      .claim_ready_o     (claim_ready),
-      .claim_hid_i       ('0),
-      .claim_line_i      ('0),
-      .claim_done_valid_o(claim_done_valid),
-      .claim_done_busy_o (claim_done_busy),
-      .claim_done_hid_o  (claim_done_hid),
-      .release_valid_i   (release_valid),
-      .release_hid_i     (release_hid),
+      .claim_valid_i       (claim_valid),
+      .claim_ready_o       (claim_ready),
+      .claim_hid_i         (claim_hid),
+      .claim_line_i        (claim_line),
+      .claim_done_valid_o  (claim_done_valid),
+      .claim_done_busy_o   (claim_done_busy),
+      .claim_done_hid_o    (claim_done_hid),
+      .release_valid_i     (release_valid),
+      .release_hid_i       (release_hid),
+      .slot_release_valid_i(slot_release_valid),
+      .slot_release_hid_i  (slot_release_hid),
+      .handoff_valid_i     (handoff_valid),
+      .handoff_hid_i       (handoff_hid),
+      .handoff_to_i        (handoff_to),
       .wake_valid_o      (wake_valid),
       .wake_hid_o        (wake_hid)
   );
@@ -351,6 +401,7 @@ module sph_top
   sph_sf_pipe u_sf_pipe (
       .clk_i                (clk_i),
       .rst_ni               (rst_n),
+      .slice_id_i           (slice_id_i),
       .lane_ready_o         (lane_ready),
       .lane_lk_valid_i      (lane_lk_valid),
       .lane_lk_i            (lane_lk),
@@ -362,11 +413,16 @@ module sph_top
       .wr_valid_i           (sf_wr_valid),
       .wr_ready_o           (sf_wr_ready),
       .wr_i                 (sf_wr),
+      .vic_valid_i          (vic_valid),
+      .vic_ready_o          (vic_ready),
+      .vic_i                (vic),
+      .vic_rsp_valid_o      (vic_rsp_valid),
+      .vic_rsp_o            (vic_rsp),
       .lk_rsp_valid_o       (lk_rsp_valid),
       .lk_rsp_o             (lk_rsp),
       .lk_rsp_hit_reserved_o(sf_hit_reserved),
       .wake_o               (sf_wake),
-      .slot_end_i           (1'b0),
+      .slot_end_i           (slot_end),
       .init_done_o          (link_up),
       .err_valid_o          (sf_err_valid),
       .err_o                (sf_err),
@@ -393,6 +449,9 @@ module sph_top
       .rsp_in_i             (rsp_in),
       .snoop_data_valid_i   (snoop_data_valid),
       .snoop_data_i         (snoop_data),
+      .handoff_valid_o      (handoff_valid),
+      .handoff_hid_o        (handoff_hid),
+      .handoff_to_o         (handoff_to),
       .lk_rsp_valid_i       (lk_rsp_valid),
       .lk_rsp_i             (lk_rsp),
       .relk_valid_o         (relk_valid),
@@ -419,11 +478,70 @@ module sph_top
       .comp_valid_o         (comp_valid),
       .comp_ready_i         (comp_ready),
       .comp_o               (comp),
+      .fill_done_valid_i    (fill_done_valid),
+      .fill_done_tracker_i  (fill_done_tracker),
+      .bi_job_valid_i       (bi_job_valid),
+      .bi_job_ready_o       (bi_job_ready),
+      .bi_job_i             (bi_job),
+      .bi_slot_free_i       (bi_slot_free),
+      .bi_go_valid_i        (bi_go_valid),
+      .bi_go_tracker_i      (bi_go_tracker),
+      .bi_go_refused_i      (bi_go_refused),
+      .bi_done_valid_i      (bi_done_valid),
+      .bi_done_tracker_i    (bi_done_tracker),
       .snp_valid_o          (snp_valid_o),
       .snp_flit_o           (snp_flit_o),
       .snp_credit_i         (snp_credit_i),
       .err_valid_o          (engine_err_valid),
       .err_o                (engine_err)
+  );
+
+  // Back-invalidation engine
+  sph_bi_engine u_bi_engine (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .slice_id_i          (slice_id_i),
+      .lk_rsp_valid_i      (lk_rsp_valid),
+      .lk_rsp_i            (lk_rsp),
+      .slot_free_o         (bi_slot_free),
+      .go_valid_o          (bi_go_valid),
+      .go_tracker_o        (bi_go_tracker),
+      .go_refused_o        (bi_go_refused),
+      .done_valid_o        (bi_done_valid),
+      .done_tracker_o      (bi_done_tracker),
+      .claim_valid_o       (claim_valid),
+      .claim_ready_i       (claim_ready),
+      .claim_hid_o         (claim_hid),
+      .claim_line_o        (claim_line),
+      .claim_done_valid_i  (claim_done_valid),
+      .claim_done_busy_i   (claim_done_busy),
+      .claim_done_hid_i    (claim_done_hid),
+      .slot_release_valid_o(slot_release_valid),
+      .slot_release_hid_o  (slot_release_hid),
+      .vic_valid_o         (vic_valid),
+      .vic_ready_i         (vic_ready),
+      .vic_o               (vic),
+      .vic_rsp_valid_i     (vic_rsp_valid),
+      .vic_rsp_i           (vic_rsp),
+      .slot_end_o          (slot_end),
+      .wb_rsv_valid_o      (wb_rsv_valid),
+      .wb_rsv_ready_i      (wb_rsv_ready),
+      .wb_rsv_line_o       (wb_rsv_line),
+      .wb_rsv_entry_i      (wb_rsv_entry),
+      .wb_cancel_valid_o   (wb_cancel_valid),
+      .wb_cancel_entry_o   (wb_cancel_entry),
+      .slot_wb_entry_o     (slot_wb_entry),
+      .snp_job_valid_o     (bi_job_valid),
+      .snp_job_ready_i     (bi_job_ready),
+      .snp_job_o           (bi_job),
+      .rsp_in_valid_i      (rsp_in_valid),
+      .rsp_in_i            (rsp_in),
+      .snoop_data_valid_i  (snoop_data_valid),
+      .snoop_data_i        (snoop_data),
+      .absorb_valid_i      (absorb_valid),
+      .absorb_i            (absorb),
+      .err_valid_o         (bi_err_valid),
+      .err_o               (bi_err)
   );
 
   // Memory master
@@ -440,6 +558,9 @@ module sph_top
       .rd_done_tracker_o   (rd_done_tracker),
       .rd_done_error_o     (rd_done_error),
       .rd_drop_i           (rd_drop),
+      .slot_wait_o         (slot_wait),
+      .rd_last_valid_o     (rd_last_valid),
+      .rd_last_tracker_o   (rd_last_tracker),
       .wb_free_valid_o     (wb_free_valid),
       .wb_free_entry_o     (wb_free_entry),
       .wb_alloc_valid_i    (wb_alloc_valid),
@@ -453,6 +574,12 @@ module sph_top
       .mw_i                (mw),
       .mw_done_valid_o     (mw_done_valid),
       .mw_done_tracker_o   (mw_done_tracker),
+      .wb_rsv_valid_i      (wb_rsv_valid),
+      .wb_rsv_ready_o      (wb_rsv_ready),
+      .wb_rsv_line_i       (wb_rsv_line),
+      .wb_rsv_entry_o      (wb_rsv_entry),
+      .wb_cancel_valid_i   (wb_cancel_valid),
+      .wb_cancel_entry_i   (wb_cancel_entry),
       .err_valid_o         (mem_err_valid),
       .err_o               (mem_err),
       .dbuf_wr_valid_o     (dbuf_wr_valid),
@@ -541,6 +668,11 @@ module sph_top
       .comp_valid_i     (comp_valid),
       .comp_ready_o     (comp_ready),
       .comp_i           (comp),
+      .slot_wait_i      (slot_wait),
+      .rd_last_valid_i  (rd_last_valid),
+      .rd_last_tracker_i(rd_last_tracker),
+      .fill_done_valid_o(fill_done_valid),
+      .fill_done_tracker_o(fill_done_tracker),
       .fill_rd_valid_o  (fill_rd_valid),
       .fill_rd_ready_i  (fill_rd_ready),
       .fill_rd_slot_o   (fill_rd_slot),
