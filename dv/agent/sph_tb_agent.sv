@@ -119,4 +119,12 @@ module sph_tb_agent
     return core.state_of(line);
   endfunction
 
+  function automatic longint version_of(input longint unsigned line);
+    return core.version_of(line);
+  endfunction
+
+  function automatic void evict_all();
+    core.evict_all();
+  endfunction
+
 endmodule

@@ -223,6 +223,10 @@ package sph_tb_agent_pkg;
 
     function void send_done_ack(agent_line_c record, hid_t hid);
       rsp_in_flit_t flit;
+      if (!hid_is_tracker(hid) && !hid_is_done_ack(hid)) begin
+        $error("agent %0d line 0x%0h: completion names home id %0d, which is no tracker or done-ack entry",
+               id, record.line, hid);
+      end
       flit.op = RIN_DONE_ACK;
       flit.src = agent_t'(id);
       flit.hid = hid;
@@ -262,7 +266,7 @@ package sph_tb_agent_pkg;
       flit.op = DOUT_FORWARD;
       flit.dst = snoop.requester;
       flit.txn = snoop.requester_txn;
-      flit.hid = snoop.hid;
+      flit.hid = snoop.ack_hid;
       flit.state = state;
       flit.line = line_addr_t'(record.line);
       for (int unsigned beat = 0; beat < BEATS_PER_LINE; beat++) begin
@@ -772,6 +776,18 @@ package sph_tb_agent_pkg;
     function state_e state_of(longint unsigned line);
       agent_line_c record = line_find(line);
       return record == null ? ST_I : record.state;
+    endfunction
+
+    // Version of the held copy, or -1 without one
+    function longint version_of(longint unsigned line);
+      agent_line_c record = line_find(line);
+      if (record == null || record.state == ST_I) return -1;
+      return longint'(record.version);
+    endfunction
+
+    // Every held line is evicted, in no particular order
+    function void evict_all();
+      foreach (held_list[i]) void'(post(OPERATION_EVICT, held_list[i], 1'b0));
     endfunction
 
   endclass

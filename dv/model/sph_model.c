@@ -15,6 +15,15 @@ extern "C" {
 #define STATE_O 3
 #define STATE_M 4
 
+struct home_txn;
+struct eviction_log;
+
+/* Directory as the home must record it: owner (-1 for none) and sharers */
+typedef struct {
+  int owner;
+  uint64_t sharers;
+} dir_t;
+
 typedef struct {
   uint64_t line;
   int used;
@@ -22,6 +31,17 @@ typedef struct {
   int64_t mem_version;
   int64_t last_issued;
   uint8_t state[MAX_AGENTS];
+
+  /* Home side */
+  dir_t home;
+  int mode;
+  int unmodelled;
+  dir_t base;
+  int base_mode;
+  int64_t base_cycle;
+  int64_t sf_sweep;
+  struct home_txn *txn;
+  struct eviction_log *evictions;
 } line_entry_t;
 
 static line_entry_t *table;
@@ -74,6 +94,12 @@ static line_entry_t *lookup(uint64_t line) {
     memset(&table[slot], 0, sizeof(line_entry_t));
     table[slot].used = 1;
     table[slot].line = line;
+    table[slot].home.owner = -1;
+    table[slot].base.owner = -1;
+    table[slot].mode = 1;
+    table[slot].base_mode = 1;
+    table[slot].base_cycle = -1;
+    table[slot].sf_sweep = -1;
     table_used++;
   }
   return &table[slot];
@@ -125,6 +151,8 @@ static void check_owners(int agent, const line_entry_t *entry) {
    line falls back to the version last written to memory. Versions are never
    handed out twice, to keep data from before the reset recognizable, and the
    counts run on so that a reset cannot hide an earlier violation. */
+static void home_reset(void);
+
 void sph_model_init(int num_agents) {
   agents = (num_agents > 0 && num_agents <= MAX_AGENTS) ? num_agents : MAX_AGENTS;
   if (!table) table_grow();
@@ -134,6 +162,7 @@ void sph_model_init(int num_agents) {
       table[i].version = table[i].mem_version;
     }
   }
+  home_reset();
 }
 
 /* Pattern words 2..7: a splitmix64 finalizer over line, version and word index */
@@ -248,10 +277,714 @@ int sph_model_holders(long long line) {
 
 int sph_model_errors(void) { return (int)errors; }
 
+void sph_home_report(void);
+
 void sph_model_report(void) {
   printf("sph_model: %zu lines, %ld state changes, %ld stores, %ld data checks, %ld memory writes, "
          "%ld errors\n",
          table_used, state_changes, stores, checks, mem_writes, errors);
+  sph_home_report();
+}
+
+/* ------------------------------------------------------------------------ */
+/* Home directory: what the slice must record per line, and the snoops and
+   completions that follow from it */
+
+enum { MODE_EXACT = 1, MODE_COUNT = 2, MODE_EITHER = 3 };
+enum { ROLE_OWNER = 1, ROLE_SHARER = 2 };
+enum { TXN_REQUEST = 1, TXN_SLOT = 2 };
+enum { OP_FETCH_SHARED = 0, OP_FETCH_OWNED = 1, OP_UPGRADE = 2, OP_DROP = 3, OP_ATOMIC = 4 };
+enum { SNP_FWD_SHARED = 0, SNP_FWD_OWNED = 1, SNP_KILL = 2, SNP_KILL_ALL = 3, SNP_RECALL = 4,
+       SNP_RECOVER = 5, SNP_COPY = 6 };
+enum { ANS_SNOOP_ACK = 0, ANS_FWD_DONE = 1, ANS_SNOOP_DATA = 3 };
+enum { COMP_FILL = 0, COMP_UPGRADED = 1, COMP_FORWARD = 2, COMP_ATOMIC_OLD = 3 };
+
+/* Completion kinds as a mask */
+#define C_FILL_S (1u << 0)
+#define C_FILL_E (1u << 1)
+#define C_FILL_M (1u << 2)
+#define C_FWD_S (1u << 3)
+#define C_FWD_M (1u << 4)
+#define C_UPGRADED (1u << 5)
+
+#define MAX_HIDS 256
+#define MAX_POSSIBLE_EVICTIONS 10
+#define EVICTION_LOG 64
+#define BIT(a) (1ULL << (a))
+
+typedef struct eviction_log {
+  int count;
+  int agent[EVICTION_LOG];
+  int role[EVICTION_LOG];
+  int64_t arrived[EVICTION_LOG];
+  int64_t settled[EVICTION_LOG];
+} eviction_log_t;
+
+typedef struct home_txn {
+  int kind;
+  int hid;
+  int identified;
+  int agent;
+  int txn;
+  int op;
+  int64_t first_cycle;
+  dir_t start;
+  int modes;
+  int mode_before;
+  int ev_count;
+  int ev_agent[EVICTION_LOG];
+  int ev_role[EVICTION_LOG];
+  int8_t snoop_op[MAX_AGENTS];
+  uint64_t snooped;
+  uint64_t answered;
+  uint64_t evicted;
+  uint64_t evicted_owing;
+  uint64_t answered_at_completion;
+  uint64_t evicted_at_completion;
+  unsigned completion;
+  int done_ack;
+  int endable;
+  int max_sharers;
+  int granted_exclusive;
+  int failed;
+} home_txn_t;
+
+typedef struct {
+  int line_valid;
+  uint64_t line;
+  int op;
+} request_t;
+
+static int home_trackers = 64;
+static int home_slot_base = 64;
+static int home_done_base = 68;
+static int home_ids = 84;
+static int home_pointer_mode = 1;
+static int home_max_pointers = 4;
+static int64_t now;
+static int64_t sf_sweep;
+
+static request_t requests[MAX_AGENTS][256];
+static uint64_t snoop_line[MAX_AGENTS][MAX_HIDS];
+static uint8_t snoop_open[MAX_AGENTS][MAX_HIDS];
+
+static long home_errors;
+static long home_snoops;
+static long home_completions;
+static long home_checked;
+static long home_unchecked;
+static long sf_entries;
+static long sf_count_entries;
+
+static int popcount64(uint64_t value) { return __builtin_popcountll(value); }
+
+static void dir_text(dir_t dir, char *text, size_t size) {
+  size_t used = (size_t)snprintf(text, size, "owner ");
+  if (dir.owner < 0) used += (size_t)snprintf(text + used, size - used, "none");
+  else used += (size_t)snprintf(text + used, size - used, "%d", dir.owner);
+  used += (size_t)snprintf(text + used, size - used, " sharers {");
+  for (int a = 0; a < agents && used + 8 < size; a++) {
+    if (dir.sharers & BIT(a)) used += (size_t)snprintf(text + used, size - used, " %d", a);
+  }
+  snprintf(text + used, size - used, " }");
+}
+
+static void home_error(const line_entry_t *entry, const char *what, const char *detail) {
+  home_errors++;
+  errors++;
+  printf("sph_model: ERROR home line 0x%llx cycle %lld: %s%s%s\n", (unsigned long long)entry->line,
+         (long long)now, what, detail[0] ? ": " : "", detail);
+  fflush(stdout);
+}
+
+static void dir_remove(dir_t *dir, int agent) {
+  if (dir->owner == agent) dir->owner = -1;
+  dir->sharers &= ~BIT(agent);
+}
+
+static dir_t dir_with(dir_t dir, int agent, int role) {
+  if (role == ROLE_OWNER) {
+    dir.owner = agent;
+    dir.sharers &= ~BIT(agent);
+  } else {
+    dir.sharers |= BIT(agent);
+  }
+  return dir;
+}
+
+/* Snoops and completions that a decision on dir must give */
+static void home_plan(dir_t dir, int mode, int kind, int requester, int op, int8_t plan[],
+                      unsigned *completions) {
+  uint64_t sharers = dir.sharers;
+  int owner = dir.owner;
+  int count_mode = (mode == MODE_COUNT) && home_pointer_mode && sharers != 0;
+
+  for (int a = 0; a < agents; a++) plan[a] = -1;
+  *completions = 0;
+
+  if (kind == TXN_SLOT) {
+    if (owner >= 0) plan[owner] = SNP_RECALL;
+    for (int a = 0; a < agents; a++) {
+      if (a == owner) continue;
+      if (count_mode) plan[a] = SNP_KILL_ALL;
+      else if (sharers & BIT(a)) plan[a] = SNP_KILL;
+    }
+    return;
+  }
+
+  /* An upgrader no longer listed is served as fetch-owned */
+  if (op == OP_UPGRADE && !count_mode && owner != requester && !(sharers & BIT(requester))) {
+    op = OP_FETCH_OWNED;
+  }
+  if (op != OP_UPGRADE) {
+    if (owner == requester) owner = -1;
+    sharers &= ~BIT(requester);
+  }
+
+  switch (op) {
+    case OP_FETCH_SHARED:
+      if (owner >= 0) {
+        plan[owner] = SNP_FWD_SHARED;
+        *completions = C_FWD_S | C_FILL_S;
+      } else {
+        *completions = sharers ? C_FILL_S : C_FILL_E;
+      }
+      break;
+    case OP_FETCH_OWNED:
+      if (count_mode) {
+        if (owner >= 0) plan[owner] = SNP_RECALL;
+        for (int a = 0; a < agents; a++) {
+          if (a != owner && a != requester) plan[a] = SNP_KILL_ALL;
+        }
+        *completions = C_FILL_M;
+      } else if (owner >= 0 && !sharers) {
+        plan[owner] = SNP_FWD_OWNED;
+        *completions = C_FWD_M | C_FILL_M;
+      } else {
+        if (owner >= 0) plan[owner] = SNP_RECALL;
+        for (int a = 0; a < agents; a++) {
+          if (sharers & BIT(a)) plan[a] = SNP_KILL;
+        }
+        *completions = C_FILL_M;
+      }
+      break;
+    case OP_UPGRADE:
+      if (count_mode && owner == requester) {
+        for (int a = 0; a < agents; a++) {
+          if (a != requester) plan[a] = SNP_KILL_ALL;
+        }
+        *completions = C_UPGRADED;
+      } else if (count_mode) {
+        if (owner >= 0) plan[owner] = SNP_RECALL;
+        for (int a = 0; a < agents; a++) {
+          if (a != owner) plan[a] = SNP_KILL_ALL;
+        }
+        *completions = C_FILL_M;
+      } else {
+        if (owner >= 0 && owner != requester) plan[owner] = SNP_KILL;
+        for (int a = 0; a < agents; a++) {
+          if ((sharers & BIT(a)) && a != requester) plan[a] = SNP_KILL;
+        }
+        *completions = C_UPGRADED;
+      }
+      break;
+    default:
+      break;
+  }
+}
+
+/* Is there a decision state (the start state with any of the possible
+   evictions undone) and a mode that explains everything seen so far? */
+static int home_consistent(const home_txn_t *txn, int final) {
+  int8_t plan[MAX_AGENTS];
+  unsigned completions;
+  int subsets = 1 << txn->ev_count;
+
+  for (int subset = 0; subset < subsets; subset++) {
+    dir_t dir = txn->start;
+    for (int e = 0; e < txn->ev_count; e++) {
+      if (subset & (1 << e)) dir = dir_with(dir, txn->ev_agent[e], txn->ev_role[e]);
+    }
+    for (int mode = MODE_EXACT; mode <= MODE_COUNT; mode++) {
+      int ok = 1;
+      uint64_t holders;
+      if (!(txn->modes & mode)) continue;
+      home_plan(dir, mode, txn->kind, txn->agent, txn->op, plan, &completions);
+
+      /* Every snoop sent is planned, and at the end every planned one was sent */
+      for (int a = 0; a < agents && ok; a++) {
+        if (txn->snoop_op[a] >= 0 && txn->snoop_op[a] != plan[a]) ok = 0;
+        if (final && plan[a] >= 0 && txn->snoop_op[a] != plan[a]) ok = 0;
+      }
+      if (!ok) continue;
+
+      /* The completion is the planned kind, and a completion from the home
+         waits for every listed holder it snooped */
+      if (txn->kind == TXN_REQUEST && txn->completion) {
+        if (!(completions & txn->completion)) continue;
+        if (txn->completion & (C_FILL_S | C_FILL_M | C_UPGRADED)) {
+          holders = dir.sharers | (dir.owner >= 0 ? BIT(dir.owner) : 0);
+          for (int a = 0; a < agents && ok; a++) {
+            if (a == txn->agent || !(holders & BIT(a)) || plan[a] < 0) continue;
+            if (!(txn->answered_at_completion & BIT(a)) && !(txn->evicted_at_completion & BIT(a))) {
+              ok = 0;
+            }
+          }
+          if (!ok) continue;
+        }
+      }
+      return 1;
+    }
+  }
+  return 0;
+}
+
+static void txn_text(const home_txn_t *txn, char *text, size_t size) {
+  static const char *op_names[] = {"fetch-shared", "fetch-owned", "upgrade", "drop", "atomic"};
+  static const char *snoop_names[] = {"fwd-shared", "fwd-owned", "kill", "kill-all", "recall", "recover", "copy"};
+  char start[MAX_AGENTS * 4 + 64];
+  size_t used;
+  dir_text(txn->start, start, sizeof(start));
+  if (txn->kind == TXN_SLOT) {
+    used = (size_t)snprintf(text, size, "slot hid %d, directory %s", txn->hid, start);
+  } else {
+    used = (size_t)snprintf(text, size, "%s from agent %d txn %d (hid %d), directory %s%s",
+                            (txn->identified && txn->op >= 0 && txn->op < 5) ? op_names[txn->op] : "request", txn->agent, txn->txn,
+                            txn->hid, start, txn->modes == MODE_COUNT ? " in count mode" :
+                            txn->modes == MODE_EITHER ? " in pointer or count mode" : "");
+  }
+  if (txn->ev_count) {
+    used += (size_t)snprintf(text + used, size - used, ", maybe also");
+    for (int e = 0; e < txn->ev_count && used + 24 < size; e++) {
+      used += (size_t)snprintf(text + used, size - used, " %d(%s)", txn->ev_agent[e],
+                               txn->ev_role[e] == ROLE_OWNER ? "owner" : "sharer");
+    }
+  }
+  used += (size_t)snprintf(text + used, size - used, "; snoops");
+  for (int a = 0; a < agents && used + 24 < size; a++) {
+    if (txn->snoop_op[a] >= 0) {
+      used += (size_t)snprintf(text + used, size - used, " %s->%d", snoop_names[txn->snoop_op[a] % 7], a);
+    }
+  }
+  if (!txn->snooped) used += (size_t)snprintf(text + used, size - used, " none");
+  if (txn->completion) snprintf(text + used, size - used, "; completion mask 0x%x", txn->completion);
+}
+
+static void txn_check(line_entry_t *entry, home_txn_t *txn, int final, const char *what) {
+  char text[1024];
+  if (entry->unmodelled || txn->failed) return;
+  if (txn->kind == TXN_REQUEST && !txn->identified) return;
+  if (txn->ev_count > MAX_POSSIBLE_EVICTIONS) {
+    if (final) home_unchecked++;
+    return;
+  }
+  if (!home_consistent(txn, final)) {
+    txn->failed = 1;
+    txn_text(txn, text, sizeof(text));
+    home_error(entry, what, text);
+  } else if (final) {
+    home_checked++;
+  }
+}
+
+/* Mode of the stored entry once the transaction has written it */
+static int mode_after(const home_txn_t *txn, const line_entry_t *entry) {
+  int sharers = popcount64(entry->home.sharers);
+  if (!home_pointer_mode || sharers == 0) return MODE_EXACT;
+  if (sharers > home_max_pointers) return MODE_COUNT;
+  if (txn->kind == TXN_SLOT || txn->granted_exclusive) return MODE_EXACT;
+  if (txn->mode_before != MODE_EXACT) return txn->mode_before;
+  return txn->max_sharers > home_max_pointers ? MODE_EITHER : MODE_EXACT;
+}
+
+/* A transaction can end once it has everything the slice waits for. The
+   state at that point is where the next transaction on the line starts. */
+static void txn_update(line_entry_t *entry) {
+  home_txn_t *txn = entry->txn;
+  int endable;
+  if (!txn) return;
+  if (txn->completion) {
+    int sharers = popcount64(entry->home.sharers);
+    if (sharers > txn->max_sharers) txn->max_sharers = sharers;
+  }
+  endable = (txn->answered == txn->snooped);
+  if (txn->kind == TXN_REQUEST) endable = endable && txn->identified && txn->completion && txn->done_ack;
+  if (endable && !entry->unmodelled && txn->ev_count <= MAX_POSSIBLE_EVICTIONS) {
+    endable = home_consistent(txn, 1);
+  }
+  if (endable && !txn->endable) {
+    entry->base = entry->home;
+    entry->base_cycle = now;
+    entry->mode = mode_after(txn, entry);
+    entry->base_mode = entry->mode;
+  }
+  txn->endable = endable;
+}
+
+static void txn_close(line_entry_t *entry, const char *reason) {
+  home_txn_t *txn = entry->txn;
+  char text[1024];
+  if (!txn) return;
+  if (txn->endable) {
+    txn_check(entry, txn, 1, "transaction ended without its planned snoops or completion");
+  } else {
+    if (!entry->unmodelled && !txn->failed) {
+      txn_text(txn, text, sizeof(text));
+      home_error(entry, reason, text);
+    }
+
+    /* Carry on from the state as it stands */
+    entry->base = entry->home;
+    entry->base_cycle = now;
+    entry->base_mode = entry->mode;
+  }
+  free(txn);
+  entry->txn = NULL;
+}
+
+/* A new transaction starts from the state at the end of the previous one,
+   and every eviction not settled by then may or may not be in its decision */
+static home_txn_t *txn_start(line_entry_t *entry, int kind, int hid) {
+  home_txn_t *txn;
+  eviction_log_t *log = entry->evictions;
+  txn_close(entry, "line given to a new transaction before the previous one ended");
+  txn = (home_txn_t *)calloc(1, sizeof(home_txn_t));
+  if (!txn) {
+    fprintf(stderr, "sph_model: out of memory\n");
+    exit(2);
+  }
+  txn->kind = kind;
+  txn->hid = hid;
+  txn->agent = -1;
+  txn->txn = -1;
+  txn->op = -1;
+  txn->first_cycle = now;
+  txn->start = entry->base;
+  txn->mode_before = entry->base_mode;
+  txn->modes = entry->base_mode;
+  for (int a = 0; a < MAX_AGENTS; a++) txn->snoop_op[a] = -1;
+  if (log) {
+    int kept = 0;
+    for (int e = 0; e < log->count; e++) {
+      int settled_early = log->settled[e] >= 0 && log->settled[e] < entry->base_cycle;
+      if (settled_early) continue;
+      if (txn->ev_count < EVICTION_LOG) {
+        txn->ev_agent[txn->ev_count] = log->agent[e];
+        txn->ev_role[txn->ev_count] = log->role[e];
+        txn->ev_count++;
+      }
+      dir_remove(&txn->start, log->agent[e]);
+      log->agent[kept] = log->agent[e];
+      log->role[kept] = log->role[e];
+      log->arrived[kept] = log->arrived[e];
+      log->settled[kept] = log->settled[e];
+      kept++;
+    }
+    log->count = kept;
+  }
+  entry->txn = txn;
+  return txn;
+}
+
+static void home_reset(void) {
+  for (size_t i = 0; i < table_size; i++) {
+    line_entry_t *entry = &table[i];
+    if (!entry->used) continue;
+    free(entry->txn);
+    free(entry->evictions);
+    entry->txn = NULL;
+    entry->evictions = NULL;
+    entry->home.owner = -1;
+    entry->home.sharers = 0;
+    entry->base = entry->home;
+    entry->mode = MODE_EXACT;
+    entry->base_mode = MODE_EXACT;
+    entry->base_cycle = -1;
+    entry->unmodelled = 0;
+  }
+  memset(requests, 0, sizeof(requests));
+  memset(snoop_open, 0, sizeof(snoop_open));
+}
+
+void sph_home_config(int num_trackers, int slot_base, int done_base, int num_ids, int pointer_mode,
+                     int max_pointers) {
+  home_trackers = num_trackers;
+  home_slot_base = slot_base;
+  home_done_base = done_base;
+  home_ids = num_ids < MAX_HIDS ? num_ids : MAX_HIDS;
+  home_pointer_mode = pointer_mode;
+  home_max_pointers = max_pointers;
+}
+
+void sph_home_tick(long long cycle) { now = cycle; }
+
+void sph_home_request(int agent, int txn, int op, long long line) {
+  line_entry_t *entry;
+  if (agent < 0 || agent >= agents) return;
+  requests[agent][txn & 255].line_valid = 1;
+  requests[agent][txn & 255].line = (uint64_t)line;
+  requests[agent][txn & 255].op = op;
+  entry = lookup((uint64_t)line);
+  if (op == OP_ATOMIC) entry->unmodelled = 1;
+}
+
+void sph_home_evict(int agent, long long line) {
+  line_entry_t *entry = lookup((uint64_t)line);
+  eviction_log_t *log;
+  int role = 0;
+  char detail[160];
+  if (agent < 0 || agent >= agents) return;
+  if (entry->home.owner == agent) role = ROLE_OWNER;
+  else if (entry->home.sharers & BIT(agent)) role = ROLE_SHARER;
+  else if (!entry->unmodelled) {
+    dir_text(entry->home, detail, sizeof(detail));
+    home_error(entry, "eviction from an agent the home does not list", detail);
+  }
+  dir_remove(&entry->home, agent);
+  if (!entry->home.sharers) entry->mode = MODE_EXACT;
+  if (!entry->evictions) {
+    entry->evictions = (eviction_log_t *)calloc(1, sizeof(eviction_log_t));
+    if (!entry->evictions) exit(2);
+  }
+  log = entry->evictions;
+  if (role && log->count < EVICTION_LOG) {
+    log->agent[log->count] = agent;
+    log->role[log->count] = role;
+    log->arrived[log->count] = now;
+    log->settled[log->count] = -1;
+    log->count++;
+  }
+  if (entry->txn) {
+    entry->txn->evicted |= BIT(agent);
+    if ((entry->txn->snooped & ~entry->txn->answered) & BIT(agent)) entry->txn->evicted_owing |= BIT(agent);
+  }
+  txn_update(entry);
+}
+
+void sph_home_drop_ack(int agent, long long line) {
+  line_entry_t *entry = lookup((uint64_t)line);
+  eviction_log_t *log = entry->evictions;
+  if (!log) return;
+  for (int e = 0; e < log->count; e++) {
+    if (log->agent[e] == agent && log->settled[e] < 0) {
+      log->settled[e] = now;
+      break;
+    }
+  }
+}
+
+void sph_home_snoop(int dst, int hid, int op, long long line) {
+  line_entry_t *entry = lookup((uint64_t)line);
+  home_txn_t *txn = entry->txn;
+  int kind;
+  char detail[96];
+  if (dst < 0 || dst >= agents || hid < 0 || hid >= MAX_HIDS) return;
+  home_snoops++;
+  snoop_line[dst][hid] = (uint64_t)line;
+  snoop_open[dst][hid]++;
+  if (op == SNP_RECOVER || op == SNP_COPY) entry->unmodelled = 1;
+  if (hid < home_trackers) {
+    kind = TXN_REQUEST;
+  } else if (hid >= home_slot_base && hid < home_done_base) {
+    kind = TXN_SLOT;
+  } else {
+    snprintf(detail, sizeof(detail), "hid %d to agent %d", hid, dst);
+    home_error(entry, "snoop names neither a tracker nor a back-invalidation slot", detail);
+    return;
+  }
+
+  /* Same transaction unless that one is complete and cannot owe this snoop */
+  if (!txn || txn->hid != hid || txn->kind != kind || txn->snoop_op[dst] >= 0 ||
+      (kind == TXN_REQUEST && txn->endable)) {
+    txn = txn_start(entry, kind, hid);
+  }
+  txn->snoop_op[dst] = (int8_t)op;
+  txn->snooped |= BIT(dst);
+  txn_check(entry, txn, 0, "snoop the directory does not call for");
+  txn_update(entry);
+}
+
+void sph_home_answer(int agent, int hid, int kind, int state) {
+  line_entry_t *entry;
+  home_txn_t *txn;
+  int op;
+  if (agent < 0 || agent >= agents || hid < 0 || hid >= MAX_HIDS || !snoop_open[agent][hid]) return;
+  snoop_open[agent][hid]--;
+  entry = lookup(snoop_line[agent][hid]);
+  txn = entry->txn;
+  if (!txn || txn->hid != hid || !(txn->snooped & BIT(agent))) return;
+  op = txn->snoop_op[agent];
+  txn->answered |= BIT(agent);
+
+  /* The target's state after answering. One that dropped its copy while it
+     owed the answer ends unlisted, whatever the answer says. */
+  if (txn->evicted_owing & BIT(agent)) {
+    dir_remove(&entry->home, agent);
+  } else if (op == SNP_FWD_SHARED && state == STATE_O) {
+    entry->home.owner = agent;
+  } else if (op == SNP_FWD_SHARED && state == STATE_S) {
+    dir_remove(&entry->home, agent);
+    entry->home.sharers |= BIT(agent);
+  } else if (op != SNP_COPY) {
+    dir_remove(&entry->home, agent);
+  }
+  (void)kind;
+  txn_update(entry);
+}
+
+void sph_home_completion(int agent, int txn_tag, int kind, int state, long long line) {
+  line_entry_t *entry = lookup((uint64_t)line);
+  home_txn_t *txn = entry->txn;
+  request_t *request;
+  unsigned completion = 0;
+  if (agent < 0 || agent >= agents) return;
+  request = &requests[agent][txn_tag & 255];
+  if (!request->line_valid || request->line != (uint64_t)line) return;
+  home_completions++;
+  if (kind == COMP_ATOMIC_OLD || request->op == OP_ATOMIC) {
+    entry->unmodelled = 1;
+    return;
+  }
+
+  if (kind == COMP_UPGRADED) completion = C_UPGRADED;
+  else if (kind == COMP_FORWARD) completion = (state == STATE_M) ? C_FWD_M : C_FWD_S;
+  else if (state == STATE_S) completion = C_FILL_S;
+  else if (state == STATE_E) completion = C_FILL_E;
+  else completion = C_FILL_M;
+
+  if (!txn || txn->kind != TXN_REQUEST || txn->identified) txn = txn_start(entry, TXN_REQUEST, -1);
+  txn->identified = 1;
+  txn->agent = agent;
+  txn->txn = txn_tag & 255;
+  txn->op = request->op;
+  txn->completion = completion;
+  txn->answered_at_completion = txn->answered;
+  txn->evicted_at_completion = txn->evicted;
+  for (int e = 0; e < txn->ev_count; e++) txn->evicted_at_completion |= BIT(txn->ev_agent[e]);
+
+  /* Directory after the grant */
+  if (completion & (C_FILL_E | C_FILL_M | C_FWD_M | C_UPGRADED)) {
+    entry->home.owner = agent;
+    entry->home.sharers = 0;
+    txn->granted_exclusive = 1;
+  } else {
+    dir_remove(&entry->home, agent);
+    entry->home.sharers |= BIT(agent);
+  }
+  txn_check(entry, txn, 0, "completion the directory does not call for");
+  txn_update(entry);
+}
+
+void sph_home_done_ack(int agent, int txn_tag) {
+  request_t *request;
+  line_entry_t *entry;
+  if (agent < 0 || agent >= agents) return;
+  request = &requests[agent][txn_tag & 255];
+  if (!request->line_valid) return;
+  entry = lookup(request->line);
+  request->line_valid = 0;
+  if (entry->txn && entry->txn->identified && entry->txn->agent == agent &&
+      entry->txn->txn == (txn_tag & 255)) {
+    entry->txn->done_ack = 1;
+    txn_update(entry);
+  }
+}
+
+/* Quiet point: close every transaction, then compare the snoop filter's
+   entries, given one call each, with the caches */
+void sph_home_sf_begin(void) {
+  sf_sweep++;
+  for (size_t i = 0; i < table_size; i++) {
+    if (table[i].used && table[i].txn) txn_close(&table[i], "transaction still open at a quiet point");
+  }
+}
+
+static void cache_dir(const line_entry_t *entry, dir_t *dir) {
+  dir->owner = -1;
+  dir->sharers = 0;
+  for (int a = 0; a < agents; a++) {
+    int state = entry->state[a];
+    if (state == STATE_M || state == STATE_O || state == STATE_E) dir->owner = a;
+    if (state == STATE_S) dir->sharers |= BIT(a);
+  }
+}
+
+/* kind: 1 exact, 2 count; sharers is the presence vector or the decoded pointers */
+int sph_home_sf_entry(long long line, int bank, int way, int kind, int owner_valid, int owner,
+                      long long sharers, int count) {
+  line_entry_t *entry = lookup((uint64_t)line);
+  dir_t caches;
+  dir_t stored;
+  char expected[MAX_AGENTS * 4 + 64];
+  char seen[MAX_AGENTS * 4 + 96];
+  long before = home_errors;
+
+  sf_entries++;
+  if (entry->unmodelled) return 0;
+  if (entry->sf_sweep == sf_sweep) {
+    snprintf(seen, sizeof(seen), "second entry in bank %d way %d", bank, way);
+    home_error(entry, "snoop filter lists the line twice", seen);
+  }
+  entry->sf_sweep = sf_sweep;
+  cache_dir(entry, &caches);
+  stored.owner = owner_valid ? owner : -1;
+  stored.sharers = (uint64_t)sharers;
+  dir_text(caches, expected, sizeof(expected));
+
+  if (kind == 2) {
+    sf_count_entries++;
+    if (stored.owner != caches.owner || count != popcount64(caches.sharers)) {
+      snprintf(seen, sizeof(seen), "owner %d count %d in bank %d way %d", stored.owner, count, bank, way);
+      home_error(entry, "snoop filter count entry does not match the caches", seen);
+      printf("sph_model:   caches hold %s\n", expected);
+    } else if (!(entry->mode & MODE_COUNT)) {
+      snprintf(seen, sizeof(seen), "count entry with %d sharers in bank %d way %d", count, bank, way);
+      home_error(entry, "snoop filter entry in count mode that should list its sharers", seen);
+    }
+  } else {
+    if (stored.owner != caches.owner || stored.sharers != caches.sharers) {
+      dir_text(stored, seen, sizeof(seen));
+      home_error(entry, "snoop filter entry does not match the caches", seen);
+      printf("sph_model:   caches hold %s (bank %d way %d)\n", expected, bank, way);
+    } else if (entry->mode == MODE_COUNT) {
+      snprintf(seen, sizeof(seen), "exact entry with %d sharers in bank %d way %d",
+               popcount64(stored.sharers), bank, way);
+      home_error(entry, "snoop filter entry should be in count mode", seen);
+    }
+  }
+  return (int)(home_errors - before);
+}
+
+int sph_home_sf_end(void) {
+  long before = home_errors;
+  char text[MAX_AGENTS * 4 + 64];
+  char home_text[MAX_AGENTS * 4 + 64];
+  for (size_t i = 0; i < table_size; i++) {
+    line_entry_t *entry = &table[i];
+    dir_t caches;
+    if (!entry->used || entry->unmodelled) continue;
+    cache_dir(entry, &caches);
+    if ((caches.owner >= 0 || caches.sharers) && entry->sf_sweep != sf_sweep) {
+      dir_text(caches, text, sizeof(text));
+      home_error(entry, "line held by caches has no snoop filter entry", text);
+    }
+    if (caches.owner != entry->home.owner || caches.sharers != entry->home.sharers) {
+      dir_text(caches, text, sizeof(text));
+      dir_text(entry->home, home_text, sizeof(home_text));
+      printf("sph_model:   caches hold %s\n", text);
+      home_error(entry, "home state of the model differs from the caches", home_text);
+    }
+  }
+  return (int)(home_errors - before);
+}
+
+int sph_home_errors(void) { return (int)home_errors; }
+
+void sph_home_report(void) {
+  printf("sph_model: home %ld snoops, %ld completions, %ld transactions checked, %ld too uncertain, "
+         "%ld snoop filter entries read (%ld in count mode), %ld home errors\n",
+         home_snoops, home_completions, home_checked, home_unchecked, sf_entries, sf_count_entries,
+         home_errors);
   fflush(stdout);
 }
 

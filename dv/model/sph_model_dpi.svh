@@ -10,3 +10,21 @@ import "DPI-C" function void sph_model_report();
 import "DPI-C" function int sph_model_check_idle();
 import "DPI-C" function int sph_model_state(input int agent, input longint line);
 import "DPI-C" function int sph_model_holders(input longint line);
+import "DPI-C" function void sph_home_config(input int num_trackers, input int slot_base, input int done_base,
+                                             input int num_ids, input int pointer_mode, input int max_pointers);
+import "DPI-C" function void sph_home_tick(input longint cycle);
+import "DPI-C" function void sph_home_request(input int agent, input int txn, input int op, input longint line);
+import "DPI-C" function void sph_home_evict(input int agent, input longint line);
+import "DPI-C" function void sph_home_drop_ack(input int agent, input longint line);
+import "DPI-C" function void sph_home_snoop(input int dst, input int hid, input int op, input longint line);
+import "DPI-C" function void sph_home_answer(input int agent, input int hid, input int kind, input int state);
+import "DPI-C" function void sph_home_completion(input int agent, input int txn, input int kind, input int state,
+                                                 input longint line);
+import "DPI-C" function void sph_home_done_ack(input int agent, input int txn);
+import "DPI-C" function void sph_home_sf_begin();
+import "DPI-C" function int sph_home_sf_entry(input longint line, input int bank, input int way, input int kind,
+                                              input int owner_valid, input int owner, input longint sharers,
+                                              input int count);
+import "DPI-C" function int sph_home_sf_end();
+import "DPI-C" function int sph_home_errors();
+import "DPI-C" function void sph_home_report();

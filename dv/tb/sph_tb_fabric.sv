@@ -59,6 +59,7 @@ module sph_tb_fabric
   fabric_knobs_t knobs = fabric_default_knobs();
 
   packet_t pool[NUM_CHANNELS][$];
+  bit credit_withheld[NUM_CHANNELS];
   bit hold_agent[NUM_CHANNELS][NUM_PORTS];
   bit hold_opcode[NUM_CHANNELS][MAX_OPS];
   int unsigned extra_delay[NUM_CHANNELS][MAX_OPS];
@@ -139,8 +140,14 @@ module sph_tb_fabric
     extra_delay[channel][op] = cycles;
   endfunction
 
+  // Outbound credits stop while withheld, as from a partner whose buffers are full
+  function automatic void withhold_credits(channel_e channel, bit enable);
+    credit_withheld[channel] = enable;
+  endfunction
+
   function automatic void clear_hooks();
     for (int c = 0; c < NUM_CHANNELS; c++) begin
+      credit_withheld[c] = 1'b0;
       for (int a = 0; a < NUM_PORTS; a++) hold_agent[c][a] = 1'b0;
       for (int o = 0; o < MAX_OPS; o++) begin
         hold_opcode[c][o] = 1'b0;
@@ -160,6 +167,19 @@ module sph_tb_fabric
       end
     end
     return count;
+  endfunction
+
+  // First snoop in the fabric from a back-invalidation slot, or 0 when there is none
+  function automatic bit slot_snoop(output int dst, output longint line, output int op);
+    foreach (pool[CH_SNP][i]) begin
+      if (hid_is_slot(pool[CH_SNP][i].snp.hid)) begin
+        dst = pool[CH_SNP][i].dst;
+        line = pool[CH_SNP][i].line;
+        op = pool[CH_SNP][i].op;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic bit empty();
@@ -585,11 +605,15 @@ module sph_tb_fabric
       rsp_out_credit_o <= 1'b0;
       dat_out_credit_o <= 1'b0;
       if (link_up_q) begin
-        if (snp_given + occupancy(CH_SNP) < int'(knobs.snp_credit_limit)) snp_credit_o <= 1'b1;
-        if (rsp_out_given + occupancy(CH_RSP_OUT) < int'(knobs.rsp_credit_limit)) begin
+        if (snp_given + occupancy(CH_SNP) < int'(knobs.snp_credit_limit) && !credit_withheld[CH_SNP]) begin
+          snp_credit_o <= 1'b1;
+        end
+        if (rsp_out_given + occupancy(CH_RSP_OUT) < int'(knobs.rsp_credit_limit) &&
+            !credit_withheld[CH_RSP_OUT]) begin
           rsp_out_credit_o <= 1'b1;
         end
-        if (dat_out_given + occupancy(CH_DAT_OUT) < int'(knobs.dat_credit_limit)) begin
+        if (dat_out_given + occupancy(CH_DAT_OUT) < int'(knobs.dat_credit_limit) &&
+            !credit_withheld[CH_DAT_OUT]) begin
           dat_out_credit_o <= 1'b1;
         end
       end

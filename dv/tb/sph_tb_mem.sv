@@ -84,6 +84,12 @@ module sph_tb_mem
   int          writes_open[longint];
   longint      cycle;
 
+  // Dirty data the slice took in, per line, in the order it arrived. Memory
+  // writes of a line must follow that order and may skip superseded versions.
+  longint      accepted[longint][$];
+  bit          order_check = 1'b1;
+  longint      last_b_cycle[longint];
+
   bit  trace = 1'b0;
   int  r_index;
   int  b_index;
@@ -118,6 +124,24 @@ module sph_tb_mem
   function automatic void error_line(longint line, bit enable);
     if (enable) error_lines[line] = 1'b1;
     else if (error_lines.exists(line)) error_lines.delete(line);
+  endfunction
+
+  function automatic void note_accepted(longint line, longint version);
+    accepted[line].push_back(version);
+  endfunction
+
+  function automatic void check_write_order(longint line, longint version);
+    if (!order_check) return;
+    if (accepted.exists(line)) begin
+      foreach (accepted[line][i]) begin
+        if (accepted[line][i] == version) begin
+          for (int k = 0; k <= i; k++) void'(accepted[line].pop_front());
+          return;
+        end
+      end
+    end
+    $error("memory: write of line 0x%0h with version %0d, which the slice did not take in after the last written one",
+           line, version);
   endfunction
 
   function automatic bit idle();
@@ -314,6 +338,7 @@ module sph_tb_mem
           end
         end
         store[address.line] = data;
+        check_write_order(address.line, longint'(data[63:0]));
         sph_tb_agent_pkg::sph_model_mem_write(address.line, longint'(data[63:0]));
         rsp.id = address.id;
         rsp.line = address.line;
@@ -351,6 +376,7 @@ module sph_tb_mem
       if (bvalid_o && bready_i) begin
         if (trace) $display("%0d b    id %0d line 0x%0h", cycle - 1, bid_o, write_rsps[b_index].line);
         writes_open.delete(write_rsps[b_index].line);
+        last_b_cycle[write_rsps[b_index].line] = cycle - 1;
         write_rsps.delete(b_index);
         b_index = -1;
         bvalid_o <= 1'b0;

@@ -1,7 +1,17 @@
 // Transaction checks at the home's ports
 module sph_tb_monitor
+  import sph_cfg_pkg::*;
   import sph_pkg::*;
   import sph_tb_pkg::*;
+  import sph_tb_agent_pkg::sph_home_config;
+  import sph_tb_agent_pkg::sph_home_tick;
+  import sph_tb_agent_pkg::sph_home_request;
+  import sph_tb_agent_pkg::sph_home_evict;
+  import sph_tb_agent_pkg::sph_home_drop_ack;
+  import sph_tb_agent_pkg::sph_home_snoop;
+  import sph_tb_agent_pkg::sph_home_answer;
+  import sph_tb_agent_pkg::sph_home_completion;
+  import sph_tb_agent_pkg::sph_home_done_ack;
 #(
     parameter int unsigned NUM_PORTS = 8
 ) (
@@ -171,6 +181,18 @@ module sph_tb_monitor
     return count;
   endfunction
 
+  // Requests on a line that hold a tracker or wait for one in the slice
+  function automatic int open_on_line(longint line);
+    int count = 0;
+    foreach (requests[key]) begin
+      if (requests[key].line == line &&
+          !(requests[key].retries > 0 && requests[key].last_arrival == requests[key].first_arrival)) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
   // Open transactions, printed and counted
   function automatic int report_open();
     int count = 0;
@@ -201,7 +223,7 @@ module sph_tb_monitor
     return count;
   endfunction
 
-  function automatic void completion(int agent, int txn, int hid, longint line, int op);
+  function automatic void completion(int agent, int txn, int hid, longint line, int op, state_e state);
     int key;
     completion_t record;
     key = request_key(agent, txn);
@@ -218,6 +240,12 @@ module sph_tb_monitor
     end
     requests[key].completed = 1'b1;
     requests[key].completion = cycle;
+    case (op)
+      int'(DOUT_FILL): sph_home_completion(agent, txn, 0, int'(state), line);
+      int'(DOUT_ATOMIC_OLD): sph_home_completion(agent, txn, 3, int'(state), line);
+      int'(DOUT_FORWARD): sph_home_completion(agent, txn, 2, int'(state), line);
+      default: sph_home_completion(agent, txn, 1, int'(ST_M), line);
+    endcase
     if (requests[key].retries == 0) begin
       service_sum += cycle - requests[key].first_arrival;
       service_count++;
@@ -286,9 +314,10 @@ module sph_tb_monitor
   endfunction
 
   // Snoop-ack, forward-done or snoop-data: exactly one per snoop
-  function automatic void answer(int agent, int hid, state_e state);
+  function automatic void answer(int agent, int hid, int kind, state_e state);
     int key;
     key = hid_key(agent, hid);
+    sph_home_answer(agent, hid, kind, int'(state));
     if (!snoops_open.exists(key) || snoops_open[key] == 0) begin
       $error("monitor: snoop answer from agent %0d hid %0d without a snoop", agent, hid);
     end else begin
@@ -317,6 +346,8 @@ module sph_tb_monitor
     max_served_ahead = 0;
     max_retries = 0;
     for (int o = 0; o < 8; o++) snoop_op_count[o] = 0;
+    sph_home_config(NUM_TRACKERS, SLOT_HID_BASE, DONE_ACK_HID_BASE, NUM_HOME_IDS, int'(SF_POINTER_MODE),
+                    MAX_POINTERS);
     start_occupancy();
     reset_state();
     clear_watch(-1);
@@ -330,6 +361,7 @@ module sph_tb_monitor
       longint line;
 
       cycle++;
+      sph_home_tick(cycle);
       if (trace) print_events();
 
       // Requests and drops on the request link
@@ -340,8 +372,10 @@ module sph_tb_monitor
             $error("monitor: agent %0d drop of line 0x%0h while its eviction is open", req_flit_i.src, line);
           end
           evictions[eviction_key(int'(req_flit_i.src), line)] = cycle;
+          sph_home_evict(int'(req_flit_i.src), line);
         end else begin
           key = request_key(int'(req_flit_i.src), int'(req_flit_i.txn));
+          sph_home_request(int'(req_flit_i.src), int'(req_flit_i.txn), int'(req_flit_i.op), line);
           if (req_flit_i.resend) begin
             if (!requests.exists(key) || requests[key].retries == 0) begin
               $error("monitor: agent %0d txn %0d resent without a retry", req_flit_i.src, req_flit_i.txn);
@@ -366,7 +400,7 @@ module sph_tb_monitor
 
       // Snoop-data answers, counted at beat 0
       if (dat_in_valid_i && !junk_i && dat_in_flit_i.beat == 1'b0 && dat_in_flit_i.op == DIN_SNOOP_DATA) begin
-        answer(int'(dat_in_flit_i.src), int'(dat_in_flit_i.hid), dat_in_flit_i.state);
+        answer(int'(dat_in_flit_i.src), int'(dat_in_flit_i.hid), 3, dat_in_flit_i.state);
       end
 
       // Flushes on the data link, counted at beat 0
@@ -377,6 +411,7 @@ module sph_tb_monitor
         end
         evictions[eviction_key(int'(dat_in_flit_i.src), line)] = cycle;
         flush_version[line] = longint'(dat_in_flit_i.data[63:0]);
+        sph_home_evict(int'(dat_in_flit_i.src), line);
       end
 
       // Snoops
@@ -388,6 +423,7 @@ module sph_tb_monitor
         snoops_open[key]++;
         snoops_seen++;
         snoop_op_count[snp_flit_i.op]++;
+        sph_home_snoop(int'(snp_flit_i.dst), int'(snp_flit_i.hid), int'(snp_flit_i.op), line);
         if (latency_on && latency_request.exists(line)) begin
           if (!latency_first.exists(line)) latency_first[line] = cycle - latency_request[line];
           if (!latency_snoop.exists(line)) latency_snoop[line] = cycle - latency_request[line];
@@ -416,13 +452,14 @@ module sph_tb_monitor
             $error("monitor: done-ack from agent %0d hid %0d without a completion", rsp_in_flit_i.src,
                    rsp_in_flit_i.hid);
           end else begin
+            sph_home_done_ack(int'(rsp_in_flit_i.src), request_of_hid[key] % 256);
             requests.delete(request_of_hid[key]);
             request_of_hid.delete(key);
             done_acks++;
             if (in_home > 0) in_home--;
           end
         end else begin
-          answer(int'(rsp_in_flit_i.src), int'(rsp_in_flit_i.hid), rsp_in_flit_i.state);
+          answer(int'(rsp_in_flit_i.src), int'(rsp_in_flit_i.hid), int'(rsp_in_flit_i.op), rsp_in_flit_i.state);
         end
       end
 
@@ -438,6 +475,7 @@ module sph_tb_monitor
               $error("monitor: drop-ack to agent %0d line 0x%0h without an eviction", rsp_out_flit_i.dst, line);
             end else begin
               evictions.delete(eviction_key(int'(rsp_out_flit_i.dst), line));
+              sph_home_drop_ack(int'(rsp_out_flit_i.dst), line);
             end
           end
           ROUT_RETRY: begin
@@ -467,7 +505,7 @@ module sph_tb_monitor
           end
           ROUT_UPGRADED: begin
             completion(int'(rsp_out_flit_i.dst), int'(rsp_out_flit_i.txn), int'(rsp_out_flit_i.hid), line,
-                       int'(rsp_out_flit_i.op) + 16);
+                       int'(rsp_out_flit_i.op) + 16, ST_M);
           end
           default: ;
         endcase
@@ -477,7 +515,7 @@ module sph_tb_monitor
       if (dat_out_valid_i && dat_out_flit_i.beat == 1'b0) begin
         if (longint'(dat_out_flit_i.line) == JUNK_LINE) $error("monitor: data for the line offered during reset");
         completion(int'(dat_out_flit_i.dst), int'(dat_out_flit_i.txn), int'(dat_out_flit_i.hid),
-                   longint'(dat_out_flit_i.line), int'(dat_out_flit_i.op));
+                   longint'(dat_out_flit_i.line), int'(dat_out_flit_i.op), dat_out_flit_i.state);
       end
 
       // Forwards from owners
@@ -485,7 +523,7 @@ module sph_tb_monitor
         if (agent_fwd_valid_i[a] && agent_fwd_ready_i[a] && agent_fwd_flit_i[a].beat == 1'b0) begin
           completion(int'(agent_fwd_flit_i[a].dst), int'(agent_fwd_flit_i[a].txn),
                      int'(agent_fwd_flit_i[a].hid), longint'(agent_fwd_flit_i[a].line),
-                     int'(agent_fwd_flit_i[a].op));
+                     int'(agent_fwd_flit_i[a].op), agent_fwd_flit_i[a].state);
         end
       end
 

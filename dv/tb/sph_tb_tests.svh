@@ -60,6 +60,7 @@ task automatic wait_quiet(int timeout = 40000);
     end
     if (waited > timeout) $fatal(1, "%s: traffic still moving after %0d cycles", test_name, timeout);
   end
+  u_home_check.check_snoop_filter(test_name);
 endtask
 
 task automatic traffic_off();
@@ -70,8 +71,19 @@ task automatic traffic_off();
   for (int a = 0; a < NUM_PORTS; a++) wait_agent(a);
 endtask
 
+// Every line carries the select bits of this slice
 function automatic longint line_of(int region, int index);
-  return longint'(region) * 64'h10_0000 + longint'(index) * longint'(STRIDE);
+  return longint'(region) * 64'h10_0000 + longint'(index) * longint'(STRIDE) + longint'(slice_id);
+endfunction
+
+localparam int SET_WAYS = sph_cfg_pkg::SF_WAYS;
+localparam int DONE_ACKS = sph_cfg_pkg::NUM_DONE_ACKS;
+localparam int SET_SHIFT = sph_cfg_pkg::SLICE_BITS;
+localparam int TAG_SHIFT = SF_INDEX_W + sph_cfg_pkg::SLICE_BITS;
+
+// Lines with one tag each in a chosen snoop-filter set
+function automatic longint set_line(int set, int tag);
+  return (longint'(tag) << TAG_SHIFT) + (longint'(set) << SET_SHIFT) + longint'(slice_id);
 endfunction
 
 task automatic check(bit condition, string what);
@@ -139,6 +151,19 @@ always @(posedge clk) begin
     $fatal(1, "%s: I/O port accepted a transfer in the first cycle after reset", test_name);
   end
 end
+
+// Snoops, answers and completions of one line
+task automatic clear_watch(longint line);
+  u_monitor.clear_watch(line);
+  clear_line_answers(line);
+endtask
+
+// Holder answers in when the agent's completion for the watched line left
+function automatic int holders_at(int agent_id);
+  longint line = u_monitor.watch_line;
+  if (!holders_at_completion.exists(line) || !holders_at_completion[line].exists(agent_id)) return -1;
+  return holders_at_completion[line][agent_id];
+endfunction
 
 // Knob presets
 function automatic agent_knobs_t random_knobs(int region, int pool);
@@ -334,22 +359,19 @@ endtask
 task automatic test_credit_exhaustion_snoop();
   fabric_knobs_t fabric_knobs = random_fabric(12);
   longint line = line_of(5, 3);
-  int hid;
   fabric_knobs.snp_credit_limit = 1;
   u_fabric.configure(fabric_knobs);
   u_mem.configure(random_memory());
 
   // Broadcast over one credit
   share_all(line, NUM_PORTS);
-  u_monitor.clear_watch(line);
+  clear_watch(line);
   agent_op(NUM_PORTS - 1, CMD_STORE, line);
   wait_quiet();
   expect_state(NUM_PORTS - 1, line, ST_M);
   check(u_monitor.watch_completions.size() == 1, "one completion for the write");
-  hid = u_monitor.watch_completions[0].hid;
-  $display("%s: write over %0d sharers sent %0d snoops", test_name, NUM_PORTS,
-           u_monitor.watch_targets[hid].size());
-  check(u_monitor.watch_targets[hid].size() >= NUM_PORTS - 1, "every other sharer snooped");
+  $display("%s: write over %0d sharers sent %0d snoops", test_name, NUM_PORTS, snoops_total());
+  check(snoops_total() >= NUM_PORTS - 1, "every other sharer snooped");
 
   // Random traffic with one snoop credit
   for (int a = 0; a < NUM_PORTS; a++) begin
@@ -479,11 +501,21 @@ task automatic test_throughput_uniform();
   end
   repeat (warmup) @(posedge clk);
   u_monitor.start_occupancy();
+  start_occupancy_probe();
   repeat (window) @(posedge clk);
+  occupancy_on = 1'b0;
   rate = real'(u_monitor.done_acks) / real'(window);
   occupancy = real'(u_monitor.occupancy_sum) / real'(u_monitor.occupancy_samples);
-  $display("%s: %0.3f requests per cycle (target 0.5), %0.1f of %0d trackers in use on average",
-           test_name, rate, occupancy, sph_cfg_pkg::NUM_TRACKERS);
+  $display("%s: %0.3f requests per cycle (target 0.5), %0.1f requests in the slice on average",
+           test_name, rate, occupancy);
+  $display("%s: trackers in use %0.1f mean, %0d peak of %0d", test_name,
+           real'(trackers_sum) / real'(occupancy_samples), trackers_peak, sph_cfg_pkg::NUM_TRACKERS);
+  $display("%s: done-ack entries named and not yet acknowledged %0.1f mean, %0d peak of %0d", test_name,
+           real'(done_ack_sum) / real'(occupancy_samples), done_ack_peak, DONE_ACKS);
+  $display("%s: write-back entries in use %0.1f mean, %0d peak of %0d", test_name,
+           real'(wb_sum) / real'(occupancy_samples), wb_peak, WB_ENTRIES);
+  $display("%s: %0d fills and forwards named a done-ack entry, %0d their tracker", test_name,
+           completions_to_done_ack, completions_to_tracker);
   $display("%s: %0.1f cycles from request to completion without retry, %0d retries in %0d cycles",
            test_name, real'(u_monitor.service_sum) / real'(u_monitor.service_count),
            u_monitor.window_retries, window);
@@ -655,7 +687,7 @@ task automatic test_race_upgrade_loses();
   agent_op(b, CMD_LOAD, line);
   u_fabric.hold(CH_REQ, b);
   u_fabric.hold(CH_SNP, b);
-  u_monitor.clear_watch(line);
+  clear_watch(line);
   command(a, CMD_START_STORE, line);
   command(b, CMD_START_STORE, line);
   wait_pending(CH_SNP, b, line, -1, "kill to the losing sharer");
@@ -713,7 +745,7 @@ task automatic test_race_snoop_with_pending_request();
   agent_op(a, CMD_STORE, fwd_line);
   agent_op(b, CMD_LOAD, fwd_line);
   u_fabric.hold(CH_SNP, a);
-  u_monitor.clear_watch(fwd_line);
+  clear_watch(fwd_line);
   command(c, CMD_START_LOAD, fwd_line);
   wait_pending(CH_SNP, a, fwd_line, int'(SNP_FWD_SHARED), "forward to the O owner");
   command(a, CMD_START_STORE, fwd_line);
@@ -850,46 +882,37 @@ task automatic test_upgrade_from_owner();
   int c = 2;
   longint line = line_of(18, 1);
   longint count_line = line_of(18, 2);
-  int hid;
 
   // O owner with two sharers upgrades: only the sharers are killed, no data comes back
   agent_op(a, CMD_STORE, line);
   agent_op(b, CMD_LOAD, line);
   agent_op(c, CMD_LOAD, line);
   expect_state(a, line, ST_O);
-  u_monitor.clear_watch(line);
+  clear_watch(line);
   agent_op(a, CMD_STORE, line);
   expect_state(a, line, ST_M);
   expect_state(b, line, ST_I);
   expect_state(c, line, ST_I);
   check(u_monitor.watch_completions.size() == 1, "one completion for the upgrade");
   check(u_monitor.watch_completions[0].op == 16 + int'(ROUT_UPGRADED), "owner upgrade completed with data");
-  hid = u_monitor.watch_completions[0].hid;
-  for (int i = 0; i < u_monitor.watch_targets[hid].size(); i++) begin
-    check(u_monitor.watch_targets[hid][i] != a, "the upgrading owner was snooped");
-  end
-  check(u_monitor.watch_targets[hid].size() == 2, "both sharers snooped");
+  check(snoops_to(a) == 0, "the upgrading owner was snooped");
+  check(snoops_total() == 2, "both sharers snooped");
 
   // The same in count mode. The completion may leave before the kill-all
   // broadcast is complete, so the targets are counted once all is idle.
   if (NUM_PORTS > 8) begin
     agent_op(a, CMD_STORE, count_line);
     for (int s = 1; s <= 6; s++) agent_op(s, CMD_LOAD, count_line);
-    u_monitor.clear_watch(count_line);
+    clear_watch(count_line);
     agent_op(a, CMD_STORE, count_line);
     wait_quiet();
     expect_state(a, count_line, ST_M);
     check(u_monitor.watch_completions.size() == 1, "one completion for the count-mode upgrade");
     check(u_monitor.watch_completions[0].op == 16 + int'(ROUT_UPGRADED),
           "count-mode owner upgrade completed with data");
-    hid = u_monitor.watch_completions[0].hid;
-    check(u_monitor.watch_completions[0].holder_answers == 6,
-          $sformatf("upgrade completed after %0d holder answers, count was 6",
-                    u_monitor.watch_completions[0].holder_answers));
-    for (int i = 0; i < u_monitor.watch_targets[hid].size(); i++) begin
-      check(u_monitor.watch_targets[hid][i] != a, "the upgrading owner was snooped in count mode");
-    end
-    check(u_monitor.watch_targets[hid].size() == NUM_PORTS - 1, "kill-all to every other agent");
+    check(holders_at(a) == 6, $sformatf("upgrade completed after %0d holder answers, count was 6", holders_at(a)));
+    check(snoops_to(a) == 0, "the upgrading owner was snooped in count mode");
+    check(snoops_total() == NUM_PORTS - 1, "kill-all to every other agent");
     for (int s = 1; s <= 6; s++) expect_state(s, count_line, ST_I);
   end
 endtask
@@ -899,42 +922,38 @@ task automatic test_count_mode_overflow();
   int reader = 9 % NUM_PORTS;
   int second_writer = 12 % NUM_PORTS;
   longint line = line_of(19, 1);
-  int hid;
   int count;
 
   if (NUM_PORTS <= 8) $fatal(1, "%s needs the large build", test_name);
 
   // Every agent reads the line, then one writes it
   share_all(line, NUM_PORTS);
-  u_monitor.clear_watch(line);
+  clear_watch(line);
   agent_op(writer, CMD_STORE, line);
   wait_quiet();
   expect_state(writer, line, ST_M);
   check(u_monitor.watch_completions.size() == 1, "one completion for the write");
-  hid = u_monitor.watch_completions[0].hid;
-  count = u_monitor.watch_completions[0].holder_answers;
+  count = holders_at(writer);
   $display("%s: write completed after %0d holder answers of %0d snoops (kill-all %0d)", test_name,
-           count, u_monitor.watch_targets[hid].size(), u_monitor.watch_snoops[SNP_KILL_ALL]);
+           count, snoops_total(), u_monitor.watch_snoops[SNP_KILL_ALL]);
   check(count == NUM_PORTS, $sformatf("write completed after %0d holder answers, expected %0d",
                                       count, NUM_PORTS));
-  check(u_monitor.watch_snoops[SNP_KILL_ALL] == u_monitor.watch_targets[hid].size(),
+  check(u_monitor.watch_snoops[SNP_KILL_ALL] == snoops_total(),
         "count-mode write used kill-all");
   for (int a = 0; a < NUM_PORTS; a++) begin
     if (a != writer) expect_state(a, line, ST_I);
   end
 
   // The entry left count mode: a read forwards from the owner alone, then a write snoops two
-  u_monitor.clear_watch(line);
+  clear_watch(line);
   agent_op(reader, CMD_LOAD, line);
   check(u_monitor.watch_completions.size() == 1, "one completion for the read");
-  hid = u_monitor.watch_completions[0].hid;
-  check(u_monitor.watch_targets[hid].size() == 1 && u_monitor.watch_targets[hid][0] == writer,
+  check(snoops_total() == 1 && snoops_to(writer) == 1,
         "read after the write snooped the owner alone");
-  u_monitor.clear_watch(line);
+  clear_watch(line);
   agent_op(second_writer, CMD_STORE, line);
-  hid = u_monitor.watch_completions[0].hid;
   check(u_monitor.watch_snoops[SNP_KILL_ALL] == 0, "second write used kill-all");
-  check(u_monitor.watch_targets[hid].size() == 2, "second write snooped owner and sharer only");
+  check(snoops_total() == 2, "second write snooped owner and sharer only");
 endtask
 
 // Watched-line helpers
@@ -983,7 +1002,7 @@ endtask
 task automatic expect_clean_write(int writer, longint line, int skip);
   int holders = sph_model_holders(line);
   int index;
-  u_monitor.clear_watch(line);
+  clear_watch(line);
   agent_op(writer, CMD_STORE, line);
   wait_quiet();
   expect_state(writer, line, ST_M);
@@ -991,9 +1010,9 @@ task automatic expect_clean_write(int writer, longint line, int skip);
                                                completions_to(writer)));
   index = completion_of(writer);
   if (index >= 0) begin
-    check(u_monitor.watch_completions[index].holder_answers == holders,
+    check(holders_at(writer) == holders,
           $sformatf("write of line 0x%0h completed after %0d holder answers, %0d holders", line,
-                    u_monitor.watch_completions[index].holder_answers, holders));
+                    holders_at(writer), holders));
   end
   if (skip >= 0) check(snoops_to(skip) == 0, $sformatf("unlisted agent %0d was snooped", skip));
 endtask
@@ -1012,7 +1031,7 @@ task automatic test_race_flush_overtakes_forward_done();
     else agent_op(a, CMD_STORE, line);
     wait_quiet();
     u_fabric.hold(CH_RSP_IN, a);
-    u_monitor.clear_watch(line);
+    clear_watch(line);
     command(b, owned ? CMD_START_STORE : CMD_START_LOAD, line);
     wait_pending(CH_RSP_IN, a, -1, int'(RIN_FWD_DONE), "forward-done in the fabric");
     command(b, CMD_WAIT_IDLE);
@@ -1066,7 +1085,7 @@ task automatic test_race_forward_then_evict();
     else agent_op(a, CMD_LOAD, line);
     wait_quiet();
     u_fabric.hold(CH_RSP_IN, a);
-    u_monitor.clear_watch(line);
+    clear_watch(line);
     agent_op(b, owned ? CMD_STORE : CMD_LOAD, line);
     command(b, CMD_WAIT_IDLE);
     wait_agent(b);
@@ -1083,7 +1102,7 @@ task automatic test_race_forward_then_evict();
       // Nobody is listed, so the next reader gets an E fill of the flushed data
       expect_state(a, line, ST_I);
       expect_flushed(line);
-      u_monitor.clear_watch(line);
+      clear_watch(line);
       agent_op(c, CMD_LOAD, line);
       wait_quiet();
       check(snoops_total() == 0, $sformatf("read after the race sent %0d snoops", snoops_total()));
@@ -1118,7 +1137,7 @@ task automatic test_race_unsnooped_sharer_drop();
       wait_quiet();
       u_fabric.hold(CH_RSP_IN, a);
       if (dropper == 1) u_fabric.hold(CH_RSP_IN, b);
-      u_monitor.clear_watch(line);
+      clear_watch(line);
       command(b, CMD_START_LOAD, line);
       wait_pending(CH_RSP_IN, a, -1, int'(RIN_FWD_DONE), "forward-done in the fabric");
       if (dropper == 1) begin
@@ -1147,15 +1166,599 @@ task automatic test_race_unsnooped_sharer_drop();
   end
 endtask
 
+// Victim and hand-off helpers
+task automatic hold_all(channel_e channel, bit enable);
+  for (int a = 0; a < NUM_PORTS; a++) begin
+    if (enable) u_fabric.hold(channel, a);
+    else u_fabric.release_hold(channel, a);
+  end
+endtask
+
+task automatic get_version(int agent_id, longint line, output longint version);
+  agent_op(agent_id, CMD_VERSION, line);
+  version = agent_version[agent_id];
+endtask
+
+task automatic expect_memory(longint line, longint version);
+  logic [AXI_DATA_W*BEATS_PER_LINE-1:0] data = u_mem.read_line(line);
+  check(longint'(data[63:0]) == version,
+        $sformatf("line 0x%0h holds version %0d in memory, expected %0d", line, data[63:0], version));
+endtask
+
+// Each way of the set gets a dirty line, way k owned by agent first_owner + k
+task automatic fill_set_dirty(int set, int first_owner);
+  for (int k = 0; k < SET_WAYS; k++) agent_op((first_owner + k) % NUM_PORTS, CMD_STORE, set_line(set, k + 1));
+endtask
+
+task automatic wait_slot_snoop(output int dst, output longint line, output int op, input string what,
+                               input int timeout = 4000);
+  int waited = 0;
+  while (!u_fabric.slot_snoop(dst, line, op)) begin
+    @(posedge clk);
+    waited++;
+    if (waited > timeout) $fatal(1, "%s: no %s after %0d cycles", test_name, what, timeout);
+  end
+endtask
+
+task automatic wait_fabric_count(channel_e channel, int op, int count, string what, int timeout = 4000);
+  int waited = 0;
+  while (u_fabric.pending(channel, -1, -1, op) < count) begin
+    @(posedge clk);
+    waited++;
+    if (waited > timeout) begin
+      $fatal(1, "%s: %0d of %0d %s after %0d cycles", test_name, u_fabric.pending(channel, -1, -1, op), count,
+             what, timeout);
+    end
+  end
+endtask
+
+function automatic int slot_snoops_of(longint line, int op = -1);
+  int count = 0;
+  if (!snoop_log.exists(line)) return 0;
+  foreach (snoop_log[line][i]) begin
+    if (hid_is_slot(hid_t'(snoop_log[line][i].hid)) && (op < 0 || int'(snoop_log[line][i].op) == op)) count++;
+  end
+  return count;
+endfunction
+
+// Lines of the set held by any cache; the filter can track no more than its ways
+function automatic int cached_in_set(int set, int tags);
+  int count = 0;
+  for (int tag = 1; tag <= tags; tag++) begin
+    if (sph_model_holders(set_line(set, tag)) > 0) count++;
+  end
+  return count;
+endfunction
+
+function automatic int slot_snoops_in_set(int set, int tags);
+  int count = 0;
+  for (int tag = 1; tag <= tags; tag++) count += slot_snoops_of(set_line(set, tag));
+  return count;
+endfunction
+
+// Every cache gives its lines back, after which memory must hold the last version of every line
+task automatic drain_caches();
+  traffic_off();
+  wait_all_idle();
+  for (int a = 0; a < NUM_PORTS; a++) command(a, CMD_EVICT_ALL);
+  wait_quiet();
+  check(sph_model_check_idle() == 0, "memory is stale after every cache gave its lines back");
+endtask
+
+// Back-invalidation
+task automatic test_victim_under_load();
+  int lines = 2 * (SET_WAYS + 8);
+  int cycles = plusarg_int("CYCLES", NUM_PORTS > 8 ? 6000 : 10000);
+  int set = 'h2c5;
+  longint stride = longint'(1) << (TAG_SHIFT - 1);
+
+  // Two sets with ways + 8 lines each, since the stride flips the top index bit
+  u_fabric.configure(random_fabric(plusarg_int("DELAY", 16)));
+  u_mem.configure(random_memory());
+  for (int a = 0; a < NUM_PORTS; a++) begin
+    knobs[a] = random_knobs(0, lines);
+    knobs[a].line_base = set_line(set, 1);
+    knobs[a].line_stride = stride;
+    knobs[a].pct_load = 50;
+    knobs[a].pct_store = 35;
+    knobs[a].pct_evict = 5;
+    knobs[a].think_max = 4;
+    knobs[a].capacity = NUM_PORTS > 8 ? 4 : 6;
+    command(a, CMD_CONFIGURE);
+  end
+  repeat (cycles) @(posedge clk);
+  traffic_off();
+  wait_all_idle();
+  $display("%s: %0d snoops from back-invalidation slots, %0d of them answered with dirty data", test_name,
+           slot_snoops, slot_dirty_answers);
+  check(slot_snoops > 0, "no victim was taken");
+  check(slot_dirty_answers > 0, "no victim had a dirty owner");
+
+  for (int k = 0; k < lines; k++) command(k % NUM_PORTS, CMD_LOAD, set_line(set, 1) + longint'(k) * stride);
+  for (int a = 0; a < NUM_PORTS; a++) wait_agent(a);
+  drain_caches();
+endtask
+
+task automatic test_victim_dirty_waiting_request();
+  for (int round = 0; round < 2; round++) begin
+    int set = 'h3d6 + round;
+    int requester = SET_WAYS % NUM_PORTS;
+    int owner;
+    int waiter;
+    int op;
+    longint victim;
+    longint version;
+
+    u_fabric.configure(random_fabric(4));
+    u_mem.configure(random_memory());
+    fill_set_dirty(set, 0);
+    wait_quiet();
+    clear_snoop_log();
+
+    // Recalls stay in the fabric, so the slot stays busy while a request for its line arrives
+    hold_all(CH_SNP, 1'b1);
+    command(requester, CMD_START_LOAD, set_line(set, SET_WAYS + 1));
+    wait_slot_snoop(owner, victim, op, "snoop of a victim");
+    check(op == int'(SNP_RECALL), $sformatf("dirty victim got %0d, not a recall", op));
+    get_version(owner, victim, version);
+    check(version >= 0, $sformatf("agent %0d holds no copy of victim 0x%0h", owner, victim));
+    waiter = (owner + 1) % NUM_PORTS;
+    command(waiter, round == 0 ? CMD_START_LOAD : CMD_START_STORE, victim);
+    repeat (100) @(posedge clk);
+    expect_state(waiter, victim, ST_I);
+    hold_all(CH_SNP, 1'b0);
+    wait_quiet();
+
+    $display("%s: victim 0x%0h of agent %0d written back at version %0d, agent %0d waited for it", test_name,
+             victim, owner, version, waiter);
+    expect_state(owner, victim, ST_I);
+    expect_state(waiter, victim, round == 0 ? ST_E : ST_M);
+    expect_memory(victim, version);
+    check(slot_snoops_of(victim) == 1, $sformatf("victim snooped %0d times", slot_snoops_of(victim)));
+    check(cached_in_set(set, SET_WAYS + 1) == SET_WAYS,
+          $sformatf("%0d lines of the set cached, %0d ways", cached_in_set(set, SET_WAYS + 1), SET_WAYS));
+  end
+  drain_caches();
+endtask
+
+task automatic test_victim_races_upgrade();
+  int a = 0;
+  int b = 1;
+  int requester = 2;
+
+  // Round 0: the upgrade crosses the kill; round 1: the store follows the kill as a fetch-owned
+  for (int round = 0; round < 2; round++) begin
+    int set = 'h4e7 + round;
+    longint line = set_line(set, 1);
+
+    // The only way without an owner is the victim
+    agent_op(a, CMD_LOAD, line);
+    agent_op(b, CMD_LOAD, line);
+    expect_state(a, line, ST_S);
+    expect_state(b, line, ST_S);
+    for (int k = 2; k <= SET_WAYS; k++) agent_op(2 + (k - 2) % (NUM_PORTS - 2), CMD_STORE, set_line(set, k));
+    wait_quiet();
+    clear_snoop_log();
+
+    if (round == 0) u_fabric.hold(CH_SNP, a);
+    u_fabric.hold(CH_SNP, b);
+    clear_watch(line);
+    command(requester, CMD_START_LOAD, set_line(set, SET_WAYS + 1));
+    wait_pending(CH_SNP, b, line, -1, "kill of the victim's sharer");
+    if (round == 0) begin
+      wait_pending(CH_SNP, a, line, -1, "kill of the upgrading sharer");
+    end else begin
+      while (u_fabric.pending(CH_SNP, a, line) != 0) @(posedge clk);
+      repeat (10) @(posedge clk);
+      expect_state(a, line, ST_I);
+    end
+    command(a, CMD_START_STORE, line);
+    repeat (80) @(posedge clk);
+    check(completions_to(a) == 0, "the store went ahead of the back-invalidation");
+    u_fabric.release_hold(CH_SNP, a);
+    u_fabric.release_hold(CH_SNP, b);
+    wait_quiet();
+
+    expect_state(a, line, ST_M);
+    expect_state(b, line, ST_I);
+    check(completions_to(a) == 1, $sformatf("agent %0d got %0d completions", a, completions_to(a)));
+    if (completion_of(a) >= 0) begin
+      check(u_monitor.watch_completions[completion_of(a)].op == int'(DOUT_FILL),
+            "store after the back-invalidation was not served by a fill");
+    end
+    check(slot_snoops_of(line) == 2 && slot_snoops_of(line, int'(SNP_KILL)) == 2,
+          $sformatf("victim with two sharers got %0d slot snoops, %0d kills", slot_snoops_of(line),
+                    slot_snoops_of(line, int'(SNP_KILL))));
+    check(cached_in_set(set, SET_WAYS + 1) == SET_WAYS,
+          $sformatf("%0d lines of the set cached, %0d ways", cached_in_set(set, SET_WAYS + 1), SET_WAYS));
+  end
+  drain_caches();
+endtask
+
+task automatic test_victim_count_mode();
+  int set = 'h5f8;
+  longint line = set_line(set, 1);
+  int requester = 21;
+  int waiter = 22;
+
+  if (NUM_PORTS <= 8) $fatal(1, "%s needs the large build", test_name);
+
+  // Six sharers and no owner put the victim in count mode
+  for (int s = 0; s < 6; s++) agent_op(s, CMD_LOAD, line);
+  for (int k = 2; k <= SET_WAYS; k++) agent_op(6 + (k - 2), CMD_STORE, set_line(set, k));
+  wait_quiet();
+  clear_snoop_log();
+
+  u_fabric.hold(CH_SNP, 0);
+  command(requester, CMD_START_LOAD, set_line(set, SET_WAYS + 1));
+  wait_pending(CH_SNP, 0, line, int'(SNP_KILL_ALL), "kill-all of the count-mode victim");
+  command(waiter, CMD_START_LOAD, line);
+  repeat (80) @(posedge clk);
+  expect_state(waiter, line, ST_I);
+  u_fabric.release_hold(CH_SNP, 0);
+  wait_quiet();
+
+  $display("%s: victim 0x%0h got %0d kill-all snoops", test_name, line, slot_snoops_of(line, int'(SNP_KILL_ALL)));
+  check(slot_snoops_of(line, int'(SNP_KILL_ALL)) == NUM_PORTS && slot_snoops_of(line) == NUM_PORTS,
+        $sformatf("count-mode victim without owner got %0d slot snoops, %0d kill-all, expected %0d kill-all",
+                  slot_snoops_of(line), slot_snoops_of(line, int'(SNP_KILL_ALL)), NUM_PORTS));
+  for (int s = 0; s < 6; s++) expect_state(s, line, ST_I);
+  expect_state(waiter, line, ST_E);
+  check(cached_in_set(set, SET_WAYS + 1) == SET_WAYS,
+        $sformatf("%0d lines of the set cached, %0d ways", cached_in_set(set, SET_WAYS + 1), SET_WAYS));
+  drain_caches();
+endtask
+
+task automatic test_victim_writeback_crosses_recall();
+  // Round 0: the flush reaches the slot before the recall reaches the owner.
+  // Round 1: the recall reaches the owner while its flush is still in the fabric.
+  for (int round = 0; round < 2; round++) begin
+    int set = 'h6c8 + round;
+    int requester = SET_WAYS % NUM_PORTS;
+    int owner;
+    int op;
+    longint victim;
+    longint version;
+
+    u_fabric.configure(random_fabric(4));
+    fill_set_dirty(set, 0);
+    wait_quiet();
+    clear_snoop_log();
+
+    hold_all(CH_SNP, 1'b1);
+    command(requester, CMD_START_LOAD, set_line(set, SET_WAYS + 1));
+    wait_slot_snoop(owner, victim, op, "recall of a victim");
+    get_version(owner, victim, version);
+    if (round == 0) begin
+      agent_op(owner, CMD_EVICT, victim);
+      hold_all(CH_SNP, 1'b0);
+    end else begin
+      u_fabric.hold(CH_DAT_IN, owner);
+      command(owner, CMD_START_EVICT, victim);
+      wait_pending(CH_DAT_IN, owner, victim, int'(DIN_FLUSH), "flush of the victim");
+      hold_all(CH_SNP, 1'b0);
+      repeat (60) @(posedge clk);
+      check(u_monitor.open_snoops(owner) == 1, "owner answered the recall before its drop-ack");
+      u_fabric.release_hold(CH_DAT_IN, owner);
+    end
+    wait_quiet();
+
+    $display("%s: agent %0d flushed victim 0x%0h at version %0d across the recall", test_name, owner, victim,
+             version);
+    expect_state(owner, victim, ST_I);
+    expect_memory(victim, version);
+    check(sph_model_check_idle() == 0, "a clean line is stale in memory");
+    agent_op((owner + 2) % NUM_PORTS, CMD_LOAD, victim);
+    check(cached_in_set(set, SET_WAYS + 1) == SET_WAYS,
+          $sformatf("%0d lines of the set cached, %0d ways", cached_in_set(set, SET_WAYS + 1), SET_WAYS));
+  end
+  drain_caches();
+endtask
+
+task automatic test_victim_all_slots_busy();
+  int set = 'h7a9;
+  int misses = NUM_BI_SLOTS + 1;
+  int served = 0;
+
+  u_fabric.configure(random_fabric(4));
+  fill_set_dirty(set, 0);
+  wait_quiet();
+  clear_snoop_log();
+
+  // Owners answer no recall until released, so the slots stay busy
+  u_fabric.hold_op(CH_SNP, int'(SNP_RECALL));
+  for (int i = 0; i < misses; i++) command((SET_WAYS + i) % NUM_PORTS, CMD_START_LOAD, set_line(set, SET_WAYS + 1 + i));
+  wait_fabric_count(CH_SNP, int'(SNP_RECALL), NUM_BI_SLOTS, "recalls from busy slots");
+  repeat (300) @(posedge clk);
+  for (int i = 0; i < misses; i++) begin
+    state_e state;
+    get_state((SET_WAYS + i) % NUM_PORTS, set_line(set, SET_WAYS + 1 + i), state);
+    if (state != ST_I) served++;
+  end
+  $display("%s: %0d recalls held, %0d of %0d misses served", test_name,
+           u_fabric.pending(CH_SNP, -1, -1, int'(SNP_RECALL)), served, misses);
+  check(u_fabric.pending(CH_SNP, -1, -1, int'(SNP_RECALL)) == NUM_BI_SLOTS,
+        $sformatf("%0d recalls out with %0d slots", u_fabric.pending(CH_SNP, -1, -1, int'(SNP_RECALL)),
+                  NUM_BI_SLOTS));
+  check(served < misses, "every miss was served while all slots were busy");
+  u_fabric.release_op(CH_SNP, int'(SNP_RECALL));
+  wait_quiet();
+
+  check(slot_snoops_in_set(set, SET_WAYS + misses) == misses,
+        $sformatf("%0d slot snoops for %0d victims", slot_snoops_in_set(set, SET_WAYS + misses), misses));
+  check(cached_in_set(set, SET_WAYS + misses) == SET_WAYS,
+        $sformatf("%0d lines of the set cached, %0d ways", cached_in_set(set, SET_WAYS + misses), SET_WAYS));
+  drain_caches();
+endtask
+
+task automatic test_victim_all_ways_busy();
+  int set = 'h0ba;
+  int fetcher_offset = NUM_PORTS > SET_WAYS ? SET_WAYS : 1;
+  int requester = NUM_PORTS - 1;
+
+  u_fabric.configure(random_fabric(4));
+  fill_set_dirty(set, 0);
+  wait_quiet();
+  clear_snoop_log();
+
+  // Every way is held by a tracker waiting for its owner's forward
+  hold_all(CH_SNP, 1'b1);
+  for (int k = 0; k < SET_WAYS; k++) command((k + fetcher_offset) % NUM_PORTS, CMD_START_STORE, set_line(set, k + 1));
+  wait_fabric_count(CH_SNP, int'(SNP_FWD_OWNED), SET_WAYS, "forwards of the set's lines");
+  command(requester, CMD_START_LOAD, set_line(set, SET_WAYS + 1));
+  repeat (200) @(posedge clk);
+  expect_state(requester, set_line(set, SET_WAYS + 1), ST_I);
+  check(slot_snoops_in_set(set, SET_WAYS) == 0, "a busy way was taken as a victim");
+  hold_all(CH_SNP, 1'b0);
+  wait_quiet();
+
+  expect_held(requester, set_line(set, SET_WAYS + 1));
+  check(slot_snoops_in_set(set, SET_WAYS + 1) == 1,
+        $sformatf("%0d slot snoops for one victim", slot_snoops_in_set(set, SET_WAYS + 1)));
+  check(cached_in_set(set, SET_WAYS + 1) == SET_WAYS,
+        $sformatf("%0d lines of the set cached, %0d ways", cached_in_set(set, SET_WAYS + 1), SET_WAYS));
+  drain_caches();
+endtask
+
+// Tracker hand-off
+task automatic test_hammer_fetch_owned();
+  fabric_knobs_t fabric_knobs = fabric_default_knobs();
+  int cycles = plusarg_int("CYCLES", 5000);
+  int forwards;
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    fabric_knobs.delay_min[c] = 4;
+    fabric_knobs.delay_max[c] = 4;
+  end
+  u_fabric.configure(fabric_knobs);
+  u_mem.configure(random_memory());
+  u_monitor.hammer_check = 1'b1;
+  for (int a = 0; a < NUM_PORTS; a++) begin
+    knobs[a] = random_knobs(44, 1);
+    knobs[a].max_outstanding = 1;
+    knobs[a].think_max = 2;
+    knobs[a].pct_load = 0;
+    knobs[a].pct_store = 100;
+    knobs[a].pct_evict = 0;
+    command(a, CMD_CONFIGURE);
+  end
+  repeat (cycles) @(posedge clk);
+  traffic_off();
+  wait_all_idle();
+  forwards = u_monitor.snoop_op_count[SNP_FWD_OWNED];
+  $display("%s: %0d requests, %0d forward-owned, at most %0d served ahead of one, at most %0d retries of one",
+           test_name, u_monitor.requests_seen, forwards, u_monitor.max_served_ahead, u_monitor.max_retries);
+  check(u_monitor.max_served_ahead <= NUM_PORTS - 1, "served out of arrival order");
+  check(u_monitor.max_retries <= 1, "a request was retried twice");
+  check(2 * forwards >= int'(u_monitor.requests_seen), "fewer forwards than every other request");
+  for (int a = 0; a < NUM_PORTS; a++) begin
+    check(agent_stores[a] > 0, $sformatf("agent %0d made no progress", a));
+  end
+endtask
+
+task automatic test_forward_done_ack_table_full();
+  int owner = NUM_PORTS - 1;
+  int reader = NUM_PORTS - 2;
+  int writer = NUM_PORTS - 3;
+  longint line = line_of(40, 1);
+  longint free_line = line_of(40, 2);
+  snoop_record_t forward;
+
+  agent_op(owner, CMD_STORE, line);
+  agent_op(owner, CMD_STORE, free_line);
+  wait_quiet();
+
+  // Completions whose done-acks stay in the fabric take every entry of the table
+  for (int f = 0; f < DONE_ACKS; f++) begin
+    u_fabric.hold(CH_RSP_IN, f);
+    command(f, CMD_START_LOAD, line_of(40, 16 + f));
+  end
+  wait_fabric_count(CH_RSP_IN, int'(RIN_DONE_ACK), DONE_ACKS, "held done-acks");
+  check(done_ack_named.num() == DONE_ACKS,
+        $sformatf("%0d done-ack entries named by %0d completions", done_ack_named.num(), DONE_ACKS));
+  clear_snoop_log();
+  agent_op(reader, CMD_LOAD, line);
+  command(reader, CMD_WAIT_IDLE);
+  wait_agent(reader);
+  check(snoop_log.exists(line) && snoop_log[line].size() == 1, "one forward for the read");
+  forward = snoop_log[line][0];
+  $display("%s: forward with the table full from home id %0d names %0d for the done-ack", test_name, forward.hid,
+           forward.ack_hid);
+  check(forward.op == SNP_FWD_SHARED && forward.ack_hid == forward.hid,
+        "forward issued with the done-ack table full does not name its tracker");
+  for (int f = 0; f < DONE_ACKS; f++) u_fabric.release_hold(CH_RSP_IN, f);
+  wait_quiet();
+  expect_state(owner, line, ST_O);
+  expect_state(reader, line, ST_S);
+  expect_clean_write(writer, line, -1);
+
+  // With entries free the forward names one of them
+  clear_snoop_log();
+  agent_op(reader, CMD_LOAD, free_line);
+  wait_quiet();
+  check(snoop_log.exists(free_line) && snoop_log[free_line].size() == 1, "one forward for the second read");
+  forward = snoop_log[free_line][0];
+  check(hid_is_done_ack(hid_t'(forward.ack_hid)),
+        $sformatf("forward with free entries names home id %0d for the done-ack", forward.ack_hid));
+  for (int f = 0; f < DONE_ACKS; f++) agent_op(f, CMD_LOAD, line);
+endtask
+
+task automatic test_writeback_crosses_forward_slow_bresp();
+  int a = 0;
+  int b = 1;
+  int c = 2;
+
+  // Round 0: forward-owned and a later fetch-shared; round 1: forward-shared and a later fetch-owned
+  for (int round = 0; round < 2; round++) begin
+    longint line = line_of(41, round + 1);
+    longint reader_cycle;
+
+    agent_op(a, CMD_STORE, line);
+    wait_quiet();
+    u_mem.slow_line(line, 400);
+    u_fabric.hold(CH_SNP, a);
+    command(b, round == 0 ? CMD_START_STORE : CMD_START_LOAD, line);
+    wait_pending(CH_SNP, a, line, round == 0 ? int'(SNP_FWD_OWNED) : int'(SNP_FWD_SHARED), "forward to the owner");
+    agent_op(a, CMD_EVICT, line);
+    u_fabric.release_hold(CH_SNP, a);
+    command(b, CMD_WAIT_IDLE);
+    wait_agent(b);
+
+    // The reader asks while the flush's write response is still due
+    reader_cycle = cycle;
+    command(c, round == 0 ? CMD_START_LOAD : CMD_START_STORE, line);
+    wait_quiet();
+    $display("%s: round %0d reader sent its request %0d cycles before the write response", test_name, round,
+             u_mem.last_b_cycle.exists(line) ? u_mem.last_b_cycle[line] - reader_cycle : -1);
+    u_mem.slow_line(line, 0);
+
+    expect_state(a, line, ST_I);
+    expect_memory(line, u_monitor.flush_version[line]);
+    if (round == 0) begin
+      expect_state(b, line, ST_O);
+      expect_state(c, line, ST_S);
+    end else begin
+      expect_state(b, line, ST_I);
+      expect_state(c, line, ST_M);
+    end
+  end
+endtask
+
+task automatic test_done_ack_ways_then_miss();
+  int set = 'h1cb;
+  int requester = SET_WAYS % NUM_PORTS;
+  int named;
+
+  // Every way is held by a line whose done-ack stays in the fabric
+  u_fabric.hold_op(CH_RSP_IN, int'(RIN_DONE_ACK));
+  for (int k = 0; k < SET_WAYS; k++) command(k % NUM_PORTS, CMD_START_LOAD, set_line(set, k + 1));
+  wait_fabric_count(CH_RSP_IN, int'(RIN_DONE_ACK), SET_WAYS, "held done-acks");
+  repeat (50) @(posedge clk);
+  named = done_ack_named.num();
+  check(named == (SET_WAYS < DONE_ACKS ? SET_WAYS : DONE_ACKS),
+        $sformatf("%0d of %0d fills named a done-ack entry", named, SET_WAYS));
+  clear_snoop_log();
+  command(requester, CMD_START_LOAD, set_line(set, SET_WAYS + 1));
+  repeat (200) @(posedge clk);
+  expect_state(requester, set_line(set, SET_WAYS + 1), ST_I);
+  check(slot_snoops_in_set(set, SET_WAYS) == 0, "a way held for a done-ack was taken as a victim");
+  u_fabric.release_op(CH_RSP_IN, int'(RIN_DONE_ACK));
+  wait_quiet();
+
+  $display("%s: %0d ways held by done-ack entries, miss served after the acks", test_name, named);
+  expect_held(requester, set_line(set, SET_WAYS + 1));
+  check(slot_snoops_in_set(set, SET_WAYS + 1) == 1,
+        $sformatf("%0d slot snoops for one victim", slot_snoops_in_set(set, SET_WAYS + 1)));
+  check(cached_in_set(set, SET_WAYS + 1) == SET_WAYS,
+        $sformatf("%0d lines of the set cached, %0d ways", cached_in_set(set, SET_WAYS + 1), SET_WAYS));
+  drain_caches();
+endtask
+
+task automatic test_fills_stalled_on_credits();
+  fabric_knobs_t fabric_knobs = fabric_default_knobs();
+  mem_knobs_t mem_knobs = mem_default_knobs();
+  int cycles = plusarg_int("CYCLES", 4000);
+  int elapsed = 0;
+  int stalls = 0;
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    fabric_knobs.delay_min[c] = 4;
+    fabric_knobs.delay_max[c] = 4;
+  end
+  fabric_knobs.snp_credit_limit = 31;
+  fabric_knobs.rsp_credit_limit = 31;
+  fabric_knobs.dat_credit_limit = 2;
+  u_fabric.configure(fabric_knobs);
+  mem_knobs.latency_min = 20;
+  mem_knobs.latency_max = 40;
+  u_mem.configure(mem_knobs);
+  for (int a = 0; a < NUM_PORTS; a++) begin
+    knobs[a] = random_knobs(45, 1 << 16);
+    knobs[a].max_outstanding = 3;
+    knobs[a].pct_load = 75;
+    knobs[a].pct_store = 25;
+    knobs[a].pct_evict = 0;
+    knobs[a].think_max = 0;
+    knobs[a].capacity = 16;
+    command(a, CMD_CONFIGURE);
+  end
+
+  // Data credits come back in bursts
+  while (elapsed < cycles) begin
+    int pause = urange(20, 120);
+    int run = urange(20, 200);
+    u_fabric.withhold_credits(CH_DAT_OUT, 1'b1);
+    repeat (pause) @(posedge clk);
+    u_fabric.withhold_credits(CH_DAT_OUT, 1'b0);
+    repeat (run) @(posedge clk);
+    elapsed += pause + run;
+    stalls++;
+  end
+  traffic_off();
+  wait_all_idle();
+  $display("%s: %0d credit stalls, %0d requests", test_name, stalls, u_monitor.requests_seen);
+endtask
+
+task automatic test_own_evict_overtakes_done_ack();
+  int a = 0;
+  int b = 1;
+  int c = 2;
+
+  // Kinds: E fill then drop, M fill then flush, forwarded M then flush; early and late evictions
+  for (int round = 0; round < 6; round++) begin
+    longint line = line_of(43, round + 1);
+    int kind = round % 3;
+    int gap = (round / 3) * 30;
+
+    if (kind == 2) agent_op(a, CMD_STORE, line);
+    wait_quiet();
+    u_fabric.hold(CH_RSP_IN, b);
+    agent_op(b, kind == 0 ? CMD_LOAD : CMD_STORE, line);
+    wait_pending(CH_RSP_IN, b, -1, int'(RIN_DONE_ACK), "done-ack in the fabric");
+    repeat (gap) @(posedge clk);
+    agent_op(b, CMD_EVICT, line);
+    check(u_fabric.pending(CH_RSP_IN, b, -1, int'(RIN_DONE_ACK)) == 1, "done-ack left before the eviction");
+    u_fabric.release_hold(CH_RSP_IN, b);
+    wait_quiet();
+
+    expect_state(b, line, ST_I);
+    if (kind != 0) expect_flushed(line);
+    expect_clean_write(c, line, b);
+    check(snoops_total() == 0, $sformatf("write after the eviction sent %0d snoops", snoops_total()));
+  end
+endtask
+
 // Test selection
 initial begin
   void'($value$plusargs("TEST=%s", test_name));
   void'($value$plusargs("SEED=%d", seed));
   void'($urandom(seed));
+  if (plusarg_int("SLICE", 0) < 0 || plusarg_int("SLICE", 0) >= int'(STRIDE)) begin
+    $fatal(1, "%s: slice %0d does not exist in this build", test_name, plusarg_int("SLICE", 0));
+  end
+  slice_id = slice_t'(plusarg_int("SLICE", 0));
   watchdog_limit = plusarg_int("WATCHDOG", 400000);
   sph_model_init(NUM_PORTS);
   for (int a = 0; a < NUM_PORTS; a++) knobs[a] = default_knobs();
-  $display("%s: seed %0d, %0d agents", test_name, seed, NUM_PORTS);
+  $display("%s: seed %0d, %0d agents, slice %0d", test_name, seed, NUM_PORTS, slice_id);
 
   repeat (5) @(posedge clk);
   rst_n <= 1'b1;
@@ -1186,6 +1789,19 @@ initial begin
     "race_flush_overtakes_forward_done": test_race_flush_overtakes_forward_done();
     "race_forward_then_evict": test_race_forward_then_evict();
     "race_unsnooped_sharer_drop": test_race_unsnooped_sharer_drop();
+    "victim_under_load": test_victim_under_load();
+    "victim_dirty_waiting_request": test_victim_dirty_waiting_request();
+    "victim_races_upgrade": test_victim_races_upgrade();
+    "victim_count_mode": test_victim_count_mode();
+    "victim_writeback_crosses_recall": test_victim_writeback_crosses_recall();
+    "victim_all_slots_busy": test_victim_all_slots_busy();
+    "victim_all_ways_busy": test_victim_all_ways_busy();
+    "hammer_fetch_owned": test_hammer_fetch_owned();
+    "forward_done_ack_table_full": test_forward_done_ack_table_full();
+    "writeback_crosses_forward_slow_bresp": test_writeback_crosses_forward_slow_bresp();
+    "done_ack_ways_then_miss": test_done_ack_ways_then_miss();
+    "fills_stalled_on_credits": test_fills_stalled_on_credits();
+    "own_evict_overtakes_done_ack": test_own_evict_overtakes_done_ack();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();

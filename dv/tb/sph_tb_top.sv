@@ -12,6 +12,7 @@ module sph_tb_top;
   logic   clk = 1'b0;
   logic   rst_n = 1'b1;
   logic   junk = 1'b0;
+  slice_t slice_id = '0;
   longint cycle = 0;
   longint watchdog_limit = 200000;
 
@@ -123,6 +124,7 @@ module sph_tb_top;
   sph_top u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
+      .slice_id_i      (slice_id),
       .link_up_o       (link_up),
       .req_valid_i     (req_valid),
       .req_flit_i      (req_flit),
@@ -323,6 +325,12 @@ module sph_tb_top;
       .agent_rsp_flit_i (agent_rsp_out_flit)
   );
 
+  sph_tb_home_check u_home_check (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .slice_i(u_dut.slice_id_i)
+  );
+
   // Outputs in reset, link-up timing and fixed AXI fields
   int     reset_edges = 0;
   longint release_cycle = -1;
@@ -363,6 +371,194 @@ module sph_tb_top;
     end
   end
 
+  // Home ids in snoops, completions and done-acks
+  typedef struct {
+    snp_op_e op;
+    int      dst;
+    int      hid;
+    int      ack_hid;
+    longint  cycle;
+  } snoop_record_t;
+
+  snoop_record_t snoop_log[longint][$];
+  int unsigned   slot_snoops;
+  int unsigned   slot_dirty_answers;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (snp_valid) begin
+        if (!hid_is_tracker(snp_flit.hid) && !hid_is_slot(snp_flit.hid)) begin
+          $error("snoop to agent %0d line 0x%0h from home id %0d, which is no tracker or slot", snp_flit.dst,
+                 snp_flit.line, snp_flit.hid);
+        end
+        if (hid_is_slot(snp_flit.hid)) begin
+          slot_snoops++;
+          if (!(snp_flit.op inside {SNP_RECALL, SNP_KILL, SNP_KILL_ALL, SNP_RECOVER})) begin
+            $error("back-invalidation slot %0d sent %s for line 0x%0h", snp_flit.hid, snp_flit.op.name(),
+                   snp_flit.line);
+          end
+        end
+        if (snp_flit.op inside {SNP_FWD_SHARED, SNP_FWD_OWNED} && snp_flit.ack_hid != snp_flit.hid &&
+            !hid_is_done_ack(snp_flit.ack_hid)) begin
+          $error("forward for line 0x%0h from home id %0d names %0d for the done-ack", snp_flit.line,
+                 snp_flit.hid, snp_flit.ack_hid);
+        end
+        snoop_log[longint'(snp_flit.line)].push_back('{op: snp_flit.op, dst: int'(snp_flit.dst),
+                                                      hid: int'(snp_flit.hid), ack_hid: int'(snp_flit.ack_hid),
+                                                      cycle: cycle});
+      end
+      if (dat_out_valid && !hid_is_tracker(dat_out_flit.hid) && !hid_is_done_ack(dat_out_flit.hid)) begin
+        $error("%s to agent %0d line 0x%0h names home id %0d", dat_out_flit.op.name(), dat_out_flit.dst,
+               dat_out_flit.line, dat_out_flit.hid);
+      end
+      if (rsp_out_valid && rsp_out_flit.op == ROUT_UPGRADED && !hid_is_tracker(rsp_out_flit.hid) &&
+          !hid_is_done_ack(rsp_out_flit.hid)) begin
+        $error("upgraded to agent %0d line 0x%0h names home id %0d", rsp_out_flit.dst, rsp_out_flit.line,
+               rsp_out_flit.hid);
+      end
+      if (rsp_in_valid && !junk && rsp_in_flit.op == RIN_DONE_ACK && !hid_is_tracker(rsp_in_flit.hid) &&
+          !hid_is_done_ack(rsp_in_flit.hid)) begin
+        $error("done-ack from agent %0d names home id %0d", rsp_in_flit.src, rsp_in_flit.hid);
+      end
+
+      // Dirty data taken in, for the memory write order
+      if (dat_in_valid && !junk && dat_in_flit.beat == 1'b0) begin
+        u_mem.note_accepted(longint'(dat_in_flit.line), longint'(dat_in_flit.data[63:0]));
+        if (dat_in_flit.op == DIN_SNOOP_DATA && hid_is_slot(dat_in_flit.hid) &&
+            dat_in_flit.state inside {ST_M, ST_O}) begin
+          slot_dirty_answers++;
+        end
+      end
+    end
+  end
+
+  // Holder answers per line, and how many were in when each completion left
+  longint open_snoop_line[int];
+  int     line_holder_answers[longint];
+  int     holders_at_completion[longint][int];
+
+  function automatic void count_answer(int agent, int hid, state_e state);
+    int key = agent * 1024 + hid;
+    longint line;
+    if (!open_snoop_line.exists(key)) return;
+    line = open_snoop_line[key];
+    open_snoop_line.delete(key);
+    if (state == ST_I) return;
+    if (!line_holder_answers.exists(line)) line_holder_answers[line] = 0;
+    line_holder_answers[line]++;
+  endfunction
+
+  function automatic void note_completion(longint line, int agent);
+    holders_at_completion[line][agent] = line_holder_answers.exists(line) ? line_holder_answers[line] : 0;
+  endfunction
+
+  function automatic void clear_line_answers(longint line);
+    if (line_holder_answers.exists(line)) line_holder_answers.delete(line);
+    if (holders_at_completion.exists(line)) holders_at_completion.delete(line);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_snoop_line.delete();
+    end else begin
+      if (snp_valid) open_snoop_line[int'(snp_flit.dst) * 1024 + int'(snp_flit.hid)] = longint'(snp_flit.line);
+      if (rsp_in_valid && !junk && rsp_in_flit.op != RIN_DONE_ACK) begin
+        count_answer(int'(rsp_in_flit.src), int'(rsp_in_flit.hid), rsp_in_flit.state);
+      end
+      if (dat_in_valid && !junk && dat_in_flit.beat == 1'b0 && dat_in_flit.op == DIN_SNOOP_DATA) begin
+        count_answer(int'(dat_in_flit.src), int'(dat_in_flit.hid), dat_in_flit.state);
+      end
+      if (dat_out_valid && dat_out_flit.beat == 1'b0) note_completion(longint'(dat_out_flit.line), int'(dat_out_flit.dst));
+      if (rsp_out_valid && rsp_out_flit.op == ROUT_UPGRADED) begin
+        note_completion(longint'(rsp_out_flit.line), int'(rsp_out_flit.dst));
+      end
+      for (int a = 0; a < NUM_PORTS; a++) begin
+        if (agent_fwd_valid[a] && agent_fwd_ready[a] && agent_fwd_flit[a].beat == 1'b0) begin
+          note_completion(longint'(agent_fwd_flit[a].line), int'(agent_fwd_flit[a].dst));
+        end
+      end
+    end
+  end
+
+  function automatic void clear_snoop_log();
+    snoop_log.delete();
+  endfunction
+
+  // Occupancy for the throughput report. Trackers and write-back entries are
+  // read from documented unit ports, done-ack names from the links.
+  bit          occupancy_on = 1'b0;
+  int unsigned trackers_busy;
+  int          wb_busy;
+  bit          done_ack_named[int];
+  longint      occupancy_samples;
+  longint      trackers_sum;
+  longint      done_ack_sum;
+  longint      wb_sum;
+  int unsigned trackers_peak;
+  int unsigned done_ack_peak;
+  int          wb_peak;
+  int unsigned completions_to_done_ack;
+  int unsigned completions_to_tracker;
+
+  function automatic void start_occupancy_probe();
+    occupancy_on = 1'b1;
+    occupancy_samples = 0;
+    trackers_sum = 0;
+    done_ack_sum = 0;
+    wb_sum = 0;
+    trackers_peak = 0;
+    done_ack_peak = 0;
+    wb_peak = 0;
+    completions_to_done_ack = 0;
+    completions_to_tracker = 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wb_busy <= 0;
+      done_ack_named.delete();
+    end else begin
+      int unsigned busy;
+      busy = 0;
+      for (int t = 0; t < int'(sph_cfg_pkg::NUM_TRACKERS); t++) begin
+        if (u_dut.u_tracker_array.trk_free_o[t] !== 1'b1) busy++;
+      end
+      trackers_busy = busy;
+      wb_busy <= wb_busy + int'(u_dut.u_mem_axi.wb_alloc_valid_i === 1'b1) +
+          int'(u_dut.u_mem_axi.mw_valid_i === 1'b1 && u_dut.u_mem_axi.mw_ready_o === 1'b1) -
+          int'(bvalid === 1'b1 && bready === 1'b1);
+      if (snp_valid && snp_flit.op inside {SNP_FWD_SHARED, SNP_FWD_OWNED} && hid_is_done_ack(snp_flit.ack_hid)) begin
+        done_ack_named[int'(snp_flit.ack_hid)] = 1'b1;
+      end
+      if (dat_out_valid && dat_out_flit.beat == 1'b0 && hid_is_done_ack(dat_out_flit.hid)) begin
+        done_ack_named[int'(dat_out_flit.hid)] = 1'b1;
+      end
+      if (occupancy_on && dat_out_valid && dat_out_flit.beat == 1'b0) begin
+        if (hid_is_done_ack(dat_out_flit.hid)) completions_to_done_ack++;
+        else completions_to_tracker++;
+      end
+      if (occupancy_on && snp_valid && snp_flit.op inside {SNP_FWD_SHARED, SNP_FWD_OWNED}) begin
+        if (hid_is_done_ack(snp_flit.ack_hid)) completions_to_done_ack++;
+        else completions_to_tracker++;
+      end
+      if (rsp_out_valid && rsp_out_flit.op == ROUT_UPGRADED && hid_is_done_ack(rsp_out_flit.hid)) begin
+        done_ack_named[int'(rsp_out_flit.hid)] = 1'b1;
+      end
+      if (rsp_in_valid && !junk && rsp_in_flit.op == RIN_DONE_ACK && done_ack_named.exists(int'(rsp_in_flit.hid))) begin
+        done_ack_named.delete(int'(rsp_in_flit.hid));
+      end
+      if (occupancy_on) begin
+        occupancy_samples++;
+        trackers_sum += longint'(busy);
+        done_ack_sum += longint'(done_ack_named.num());
+        wb_sum += longint'(wb_busy);
+        if (busy > trackers_peak) trackers_peak = busy;
+        if (done_ack_named.num() > done_ack_peak) done_ack_peak = done_ack_named.num();
+        if (wb_busy > wb_peak) wb_peak = wb_busy;
+      end
+    end
+  end
+
   // Agents, each driven by a command queue so that tests can address them by number
   typedef enum int {
     CMD_CONFIGURE,
@@ -373,7 +569,9 @@ module sph_tb_top;
     CMD_START_STORE,
     CMD_START_EVICT,
     CMD_WAIT_IDLE,
-    CMD_STATE
+    CMD_STATE,
+    CMD_VERSION,
+    CMD_EVICT_ALL
   } command_e;
 
   typedef struct {
@@ -385,6 +583,7 @@ module sph_tb_top;
   bit           agent_busy[NUM_PORTS];
   agent_knobs_t knobs[NUM_PORTS];
   state_e       agent_state[NUM_PORTS];
+  longint       agent_version[NUM_PORTS];
   int unsigned  agent_loads[NUM_PORTS];
   int unsigned  agent_stores[NUM_PORTS];
   int unsigned  agent_retries[NUM_PORTS];
@@ -442,6 +641,8 @@ module sph_tb_top;
           CMD_START_EVICT: u_agent.start_evict(command.line);
           CMD_WAIT_IDLE: u_agent.wait_idle();
           CMD_STATE: agent_state[i] = u_agent.state_of(command.line);
+          CMD_VERSION: agent_version[i] = u_agent.version_of(command.line);
+          CMD_EVICT_ALL: u_agent.evict_all();
           default: ;
         endcase
         void'(commands[i].pop_front());

@@ -9,4 +9,5 @@ dv/tb/sph_tb_pkg.sv
 dv/tb/sph_tb_fabric.sv
 dv/tb/sph_tb_mem.sv
 dv/tb/sph_tb_monitor.sv
+dv/tb/sph_tb_home_check.sv
 dv/tb/sph_tb_top.sv
