@@ -6,7 +6,7 @@ JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
-.PHONY: all lint test test-unit test-top elab mutants model formal synth coverage clean
+.PHONY: all lint test test-unit test-top elab mutants test-bugs model formal synth coverage clean
 
 all: lint test elab
 
@@ -28,10 +28,14 @@ test-top:
 	dv/bin/run_tests --out $(OUT) --jobs $(JOBS) --builds "$(BUILDS)" --only top
 
 # One-line RTL faults of the units whose own testbenches pass
-MUTANT_UNITS ?= front sf engine data
+MUTANT_UNITS ?= front sf engine data bi
 
 mutants:
 	MUTANT_UNITS="$(MUTANT_UNITS)" MUTANT_JOBS=$(JOBS) dv/bin/mutants run
+
+# Deliberate test bugs of dv/test_bugs.tsv, each caught by its test (outside CI)
+test-bugs:
+	MUTANT_JOBS=$(JOBS) dv/bin/mutants bugs
 
 COV_OUT ?= build/cov
 
