@@ -5,7 +5,8 @@ The plan was reviewed twice by engineers who had no part in it, and every
 fault they could show with a failing case is listed below with its fix and
 the test or run that covers it. Rows 1 to 26 come from the first review and
 rows 27 to 32 from the second, whose fixes are the protocol decisions that the
-interface specification states. "Later work" marks a test of a unit that is
+interface specification states. Rows 33 to 36 come from the review of the
+tracker hand-off to the done-ack table. "Later work" marks a test of a unit that is
 not built yet, and "not yet written" a test that can run today but does not
 exist yet. The protocol model and the SF pipeline model are the two Murphi
 models run by ``make model``.
@@ -30,7 +31,8 @@ models run by ``make model``.
        request and reads its live entry behind every earlier operation on the
        set. If the line is busy, the request gives the way back and waits.
        The request's completion write waits for the slot's read.
-     - ``victim_under_load`` (later work), SF pipeline model
+     - ``victim_under_load``, ``victim_dirty_waiting_request``, SF pipeline
+       model, BI unit testbench (refused claims)
    * - 2
      - A fetch-shared issues its speculative read, and then the owner's flush
        is absorbed before any snoop goes out. The live state now has no
@@ -79,8 +81,8 @@ models run by ``make model``.
      - A parked lookup wakes on a completion write in its bank or on a slot
        ending, and a wake that came between its read and its parking counts.
      - SF pipeline model, engine unit testbench (park and look up again), SF
-       unit testbench (parking in a full set with ``wake_seen``),
-       ``victim_under_load`` (later work)
+       unit testbench (parking in a full set with ``wake_seen``, per-bank
+       wakes), ``victim_all_slots_busy``, ``victim_all_ways_busy``
    * - 7
      - A lookup corrects a single-bit error and writes the entry back after a
        newer completion write to that way, bringing back the old owner.
@@ -223,7 +225,8 @@ models run by ``make model``.
      - The slot writes the victim way invalid right after reading it, the
        requester's completion write waits for that write, and the way stays
        reserved throughout.
-     - ``victim_under_load`` (later work), SF pipeline model
+     - ``victim_races_upgrade``, ``victim_under_load``, SF pipeline model,
+       SF unit testbench (victim read and the later completion write)
    * - 28
      - An owner forwards and then evicts, and its eviction reaches the slice
        before its forward-done. The eviction was taken as a no-copy answer,
@@ -271,3 +274,38 @@ models run by ``make model``.
      - Agents count and keep grants whichever arrives first, and resend only
        while holding both a retry and a grant.
      - ``resend_before_retry``, ``retry_resend``, protocol model
+   * - 33
+     - A forwarded line's done-ack goes to the old tracker number. Entries
+       were reserved when the router accepted a completion, which a forward
+       never passes, so the line never hands off, and the done-ack reaches the
+       tracker's next request and releases that line before its fill arrives.
+     - serious
+     - The entry is reserved when the completion or the forward snoop is
+       issued, and that message names it. Without a free entry the message
+       names the tracker, which then waits for the done-ack itself.
+     - ``hammer_fetch_owned``, ``forward_done_ack_table_full``, engine unit
+       testbench (table full)
+   * - 34
+     - The done-ack arrives long before the hand-off (a flush absorbed across a
+       forward waits about 100 cycles for its write response). Releasing the
+       line at the done-ack lets the next request read the old entry while the
+       first transaction is still active, so two agents end in M.
+     - serious
+     - The entry records an early done-ack, and the line is released only
+       when the done-ack is in and the tracker has handed off.
+     - ``writeback_crosses_forward_slow_bresp``, engine unit testbench (ack
+       before hand-off)
+   * - 35
+     - A lookup parked on a full set is never woken, because its ways leave
+       the busy records at the done-acks, long after the completion writes
+       that used to wake it.
+     - serious
+     - Every release of a busy record in a bank is a wake event for that bank.
+     - ``done_ack_ways_then_miss``, SF unit testbench (per-bank wakes)
+   * - 36
+     - The tracker frees while its fill is stalled on data-link credits, and
+       the next user of its data slot overwrites the line before it leaves.
+     - serious
+     - The hand-off waits until the router has read the fill's last beat.
+     - ``fills_stalled_on_credits``, memory unit testbench (fill-done with
+       credits withheld)

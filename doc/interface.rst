@@ -33,6 +33,10 @@ follow from it and from ``sph_pkg``.
      - ``NUM_BI_SLOTS``
      - 4
      - 4
+   * - Done-ack entries
+     - ``NUM_DONE_ACKS``
+     - 16
+     - 4
    * - Snoop filter sets by ways
      - ``SF_SETS``, ``SF_WAYS``
      - 4096 by 16
@@ -96,9 +100,11 @@ follow from it and from ``sph_pkg``.
      - 8
 
 A home id names the slice's end of a transaction. Ids 0 to
-``NUM_TRACKERS`` - 1 are trackers and the next four are back-invalidation slots
-(64 to 67 in the large build, 16 to 19 in the small). Agents never interpret a
-home id. They copy it from a snoop or a completion into the answer.
+``NUM_TRACKERS`` - 1 are trackers, the next four are back-invalidation slots
+(64 to 67 in the large build, 16 to 19 in the small), and the next
+``NUM_DONE_ACKS`` are done-ack entries (68 to 83 and 20 to 23). Agents never
+interpret a home id. They copy it from a snoop or a completion into the
+answer.
 
 
 Clock and reset
@@ -207,6 +213,13 @@ All ports are synchronous to ``clk_i`` except ``rst_ni``. Flit widths are in
      - 1
      - 1
      - Asynchronous reset, active low
+   * - ``slice_id_i``
+     - in
+     - 2
+     - 1
+     - Slice number, the line-address bits that select this slice. Must be
+       stable while ``rst_ni`` is high. Used to rebuild the addresses of
+       victims and error records.
    * - ``link_up_o``
      - out
      - 1
@@ -603,7 +616,7 @@ the receiver ignores it.
      - 64
      - Compare value (compare-swap only)
 
-.. list-table:: Snoop flit, ``snp_flit_t`` (70 bits large, 64 small)
+.. list-table:: Snoop flit, ``snp_flit_t`` (77 bits large, 69 small)
    :header-rows: 1
    :widths: 18 10 10 62
 
@@ -623,6 +636,11 @@ the receiver ignores it.
      - 7
      - 5
      - Home id to echo in the answer
+   * - ``ack_hid``
+     - 7
+     - 5
+     - Home id that the requester's done-ack must carry (forwards only). The
+       owner copies it into the forwarded data flit.
    * - ``line``
      - 42
      - 42
@@ -995,7 +1013,7 @@ A snoop-ack carries the state held (S or I) in the last column. The slice sends
 forward snoops only to the agent it records as owner, so a forward that finds S
 or I means the owner has dropped its copy in the meantime. A forward flit
 carries ``op`` = forward, ``dst`` and ``txn`` from the snoop's ``requester`` and
-``requester_txn``, the snoop's ``hid``, the granted state (S or M) and the line.
+``requester_txn``, the snoop's ``ack_hid``, the granted state (S or M) and the line.
 
 
 Home behaviour
@@ -1155,14 +1173,31 @@ completion to the requester: a fill, a forward from the owner, upgraded or
 atomic-old. The requester answers it with done-ack. A drop or a flush gets a
 drop-ack and no done-ack.
 
-The line is released when the done-ack and all snoop answers are in and the
-tracker's snoop filter write has been accepted. A line whose dirty data must
-reach memory (an atomic, an I/O write, or a recover as under `Errors`_) is also
-kept busy until that data is in the write-back buffer. The oldest waiter on the
-line becomes active in the cycle the line is released, so a new request cannot
-slip in ahead of it. The tracker itself is freed once its line is
-released and any memory read it issued, speculative or not, has returned.
+The done-ack carries the home id of the completion it answers: the ``hid`` of
+a fill, upgraded or atomic-old flit, or for a forward the snoop's ``ack_hid``,
+which the owner copied into the forwarded data. That id is a done-ack entry
+when one was free as the slice sent the completion or the forward snoop, and
+the tracker otherwise. The slice may keep one entry for forward snoops, so a
+completion can name its tracker while that one entry is free.
 
+A tracker writes the line's snoop filter entry once the outcome is final:
+every snoop answer is in, the data source is settled, any memory write it owes
+has its response, and the completion has been sent. It does not wait for the
+done-ack. When its message named a done-ack entry, the tracker hands the line
+to that entry once its write is in the snoop filter and the last beat of its
+fill has left, and the tracker is freed once any memory read it issued has
+returned. The entry keeps the line busy until the done-ack is in, and a
+done-ack that arrives before the hand-off is kept until then. When its message
+named the tracker, the tracker waits for the done-ack itself.
+
+A line whose dirty data must reach memory (an atomic, an I/O write, or a
+recover as under `Errors`_) is kept busy until that data is in the write-back
+buffer. The line is released when the done-ack and every snoop answer are in
+and the entry is written. The oldest waiter on the line becomes active in the
+cycle the line is released, so a new request cannot slip in ahead of it. While
+a done-ack entry holds a line, its snoop filter entry is final, so a drop or
+flush of that line is handled as for an idle line (this includes the
+requester's own eviction overtaking its done-ack).
 Retry and resend
 ~~~~~~~~~~~~~~~~
 
@@ -1290,21 +1325,51 @@ order is free.
 Back-invalidation
 ~~~~~~~~~~~~~~~~~
 
-This part is specified and not yet built. A request that misses in a full set
-needs a victim way. The victim is an invalid way if there is one, otherwise a
-way with no owner, otherwise a rotating choice among the ways not busy. A
-back-invalidation slot claims the victim's line at the hazard unit like a
-request. If that line is busy, the request gives the way and the slot back and
-waits for the next snoop filter write in its bank or the next slot to end. If
-not, the slot reads the victim's live entry behind every earlier operation on
-the set, writes the way invalid right after that read, and then recalls the
-owner and kills the sharers (kill-all in count mode, recover for a
-shared-by-all entry) using its home id. Dirty data returned by the owner
-(M or O) is written to memory. The request does not wait for the recall, but
-its completion write to the way waits until the invalidating write is done, and
-the way stays reserved throughout. A request for the victim line that arrives
-meanwhile waits behind the slot and then misses.
+The snoop filter has no room for a line that misses in a full set, so the
+slice frees a way by taking every copy of another line back. The victim is an
+invalid way if there is one, otherwise a way with no owner, otherwise a
+rotating choice, and never a way that a tracker, slot or done-ack entry holds.
+One of four back-invalidation slots (home ids ``NUM_TRACKERS`` to
+``NUM_TRACKERS`` + 3) takes the victim together with the requester's way.
+Without a free slot the request gives the way back and looks up again after
+the next snoop filter write in its bank or the next slot to end.
 
+The slot first claims the victim's line at the hazard unit, like a request. If
+that line is busy, the request gives the way and the slot back and waits in the
+same way. Otherwise the victim line is now busy, and a request for it that
+arrives later waits behind the slot and then misses, so an upgrade of the
+victim line becomes a fetch-owned with data. A claim may wait while the request
+lane searches. After ``CLAIM_PRIORITY_CYCLES`` (8) refused cycles it takes
+priority over the request lane for one cycle, so a claim is decided at most
+``CLAIM_PRIORITY_CYCLES`` + 2 (10) cycles after the slot raises it, whatever the
+load on the request lane.
+
+The slot then reserves a write-back buffer entry for the victim line and reads
+the victim's live entry behind every earlier operation on its set, so an
+eviction that passed the hazard unit before the claim is applied first. The
+same operation writes the way invalid, so the victim never hits again. The
+requester does not wait for the recall. It is served as a miss, but its
+completion write to the way waits until the invalidating write is done.
+
+From the entry it read, the slot recalls the owner and kills the sharers
+(pointer or presence form), sends kill-all to every agent but the owner in
+count mode, or sends recover to every agent for a shared-by-all entry. Every
+target answers once. Owner data answered in M or O goes to memory through the
+reserved entry, and the entry is given back unused otherwise. Evictions of the
+victim line that arrive while the slot is active are absorbed by the slot under
+the rules of `When operations meet`_, and a flush's data goes to memory through
+its own write-back entry. The slot ends when every answer is in and its data is
+in the write-back buffer. It then releases the victim line, and its end wakes
+every lookup that waits for a slot or a way.
+
+For example, agent 2 holds line V in M in the only way left in a full set. A
+fetch-shared for line X in that set takes a slot, which claims V, reads and
+invalidates the way, and sends recall to agent 2. Agent 2 answers with
+snoop-data M, the data goes to memory, and the slot ends. Meanwhile X was
+served from memory, and its entry is written to the way once the invalidating
+write was done. A fetch-owned for V from agent 5 that arrived during the recall
+waits behind the slot, then misses and gets a fill in M with the written-back
+data.
 
 Errors
 ------
@@ -1318,6 +1383,45 @@ Snoop filter errors
 Each entry holds two SECDED code words, one over the tag and one over the
 directory field. A lookup reads all ways of the set, and any nonzero syndrome
 replays the lookup with corrected data, which costs cycles only on an error.
+
+Each way of a set is stored as one 78-bit word of two 39-bit columns. The low
+column holds the tag code word and the high column the directory code word.
+A code word is ``{overall parity, check bits, data}`` with the data in the low
+bits, six check bits for both fields, and the overall parity over check and
+data bits. Hamming positions are given to the data bits in order, skipping the
+powers of two, starting at position 3.
+
+.. list-table:: Snoop filter way word
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Bits
+     - Large build
+     - Small build
+   * - Tag data
+     - 27:0 (``SF_TAG_W`` = 28)
+     - 28:0 (``SF_TAG_W`` = 29)
+   * - Tag check bits, parity
+     - 33:28, 34
+     - 34:29, 35
+   * - Unused, zero
+     - 38:35
+     - 38:36
+   * - Directory data
+     - 70:39 (``sf_dir_t``, 32 bits)
+     - 60:39 (``sf_dir_t``, 22 bits), 70:61 zero
+   * - Directory check bits, parity
+     - 76:71, 77
+     - 76:71, 77
+
+``sf_dir_t`` is packed with ``kind`` in its top three bits, then
+``owner_valid``, ``owner`` and ``sharers`` in the low bits. In pointer form
+``sharers`` holds pointer *p* in bits *p* x ``AGENT_W`` upwards and the number
+of valid pointers in its top ``PTR_NUM_W`` bits, with the pointers in rising
+agent order. In count form its low ``AGENT_CNT_W`` bits hold the sharer count.
+In presence form bit *a* is set when agent *a* holds a shared copy. Every field
+that the kind does not use is zero, and an invalid way is all zero with good
+check bits.
 
 .. list-table:: Snoop filter errors in a way that is not busy
    :header-rows: 1
@@ -1358,8 +1462,10 @@ In a set with a retired way, each miss is resolved by a recover broadcast,
 the miss that found the error included, because the lost line could be any
 line of the set. Hits are served normally. Drops and flushes from unlisted
 agents are expected in such a set and on a shared-by-all line. They are
-acknowledged without a log record, and flush data is written to memory. Recover
-is specified and not yet built.
+acknowledged without a log record, and flush data is written to memory.
+Trackers and back-invalidation slots send recover, but nothing creates a
+shared-by-all entry or a retired way until error injection is built with the
+register block.
 
 Protocol and bus errors
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1828,3 +1934,67 @@ is on the request link.
 An idle slice has no tracker busy, empty queues and credits on all links. The
 small build's 16 trackers limit it to about 0.14 requests per cycle under the
 throughput conditions. That figure is reported and not targeted.
+
+Hold-time bounds
+~~~~~~~~~~~~~~~~
+
+Every tracker, back-invalidation slot and done-ack entry frees within a bound
+that follows from the behaviour of the slice's partners. Each term takes the
+largest value the partners have shown since reset, and cycles in which a
+partner withholds packets or credits do not count. The testbench checks every
+entry against the bound for its own settings.
+
+.. list-table:: Terms
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Term
+     - Value
+   * - *A*, *T*, *S*
+     - agents, trackers and back-invalidation slots of the build
+   * - *F*
+     - fabric delay: the largest packet delay of any channel plus *A* + 4
+       cycles of queueing on the link to the slice, divided by the agents'
+       accept probability, plus 16
+   * - *M*
+     - memory latency: the largest read or write response latency plus 2\ *T*
+       cycles of read data ahead of it, divided by the memory's valid or ready
+       probability, plus 16
+   * - *C*
+     - snoop credits given to the slice
+   * - *Q*
+     - snoop flits that can wait ahead of and including a transaction's own,
+       (*T* + *S*) *A*, drained at one flit a cycle, or *C* per *F* + 2 cycles
+       when credits are short: *Q* = (*T* + *S*) *A* max(1, (*F* + 2) / *C*)
+   * - *H*
+     - one transaction's hold on its line: 16 + 2(*T* + *S*) + *Q* + 4\ *F* +
+       2\ *M* (lookup behind every queued write, the snoop queue, snoop and
+       answer each way plus a held answer's eviction round trip, and a memory
+       read that waits behind a write-back)
+   * - *n*
+     - requests on the line ahead of the tracker's own when it is allocated
+
+.. list-table:: Bounds
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Entry
+     - Bound in cycles
+   * - Tracker
+     - (*n* + 1) *H* + (*H* + *M*) + *M*: every transaction ahead and its own,
+       one victim slot on the line, and the tail of its speculative read
+   * - Back-invalidation slot
+     - *H* + *M*, from the accepted claim to the release (the dirty victim's
+       write to memory included)
+   * - Done-ack entry
+     - 3\ *F* + 16, from the hand-off to the release (forward or completion
+       out, done-ack back)
+
+For example, the small build with the default fabric (delay 1, accept always,
+16 credits) and memory (10 to 40 cycles) gives *F* = 29, *M* = 88, *Q* = 310
+and *H* = 658, so a tracker with no request ahead must free within 1492
+cycles, a slot within 746 and a done-ack entry within 103. In the small-build
+runs that passed on the tree we tested, the closest any entry came to its
+bound was a tracker held 824 cycles against 1492 (a write-back crossing a
+forward with a slow write response), a slot 27 against 844 and a done-ack
+entry 70 against 229.

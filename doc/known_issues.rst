@@ -1,10 +1,11 @@
 Known issues
 ============
 
-The slice serves coherent reads, writes, upgrades and evictions end to end.
-The units below are specified in the interface specification and not built
-yet, and until they are, their ports are held in the idle state given here.
-Missed targets and weaknesses found by tests, probes or reading follow.
+The slice serves coherent reads, writes, upgrades and evictions end to end,
+and frees snoop-filter ways by back-invalidation. The units below are
+specified in the interface specification and not built yet, and until they
+are, their ports are held in the idle state given here. Missed targets and
+weaknesses found by tests, probes or reading follow.
 
 .. list-table:: Not built yet
    :header-rows: 1
@@ -12,15 +13,10 @@ Missed targets and weaknesses found by tests, probes or reading follow.
 
    * - Issue
      - Reason
-   * - There is no back-invalidation engine. A request that misses in a set
-       whose ways are all valid gives its reserved way back and looks up again
-       on every wake of its bank, so it waits until an eviction frees a way.
-     - Capacity eviction comes after the race handling in the build order.
-       The snoop filter holds twice the cached lines, and no listed test
-       fills a set.
-   * - Recover broadcasts are issued by the trackers, but nothing can create a
-       shared-by-all entry or a retired way yet, because error injection is
-       driven by the register block. The recover path has no top-level test.
+   * - Recover broadcasts are issued by the trackers and by back-invalidation
+       slots, but nothing can create a shared-by-all entry or a retired way
+       yet, because error injection is driven by the register block. The
+       recover path has no top-level test.
      - Error injection and the error log come with the register block.
    * - The atomic ALU is missing, and agents must not send atomic requests.
        One that arrives is logged as a protocol error and gets no completion.
@@ -36,12 +32,6 @@ Missed targets and weaknesses found by tests, probes or reading follow.
      - The registers are last in the build order.
    * - ``irq_o`` is held low.
      - It is driven by the error log, which is missing.
-   * - The top level has no input for the slice's own number, so a line
-       address rebuilt from the snoop filter (a victim or an error record)
-       carries zero select bits.
-     - The filter does not store the select bits. Only slice 0 is correct
-       until a strap input is added, which the back-invalidation engine
-       needs.
 
 .. list-table:: Missed targets and open weaknesses
    :header-rows: 1
@@ -49,47 +39,64 @@ Missed targets and weaknesses found by tests, probes or reading follow.
 
    * - Issue
      - Reason
-   * - ``throughput_uniform`` on the large build reaches 0.475 requests per
-       cycle against the 0.5 target, with 59.5 of 64 trackers in use
-       (``make test``, listed in ``dv/known_failures.txt``).
-     - A tracker is held about 127 cycles against the 114 of the budget:
-       107 until the memory read returns, 4 to the first data flit, 12 for
-       the fill and done-ack round trip, and 4 to write and release. Two
-       attempts did not close it (writing the entry before the done-ack
-       broke two race tests and gave 0.480). The next step is freeing the
-       tracker before the done-ack, with a separate table that keeps the
-       line busy.
-   * - Memory data does not cut through to the data link. A fill starts one
-       cycle after the read's last beat is in the data buffer.
-     - The data buffer already sustains one flit a cycle, and cut-through
-       only shortens the tracker hold time.
-   * - Synthesis meets 2083 ps by its own layout estimate with 28 ps to spare
-       on the large build and 16 ps on the small one (``make synth``).
-       Before repair, paths from the tracker state through the 64-way
-       arbiters, from the lookup result into the trackers, and the eviction's
-       directory re-encode in a snoop-filter bank miss by up to 166 ps.
-     - Each of these paths has a known RTL fix (one-hot arbiter masks, a
-       registered decision input, removing an agent in the pointer form).
-       Place and route has not been run.
-   * - Synthesis reports reads that can pass the end of arrays whose size is
-       not a power of two (hazard wait lists, busy records, FIFOs).
-     - The indices stay in range by construction, but synthesis and
-       simulation may disagree if they do not.
+   * - ``throughput_uniform`` on the large build reaches 0.477 requests per
+       cycle against the 0.5 target, with 58 of 64 trackers in use on
+       average and 1.4 of 16 done-ack entries (``make test``, listed in
+       ``dv/known_failures.txt``).
+     - The done-ack table, the early snoop filter write and memory
+       cut-through are built and their directed tests pass, but a fill from
+       memory goes to the router as soon as its read is out and binds its
+       done-ack entry there, so an entry is held for the whole memory latency
+       and only about a quarter of the fills and forwards find one free. A
+       trial that sent the fill only when its read had returned gave every
+       fill an entry and cut trackers in use to 53.7, but still 0.476,
+       because the write-back buffer (12.8 of 16 entries on average, full at
+       times) then held back the flushes that full caches send before each
+       miss, and it gave up cut-through, so it was not kept. This is the
+       third attempt at the target (0.475, then 0.480 in a reverted trial).
+       The next steps are binding the entry when the fill leaves the router
+       and shortening write-back entry hold times.
+   * - Synthesis misses 2083 ps before repair by 239.6 ps on the large build
+       (a tracker's ``state_q`` into its own ``live_q``) and by 192.3 ps on
+       the small one (the write-back buffer's ``b_entry_q`` into its AW
+       FIFO). The tool's estimate after repair meets it by 3.2 ps and 2.4 ps
+       (``make synth``).
+     - Two rounds of RTL repair removed the decision path, the tracker
+       arbiters and the eviction re-encode from the worst paths. The tracker
+       state update and the write-back buffer's entry compares need a
+       pipeline stage each. Place and route has not been run.
    * - Line coverage is measured (``make coverage``: 99 % of 1,543 points in
        ``rtl/``) and not yet gated. Verilator counts each branch arm as its
        own point, and no separate branch figure is reported.
      - The coverage gate joins CI once every unit runs at the top level.
-   * - Eleven of the thirty one-line faults of ``dv/mutants.tsv`` survive the
-       unit testbench named in their row (``make mutants``), and one more is
-       equivalent and waived in the table. Each survivor is listed in
-       ``dv/known_failures.txt``.
-     - The unit testbenches check results, not arbiter fairness, and most
-       survivors are reset values that are rewritten before use. The
-       snoop-filter survivor that loses a wake between a lookup's read and its
-       result (M30) points at a missing directed test of that window.
+   * - One of the 32 one-line faults of ``dv/mutants.tsv`` (M33, the reset
+       value of a back-invalidation slot's write-back flag) survives its unit
+       testbench and is listed in ``dv/known_failures.txt``. The other 31 are
+       caught, and none is waived (``make mutants``). Two rows left the table
+       because their lines were rewritten away (M04, M21), and six followed
+       their line to its new form with the same fault (M08, M09, M17, M22,
+       M27, M28).
+     - M33 is most likely equivalent, because the flag is loaded before it
+       is read, but no proof has been run.
+   * - Two deliberate test bugs of ``dv/test_bugs.tsv`` (B02, a count-mode
+       drop that does not lower the count, and B04, count mode entered at
+       four sharers) are not shown to be caught (``make test-bugs``).
+     - The large random mix and hammering one line never reach those
+       package lines, and the count-mode overflow test they name needs its
+       own check of the stored count.
    * - CI takes about half an hour against the ten-minute aim, most of it
        building the two top-level testbenches and the thirty fault copies.
      - The large top-level testbench alone takes several minutes to compile.
+   * - The hazard unit's proof (``make formal``) is complete for 2 trackers,
+       the 4 slots and 1 done-ack entry. With 4 trackers and 2 done-ack
+       entries it had not finished after 15 minutes.
+     - The proof covers every kind of entry and the hand-off between them,
+       which the smallest size already exercises.
+   * - The protocol and pipeline models (``make model``) were not re-run
+       after the back-invalidation engine and the done-ack table were built,
+       and the protocol model has no done-ack entry.
+     - Both parts are covered by directed and random top-level tests and by
+       the snoop-filter and engine unit testbenches.
    * - The memory error response knob of the testbench memory is not used by
        any listed test.
      - Errors are only recorded by the register block, which is missing.
@@ -163,6 +170,10 @@ them as follows.
    * - The register map, reset values, log depth of 8 and counter set are as
        the specification gives them.
      - The plan named the registers but no layout.
+   * - A victim read that finds a double-bit error in the named way's tag
+       answers with a shared-by-all entry, and the slot recovers by broadcast.
+     - Only the victim's tag can have been in that way, and answering with no
+       entry would leave its holders unrecalled.
    * - A back-invalidation slot writes victim data to memory only when the
        owner answered M or O.
      - Data from an E owner equals memory.

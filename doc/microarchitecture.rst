@@ -9,10 +9,11 @@ cycle in which a request flit is on the request link.
 .. code-block:: text
 
    request link ──► sph_ingress ──► sph_hazard ──► sph_sf_pipe ──► sph_tracker_array ──► sph_snoop ──► snoop link
-   data link in ──►     │  lane E       │ wake          │ lookup rsp        │   │    │
-   response in  ──►     │               │               │                   │   │    └─► sph_rsp_router ──► response / data out
-                        ├── write-backs, spec reads ──► sph_mem_axi ◄───────┘   │              ▲
-                        └── snoop and flush data ─────► sph_data_buf ◄──────────┴──────────────┘
+   data link in ──►     │  lane E       │ wake ▲ claim  │ lookup rsp  ▲     │   │    │  (done-ack table inside)
+   response in  ──►     │               │      │        │ victim read │     │   │    └─► sph_rsp_router ──► response / data out
+                        │               └── sph_bi_engine ◄───────────┴─ slot jobs  │              ▲
+                        ├── write-backs, spec reads ──► sph_mem_axi ◄───────────────┘              │
+                        └── snoop and flush data ─────► sph_data_buf ◄─────────────────────────────┘
 
 Units
 -----
@@ -22,14 +23,16 @@ Unit             Modules
 ===============  ============================================================================================
 Front end        ``sph_ingress``, ``sph_hazard`` and their submodules
 Snoop filter     ``sph_sf_pipe``, ``sph_sf_bank``, ``sph_secded_enc``, ``sph_secded_dec``, ``sph_ram_sp``
-Protocol engine  ``sph_tracker_array``, ``sph_tracker``, ``sph_decide``, ``sph_snoop``, ``sph_snoop_collect``
+Back-inval.      ``sph_bi_engine``, ``sph_bi_slot``, ``sph_bi_arb``
+Protocol engine  ``sph_tracker_array``, ``sph_tracker``, ``sph_done_ack``, ``sph_decide``, ``sph_snoop``,
+                 ``sph_snoop_collect``
 Data path        ``sph_mem_axi``, ``sph_data_buf``, ``sph_rsp_router``, ``sph_ram_1r1w``
 Shared           ``sph_fifo``, ``sph_rr_arb``, ``sph_rst_sync``, ``sph_top``
 ===============  ============================================================================================
 
-``sph_snoop`` sits inside ``sph_tracker_array``, and each tracker has its own
-``sph_snoop_collect`` for the answers it is owed, so the snoop link passes
-through the array's ports.
+``sph_snoop`` and the done-ack table sit inside ``sph_tracker_array``, and
+each tracker and back-invalidation slot has its own ``sph_snoop_collect`` for
+the answers it is owed, so the snoop link passes through the array's ports.
 
 Handshakes
 ----------
@@ -66,7 +69,7 @@ Signal (at ``sph_sf_pipe``) Direction  Meaning
 ``lk_rsp_o``                           compare (cycle 4 for a cycle 2 lookup). Only raised on
                                        syndrome-free data. A set with any nonzero syndrome is
                                        replayed with corrected data.
-``wake_o[SF_BANKS]``                   out                                                           Pulse when a completion write enters a bank (or a slot ends).
+``wake_o[SF_BANKS]``                   out                                                           Pulse one cycle after a busy record of the bank is released, an eviction is written, or a slot ends.
 ``init_done_o``                        out                                                           All entries written invalid after reset; this is ``link_up``.
 ``err_valid_o``, ``err_o``             out                                                           Error event, ``err_event_t``.
 =====================================  ============================================================  ==================================================================
@@ -79,16 +82,6 @@ not). A lookup whose set has no invalid way and no way free of records returns
 returns ``need_victim`` with the chosen victim entry, and the way is reserved.
 ``wake_seen`` reports a wake of the lookup's bank between its RAM read and its
 result, so a parked tracker that sees it looks up again at once.
-
-==========================  ============================================================  =============================================================
-Signal (at ``sph_hazard``)  Direction                                                     Meaning
-==========================  ============================================================  =============================================================
-``release_valid_i``         in                                                            Home id ``release_hid_i`` gives up its line. The engine only
-``release_hid_i``           releases after its completion write was accepted. The oldest
-                            waiter on the line becomes active in the same cycle.
-``wake_valid_o``            out                                                           A waiter became active. Lane R issues its lookup ahead of new
-``wake_hid_o``              requests.
-==========================  ============================================================  =============================================================
 
 ====================================  ==========================================================  ==========================================================
 Signal (at ``sph_ingress``)           Direction                                                   Meaning
@@ -114,44 +107,582 @@ Signal (at ``sph_ingress``)           Direction                                 
 ``ctl_o``
 ====================================  ==========================================================  ==========================================================
 
+Hazard unit
+-----------
+
+The hazard unit holds one CAM entry per home id, so it has ``NUM_HOME_IDS``
+entries (84 in the large build, 24 in the small one): trackers first, then the
+four back-invalidation slots, then the done-ack entries. The entries of one
+line form a wait list in arrival order. The head of the list is the active
+entry and the rest wait. Only trackers ever wait, because a slot claims only an
+idle line and a done-ack entry only ever takes the place of an active tracker.
+
+Lane R and lane E search in cycle 1 and the match vectors are registered. In
+cycle 2 lane R inserts a new tracker (active on an idle line, appended behind
+the tail otherwise) and lane E learns which entry, if any, absorbs its
+eviction. A bypass compare against the entry inserted in the previous cycle
+keeps back-to-back operations on one line in order. Every table access goes
+through a one-hot select decoded from the home id, so no array is read past its
+last entry even though the entry count is not a power of two.
+
+Releases and wakes
+~~~~~~~~~~~~~~~~~~
+
+There are two release ports. ``release_*`` takes trackers and done-ack entries
+from the engine and ``slot_release_*`` takes slots from the back-invalidation
+engine. Both may fire in the same cycle, always for different lines, since only
+an active entry releases. When a released entry has a waiter, that waiter
+becomes the active entry in the same cycle, so a new request can never get in
+between.
+
+Lane R takes one wake a cycle, but two releases can wake two waiters. The
+second wake is held in a pending vector over the trackers and delivered later.
+Held wakes go out first, round robin, so a held wake waits at most
+``NUM_TRACKERS`` cycles. A delayed wake only delays the waiter's lookup. Its
+line is already held by it, and an eviction that meets the line in the meantime
+is absorbed by it as by any tracker that has not looked up yet.
+
+Hand-off to a done-ack entry
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``handoff_valid_i`` moves the line of the active tracker ``handoff_hid_i`` to
+the free done-ack entry ``handoff_to_i``. The done-ack entry takes over the
+line, the position at the head of the wait list, the tail flag and the link to
+the next waiter, and the tracker entry is freed. Nobody is woken. A request for
+the line keeps waiting behind the done-ack entry, and the done-ack entry's
+release later wakes it exactly as a tracker release would. A search or an
+append that meets the hand-off in the same cycle is moved over to the done-ack
+entry.
+
+For lane E a line whose active entry is a done-ack entry is idle, and so is a
+line whose tracker hands off in the cycle of the eviction's decision. The
+eviction then becomes a read-modify-write in the snoop filter, queued behind
+the tracker's own completion write, and no eviction is ever absorbed by a
+tracker in its hand-off cycle. The engine relies on this and does not look for
+absorbs in that cycle.
+
+Claims
+~~~~~~
+
+A back-invalidation slot claims its victim's line through the R port in a
+cycle in which lane R does not search, and learns in cycle 2 whether the line
+was busy. Under a steady stream of requests that could go on for a long time,
+so a claim has a bounded wait. After ``CLAIM_PRIORITY_CYCLES`` (8) refused
+cycles in a row the hazard unit raises ``r_stall_o`` for one cycle. It comes
+from a register, and lane R takes no operation that searches the hazard unit in
+that cycle, so the claim is taken then. A woken waiter's lookup does not search
+and still goes ahead during a stall. For example, with lane R searching in
+every cycle from cycle 0, a claim raised in cycle 0 is refused in cycles 0 to 7,
+taken in cycle 8 and done in cycle 9.
+
+==========================  =========  =====================================================
+Signal (at ``sph_hazard``)  Direction  Meaning
+==========================  =========  =====================================================
+``claim_valid_i/ready_o``   in         Slot claim of ``claim_line_i`` for ``claim_hid_i``.
+``claim_hid_i``                        Ready when lane R does not search. Valid and payload
+``claim_line_i``                       hold until ready.
+``claim_done_valid_o``      out        Cycle 2 of a claim. With ``claim_done_busy_o`` low
+``claim_done_busy_o``                  the slot is the line's active entry.
+``claim_done_hid_o``
+``r_stall_o``               out        Registered. Lane R must not search in this cycle.
+``release_valid_i``         in         Tracker or done-ack entry gives up its line.
+``release_hid_i``
+``slot_release_valid_i``    in         Slot gives up its line.
+``slot_release_hid_i``
+``handoff_valid_i``         in         Active tracker ``handoff_hid_i`` passes its line to
+``handoff_hid_i``                      free done-ack entry ``handoff_to_i``.
+``handoff_to_i``
+``wake_valid_o``            out        A waiting tracker became active. At most one a cycle.
+``wake_hid_o``
+``e_busy_o``                out        Cycle 2 of an eviction: the line has an active tracker
+``e_active_hid_o``                     or slot, which absorbs it.
+==========================  =========  =====================================================
+
+Ingress additions
+-----------------
+
+Snoop data is routed by its home id when beat 0 reaches the head of the data
+link buffer. A tracker's data goes to its data slot through the link write port
+as before. A slot's data in M or O is written to the write-back entry that the
+slot reserved (``slot_wb_entry_i``) through the ``wb_data_*`` port, and data in
+any other state is dropped. ``snoop_data_valid_o`` is raised for trackers and
+slots alike, with the state, once both beats are written. Flushes from lane E
+use the same ``wb_data_*`` port, but both take their beats from the head of the
+one data link buffer, which serves a single packet at a time, so the two never
+meet. Snoop data naming a done-ack entry or an unused home id is dropped and
+logged as a protocol error. An absorbed flush for a slot goes to memory through
+its own write-back entry and is not written to the data buffer.
+
+==========================================  =========  ==============================================
+Signal (at ``sph_ingress``)                 Direction  Meaning
+==========================================  =========  ==============================================
+``slot_wb_entry_i[NUM_BI_SLOTS]``           in         Write-back entry reserved by each slot.
+``r_stall_i``                               in         From ``r_stall_o``. No hazard search by lane R.
+``snoop_data_valid_o``, ``snoop_data_o``    out        Both beats of snoop data are in the tracker's
+                                                       data slot or the slot's write-back entry, or
+                                                       were dropped (slot data not in M or O).
+==========================================  =========  ==============================================
+
+Snoop filter
+------------
+
+``sph_sf_pipe`` steers every operation to its bank by the low index bits. Each
+bank has one single-port RAM per way, an operation queue in arrival order
+(lane eviction, lane lookup, lookup again, victim read, in that order within a
+cycle) and a queue of completion writes, which go ahead of the operations. A
+bank reads one set per cycle. A lookup result leaves on ``lk_rsp_o`` two cycles
+after its read, and all banks share that port, so at most one lookup read
+starts per cycle. An operation never reads a set while an earlier operation on
+the same set is still queued ahead of it or in the bank's pipeline.
+
+A lookup with ``alloc`` set that misses takes a way. We take an invalid way if
+there is one, otherwise a valid way with no owner, otherwise any valid way. A
+way that is busy is never taken. Among the ways allowed, the bank takes the
+first one above the last victim it chose, wrapping around to the lowest, so
+with eight ways and way 5 taken last, the next victim among ways 2, 5 and 7 is
+way 7 and the one after that is way 2. A lookup that finds no way it may take
+returns ``park``.
+
+A way is busy while a home id holds a record of it. A lookup result that hits
+or reserves a way sets the record of its home id. A completion write or a
+release (``write`` low) clears it. A completion write with ``handoff`` set
+writes the RAM as usual, but its record moves to the done-ack entry named in
+``next_hid``, which gives it back later with ``write`` low. Scrub and error
+repair treat a way held by a done-ack entry as not busy, because its entry is
+final.
+
+A back-invalidation slot reads its victim through ``vic_*``. The read is
+queued like an eviction and reads the whole set. If the named way still holds
+the victim's tag, the answer carries its corrected directory field with
+``valid`` set, and the way is written invalid with good check bits. If an
+eviction that was queued first has emptied the way, the answer has ``valid``
+clear and nothing is written. The answer comes in the cycle after the write,
+so a completion write that the requester sends after the answer lands behind
+it. The record of the way stays with the requester throughout. A tag that has
+a double-bit error in the named way can only have been the victim's, so the
+answer then reports the line as shared by all (unless the directory field
+shows an invalid entry) and the slot recovers it by broadcast.
+
+An eviction for an idle line is a read-modify-write. The bank removes the
+agent from the stored field directly. A pointer list is compacted in place,
+which keeps the ascending order that ``dir_encode`` writes, so the stored
+field is the same as the package encoder's for the same agents and no
+decode and re-encode is needed.
+
+Wakes
+~~~~~
+
+``wake_o[b]`` pulses one cycle after a busy record of bank ``b`` is released
+(a completion write without ``handoff``, or a release), after an eviction
+write in bank ``b``, and in every bank one cycle after ``slot_end_i``. A
+hand-off releases nothing and wakes nothing. A lookup result has
+``wake_seen`` set when its bank woke between its RAM read and the result,
+which is the two cycles before the result, or three when the lookup was
+replayed for an error.
+
+Error records
+~~~~~~~~~~~~~
+
+An error record of the snoop filter classes names the faulty way's own line,
+built from its corrected tag, the set and ``slice_id_i``, and its agent field
+is zero. After a tag double-bit error the line reads zero and only the set and
+way are given. A protocol error record of an eviction carries the eviction's
+line and agent, and its way field is zero.
+
+.. list-table:: Snoop filter ports added for back-invalidation
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``slice_id_i``
+     - in
+     - Slice number (``slice_t``), stable while out of reset. It rebuilds the
+       line address of error records.
+   * - ``vic_valid_i``, ``vic_ready_o``, ``vic_i``
+     - in
+     - Victim read (``sf_victim_t``: slot home id, victim line, way). At most
+       one open read per slot.
+   * - ``vic_rsp_valid_o``, ``vic_rsp_o``
+     - out
+     - Victim answer (``sf_victim_rsp_t``), always accepted. It comes in the
+       cycle after the invalidating write is in the RAM.
+   * - ``slot_end_i``
+     - in
+     - One-cycle pulse when a slot ends. Wakes every bank.
+   * - ``wr_i.handoff``, ``wr_i.next_hid``
+     - in
+     - The completion write passes its busy record to a done-ack entry.
+
+A completion write that reaches a way before its victim read has written it
+invalid is a design error and fires an assertion in simulation.
+
+Back-invalidation engine
+------------------------
+
+When a miss finds every way of its set valid and not busy, the snoop filter
+picks a victim way and reserves it for the requesting tracker. Before that way
+can take the new line, every cached copy of the old line must be gone and any
+dirty data must be on its way to memory. ``sph_bi_engine`` does this work in
+four slots (``NUM_BI_SLOTS`` in both builds), one ``sph_bi_slot`` each, so the
+requester can carry on with its own miss while the victim is recalled.
+
+A slot goes through these steps:
+
+#. **Reserve.** A lookup result with ``need_victim`` for a tracker takes the
+   lowest free slot in the cycle of the result, provided ``slot_free_o`` was
+   high in that cycle. The slot records the tracker, the victim way and the
+   victim line, which is rebuilt as {victim tag, set, ``slice_id_i``}.
+#. **Claim.** The slot claims the victim line at the hazard unit, just as a
+   request would. If the line is busy, the requester hears ``go_refused``, gives
+   the way back and parks, and the slot is free again. Otherwise the requester
+   hears ``go`` and runs its miss, and the slot now owns the line.
+#. **Read.** The slot issues a victim read to the snoop filter, which queues it
+   behind every earlier operation on the set, returns the entry's directory
+   field and writes the way invalid. At the same time the slot reserves a
+   write-back entry for the line at the memory master. When the read answers,
+   the requester hears ``done`` and may send its completion write to the way.
+#. **Snoop.** From the directory field the slot plans at most two snoop jobs.
+   They go out only once the write-back entry is held, so recalled data always
+   has a place to land.
+#. **Collect.** Every target answers exactly once. Snoop data in M or O is
+   written by the ingress into the slot's write-back entry
+   (``slot_wb_entry_o``), and any other answer carries nothing for memory.
+#. **End.** Once every answer is in, the slot releases the line at the hazard
+   unit, pulses ``slot_end_o`` (which wakes lookups parked in every bank) and
+   cancels the write-back entry if no dirty data arrived. Ends are taken one
+   per cycle because the release and cancel ports are single.
+
+.. list-table:: Snoops planned from the victim entry
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Directory field
+     - Snoop jobs
+   * - Exact (pointers or presence vector)
+     - recall to the owner, kill to the listed sharers
+   * - Count mode (large build)
+     - recall to the owner, kill-all to every other agent
+   * - Shared-by-all
+     - recover to every agent
+   * - Invalid, or ``valid`` clear in the answer
+     - none, the slot ends once its entry is reserved and cancels it
+
+Agents whose evictions the slot absorbed before the victim read answered are
+taken out of every target list, because their copies are already gone. An
+eviction absorbed after that point needs no action from the slot. If the agent
+was a target, its own answer still follows (it holds the answer until its
+drop-ack, and then answers with I), and a flush's data reaches memory through
+the flush's own write-back entry. In count mode the holder count does not
+change the end of a slot, since we wait for every target anyway. For example,
+a victim in count mode with owner 3 and agent 9 evicting before the read gets a
+recall to agent 3 and kill-all to the 30 agents other than 3 and 9, and the
+slot ends after those 31 answers.
+
+A snoop-ack, forward-done, done-ack or snoop-data naming a slot that does not
+expect it is dropped and reported as a protocol error (class 3) with the
+slot's line, way and the agent. One error is reported per cycle. If responses
+and snoop data both bring such an answer in one cycle, the response is reported
+first and the data one a cycle later. A data error waits as long as response
+errors keep coming, and a second data error in that time replaces it.
+
+Timing
+~~~~~~
+
+``go_valid_o`` follows ``claim_done_valid_i`` by one cycle, and
+``done_valid_o`` follows the victim read's answer by one cycle. The claim,
+victim read, write-back reservation and snoop job ports each serve one slot at
+a time in round-robin order, and a refused request keeps the port, so its
+payload stays stable. The hazard unit grants a claim after at most
+``CLAIM_PRIORITY_CYCLES`` + 2 refused cycles, and an assertion checks that
+bound at the claim port. With a free claim port, a victim result in cycle N
+puts its claim on the port in cycle N+1 and the requester hears the outcome in
+cycle N+3.
+
+.. list-table:: Ports of ``sph_bi_engine``
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``slice_id_i``
+     - in
+     - Slice number, stable while out of reset, low bits of every victim line
+   * - ``lk_rsp_valid_i``, ``lk_rsp_i``
+     - in
+     - Lookup results (``sf_lookup_rsp_t``), the same bus the trackers see
+   * - ``slot_free_o``
+     - out
+     - Registered. At least one slot is free in this cycle
+   * - ``go_valid_o``, ``go_tracker_o``, ``go_refused_o``
+     - out
+     - Registered claim outcome for the requesting tracker
+   * - ``done_valid_o``, ``done_tracker_o``
+     - out
+     - Registered. The victim way is invalid, the requester's completion write
+       may go
+   * - ``claim_valid_o/ready_i``, ``claim_hid_o``, ``claim_line_o``
+     - out
+     - Claim of the victim line at the hazard unit
+   * - ``claim_done_valid_i``, ``claim_done_busy_i``, ``claim_done_hid_i``
+     - in
+     - Claim outcome, the cycle after the claim was accepted
+   * - ``slot_release_valid_o``, ``slot_release_hid_o``
+     - out
+     - Registered. The slot gives its line back to the hazard unit
+   * - ``vic_valid_o/ready_i``, ``vic_o``
+     - out
+     - Victim read (``sf_victim_t``)
+   * - ``vic_rsp_valid_i``, ``vic_rsp_i``
+     - in
+     - Victim read answer (``sf_victim_rsp_t``), raised once the invalidating
+       write is in the RAM
+   * - ``slot_end_o``
+     - out
+     - Registered pulse when a slot ends or its claim is refused
+   * - ``wb_rsv_valid_o/ready_i``, ``wb_rsv_line_o``, ``wb_rsv_entry_i``
+     - out
+     - Write-back entry reservation. The entry number is valid with ready
+   * - ``wb_cancel_valid_o``, ``wb_cancel_entry_o``
+     - out
+     - Registered. The entry is freed without a write
+   * - ``slot_wb_entry_o[NUM_BI_SLOTS]``
+     - out
+     - Packed array of ``wb_t``, the entry that each slot's dirty snoop data
+       goes to
+   * - ``snp_job_valid_o/ready_i``, ``snp_job_o``
+     - out
+     - Snoop job (``snp_job_t``) with the slot's home id, requester 0
+   * - ``rsp_in_valid_i``, ``rsp_in_i``
+     - in
+     - Response link answers. Home ids that are not slots are ignored
+   * - ``snoop_data_valid_i``, ``snoop_data_i``
+     - in
+     - Both beats of snoop data are in, with the state they carried
+   * - ``absorb_valid_i``, ``absorb_i``
+     - in
+     - Eviction absorbed by the line's active entry
+   * - ``err_valid_o``, ``err_o``
+     - out
+     - Registered protocol error event (``err_event_t``)
+
+The unit testbench (``dv/unit/bi``) surrounds the engine with models of the
+hazard unit, the snoop filter, the memory master and the agents, and works out
+the expected snoops from the entry it returns. It checks the snoop jobs, the
+write-back reservation and cancel, go and done, the end of every slot, the
+payload of every refused handshake and the error reports. Besides a random
+phase with back-pressure on every port, it runs each directory form alone,
+refused claims, evictions absorbed before and after the victim read, four busy
+slots, unexpected answers and a reset in mid-traffic followed by a victim in
+the first cycle after it.
+
+.. list-table:: Unit testbench results
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Run
+     - Large build
+     - Small build
+   * - Seeds ``bi_mix_a``, ``bi_mix_b``, ``bi_mix_c``
+     - 3 of 3 pass
+     - 3 of 3 pass
+   * - Slots ended (claims refused) per seed
+     - about 2,000 (360)
+     - about 3,700 (650)
+
+The six runs together cover every line of ``rtl/bi``.
+
 Memory master and data buffer
 -----------------------------
 
-=====================================  ========================================================  =========================================================
-Signal (at ``sph_mem_axi``)            Direction                                                 Meaning
-=====================================  ========================================================  =========================================================
-``spec_valid_i``, ``spec_i``           in                                                        Cycle 2 speculative read, ``mem_rd_t``. ``spec_ready_o``
-``spec_ready_o``                       is combinational (the registered AR slot is free), and
-                                       ARVALID follows in cycle 3.
-``rd_valid_i/ready_o``, ``rd_i``       in                                                        Normal read from a tracker. ARVALID follows in the next
-                                       cycle when the AR slot is free.
-``rd_done_valid_o``                    out                                                       Both beats of the tracker's read arrived, whether they
-``rd_done_tracker_o``                  were written to its slot or dropped.
-``rd_done_error_o``
-``rd_drop_i[NUM_TRACKERS]``            in                                                        Registered. The data buffer discards memory beats for a
-                                       tracker whose flag is set at the cycle of the write.
-``wb_free_valid_o``                    out                                                       Registered: a write-back entry is free, and
-``wb_free_entry_o``                    ``wb_free_entry_o`` names it.
-``wb_alloc_valid_i``                   in                                                        Cycle 1: lane E takes that entry for ``wb_alloc_line_i``.
-``wb_alloc_line_i``                    From the next cycle every read of the line waits for its
-                                       write response.
-``wb_data_valid_i``, ``wb_data_*`` in  Beat of a flush for an allocated entry. The write is
-                                       issued once beat 1 is in.
-``mw_valid_i/ready_o``, ``mw_i``       in                                                        Memory write of a tracker's data slot (``mem_wr_t``);
-``mw_done_valid_o``                    done when the copy is in a write-back entry.
-``mw_done_tracker_o``
-``err_valid_o``, ``err_o``             out                                                       AXI error response.
-=====================================  ========================================================  =========================================================
+The data path has three parts. The memory master (``sph_mem_axi``) holds the
+read side (``sph_mem_rd``) and the 16-entry write-back buffer (``sph_mem_wb``).
+The data buffer (``sph_data_buf``) keeps one line slot per tracker. The
+response router (``sph_rsp_router``) sends completions on the response and
+data links. All line storage is in one-read one-write arrays behind
+``sph_ram_1r1w``, so the data link can read a slot in the same cycle in which
+AXI R writes one.
 
-The data buffer has one line slot per tracker in a one-read one-write array. It
-takes link writes from the front end (always accepted, and never for the same
-slot as a memory write in flight), memory writes from the memory master
-(backpressured), line reads from the response router and line reads from the
-memory master for tracker-sourced writes.
+.. list-table:: Ports of ``sph_mem_axi``
+   :header-rows: 1
+   :widths: 32 10 58
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``spec_valid_i/ready_o``, ``spec_i``
+     - in
+     - Cycle 2 speculative read (``mem_rd_t``). ARVALID follows in cycle 3.
+       ``spec_ready_o`` depends only on registered state.
+   * - ``rd_valid_i/ready_o``, ``rd_i``
+     - in
+     - Normal read from a tracker, always taken once out of reset.
+   * - ``rd_done_valid_o``, ``rd_done_tracker_o``, ``rd_done_error_o``
+     - out
+     - Both beats of the tracker's read arrived, written to its slot or dropped.
+   * - ``rd_drop_i[NUM_TRACKERS]``
+     - in
+     - Registered. Memory beats for a tracker whose flag is set in the cycle
+       of the write are discarded.
+   * - ``slot_wait_o[NUM_TRACKERS]``
+     - out
+     - Memory data is still due in the tracker's slot: a read was accepted,
+       its last beat is not yet written, and ``rd_drop_i`` is low.
+   * - ``rd_last_valid_o``, ``rd_last_tracker_o``
+     - out
+     - The last beat of a tracker's read is written into its slot in this
+       cycle (not raised for a dropped beat).
+   * - ``wb_free_valid_o``, ``wb_free_entry_o``
+     - out
+     - Registered. An entry is offered to lane E.
+   * - ``wb_alloc_valid_i``, ``wb_alloc_line_i``
+     - in
+     - Lane E takes the offered entry for a flush.
+   * - ``wb_rsv_valid_i/ready_o``, ``wb_rsv_line_i``, ``wb_rsv_entry_o``
+     - in
+     - A back-invalidation slot reserves an entry for its victim line. The
+       entry number is valid with ready.
+   * - ``wb_cancel_valid_i``, ``wb_cancel_entry_i``
+     - in
+     - The reserved entry frees without a write.
+   * - ``wb_data_valid_i``, ``wb_data_entry_i``, ``wb_data_beat_i``, ``wb_data_i``
+     - in
+     - Beat of a flush or of snoop data for an allocated or reserved entry.
+       The write is issued once beat 1 is in.
+   * - ``mw_valid_i/ready_o``, ``mw_i``
+     - in
+     - Memory write of a tracker's data slot (``mem_wr_t``).
+   * - ``mw_done_valid_o``, ``mw_done_tracker_o``
+     - out
+     - The copy is in its write-back entry.
+   * - ``err_valid_o``, ``err_o``
+     - out
+     - AXI error response, class 4 (read) or 5 (write).
+
+.. list-table:: Ports of ``sph_rsp_router``
+   :header-rows: 1
+   :widths: 32 10 58
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``comp_valid_i/ready_o``, ``comp_i``
+     - in
+     - Completion (``comp_req_t``). ``comp_ready_o`` is low before link-up,
+       and for an upgraded completion while its two-entry queue is full. A
+       fill or atomic-old is always taken, whether or not its data is in the
+       slot.
+   * - ``slot_wait_i[NUM_TRACKERS]``, ``rd_last_valid_i``, ``rd_last_tracker_i``
+     - in
+     - From the memory master's outputs of the same names.
+   * - ``fill_done_valid_o``, ``fill_done_tracker_o``
+     - out
+     - Registered pulse in the cycle in which beat 0 of a fill or atomic-old
+       leaves on the data link. The beat-1 row of the slot was read one cycle
+       earlier, so the slot may be written from this cycle on.
+   * - ``ctl_valid_i/ready_o``, ``ctl_i``
+     - in
+     - Retry, resend and drop-ack flits from the ingress.
+
+Reads
+~~~~~
+
+Every tracker has at most one read, and the read uses the tracker number as
+ARID. A read whose line has a write-back entry pending (allocated, reserved or
+copied, and without its B response or cancel) is parked in a per-tracker table
+until those entries are done. It then passes a round-robin release stage that
+checks again. Other reads go straight into a two-entry AR queue, so a read
+offered to an idle master is on AR in the next cycle. R beats of different
+IDs may interleave. They are written into the tracker's slot through a
+two-entry R queue, one beat per cycle, and ``rd_done`` follows the last beat.
+
+Write-back buffer
+~~~~~~~~~~~~~~~~~
+
+An entry is taken in one of three ways: by lane E for a flush, by a tracker for
+a copy of its data slot (``mw``), or by a back-invalidation slot as a
+reservation. From the cycle after it is taken, the entry's line holds every
+later read of that line, and a later entry of the same line waits for it. So
+the write-backs of a line reach memory in the order in which their entries were
+taken. Within one cycle a flush counts as taken before a copy or reservation.
+An entry is written to memory once both its beats are in and every older entry
+of its line is done, and a read of the line that was already past its check is
+let through to AR first. At most one write per line is open on AXI.
+
+A reserved entry gets its data through ``wb_data_*`` like a flush, and its
+write is issued once beat 1 is in. If the slot's victim had no dirty data, the
+slot cancels the entry instead. A cancel frees the entry one cycle later, just
+as a B response does, and the reads and later write-backs waiting on it go on.
+
+Entries are offered from registered state every cycle. Lane E is offered the
+lowest free entry, and the side port the highest, where the side port serves
+copies and reservations in turn when both wait. With two or more entries free,
+lane E can take one entry per cycle and the side port one more. When only one
+entry is free, it goes to lane E and the side port by turns: the turn passes
+once the offer is taken, or once it goes unused while the other side asks for
+an entry. Neither side can therefore starve the other. For example, with the
+buffer full and both lane E and a slot waiting, the next two entries that free
+go one to each.
+
+Data buffer
+~~~~~~~~~~~
+
+Each tracker owns two rows of the buffer, one per beat. Link writes (flush and
+snoop data) always get the write port, and memory beats wait for it. The read
+port serves the router and the memory master's slot copies, alternating when
+both wait, and a line read takes two cycles with beat 0 first.
+
+Response router
+~~~~~~~~~~~~~~~
+
+Control flits and upgraded completions share the response link in turn. A
+fill or atomic-old is stored by tracker in a header table and waits until its
+slot holds its data. A packet reads the slot and sends the two beats on
+consecutive cycles, and it starts only with two data-link credits in hand.
+Packets of different trackers may leave in any order, and the two beats of one
+packet are never split.
+
+This is how memory data cuts through to the data link. A tracker issues a fill
+whose data comes from memory once its read has been accepted, without waiting
+for the data. The link needs the two beats back to back, but AXI may deliver
+them apart, so the packet starts in the cycle in which the last memory beat is
+written into the slot. The beat-0 row is read in that cycle and the beat-1 row
+in the next, after its write. When the beats arrive together this means the
+fill starts as soon as beat 0 is in the slot. When they arrive apart, beat 0
+waits in the slot. For example, with credits in hand and an idle link, beat 1
+written in cycle N gives beat 0 and ``fill_done`` in cycle N+2, and beat 1 on
+the data link in cycle N+3.
+
+That direct start is taken only while no other fill is picked. A fill that
+misses it, or whose data came earlier, joins a round-robin pick among the
+waiting fills whose ``slot_wait_i`` is low, which costs two more cycles.
+
+The tracker side must keep three rules, because the router trusts
+``slot_wait``:
+
+* A fill from memory is issued no earlier than the cycle in which its read is
+  accepted.
+* ``rd_drop`` stays low from then until ``fill_done``. Raising it lets the fill
+  go with the slot as it stands.
+* A fill from link data, while a read of the tracker is still out, is issued
+  with ``rd_drop`` high, so it does not wait for that read.
+
+At most one fill or atomic-old per tracker waits in the router, and the
+tracker issues its next one only after ``fill_done``.
+
+Reset
+~~~~~
+
+In reset and in the first cycle after it, the data path offers and accepts
+nothing: ``spec_ready_o``, ``rd_ready_o``, ``mw_ready_o``, ``wb_rsv_ready_o``,
+``wb_free_valid_o``, ``comp_ready_o``, ``ctl_ready_o``, every AXI valid and
+ready output and every other valid output are low. Reads, flushes and
+reservations offered in that first cycle are refused.
 
 Protocol engine
 ---------------
-
 =================================  =========================================================  =========================================================
 Signal (at ``sph_tracker_array``)  Direction                                                  Meaning
 =================================  =========================================================  =========================================================
@@ -170,55 +701,292 @@ Signal (at ``sph_tracker_array``)  Direction                                    
                                    first flit on the link in cycle N+1.
 =================================  =========================================================  =========================================================
 
-Latency path
-------------
 
-=====  ================================================================================
+The engine holds one tracker per transaction, the shared decision logic, the
+done-ack table and the snoop unit. A tracker is allocated in cycle 2 and
+loads its decision at the end of cycle 5. It then runs its plan: snoop jobs,
+a memory read if it still needs one, and the completion. It collects the
+answers, applies absorbed evictions to its live copy of the directory entry,
+and writes that entry back to the snoop filter once the outcome is final.
+What happens after that write depends on the name that the requester will
+acknowledge.
+
+Note that a forwarding owner's eviction can be absorbed in the same cycle as
+its forward-done. The tracker treats it as absorbed before the answer, so the
+owner ends unlisted whatever state its forward-done reports.
+
+Done-ack entries and the hand-off
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The completion-ack round trip is about 2F + 4 cycles, and we do not want a
+tracker to sit through it. So the message that the requester acknowledges
+(the completion, or the forward snoop whose owner sends the data) names a
+done-ack entry instead of the tracker whenever one is free. The entry is bound
+to the tracker in the cycle the router accepts the completion or the snoop
+unit accepts the forward job, and every later message of that transaction
+carries the same name. For example, a forward whose owner turns out to have
+dropped its copy is followed by a fill from the slice, and that fill names the
+entry that the forward named.
+
+A completion names the lowest free entry and a forward the highest, so both
+ports can bind an entry in the same cycle. When a single entry is free and
+both want it, the completion gets it. A message that has to wait for its port
+keeps the name it was first shown (an entry, which is then held for it, or
+the tracker), so the ``ack_hid`` of a waiting completion or job never changes.
+When no entry is free, the message names the tracker, and that tracker keeps
+the line until its own done-ack arrives, as before.
+
+A tracker with an entry writes its snoop filter entry as soon as every snoop
+answer is in, the data source is settled, any memory write it owes has its
+response and the router has accepted the completion. The write carries
+``handoff`` and ``next_hid``, so the way's busy record moves to the entry. Once
+that write has entered its bank queue and the router has read the last beat of
+the fill out of the tracker's slot (``fill_done``), the tracker requests the
+hand-off. The hand-off port is registered like the release port, and the
+tracker is freed right after it, or once its memory read has returned.
+
+An eviction absorbed after the write and before the hand-off is applied by
+writing the entry again with the same hand-off fields. A hand-off granted in
+the cycle in which the tracker absorbs an eviction is dropped, and the tracker
+writes again and asks again. From the cycle of ``handoff_valid_o`` on, the
+hazard unit treats the line as idle for evictions, so every eviction is
+applied by exactly one side.
+
+An entry releases the line once it has both the hand-off and the done-ack,
+in either order. A done-ack that arrives early (a forward-done overtaken by
+the done-ack, or a memory write still waiting for its response) is recorded
+in the entry. The release takes two steps, in this order:
+
+#. The entry gives its way back to the snoop filter (``write`` low, ``hid`` of
+   the entry). This is a wake event in that bank.
+#. Once that write has been accepted, the entry releases its line at the
+   hazard unit (``release_valid_o``), which wakes the line's next waiter.
+
+We give the way back first so that the next waiter's lookup never finds its
+own line's way recorded busy by the entry, and so that the wake for a full
+set comes no later than the line's release. Tracker writes and entry
+give-backs share the write stage, and tracker and entry releases share the
+release port. In both cases the two sides take turns when both are waiting.
+
+A done-ack to an entry that is not bound, a second done-ack, or any other
+answer naming an entry is logged as a protocol error and changes nothing.
+Snoop answers, snoop data and absorbed evictions that name a back-invalidation
+slot are ignored by the trackers.
+
+Fills from memory
+~~~~~~~~~~~~~~~~~
+
+A fill whose source is memory goes to the router as soon as memory is settled
+as the source (the decision is made and every answer that could change it is
+in) and a read that will land in the slot is outstanding or has returned.
+The router waits in the slot for the beats. A read that met ``rd_drop_o`` at
+any time may have lost a beat, so the tracker waits for it to return and
+issues a new read before the fill. From such a fill until its ``fill_done``,
+``rd_drop_o`` of the tracker stays low.
+
+Victim hold
+~~~~~~~~~~~
+
+A lookup result with ``need_victim`` in a cycle in which ``bi_slot_free_i``
+is high takes a back-invalidation slot. The array then hands the decision
+logic a plain miss, and the tracker loads that plan but holds every action
+(snoop, memory read, completion, write) until the slot reports the outcome of
+its claim. With go, the tracker runs the miss, and its completion write to the
+reserved way waits for ``bi_done`` (the victim's way has been written
+invalid). With a refusal, the tracker gives the way back and parks exactly as
+a lookup with ``need_victim`` and no free slot does. Evictions absorbed while
+the tracker holds count as absorbed before the decision, so a lookup after a
+refusal sees them. A held miss has no snoops, or a recover broadcast when its
+set has a retired way, and that broadcast also waits for go.
+
+Ports
+~~~~~
+
+Ports added to ``sph_tracker_array`` for the done-ack table, the hand-off and
+the back-invalidation engine:
+
+=============================  =========  ===============================================================
+Signal                         Direction  Meaning
+=============================  =========  ===============================================================
+``handoff_valid_o``            out        Registered. Tracker ``handoff_hid_o`` passes its line to done-ack
+``handoff_hid_o``                         entry ``handoff_to_o`` at the hazard unit.
+``handoff_to_o``
+``fill_done_valid_i``          in         The router has read the last beat of tracker
+``fill_done_tracker_i``                   ``fill_done_tracker_i``'s fill or atomic-old out of its slot.
+``bi_job_valid_i/ready_o``     in         Snoop job of a back-invalidation slot (``snp_job_t``, ``hid`` of
+``bi_job_i``                              the slot), into the snoop unit beside the tracker jobs.
+``bi_slot_free_i``             in         Registered in the back-invalidation engine. A slot is free, so a
+                                          lookup result with ``need_victim`` in this cycle takes it.
+``bi_go_valid_i``              in         Outcome of the slot's claim for tracker ``bi_go_tracker_i``:
+``bi_go_tracker_i``                       go, or with ``bi_go_refused_i`` a refusal.
+``bi_go_refused_i``
+``bi_done_valid_i``            in         The victim's way has been written invalid. The completion write
+``bi_done_tracker_i``                     of tracker ``bi_done_tracker_i`` may go.
+=============================  =========  ===============================================================
+
+``release_valid_o`` now also carries releases of done-ack entries, ``wr_o``
+carries ``handoff`` and ``next_hid``, and done-acks on ``rsp_in_i`` that name
+a done-ack entry go to the table. The table module ``sph_done_ack`` has an
+output ``busy_o`` (one bit per entry, bound or holding a line) that the
+testbench reads to report occupancy.
+
+Timing and arbitration
+----------------------
+
+Every unit is pipelined for one clock of 2083 ps at the ASAP7 slow corner. The
+points below are the ones where the structure of the logic was chosen for
+timing, and the arbitration rules that the verification relies on.
+
+Decision in cycles 4 and 5
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The lookup result used to be decoded, decided and loaded into all trackers in
+cycle 4. That path (snoop filter result register, a 64-way select of the
+tracker's inputs, the directory decode, the decision and the fan-out to every
+tracker) did not fit. ``sph_decide`` now does the first half in cycle 4. It
+selects the named tracker's inputs, decodes the directory field, takes out the
+evictions that tracker absorbed, and registers the terms the plan is built from
+(the live entry, the requester and owner bits, the other sharers, count mode and
+whether the requester is alone or upgrades in place). In cycle 5 it only picks
+the plan, which is fanned out to the trackers and loaded by the named one at the
+end of the cycle.
+
+Two things can reach the tracker in cycle 4, after its inputs were selected and
+before it sees the decision. An eviction absorbed in that cycle is folded into
+the selected inputs exactly as the tracker counts it, and a wake of the
+lookup's bank in that cycle is folded into ``wake_seen``.
+
+The first snoop job and the memory read of the decision do not wait for the
+tracker. They are offered straight to the snoop unit and the memory master in
+cycle 5, as the priority requester of the job and read arbiters, whenever the
+port is ready and holds no stalled grant. Whether there is such a job or read is
+already worked out in cycle 4 (the plan is also run there on the fresh terms,
+and synthesis keeps only those two bits of it), so the offer leaves cycle 5
+straight from flops. If the port is busy, the tracker loads the job or read as
+pending and requests it through the round robin like any other.
+
+=====  =====================================================================
 Cycle  Step
-=====  ================================================================================
+=====  =====================================================================
 0      Request flit on the link, captured in the ingress buffer
-1      Lane arbitration from the registered head, CAM compare, match vectors registered
-2      Match reduce and insert, tracker allocation, speculative read into the AR slot,
-       lookup into the bank (RAM address registered)
-3      ARVALID. RAM data out, tag compare, hit-way select, syndromes, result registered
-4      Directory decode and decision in ``sph_decide``, registered into the tracker
-5      First snoop job or memory read accepted from the decided tracker
-6      First snoop flit or ARVALID of a normal read
-=====  ================================================================================
+1      Lane arbitration, hazard compare, match vectors registered
+2      Match reduce and insert, tracker allocation, speculative read, lookup
+       into the bank
+3      ARVALID of the speculative read. RAM data out, tag compare, result
+       registered
+4      Tracker inputs selected, directory decoded, absorbed evictions taken
+       out, plan terms registered
+5      Plan picked and loaded into the tracker. First snoop job or memory
+       read accepted on the direct path
+6      First snoop flit, or ARVALID of a normal read
+=====  =====================================================================
+
+For example, a read-shared that finds another agent as owner has its lookup
+result in cycle 4, its forward job accepted by the snoop unit in cycle 5 and
+the forward on the snoop link in cycle 6.
+
+Arbiters
+~~~~~~~~
+
+``sph_rr_arb`` keeps a mask of the requesters above the last winner and grants
+the lowest masked request, or the lowest request when none is masked. The
+lowest set bit and the new mask both come from a prefix fill of the request
+vector (``x | x << 1``, ``x | x << 2`` and so on), which takes log2(N) gate
+levels where ``x & (~x + 1)`` would build a carry chain through all N bits. The
+grant is one-hot, and the index output is an OR of the set positions.
+
+``sph_engine_arb`` shares one engine port between the 64 trackers (16 in the
+small build). Its grant stays one-hot up to ``accept_o``. A grant that the port
+does not take in its cycle is held, and while it is held the round robin sees
+only that requester, so its pointer moves past exactly the tracker that was
+served. The priority requester is the direct path described above.
+
+Both arbiters are fair in the same sense. While a requester stays asserted,
+every other requester is granted at most once by the round robin, so it waits
+at most N-1 round-robin grants, that is 63 for a tracker port of the large
+build and 15 in the small build. Priority grants are not counted. There is at
+most one per tracker decision. ``sph_engine_arb`` also checks that the
+round robin always picks what a pointer moved only by its own accepted grants
+would pick, so a priority grant never makes it skip a waiting tracker.
+
+The snoop unit takes jobs from the trackers and from the back-invalidation
+slots. A slot job that finds its port busy waits one cycle for its turn and then
+goes ahead of the trackers, so neither source waits for more than one job of
+the other while the queue has space. The slot port's ready depends only on
+registers, and the tracker port's ready only on the slot port's valid.
+
+=====================  =========================  ====================================
+Arbiter                Requesters                 Longest wait of an asserted request
+=====================  =========================  ====================================
+``sph_rr_arb``         N                          N-1 grants
+``sph_engine_arb``     trackers (64 or 16)        63 or 15 round-robin grants
+``sph_snoop``          trackers, slots            one job of the other source
+=====================  =========================  ====================================
+
+Shared blocks
+~~~~~~~~~~~~~
+
+``sph_fifo`` keeps its head entry in an output register, so ``data_o`` leaves
+from a flop and the consumer's path has no read mux in it. The head is refilled
+from the entry behind it, or from the pushed data when that entry arrives in the
+same cycle.
+
+A FIFO pointer wraps at ``DEPTH - 1``, and a FIFO or RAM whose depth is not a
+power of two reads its array through a compare of the address with each index.
+No address can then read past the end of the array.
+
+``dir_encode`` places sharer *a* in pointer slot *p* when exactly *p* sharers
+lie below *a*. Those ranks come from saturating prefix counts of the sharer
+vector (three bits are enough, since at most four pointers are written), so no
+pointer is carried from agent to agent. The loop form it replaced is kept as
+``dir_encode_serial`` for simulation, and the engine checks that both agree on
+every snoop filter write it makes.
+
+Synthesis results
+~~~~~~~~~~~~~~~~~
+
+``make synth`` synthesizes both builds at the slow corner. The table gives the
+worst setup slack at 2083 ps as the netlist is written (before repair), the
+synthesis tool's own estimate after layout repair, and the total negative
+slack before repair, for the design as it stands.
+
+=====  ==========  ==============  ==============  ===============  ========
+Build  Cells       Before repair   After estimate  Total negative   Macros
+=====  ==========  ==============  ==============  ===============  ========
+large  381,984     -239.6 ps       +3.2 ps         -161 ns          141
+small  116,017     -192.3 ps       +2.4 ps         -44 ns           45
+=====  ==========  ==============  ==============  ===============  ========
+
+The worst paths before repair are these.
+
+=====  =======  ==========================================  ==========================================
+Build  Slack    Start                                       End
+=====  =======  ==========================================  ==========================================
+large  -239.6   tracker ``state_q``                         the same tracker's ``live_q``
+large  -156.6   tracker ``state_q``                         the same tracker's ``victim_done_q``
+large  -156.2   ``u_mem_axi.u_wb.cancel_entry_q``           ``u_mem_axi.u_wb.u_aw_fifo``
+small  -192.3   ``u_mem_axi.u_wb.b_entry_q``                ``u_mem_axi.u_wb.u_aw_fifo.head_q``
+small  -183.0   tracker ``state_q``                         ``u_mem_axi.u_wb.free_valid_q``
+=====  =======  ==========================================  ==========================================
+
+The decision path from the lookup result into the trackers, the tracker
+arbiters and the snoop-filter eviction update no longer appear among them. The
+remaining paths are the tracker's own state update, which decodes its events
+and the live directory state in one cycle, and the write-back buffer's entry
+release and allocation, which compare every entry in the cycle of a response.
+Each needs a pipeline stage in its unit. Results vary between runs by a few
+tens of picoseconds, so a small difference between two runs says little.
 
 Details of the built units
 --------------------------
 
 The following points refine the tables above.
 
-* The hazard unit has R and E search ports driven by the ingress in cycle 1,
-  and a claim port for the back-invalidation slots. A claim uses the R port in
-  a cycle in which lane R is not searching, and is tied off until that engine
-  is built.
 * The ingress raises ``spec_valid`` only together with ``spec_ready``, so a
   speculative read is never held. It writes flush beats into a tracker's slot
   through the data buffer's link port (``link_wr_*``).
 * A refusal counts towards a resend grant only once its retry has left the
   ingress, so a grant never goes out on the response link ahead of its retry.
-* ``sph_sf_pipe`` has three more port groups: ``lk_rsp_hit_reserved_o`` (a hit
-  in a way that another home id holds as a victim), ``slot_end_i`` (wakes every
-  bank when a back-invalidation slot ends) and ``inj_*`` (error injection into
-  the next write of one entry). The last two are tied off until their units
-  are built. ``wake_o`` pulses one cycle after a completion write or release of
-  the bank is accepted and after every eviction write-back. Only one lookup
-  result leaves the pipeline per cycle.
-* A busy-way record is cleared when its home id's write is accepted. The
-  busy mask of a lookup is sampled in the cycle of its RAM read, so a lookup
-  reading in the cycle of that acceptance still sees the way as busy, and a
-  later lookup of the set waits behind the write by ordering rule 1.
-* The memory master always accepts normal reads, holds reads and
-  speculative reads in a two-entry AR queue, and compares every read with the
-  write-back entries itself. A read of a line with a pending write-back is
-  parked until that write's B response, and a write-back of a line with a read
-  in flight waits for the read's AR handshake, so a read and a write of one
-  line are never open on AXI together.
-* Memory data is written into the data buffer and read out for the fill, with
-  no cut-through to the data link.
 * The engine registers ``release_valid_o``. A release granted in the cycle in
   which its tracker absorbs an eviction is dropped, and the tracker writes the
   entry again, because the hazard unit's absorb target depends on the release

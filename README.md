@@ -10,10 +10,11 @@ software have an AXI4 slave and an APB4 port.
 
 ```
   request ──► ingress ─► hazard CAM ─► snoop-filter banks ─► decision ─► trackers ─► snoop issue ──► snoop
-  data in ──►  lanes R/E   wait lists    lookup, victim, ECC                │            │
-  response ─►     │                                                         │            └─► response router ──► response, data out
-                  ├── flushes, speculative reads ──► memory AXI master ◄────┘                   ▲
-                  └── snoop and flush data ────────► data buffer ◄──────────────────────────────┘
+  data in ──►  lanes R/E   wait lists    lookup, victim, ECC     │          │  done-ack table  │
+  response ─►     │            ▲ claim        ▲ victim read      │          │                  └─► response router ──► response, data out
+                  │            └── back-invalidation slots ◄─────┘          │                         ▲
+                  ├── flushes, speculative reads ──► memory AXI master ◄────┘ (write-back buffer)      │
+                  └── snoop and flush data ────────► data buffer ◄──────────────────────────────────────┘
 ```
 
 Two builds come from one source set:
@@ -35,11 +36,19 @@ Two builds come from one source set:
   snoops meeting pending requests, evictions absorbed before the lookup).
 - Banked snoop filter with SECDED on tag and directory words, replay on a
   nonzero syndrome, scrub writes and an init sweep.
+- Capacity eviction by four back-invalidation slots: victim choice (invalid,
+  no owner, rotating, never busy), a claim of the victim line with a bounded
+  wait, a victim read that invalidates the way, recall, kill, kill-all and
+  recover, and dirty victim data written back through a reserved entry.
+- Trackers hand their line to a done-ack table once their outcome is final,
+  and memory data cuts through to the data link.
+- A slice-number strap (`slice_id_i`) from which victim and error-record
+  addresses are rebuilt.
 - Write-back buffer with read-after-write and write-after-write ordering on
   AXI, and a one-read one-write data buffer.
 
-The back-invalidation engine, recovery broadcasts, atomics, the I/O bridge and
-the register block are specified but not built. Their ports are held idle as
+Error injection and the recovery it leads to, atomics, the I/O bridge and the
+register block are specified but not built. Their ports are held idle as
 `doc/known_issues.rst` describes.
 
 ## Documents
@@ -48,6 +57,7 @@ the register block are specified but not built. Their ports are held idle as
 |---|---|
 | `doc/interface.rst` | Ports, messages, agent rules, ordering and error behaviour |
 | `doc/microarchitecture.rst` | Units, inter-unit signals and the request pipeline |
+| `doc/verification.rst` | Reference model, checkers, hold-time bounds and top-level tests |
 | `doc/design_review.rst` | Faults found in the plan, their fixes and covering tests |
 | `doc/protocol_model.rst` | The protocol and pipeline models and what they check |
 | `doc/known_issues.rst` | What is missing or failing, with reasons |
@@ -62,9 +72,12 @@ make elab     # synthesis read: no latch, loop, undriven or multiply driven net
 make model    # protocol and snoop-filter pipeline models (outside CI)
 make formal   # hazard unit proof (outside CI)
 make synth    # synthesis and timing of both builds (outside CI)
+make mutants  # one-line RTL faults of dv/mutants.tsv against their tests
+make test-bugs  # deliberate test bugs of dv/test_bugs.tsv (outside CI)
 ```
 
-CI runs `.ci/run`, which calls `make lint`, `make elab` and `make test`. The
+CI runs `.ci/run`, which calls `make lint`, `make elab`, `make mutants` and
+`make test`. The
 test runner is `dv/bin/run_tests`, the top-level test list is `dv/tests.txt`,
 and tests listed in `dv/known_failures.txt` are reported without failing the
 run. The commands of the synthesis, layout, simulation and equivalence tools
@@ -79,18 +92,19 @@ measured it.
 |---|---|---|---|
 | Request to speculative memory read, idle slice | 3 cycles | 3 cycles, both builds | `make test` (`latency_idle`) |
 | Request to first snoop or memory read, idle slice | 6 cycles | 6 cycles, both builds | `make test` (`latency_idle`) |
-| Every agent on one line for 20,000 cycles | at most agents - 1 ahead, one retry | 31 ahead (large), 7 (small), no retry | `make test` (`hammer_one_line`) |
-| Sustained requests, large build, F = 4, 100-cycle memory | 0.5 per cycle | 0.475 per cycle, 59.5 of 64 trackers busy (missed) | `make test` (`throughput_uniform`) |
-| 32 readers, then one writer | exactly the counted answers | 32 holder answers, count mode left at the new owner | `make test` (`count_mode_overflow`) |
-| Setup slack at 2083 ps, slow corner, synthesis estimate | 0 ps or more | +28 ps large, +16 ps small | `make synth` |
-| Cells and macros | | 342,825 cells and 139 macros large, 96,916 and 45 small | `make synth` |
-| Line coverage of `rtl/`, unit and top-level runs of both builds | 90 % (not gated yet) | 1,539 of 1,543 points, 99 % | `make coverage` |
-| One-line RTL faults of `dv/mutants.tsv` | every fault caught | 18 killed, 11 survive (listed), 1 equivalent | `make mutants` |
-| Protocol model, 3 agents, 1 line | no error or deadlock | 1,887,717 states, about 90 s | `make model` |
-| Snoop-filter pipeline model | no error or deadlock | 1,348,034 states, 78 to 117 s | `make model` |
+| Every agent on one line for 20,000 cycles | at most agents - 1 ahead, one retry | 31 ahead (large), 7 (small), no retry, also with fetch-owned only | `make test` (`hammer_one_line`, `hammer_fetch_owned`) |
+| Sustained requests, large build, F = 4, 100-cycle memory | 0.5 per cycle | 0.477 per cycle, 58 of 64 trackers and 1.4 of 16 done-ack entries in use (missed) | `make test` (`throughput_uniform`) |
+| 32 readers, then one writer | exactly the counted answers | 32 holder answers of 32 kill-all snoops | `make test` (`count_mode_overflow`) |
+| Victims under load, both builds | no data lost, write-backs in order | passes, with the reference model and golden memory | `make test` (`victim_under_load`) |
+| Setup slack at 2083 ps, slow corner, before repair | 0 ps or more | -239.6 ps large, -192.3 ps small (missed) | `make synth` |
+| Setup slack at 2083 ps, synthesis estimate after repair | 0 ps or more | +3.2 ps large, +2.4 ps small | `make synth` |
+| Cells and macros | | 381,984 cells and 141 macros large, 116,017 and 45 small | `make synth` |
+| One-line RTL faults of `dv/mutants.tsv` | every fault caught | 31 of 32 caught, M33 survives (listed), none waived | `make mutants` |
+| Deliberate test bugs of `dv/test_bugs.tsv` | every bug caught | 5 of 7 caught, 2 not shown (run before the last engine changes, not repeated) | `make test-bugs` |
 
-Place and route, coverage gating and proofs in CI are not part of this
-revision. The hazard unit's proof (`make formal`: no line with two active
-entries, every entry's line active, a released line's waiter woken) was run
-outside CI and passes. Known issues and missed targets are listed in
-`doc/known_issues.rst`.
+Line coverage (`make coverage`) and the protocol and pipeline models
+(`make model`) were not re-run for this revision. Place and route and proofs
+in CI are not part of it. The hazard unit's proof (`make formal`: no line with
+two active entries, a done-ack entry active only through a hand-off, the claim
+bound) was run outside CI at 2 trackers, 4 slots and 1 done-ack entry and
+passes. Known issues and missed targets are listed in `doc/known_issues.rst`.
