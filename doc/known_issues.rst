@@ -71,22 +71,27 @@ weaknesses found by tests, probes or reading follow.
      - The coverage gate joins CI once every unit runs at the top level.
    * - One of the 32 one-line faults of ``dv/mutants.tsv`` (M33, the reset
        value of a back-invalidation slot's write-back flag) survives its unit
-       testbench and is listed in ``dv/known_failures.txt``. The other 31 are
-       caught, and none is waived (``make mutants``). Two rows left the table
+       testbench and is listed in ``dv/known_failures.txt``. Two more are
+       waived as equivalent in the table with their reasons (M24, M26), and
+       the other 29 are caught (``make mutants``). Two rows left the table
        because their lines were rewritten away (M04, M21), and six followed
        their line to its new form with the same fault (M08, M09, M17, M22,
        M27, M28).
      - M33 is most likely equivalent, because the flag is loaded before it
-       is read, but no proof has been run.
+       is read, but no proof has been run, and a third waiver is not allowed.
    * - Two deliberate test bugs of ``dv/test_bugs.tsv`` (B02, a count-mode
        drop that does not lower the count, and B04, count mode entered at
        four sharers) are not shown to be caught (``make test-bugs``).
      - The large random mix and hammering one line never reach those
        package lines, and the count-mode overflow test they name needs its
        own check of the stored count.
-   * - CI takes about half an hour against the ten-minute aim, most of it
-       building the two top-level testbenches and the thirty fault copies.
-     - The large top-level testbench alone takes several minutes to compile.
+   * - CI (``.ci/run`` from a fresh clone) takes 35 minutes against the
+       ten-minute aim: lint 63 s, elab 2 s, the 32 fault copies 1,153 s and
+       the tests 870 s (121 runs pass, one known failure).
+     - Each fault copy builds its own unit testbench, four at a time, and the
+       test step compiles fourteen testbenches from an empty compiler cache,
+       the large top-level one for about ten minutes. Lint time is mostly
+       Verilator unrolling the loops of ``sph_sf_lookup``.
    * - The hazard unit's proof (``make formal``) is complete for 2 trackers,
        the 4 slots and 1 done-ack entry. With 4 trackers and 2 done-ack
        entries it had not finished after 15 minutes.

@@ -99,7 +99,7 @@ measured it.
 | Setup slack at 2083 ps, slow corner, before repair | 0 ps or more | -239.6 ps large, -192.3 ps small (missed) | `make synth` |
 | Setup slack at 2083 ps, synthesis estimate after repair | 0 ps or more | +3.2 ps large, +2.4 ps small | `make synth` |
 | Cells and macros | | 381,984 cells and 141 macros large, 116,017 and 45 small | `make synth` |
-| One-line RTL faults of `dv/mutants.tsv` | every fault caught | 31 of 32 caught, M33 survives (listed), none waived | `make mutants` |
+| One-line RTL faults of `dv/mutants.tsv` | every fault caught | 29 of 32 caught, 2 waived as equivalent, M33 survives (listed) | `make mutants` |
 | Deliberate test bugs of `dv/test_bugs.tsv` | every bug caught | 5 of 7 caught, 2 not shown (run before the last engine changes, not repeated) | `make test-bugs` |
 
 Line coverage (`make coverage`) and the protocol and pipeline models
