@@ -613,7 +613,7 @@ module sph_tracker_array
       .accept_o        (mw_accept)
   );
 
-  assign mw_o = '{tracker: mw_index, line: line[mw_index], strobe: '1};
+  assign mw_o = '{tracker: mw_index, line: line[mw_index], strobe: '1, modify: MODIFY_NONE, txn: '0};
 
   // Snoop jobs. A forward from a tracker that has not yet named its done-ack
   // target names a free entry, or the tracker when none is free.

@@ -109,11 +109,7 @@ module sph_ingress_lane_r
     req.agent = flit.src;
     req.txn = flit.txn;
     req.line = flit.line;
-    req.atomic_op = flit.atomic_op;
-    req.atomic_wide = flit.atomic_wide;
-    req.atomic_word = flit.atomic_word;
-    req.operand = flit.operand;
-    req.compare = flit.compare;
+    req.io_full = 1'b0;
     return req;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

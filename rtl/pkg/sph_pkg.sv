@@ -43,6 +43,9 @@ package sph_pkg;
   localparam int unsigned AXI_DATA_W = DATA_W;
   localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
   localparam int unsigned IO_ID_W = 6;
+  // I/O bridge transactions in flight; each is named by its index in trk_req_t.txn
+  localparam int unsigned IO_TXNS = 4;
+  localparam int unsigned IO_TXN_W = $clog2(IO_TXNS);
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
 
@@ -213,17 +216,24 @@ package sph_pkg;
     HOP_IO_WRITE     = 3'd5
   } home_op_e;
 
+  // For I/O accesses txn is the bridge's transaction index and agent is
+  // unused. io_full marks a write of all 64 bytes, which needs no old data.
   typedef struct packed {
-    home_op_e    op;
-    agent_t      agent;
-    txn_t        txn;
-    line_addr_t  line;
-    atomic_op_e  atomic_op;
-    logic        atomic_wide;
-    logic [3:0]  atomic_word;
+    home_op_e   op;
+    agent_t     agent;
+    txn_t       txn;
+    line_addr_t line;
+    logic       io_full;
+  } trk_req_t;
+
+  // Atomic arguments, kept per tracker in the operand array
+  typedef struct packed {
+    atomic_op_e  op;
+    logic        wide;
+    logic [3:0]  word;
     logic [63:0] operand;
     logic [63:0] compare;
-  } trk_req_t;
+  } atomic_args_t;
 
   // Snoop filter directory field
   typedef enum logic [2:0] {
@@ -339,10 +349,12 @@ package sph_pkg;
   } snp_job_t;
 
   // Completion to the requester
+  // An I/O read's line goes to the I/O bridge instead of the data link
   typedef enum logic [1:0] {
     COMP_UPGRADED   = 2'd0,
     COMP_FILL       = 2'd1,
-    COMP_ATOMIC_OLD = 2'd2
+    COMP_ATOMIC_OLD = 2'd2,
+    COMP_IO_READ    = 2'd3
   } comp_kind_e;
 
   // ack_hid goes out in the completion and names the done-ack entry (or the
@@ -363,11 +375,29 @@ package sph_pkg;
     line_addr_t line;
   } mem_rd_t;
 
+  // How the line is changed on its way from the data slot to the write-back
+  // buffer: the atomic ALU result at the operand's offset, or the I/O
+  // bridge's written bytes of transaction txn. For an I/O merge the bytes
+  // written to memory are strobe or the bridge's own strobe.
+  typedef enum logic [1:0] {
+    MODIFY_NONE   = 2'd0,
+    MODIFY_ATOMIC = 2'd1,
+    MODIFY_IO     = 2'd2
+  } line_modify_e;
+
   typedef struct packed {
-    tracker_t tracker;
-    line_addr_t line;
+    tracker_t                             tracker;
+    line_addr_t                           line;
     logic [AXI_STRB_W*BEATS_PER_LINE-1:0] strobe;
+    line_modify_e                         modify;
+    txn_t                                 txn;
   } mem_wr_t;
+
+  // Written bytes of one I/O write, read by the data path during the merge
+  typedef struct packed {
+    logic [AXI_STRB_W*BEATS_PER_LINE-1:0] strobe;
+    logic [BEATS_PER_LINE-1:0][DATA_W-1:0] data;
+  } io_line_t;
 
   // Error events, collected by the register block
   typedef enum logic [3:0] {
@@ -387,6 +417,18 @@ package sph_pkg;
     line_addr_t line;
     agent_t     agent;
   } err_event_t;
+
+  // Event counter increments, one bit per counter and cycle
+  typedef struct packed {
+    logic request;
+    logic retry;
+    logic snoop;
+    logic mem_read;
+    logic spec_dropped;
+    logic mem_write;
+    logic eviction;
+    logic back_inval;
+  } perf_event_t;
 
   // Home id kinds
   function automatic logic hid_is_tracker(hid_t hid);
