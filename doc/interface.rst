@@ -1562,11 +1562,16 @@ resend-grant round robin as the agents.
 Registers
 ---------
 
-The register block is specified and not yet built. Registers are 32 bits wide
-at word-aligned offsets. An access to an unlisted offset reads zero, writes
-nothing and raises ``apb_pslverr_o``. Writes to read-only fields are ignored.
-``apb_pready_o`` is high in the access phase, so a transfer takes no wait
-states out of reset.
+Registers are 32 bits wide at word-aligned offsets, and ``apb_paddr_i`` bits
+1:0 are ignored. A write changes only the bytes whose ``apb_pstrb_i`` bit is
+set, and writes to read-only fields of a read-write register are ignored.
+``apb_pprot_i`` is not checked, so every access is allowed whatever its
+protection type. ``apb_pslverr_o`` is raised, with no other effect, for an
+access to an unlisted offset, a write to a read-only register and a read of
+the write-only ``ERR_LOG_CTRL``. Such a read returns zero. ``apb_pready_o`` is
+high in the access phase, so a transfer takes no wait states. The register
+block works during the snoop filter's init sweep and from the first cycle
+after reset.
 
 .. list-table:: Register map
    :header-rows: 1

@@ -1746,6 +1746,9 @@ task automatic test_own_evict_overtakes_done_ack();
   end
 endtask
 
+`include "sph_tb_tests_err.svh"
+`include "sph_tb_tests_io.svh"
+
 // Test selection
 initial begin
   void'($value$plusargs("TEST=%s", test_name));
@@ -1802,7 +1805,13 @@ initial begin
     "done_ack_ways_then_miss": test_done_ack_ways_then_miss();
     "fills_stalled_on_credits": test_fills_stalled_on_credits();
     "own_evict_overtakes_done_ack": test_own_evict_overtakes_done_ack();
-    default: $fatal(1, "unknown test %s", test_name);
+    default: begin
+      bit known_error;
+      bit known_io;
+      run_error_test(test_name, known_error);
+      if (!known_error) run_io_test(test_name, known_io);
+      if (!known_error && !known_io) $fatal(1, "unknown test %s", test_name);
+    end
   endcase
   finish_test();
 end

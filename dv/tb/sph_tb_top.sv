@@ -84,18 +84,45 @@ module sph_tb_top;
   logic                  rvalid;
   logic                  rready;
 
-  // I/O port and registers, idle except for the reset probe
+  // I/O port
+  logic [IO_ID_W-1:0]    io_awid;
+  logic [AXI_ADDR_W-1:0] io_awaddr;
+  logic [7:0]            io_awlen;
+  logic [2:0]            io_awsize;
+  logic [1:0]            io_awburst;
+  logic                  io_awvalid;
   logic                  io_awready;
+  logic [AXI_DATA_W-1:0] io_wdata;
+  logic [AXI_STRB_W-1:0] io_wstrb;
+  logic                  io_wlast;
+  logic                  io_wvalid;
   logic                  io_wready;
   logic [IO_ID_W-1:0]    io_bid;
   logic [1:0]            io_bresp;
   logic                  io_bvalid;
+  logic                  io_bready;
+  logic [IO_ID_W-1:0]    io_arid;
+  logic [AXI_ADDR_W-1:0] io_araddr;
+  logic [7:0]            io_arlen;
+  logic [2:0]            io_arsize;
+  logic [1:0]            io_arburst;
+  logic                  io_arvalid;
   logic                  io_arready;
   logic [IO_ID_W-1:0]    io_rid;
   logic [AXI_DATA_W-1:0] io_rdata;
   logic [1:0]            io_rresp;
   logic                  io_rlast;
   logic                  io_rvalid;
+  logic                  io_rready;
+
+  // Registers
+  logic [APB_ADDR_W-1:0] apb_paddr;
+  logic                  apb_psel;
+  logic                  apb_penable;
+  logic                  apb_pwrite;
+  logic [APB_DATA_W-1:0] apb_pwdata;
+  logic [3:0]            apb_pstrb;
+  logic [2:0]            apb_pprot;
   logic                  apb_pready;
   logic [APB_DATA_W-1:0] apb_prdata;
   logic                  apb_pslverr;
@@ -177,46 +204,99 @@ module sph_tb_top;
       .m_axi_rlast_i   (rlast),
       .m_axi_rvalid_i  (rvalid),
       .m_axi_rready_o  (rready),
-      .s_axi_awid_i    ('0),
-      .s_axi_awaddr_i  ('0),
-      .s_axi_awlen_i   (8'd1),
-      .s_axi_awsize_i  (3'd5),
-      .s_axi_awburst_i (2'b01),
-      .s_axi_awvalid_i (junk),
+      .s_axi_awid_i    (io_awid),
+      .s_axi_awaddr_i  (io_awaddr),
+      .s_axi_awlen_i   (io_awlen),
+      .s_axi_awsize_i  (io_awsize),
+      .s_axi_awburst_i (io_awburst),
+      .s_axi_awvalid_i (io_awvalid),
       .s_axi_awready_o (io_awready),
-      .s_axi_wdata_i   ('0),
-      .s_axi_wstrb_i   ('0),
-      .s_axi_wlast_i   (1'b0),
-      .s_axi_wvalid_i  (junk),
+      .s_axi_wdata_i   (io_wdata),
+      .s_axi_wstrb_i   (io_wstrb),
+      .s_axi_wlast_i   (io_wlast),
+      .s_axi_wvalid_i  (io_wvalid),
       .s_axi_wready_o  (io_wready),
       .s_axi_bid_o     (io_bid),
       .s_axi_bresp_o   (io_bresp),
       .s_axi_bvalid_o  (io_bvalid),
-      .s_axi_bready_i  (1'b1),
-      .s_axi_arid_i    ('0),
-      .s_axi_araddr_i  ('0),
-      .s_axi_arlen_i   (8'd1),
-      .s_axi_arsize_i  (3'd5),
-      .s_axi_arburst_i (2'b01),
-      .s_axi_arvalid_i (junk),
+      .s_axi_bready_i  (io_bready),
+      .s_axi_arid_i    (io_arid),
+      .s_axi_araddr_i  (io_araddr),
+      .s_axi_arlen_i   (io_arlen),
+      .s_axi_arsize_i  (io_arsize),
+      .s_axi_arburst_i (io_arburst),
+      .s_axi_arvalid_i (io_arvalid),
       .s_axi_arready_o (io_arready),
       .s_axi_rid_o     (io_rid),
       .s_axi_rdata_o   (io_rdata),
       .s_axi_rresp_o   (io_rresp),
       .s_axi_rlast_o   (io_rlast),
       .s_axi_rvalid_o  (io_rvalid),
-      .s_axi_rready_i  (1'b1),
-      .apb_paddr_i     ('0),
-      .apb_psel_i      (1'b0),
-      .apb_penable_i   (1'b0),
-      .apb_pwrite_i    (1'b0),
-      .apb_pwdata_i    ('0),
-      .apb_pstrb_i     ('0),
-      .apb_pprot_i     ('0),
+      .s_axi_rready_i  (io_rready),
+      .apb_paddr_i     (apb_paddr),
+      .apb_psel_i      (apb_psel),
+      .apb_penable_i   (apb_penable),
+      .apb_pwrite_i    (apb_pwrite),
+      .apb_pwdata_i    (apb_pwdata),
+      .apb_pstrb_i     (apb_pstrb),
+      .apb_pprot_i     (apb_pprot),
       .apb_pready_o    (apb_pready),
       .apb_prdata_o    (apb_prdata),
       .apb_pslverr_o   (apb_pslverr),
       .irq_o           (irq)
+  );
+
+  sph_tb_io_master u_io (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .link_up_i(link_up),
+      .junk_i   (junk),
+      .awid_o   (io_awid),
+      .awaddr_o (io_awaddr),
+      .awlen_o  (io_awlen),
+      .awsize_o (io_awsize),
+      .awburst_o(io_awburst),
+      .awvalid_o(io_awvalid),
+      .awready_i(io_awready),
+      .wdata_o  (io_wdata),
+      .wstrb_o  (io_wstrb),
+      .wlast_o  (io_wlast),
+      .wvalid_o (io_wvalid),
+      .wready_i (io_wready),
+      .bid_i    (io_bid),
+      .bresp_i  (io_bresp),
+      .bvalid_i (io_bvalid),
+      .bready_o (io_bready),
+      .arid_o   (io_arid),
+      .araddr_o (io_araddr),
+      .arlen_o  (io_arlen),
+      .arsize_o (io_arsize),
+      .arburst_o(io_arburst),
+      .arvalid_o(io_arvalid),
+      .arready_i(io_arready),
+      .rid_i    (io_rid),
+      .rdata_i  (io_rdata),
+      .rresp_i  (io_rresp),
+      .rlast_i  (io_rlast),
+      .rvalid_i (io_rvalid),
+      .rready_o (io_rready)
+  );
+
+  sph_tb_apb u_apb (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .junk_i   (junk),
+      .paddr_o  (apb_paddr),
+      .psel_o   (apb_psel),
+      .penable_o(apb_penable),
+      .pwrite_o (apb_pwrite),
+      .pwdata_o (apb_pwdata),
+      .pstrb_o  (apb_pstrb),
+      .pprot_o  (apb_pprot),
+      .pready_i (apb_pready),
+      .prdata_i (apb_prdata),
+      .pslverr_i(apb_pslverr),
+      .irq_i    (irq)
   );
 
   sph_tb_fabric #(

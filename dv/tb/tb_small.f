@@ -10,4 +10,6 @@ dv/tb/sph_tb_fabric.sv
 dv/tb/sph_tb_mem.sv
 dv/tb/sph_tb_monitor.sv
 dv/tb/sph_tb_home_check.sv
+dv/tb/sph_tb_io_master.sv
+dv/tb/sph_tb_apb.sv
 dv/tb/sph_tb_top.sv
