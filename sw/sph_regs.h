@@ -30,6 +30,10 @@
 #define SPH_CNT_EVICTIONS       0x098u
 #define SPH_CNT_BACK_INVAL      0x09Cu
 
+/* Event counter n of SPH_CNT_COUNT, in the order above */
+#define SPH_CNT_COUNT           8u
+#define SPH_CNT(n)              (SPH_CNT_REQUESTS + 4u * (n))
+
 /* Reset values */
 #define SPH_ID_RESET            0x53480001u
 #define SPH_CTRL_RESET          0x00000001u
@@ -119,5 +123,6 @@
 #define SPH_INJECT_CTRL_WAY_SHIFT   16
 #define SPH_INJECT_CTRL_WAY_MASK    0x000F0000u
 #define SPH_INJECT_MASK1_MASK       0x0000007Fu
+#define SPH_INJECT_MASK_BITS        39u
 
 #endif /* SPH_REGS_H */
