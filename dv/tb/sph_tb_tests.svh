@@ -1749,7 +1749,74 @@ endtask
 `include "sph_tb_tests_err.svh"
 `include "sph_tb_tests_io.svh"
 
-// Test selection
+// Test selection. Every test runs from its own initial block, because the
+// simulator inlines tasks into their caller. One block calling every test
+// became a single C++ routine of over 300,000 lines, which compiled very slowly.
+event tests_start;
+bit   test_known;
+
+`define SPH_TB_TEST(name, call) \
+  initial begin \
+    @(tests_start); \
+    if (test_name == name) begin \
+      test_known = 1'b1; \
+      call; \
+      finish_test(); \
+    end \
+  end
+
+`SPH_TB_TEST("smoke", test_smoke())
+`SPH_TB_TEST("random_mix", test_random_mix())
+`SPH_TB_TEST("latency_idle", test_latency_idle())
+`SPH_TB_TEST("hammer_one_line", test_hammer_one_line())
+`SPH_TB_TEST("credit_exhaustion_snoop", test_credit_exhaustion_snoop())
+`SPH_TB_TEST("retry_resend", test_retry_resend())
+`SPH_TB_TEST("resend_before_retry", test_resend_before_retry())
+`SPH_TB_TEST("reset_mid_traffic", test_reset_mid_traffic())
+`SPH_TB_TEST("throughput_uniform", test_throughput_uniform())
+`SPH_TB_TEST("race_evict_vs_forward_shared", test_race_evict_vs_forward(1'b0))
+`SPH_TB_TEST("race_evict_vs_forward_owned", test_race_evict_vs_forward(1'b1))
+`SPH_TB_TEST("race_flush_vs_snoop", test_race_flush_vs_snoop())
+`SPH_TB_TEST("race_flush_after_spec_read", test_race_flush_after_spec_read())
+`SPH_TB_TEST("race_upgrade_loses", test_race_upgrade_loses())
+`SPH_TB_TEST("race_snoop_with_pending_request", test_race_snoop_with_pending_request())
+`SPH_TB_TEST("race_snoop_overtaken_by_drop_ack", test_race_snoop_overtaken_by_drop_ack())
+`SPH_TB_TEST("race_evict_before_lookup", test_race_evict_before_lookup())
+`SPH_TB_TEST("race_spec_read_after_forward", test_race_spec_read_after_forward())
+`SPH_TB_TEST("upgrade_from_owner", test_upgrade_from_owner())
+`SPH_TB_TEST("count_mode_overflow", test_count_mode_overflow())
+`SPH_TB_TEST("race_flush_overtakes_forward_done", test_race_flush_overtakes_forward_done())
+`SPH_TB_TEST("race_forward_then_evict", test_race_forward_then_evict())
+`SPH_TB_TEST("race_unsnooped_sharer_drop", test_race_unsnooped_sharer_drop())
+`SPH_TB_TEST("victim_under_load", test_victim_under_load())
+`SPH_TB_TEST("victim_dirty_waiting_request", test_victim_dirty_waiting_request())
+`SPH_TB_TEST("victim_races_upgrade", test_victim_races_upgrade())
+`SPH_TB_TEST("victim_count_mode", test_victim_count_mode())
+`SPH_TB_TEST("victim_writeback_crosses_recall", test_victim_writeback_crosses_recall())
+`SPH_TB_TEST("victim_all_slots_busy", test_victim_all_slots_busy())
+`SPH_TB_TEST("victim_all_ways_busy", test_victim_all_ways_busy())
+`SPH_TB_TEST("hammer_fetch_owned", test_hammer_fetch_owned())
+`SPH_TB_TEST("forward_done_ack_table_full", test_forward_done_ack_table_full())
+`SPH_TB_TEST("writeback_crosses_forward_slow_bresp", test_writeback_crosses_forward_slow_bresp())
+`SPH_TB_TEST("done_ack_ways_then_miss", test_done_ack_ways_then_miss())
+`SPH_TB_TEST("fills_stalled_on_credits", test_fills_stalled_on_credits())
+`SPH_TB_TEST("own_evict_overtakes_done_ack", test_own_evict_overtakes_done_ack())
+
+initial begin
+  bit known_error;
+  bit known_io;
+
+  @(tests_start);
+  run_error_test(test_name, known_error);
+  if (!known_error) run_io_test(test_name, known_io);
+  if (known_error || known_io) begin
+    finish_test();
+  end else begin
+    @(posedge clk);
+    if (!test_known) $fatal(1, "unknown test %s", test_name);
+  end
+end
+
 initial begin
   void'($value$plusargs("TEST=%s", test_name));
   void'($value$plusargs("SEED=%d", seed));
@@ -1767,51 +1834,5 @@ initial begin
   rst_n <= 1'b1;
   wait_link_up();
   repeat (10) @(posedge clk);
-
-  case (test_name)
-    "smoke": test_smoke();
-    "random_mix": test_random_mix();
-    "latency_idle": test_latency_idle();
-    "hammer_one_line": test_hammer_one_line();
-    "credit_exhaustion_snoop": test_credit_exhaustion_snoop();
-    "retry_resend": test_retry_resend();
-    "resend_before_retry": test_resend_before_retry();
-    "reset_mid_traffic": test_reset_mid_traffic();
-    "throughput_uniform": test_throughput_uniform();
-    "race_evict_vs_forward_shared": test_race_evict_vs_forward(1'b0);
-    "race_evict_vs_forward_owned": test_race_evict_vs_forward(1'b1);
-    "race_flush_vs_snoop": test_race_flush_vs_snoop();
-    "race_flush_after_spec_read": test_race_flush_after_spec_read();
-    "race_upgrade_loses": test_race_upgrade_loses();
-    "race_snoop_with_pending_request": test_race_snoop_with_pending_request();
-    "race_snoop_overtaken_by_drop_ack": test_race_snoop_overtaken_by_drop_ack();
-    "race_evict_before_lookup": test_race_evict_before_lookup();
-    "race_spec_read_after_forward": test_race_spec_read_after_forward();
-    "upgrade_from_owner": test_upgrade_from_owner();
-    "count_mode_overflow": test_count_mode_overflow();
-    "race_flush_overtakes_forward_done": test_race_flush_overtakes_forward_done();
-    "race_forward_then_evict": test_race_forward_then_evict();
-    "race_unsnooped_sharer_drop": test_race_unsnooped_sharer_drop();
-    "victim_under_load": test_victim_under_load();
-    "victim_dirty_waiting_request": test_victim_dirty_waiting_request();
-    "victim_races_upgrade": test_victim_races_upgrade();
-    "victim_count_mode": test_victim_count_mode();
-    "victim_writeback_crosses_recall": test_victim_writeback_crosses_recall();
-    "victim_all_slots_busy": test_victim_all_slots_busy();
-    "victim_all_ways_busy": test_victim_all_ways_busy();
-    "hammer_fetch_owned": test_hammer_fetch_owned();
-    "forward_done_ack_table_full": test_forward_done_ack_table_full();
-    "writeback_crosses_forward_slow_bresp": test_writeback_crosses_forward_slow_bresp();
-    "done_ack_ways_then_miss": test_done_ack_ways_then_miss();
-    "fills_stalled_on_credits": test_fills_stalled_on_credits();
-    "own_evict_overtakes_done_ack": test_own_evict_overtakes_done_ack();
-    default: begin
-      bit known_error;
-      bit known_io;
-      run_error_test(test_name, known_error);
-      if (!known_error) run_io_test(test_name, known_io);
-      if (!known_error && !known_io) $fatal(1, "unknown test %s", test_name);
-    end
-  endcase
-  finish_test();
+  -> tests_start;
 end
