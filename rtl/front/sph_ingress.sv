@@ -32,6 +32,7 @@ module sph_ingress
     output logic                            alloc_valid_o,
     output tracker_t                        alloc_tracker_o,
     output trk_req_t                        alloc_req_o,
+    output atomic_args_t                    alloc_args_o,
     output logic                            alloc_active_o,
     output logic                            spec_issued_valid_o,
     output tracker_t                        spec_issued_tracker_o,
@@ -95,6 +96,9 @@ module sph_ingress
     input  logic          ctl_ready_i,
     output rsp_out_flit_t ctl_o,
 
+    // One pulse per drop or flush received
+    output logic evict_event_o,
+
     output logic       err_valid_o,
     output err_event_t err_o
 );
@@ -122,7 +126,7 @@ module sph_ingress
   logic lane_r_pop, lane_e_pop;
   logic new_avail, res_avail, take_new, take_res;
   tracker_t new_tracker, res_tracker;
-  logic retry_sent, io_refuse, res_use_valid, io_res_use;
+  logic retry_sent, io_refuse, res_use_valid, io_res_use, io_new_use;
   agent_t res_use_agent;
   agent_vec_t res_held;
   logic io_res_held;
@@ -154,6 +158,10 @@ module sph_ingress
   logic snp_done_q;
   logic stray_beat;
   logic snp_error;
+  logic snp_start_error;
+  logic snp_start_error_q;
+  logic snp_hold;
+  logic snp_ready;
 
   // Control stream
   logic retry_valid, dropack_valid, resend_valid;
@@ -171,6 +179,7 @@ module sph_ingress
   logic [NUM_ERR_SOURCES-1:0] err_new_valid;
   logic [NUM_ERR_SOURCES-1:0] err_pending_q;
   logic [NUM_ERR_SOURCES-1:0] err_drain;
+  logic r_err_hold;
   err_event_t err_new[NUM_ERR_SOURCES];
   err_event_t err_held_q[NUM_ERR_SOURCES];
 
@@ -269,6 +278,7 @@ module sph_ingress
       .head_valid_i         (!req_empty && req_head.op != REQ_DROP),
       .head_i               (req_head),
       .head_pop_o           (lane_r_pop),
+      .err_hold_i           (r_err_hold),
       .io_valid_i           (io_valid_i),
       .io_ready_o           (io_ready_o),
       .io_i                 (io_i),
@@ -286,6 +296,7 @@ module sph_ingress
       .res_use_valid_o      (res_use_valid),
       .res_use_agent_o      (res_use_agent),
       .io_res_use_o         (io_res_use),
+      .io_new_use_o         (io_new_use),
       .hz_search_valid_o    (hz_r_search_valid_o),
       .hz_search_line_o     (hz_r_search_line_o),
       .hz_busy_i            (hz_r_busy_i),
@@ -294,6 +305,7 @@ module sph_ingress
       .alloc_valid_o        (alloc_valid_o),
       .alloc_tracker_o      (alloc_tracker_o),
       .alloc_req_o          (alloc_req_o),
+      .alloc_args_o         (alloc_args_o),
       .alloc_active_o       (alloc_active_o),
       .spec_issued_valid_o  (spec_issued_valid_o),
       .spec_issued_tracker_o(spec_issued_tracker_o),
@@ -327,6 +339,7 @@ module sph_ingress
       .res_use_valid_i(res_use_valid),
       .res_use_agent_i(res_use_agent),
       .io_res_use_i   (io_res_use),
+      .io_new_use_i   (io_new_use),
       .resend_valid_o (resend_valid),
       .resend_agent_o (resend_agent),
       .resend_pop_i   (ctl_load && ctl_grant[2])
@@ -373,12 +386,18 @@ module sph_ingress
 
   // Snoop data goes to the data slot of its tracker, or in M or O to the
   // write-back entry of its back-invalidation slot. Any other home id is an error.
-  assign snp_start = !dat_empty && dat_head.op == DIN_SNOOP_DATA && !dat_head.beat && dat_two &&
+  // A packet logs at most one error, and none starts while the last one waits
+  // for the error output, so no record is overwritten.
+  assign snp_hold = err_pending_q[2];
+  assign snp_ready = dat_two && !snp_hold;
+  assign snp_start = !dat_empty && dat_head.op == DIN_SNOOP_DATA && !dat_head.beat && snp_ready &&
       !snp_beat1_q && !lane_e_dat_pop && !dbuf_busy;
-  assign stray_beat = !dat_empty && dat_head.beat && !snp_beat1_q && !lane_e_dat_pop;
+  assign stray_beat = !dat_empty && dat_head.beat && !snp_beat1_q && !lane_e_dat_pop && !snp_hold;
   assign dat_pop = lane_e_dat_pop || snp_start || snp_beat1_q || stray_beat;
+  assign snp_start_error = snp_start && dat_head.hid >= hid_t'(DONE_ACK_HID_BASE);
   assign snp_error = (snp_start && dat_head.hid >= hid_t'(DONE_ACK_HID_BASE)) ||
-      (snp_beat1_q && (dat_head.op != DIN_SNOOP_DATA || !dat_head.beat)) || stray_beat;
+      (snp_beat1_q && !snp_start_error_q && (dat_head.op != DIN_SNOOP_DATA || !dat_head.beat)) ||
+      stray_beat;
 
   assign snp_to_buffer = hid_is_tracker(dat_head.hid);
   assign snp_to_wb = hid_is_slot(dat_head.hid) && dat_head.state inside {ST_M, ST_O};
@@ -387,11 +406,13 @@ module sph_ingress
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       snp_beat1_q <= 1'b0;
+      snp_start_error_q <= 1'b0;
       snp_done_q <= 1'b0;
       snoop_data_valid_o <= 1'b0;
       link_wr_valid_o <= 1'b0;
     end else begin
       snp_beat1_q <= snp_start;
+      snp_start_error_q <= snp_start_error;
       snp_done_q <= snp_beat1_q && snp_answer_q;
       snoop_data_valid_o <= snp_done_q;
       link_wr_valid_o <= slot_wr_valid || (snp_start && snp_to_buffer) ||
@@ -471,9 +492,15 @@ module sph_ingress
     end
   end
 
+  // Eviction count
+  assign evict_event_o = absorb_valid_o || lane_rmw_valid_o;
+
   // Errors. Each source holds one event until the output takes it, so events
-  // that meet in a cycle go out one after the other.
+  // that meet in a cycle go out one after the other. Lane E cannot wait and
+  // logs at most every other cycle, so it goes first. Snoop data and lane R
+  // hold back their next error while one is still held.
   assign err_new_valid = {snp_error, e_err_valid, r_err_valid};
+  assign r_err_hold = r_err_valid || err_pending_q[0];
   assign err_new[0] = r_err;
   assign err_new[1] = e_err;
   assign err_new[2] = '{
@@ -483,7 +510,16 @@ module sph_ingress
           line: dat_head.line,
           agent: dat_head.src
       };
-  assign err_drain = err_pending_q & (~err_pending_q + 1'b1);
+  always_comb begin
+    err_drain = '0;
+    if (err_pending_q[1]) begin
+      err_drain[1] = 1'b1;
+    end else if (err_pending_q[2]) begin
+      err_drain[2] = 1'b1;
+    end else if (err_pending_q[0]) begin
+      err_drain[0] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -523,5 +559,8 @@ module sph_ingress
   `SPH_ASSERT(req_count_range_a, req_count <= REQ_COUNT_W'(REQ_LINK_DEPTH), clk_i, rst_ni)
   `SPH_ASSERT(rsp_never_full_a, rsp_count <= RSP_COUNT_W'(1), clk_i, rst_ni)
   `SPH_ASSERT_STABLE(ctl_stable_a, ctl_valid_o, ctl_ready_i, ctl_o, clk_i, rst_ni)
+  `SPH_ASSERT(no_error_overwritten_a, (err_new_valid & err_pending_q & ~err_drain) == '0, clk_i,
+              rst_ni)
+  `SPH_ASSERT(one_evict_event_a, !(absorb_valid_o && lane_rmw_valid_o), clk_i, rst_ni)
 
 endmodule

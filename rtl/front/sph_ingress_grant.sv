@@ -31,6 +31,7 @@ module sph_ingress_grant
     input  logic       res_use_valid_i,
     input  agent_t     res_use_agent_i,
     input  logic       io_res_use_i,
+    input  logic       io_new_use_i,
 
     // Resend flits towards the response router
     output logic   resend_valid_o,
@@ -153,6 +154,10 @@ module sph_ingress_grant
     if (io_res_use_i) begin
       io_held_d = 1'b0;
     end
+    // A bridge that found a free tracker after all no longer waits for a grant
+    if (io_new_use_i) begin
+      io_refused_d = 1'b0;
+    end
     if (grant_fire) begin
       if (grant_to_io) begin
         io_refused_d = 1'b0;
@@ -236,6 +241,8 @@ module sph_ingress_grant
   `SPH_ASSERT(take_res_valid_a, take_res_i |-> res_avail_o, clk_i, rst_ni)
   `SPH_ASSERT(res_use_held_a, res_use_valid_i |-> res_held_o[res_use_agent_i], clk_i, rst_ni)
   `SPH_ASSERT(io_res_use_held_a, io_res_use_i |-> io_held_q, clk_i, rst_ni)
+  `SPH_ASSERT(io_new_use_not_held_a, io_new_use_i |-> !io_held_q, clk_i, rst_ni)
+  `SPH_ASSERT(io_grant_while_waiting_a, (grant_fire && grant_to_io) |-> !io_held_q, clk_i, rst_ni)
   `SPH_ASSERT(one_take_a, !(take_new_i && take_res_i), clk_i, rst_ni)
   `SPH_ASSERT(new_pick_free_a, (new_pick_q & ~trk_free_i) == '0, clk_i, rst_ni)
   `SPH_ASSERT_ONEHOT0(new_pick_onehot_a, new_pick_q, clk_i, rst_ni)

@@ -23,6 +23,9 @@ module sph_ingress_lane_r
     input  req_flit_t head_i,
     output logic      head_pop_o,
 
+    // A request that would log an error waits while this is high
+    input logic err_hold_i,
+
     // I/O bridge
     input  logic     io_valid_i,
     output logic     io_ready_o,
@@ -45,6 +48,7 @@ module sph_ingress_lane_r
     output logic       res_use_valid_o,
     output agent_t     res_use_agent_o,
     output logic       io_res_use_o,
+    output logic       io_new_use_o,
 
     // Hazard unit R port
     output logic       hz_search_valid_o,
@@ -56,8 +60,9 @@ module sph_ingress_lane_r
     // Protocol engine
     output logic     alloc_valid_o,
     output tracker_t alloc_tracker_o,
-    output trk_req_t alloc_req_o,
-    output logic     alloc_active_o,
+    output trk_req_t     alloc_req_o,
+    output atomic_args_t alloc_args_o,
+    output logic         alloc_active_o,
     output logic     spec_issued_valid_o,
     output tracker_t spec_issued_tracker_o,
 
@@ -112,6 +117,16 @@ module sph_ingress_lane_r
     req.io_full = 1'b0;
     return req;
   endfunction
+
+  function automatic atomic_args_t link_args(req_flit_t flit);
+    atomic_args_t args;
+    args.op = flit.atomic_op;
+    args.wide = flit.atomic_wide;
+    args.word = flit.atomic_word;
+    args.operand = flit.operand;
+    args.compare = flit.compare;
+    return args;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Woken waiters and the requests they carry
@@ -127,6 +142,8 @@ module sph_ingress_lane_r
   logic take_io;
   logic io_has_tracker;
   logic link_turn;
+  logic link_go;
+  logic link_error;
   logic link_bad;
   logic link_reserved;
   logic link_resend_error;
@@ -137,6 +154,7 @@ module sph_ingress_lane_r
   logic take_alloc;
   tracker_t take_tracker;
   trk_req_t take_req;
+  atomic_args_t take_args;
   trk_req_t woken_req;
 
   // Cycle 2 state
@@ -145,6 +163,7 @@ module sph_ingress_lane_r
   logic s2_retry_q;
   tracker_t s2_tracker_q;
   trk_req_t s2_req_q;
+  atomic_args_t s2_args_q;
   logic s2_lookup;
   logic s2_spec_candidate;
 
@@ -179,15 +198,18 @@ module sph_ingress_lane_r
   assign link_bad = !legal_request(head_i.op);
   assign link_reserved = head_i.resend && res_held_i[head_i.src];
   assign link_resend_error = head_i.resend && !res_held_i[head_i.src];
+  assign link_error = link_bad || link_resend_error;
+  assign link_go = link_turn && !(link_error && err_hold_i);
   assign retry_room = (32'(retry_count) + 32'(s2_retry_q)) < RETRY_DEPTH;
 
-  assign link_take_res = link_turn && !link_bad && link_reserved && search_ready;
-  assign link_take_new = link_turn && !link_bad && !link_reserved && new_avail_i && search_ready;
-  assign link_retry = link_turn && !link_bad && !link_reserved && !new_avail_i && retry_room;
+  assign link_take_res = link_go && !link_bad && link_reserved && search_ready;
+  assign link_take_new = link_go && !link_bad && !link_reserved && new_avail_i && search_ready;
+  assign link_retry = link_go && !link_bad && !link_reserved && !new_avail_i && retry_room;
 
-  assign head_pop_o = link_turn && (link_bad || link_take_res || link_take_new || link_retry);
+  assign head_pop_o = link_go && (link_bad || link_take_res || link_take_new || link_retry);
   assign io_ready_o = take_io;
   assign io_refuse_o = io_valid_i && !io_has_tracker;
+  assign io_new_use_o = take_io && !io_res_held_i;
 
   // Tracker for the chosen operation
   always_comb begin
@@ -207,6 +229,7 @@ module sph_ingress_lane_r
   assign take_alloc = take_new_o || take_res_o;
   assign take_tracker = take_res_o ? res_tracker_i : new_tracker_i;
   assign take_req = take_io ? io_i : link_request(head_i);
+  assign take_args = take_io ? '0 : link_args(head_i);
 
   always_comb begin
     woken_req = '0;
@@ -260,6 +283,9 @@ module sph_ingress_lane_r
       s2_tracker_q <= take_tracker;
       s2_req_q <= take_req;
     end
+    if (take_alloc) begin
+      s2_args_q <= take_args;
+    end
   end
 
   // Cycle 2 issue
@@ -269,6 +295,7 @@ module sph_ingress_lane_r
   assign alloc_valid_o = s2_alloc_q;
   assign alloc_tracker_o = s2_tracker_q;
   assign alloc_req_o = s2_req_q;
+  assign alloc_args_o = s2_args_q;
   assign alloc_active_o = !hz_busy_i;
 
   assign s2_lookup = (s2_alloc_q && !hz_busy_i) || s2_wake_q;
@@ -278,9 +305,10 @@ module sph_ingress_lane_r
   assign lane_lk_o.alloc = s2_req_q.op inside {HOP_FETCH_SHARED, HOP_FETCH_OWNED, HOP_UPGRADE};
 
   // The speculative read is only offered when the AR slot can take it, so it
-  // is never held over to a later cycle.
+  // is never held over to a later cycle. An I/O write needs no memory data,
+  // because without an owner it writes only its own bytes.
   assign s2_spec_candidate = s2_lookup && spec_enable_i &&
-      (s2_req_q.op inside {HOP_FETCH_SHARED, HOP_FETCH_OWNED, HOP_ATOMIC});
+      (s2_req_q.op inside {HOP_FETCH_SHARED, HOP_FETCH_OWNED, HOP_ATOMIC, HOP_IO_READ});
   assign spec_valid_o = s2_spec_candidate && spec_ready_i;
   assign spec_o.tracker = s2_tracker_q;
   assign spec_o.line = s2_req_q.line;
@@ -315,7 +343,7 @@ module sph_ingress_lane_r
 
   // Protocol errors on the request link
   always_comb begin
-    err_valid_d = head_pop_o && (link_bad || link_resend_error);
+    err_valid_d = head_pop_o && link_error;
     err_d = '0;
     err_d.class_ = ERR_PROTOCOL;
     err_d.set = line_index(head_i.line);
@@ -346,5 +374,8 @@ module sph_ingress_lane_r
   `SPH_ASSERT(stall_no_search_a, stall_i |-> !hz_search_valid_o, clk_i, rst_ni)
   `SPH_ASSERT(spec_only_on_lookup_a, spec_valid_o |-> lane_lk_valid_o, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(io_stable_a, io_valid_i, io_ready_o, io_i, clk_i, rst_ni)
+  `SPH_ASSERT(io_request_op_a, !io_valid_i || io_i.op inside {HOP_IO_READ, HOP_IO_WRITE}, clk_i,
+              rst_ni)
+  `SPH_ASSERT(no_error_while_held_a, !(err_valid_d && err_hold_i), clk_i, rst_ni)
 
 endmodule

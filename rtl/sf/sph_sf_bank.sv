@@ -56,6 +56,8 @@ module sph_sf_bank
     input  logic                            proto_pop_i,
     output logic                            ecc_valid_o,
     output err_event_t                      ecc_o,
+    // The way of the event was retired by this read
+    output logic                            ecc_retire_o,
     input  logic                            ecc_pop_i,
     // Error injection
     input  logic                            inj_valid_i,
@@ -168,6 +170,7 @@ module sph_sf_bank
 
   way_mask_t rotate_mask_q;
   sf_fault_e [SF_WAYS-1:0] fault_q;
+  way_mask_t retire_q;
   sf_tag_t [SF_WAYS-1:0] fault_tag_q;
   bank_set_t fault_set_q;
 
@@ -532,18 +535,31 @@ module sph_sf_bank
           line: fault_line,
           agent: '0
       };
+  assign ecc_retire_o = retire_q[fault_way];
+
+  // A lost tag retires the way only where the repair writes it
+  way_mask_t retire_d;
+
+  always_comb begin
+    for (int w = 0; w < SF_WAYS; w++) begin
+      retire_d[w] = fault[w] == FAULT_TAG_DOUBLE && repair[w];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_q <= '{default: FAULT_NONE};
+      retire_q <= '0;
       fault_tag_q <= '0;
       fault_set_q <= '0;
     end else if (s3_done && correct) begin
       fault_q <= fault;
+      retire_q <= retire_d;
       fault_tag_q <= fixed_tag;
       fault_set_q <= s3_set;
     end else if (ecc_pop_i) begin
       fault_q[fault_way] <= FAULT_NONE;
+      retire_q[fault_way] <= 1'b0;
     end
   end
 
@@ -596,7 +612,13 @@ module sph_sf_bank
   assign writing = write_active || repair_ways != '0;
   assign ram_addr = writing ? write_addr : read_set;
   assign write_addr = (repair_ways != '0) ? s3_set : write_set;
-  assign inj_match = inj_valid_i && inj_i.set == {write_addr, bank_t'(BANK)} && writing;
+  // Injection goes into any write but the init sweep, and only into code word bits
+  localparam sf_word_t InjectMask = {
+    COLUMN_W'({DIR_CODE_W{1'b1}}), COLUMN_W'({TAG_CODE_W{1'b1}})
+  };
+
+  assign inj_match = inj_valid_i && !init_active_i && writing
+      && inj_i.set == {write_addr, bank_t'(BANK)};
   assign inj_apply_o = inj_match && (write_ways[inj_i.way] || repair_ways[inj_i.way]);
 
   for (genvar w = 0; w < SF_WAYS; w++) begin : g_way
@@ -605,7 +627,7 @@ module sph_sf_bank
     sf_word_t ram_wdata;
     sf_word_t flip;
 
-    assign flip = (inj_match && inj_i.way == way_t'(w)) ? inj_i.flip : '0;
+    assign flip = (inj_match && inj_i.way == way_t'(w)) ? (inj_i.flip & InjectMask) : '0;
     assign ram_req = read_enable || write_ways[w] || repair_ways[w];
     assign ram_we = writing;
     assign ram_wdata = (repair_ways[w] ? repair_word[w] : write_word) ^ flip;
@@ -637,7 +659,13 @@ module sph_sf_bank
               rst_ni)
   `SPH_ASSERT(no_write_in_freeze_a, !(frozen && (write_issue || s5_valid_q)), clk_i, rst_ni)
   `SPH_ASSERT(result_known_a, !rsp_valid_o || !$isunknown(rsp_o), clk_i, rst_ni)
+  `SPH_ASSERT(no_inject_in_init_a, !(init_active_i && inj_apply_o), clk_i, rst_ni)
   `SPH_ASSERT(victim_reads_reserved_way_a,
               !(s3_update_done && s3_victim) || busy_i[s3_op_q.way], clk_i, rst_ni)
+
+  for (genvar w = 0; w < SF_WAYS; w++) begin : g_retire_check
+    `SPH_ASSERT(retire_is_tag_double_a, !retire_q[w] || fault_q[w] == FAULT_TAG_DOUBLE, clk_i,
+                rst_ni)
+  end
 
 endmodule

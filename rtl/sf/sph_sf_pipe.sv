@@ -46,8 +46,10 @@ module sph_sf_pipe
     output logic                          init_done_o,
     output logic                          err_valid_o,
     output err_event_t                    err_o,
-    // Error injection: the flip mask goes into the next write of the entry.
-    // Tie inj_valid_i low when nothing drives it.
+    // A way was retired after a tag double error, together with its event
+    output logic                          retire_o,
+    // Error injection: the flip mask goes into the next write of the entry,
+    // and inj_ready_o pulses in the cycle of that write
     input  logic                          inj_valid_i,
     output logic                          inj_ready_o,
     input  sf_inject_t                    inj_i
@@ -316,6 +318,7 @@ module sph_sf_pipe
   err_event_t [SF_BANKS-1:0] proto_event;
   logic [SF_BANKS-1:0] ecc_valid;
   err_event_t [SF_BANKS-1:0] ecc_event;
+  logic [SF_BANKS-1:0] ecc_retire;
   logic [ERR_SOURCES-1:0] err_grant;
   logic [SF_BANKS-1:0] inj_apply;
   logic [SF_BANKS-1:0] victim_done;
@@ -360,6 +363,7 @@ module sph_sf_pipe
         .proto_pop_i      (err_grant[b]),
         .ecc_valid_o      (ecc_valid[b]),
         .ecc_o            (ecc_event[b]),
+        .ecc_retire_o     (ecc_retire[b]),
         .ecc_pop_i        (err_grant[SF_BANKS+b]),
         .inj_valid_i      (inj_valid_i),
         .inj_i            (inj_i),
@@ -515,6 +519,8 @@ module sph_sf_pipe
   err_event_t err_d;
   err_event_t err_q;
   logic err_valid_q;
+  logic retire_d;
+  logic retire_q;
 
   assign err_request = {ecc_valid, proto_valid};
 
@@ -532,12 +538,14 @@ module sph_sf_pipe
 
   always_comb begin
     err_d = '0;
+    retire_d = 1'b0;
     for (int b = 0; b < SF_BANKS; b++) begin
       if (err_grant[b]) begin
         err_d = proto_event[b];
       end
       if (err_grant[SF_BANKS+b]) begin
         err_d = ecc_event[b];
+        retire_d = ecc_retire[b];
       end
     end
   end
@@ -546,8 +554,10 @@ module sph_sf_pipe
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
       err_q <= '0;
+      retire_q <= 1'b0;
     end else begin
       err_valid_q <= err_any;
+      retire_q <= err_any && retire_d;
       if (err_any) begin
         err_q <= err_d;
       end
@@ -556,6 +566,7 @@ module sph_sf_pipe
 
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;
+  assign retire_o = retire_q;
 
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -573,6 +584,8 @@ module sph_sf_pipe
   `SPH_ASSERT_STABLE(inj_stable_a, inj_valid_i, inj_ready_o, inj_i, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(rsp_valid_known_a, lk_rsp_valid_o, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(err_valid_known_a, err_valid_o, clk_i, rst_ni)
+  `SPH_ASSERT(retire_with_event_a, !retire_o || (err_valid_o && err_o.class_ == ERR_SF_TAG_DOUBLE),
+              clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(vic_rsp_valid_known_a, vic_rsp_valid_o, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(vic_stable_a, vic_valid_i, vic_ready_o, vic_i, clk_i, rst_ni)
   `SPH_ASSERT(vic_from_slot_a, !vic_valid_i || hid_is_slot(vic_i.hid), clk_i, rst_ni)

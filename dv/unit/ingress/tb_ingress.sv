@@ -43,6 +43,12 @@ module tb_ingress;
     cam_line_t line;
   } slot_rec_t;
 
+  // Protocol error the ingress must log
+  typedef struct {
+    agent_t     agent;
+    line_addr_t line;
+  } err_rec_t;
+
   // Snoop data packet as sent, for the header and data checks
   typedef struct {
     hid_t   hid;
@@ -72,7 +78,9 @@ module tb_ingress;
   logic alloc_valid;
   tracker_t alloc_tracker;
   trk_req_t alloc_req;
+  atomic_args_t alloc_args;
   logic alloc_active;
+  logic evict_event;
   logic spec_issued_valid;
   tracker_t spec_issued_tracker;
   logic absorb_valid;
@@ -157,6 +165,7 @@ module tb_ingress;
       .alloc_valid_o        (alloc_valid),
       .alloc_tracker_o      (alloc_tracker),
       .alloc_req_o          (alloc_req),
+      .alloc_args_o         (alloc_args),
       .alloc_active_o       (alloc_active),
       .spec_issued_valid_o  (spec_issued_valid),
       .spec_issued_tracker_o(spec_issued_tracker),
@@ -205,6 +214,7 @@ module tb_ingress;
       .ctl_valid_o          (ctl_valid),
       .ctl_ready_i          (ctl_ready),
       .ctl_o                (ctl),
+      .evict_event_o        (evict_event),
       .err_valid_o          (err_valid),
       .err_o                (err)
   );
@@ -246,6 +256,7 @@ module tb_ingress;
   // Knobs
   int unsigned seed;
   int unsigned pct_lane_ready, pct_spec_ready, pct_wb_free, pct_ctl_ready, pct_send, pct_claim;
+  int unsigned pct_io, pct_bad_op;
   int unsigned hold_min, hold_max, free_delay;
   bit generate_on;
   line_addr_t pool[$];
@@ -281,13 +292,14 @@ module tb_ingress;
   int unsigned claim_wait;
 
   int unsigned errors, cycle;
-  int unsigned errors_expected, n_err_events, n_resets;
-  agent_t error_agent;
-  int unsigned err_expect[agent_t];
+  int unsigned n_err_events, n_resets;
+  err_rec_t err_expect_q[$];
   int unsigned n_alloc, n_retry, n_resend_grant, n_resent, n_wait, n_woken, n_spec, n_absorb;
   int unsigned n_rmw, n_dropack, n_snoop, n_rsp, n_slot_writes, n_io;
   int unsigned n_claims, n_claims_busy, n_stalls, n_slot_absorb, n_slot_snoop, n_slot_dirty;
   int unsigned n_bad_snoop, n_first_done_ack_snoop, n_slot_wakes;
+  int unsigned n_atomic, n_io_read_spec, n_io_wait, n_io_late_new, n_evict_events, n_bad_op;
+  int unsigned io_wait_cycles;
 
   function automatic cam_line_t cam(line_addr_t line);
     return line[LINE_ADDR_W-1:SLICE_BITS];
@@ -343,7 +355,11 @@ module tb_ingress;
           flit.txn
       ));
       flit.line = pool[$urandom_range(pool.size()-1)];
+      flit.atomic_op = atomic_op_e'($urandom_range(2));
+      flit.atomic_wide = 1'($urandom);
+      flit.atomic_word = 4'($urandom);
       flit.operand = {$urandom, $urandom};
+      flit.compare = {$urandom, $urandom};
       outstanding[agent][flit.txn] = '{flit: flit, retried: 0};
       req_send_q.push_back(flit);
       if (flit.op == REQ_DROP) begin
@@ -352,8 +368,20 @@ module tb_ingress;
       end
     end
 
+    // Unused op codes are dropped and logged
+    if ($urandom_range(999) < pct_bad_op) begin
+      flit = '0;
+      flit.op = req_op_e'($urandom_range(7, 5));
+      flit.src = agent_t'($urandom_range(NUM_AGENTS - 1));
+      flit.txn = txn_t'($urandom);
+      flit.line = pool[$urandom_range(pool.size()-1)];
+      req_send_q.push_back(flit);
+      err_expect_q.push_back('{agent: flit.src, line: flit.line});
+      n_bad_op++;
+    end
+
     // I/O bridge accesses
-    if ($urandom_range(99) < 3 && io_q.size() < 2) begin
+    if ($urandom_range(99) < pct_io && io_q.size() < 2) begin
       trk_req_t io;
       io = '0;
       io.op = $urandom_range(1) ? HOP_IO_WRITE : HOP_IO_READ;
@@ -393,6 +421,7 @@ module tb_ingress;
         beat.src = agent_t'($urandom_range(NUM_AGENTS - 1));
         beat.hid = hid_t'(busy[$urandom_range(busy.size()-1)]);
         beat.state = state_e'($urandom_range(4));
+        beat.line = pool[$urandom_range(pool.size()-1)];
         beat.data = {8{$urandom}};
         // now and then a home id that takes no snoop data
         if ($urandom_range(99) < 4) begin
@@ -410,7 +439,7 @@ module tb_ingress;
           snoop_expect_q.push_back(rec);
           n_slot_snoop++;
         end else begin
-          err_expect[beat.src]++;
+          err_expect_q.push_back('{agent: beat.src, line: beat.line});
           n_bad_snoop++;
           if (beat.hid == hid_t'(DONE_ACK_HID_BASE)) n_first_done_ack_snoop++;
         end
@@ -566,7 +595,9 @@ module tb_ingress;
       slot[i].busy = 1'b0;
     end
 
-    // lane E cycle 2
+    // lane E cycle 2, each eviction counted once
+    if (evict_event != (absorb_valid || lane_rmw_valid)) fail("eviction event");
+    if (evict_event) n_evict_events++;
     if (absorb_valid || lane_rmw_valid) begin
       int index = -1;
       line_addr_t eline;
@@ -617,8 +648,14 @@ module tb_ingress;
         fail("allocation for no outstanding request");
       end else begin
         flit = outstanding[alloc_req.agent][alloc_req.txn].flit;
-        if (alloc_req.line != flit.line || alloc_req.operand != flit.operand) begin
-          fail("allocated request differs from the flit");
+        if (alloc_req.line != flit.line) fail("allocated request differs from the flit");
+        if (alloc_req.op == HOP_ATOMIC) begin
+          n_atomic++;
+          if (alloc_args.op != flit.atomic_op || alloc_args.wide != flit.atomic_wide ||
+              alloc_args.word != flit.atomic_word || alloc_args.operand != flit.operand ||
+              alloc_args.compare != flit.compare) begin
+            fail("atomic arguments differ from the flit");
+          end
         end
         outstanding[alloc_req.agent].delete(alloc_req.txn);
       end
@@ -692,12 +729,24 @@ module tb_ingress;
         begin
       fail("active allocation without its lookup");
     end
+    // Reads go out ahead of every lookup that may need memory data, I/O
+    // writes never
+    if (lane_lk_valid) begin
+      t = tracker_t'(lane_lk.hid);
+      if (spec_ready && (trk[t].req.op inside {HOP_FETCH_SHARED, HOP_FETCH_OWNED, HOP_ATOMIC,
+                                               HOP_IO_READ}) && !spec_valid) begin
+        fail($sformatf("no speculative read for tracker %0d", t));
+      end
+    end
     if (spec_valid) begin
       n_spec++;
       if (!lane_lk_valid || spec.tracker != tracker_t'(lane_lk.hid) || !spec_ready ||
-          !(trk[spec.tracker].req.op inside {HOP_FETCH_SHARED, HOP_FETCH_OWNED, HOP_ATOMIC})) begin
+          spec.line != trk[spec.tracker].req.line ||
+          !(trk[spec.tracker].req.op inside {HOP_FETCH_SHARED, HOP_FETCH_OWNED, HOP_ATOMIC,
+                                             HOP_IO_READ})) begin
         fail("speculative read");
       end
+      if (trk[spec.tracker].req.op == HOP_IO_READ) n_io_read_spec++;
     end
     if (spec_issued_valid != spec_valid) fail("spec issued");
 
@@ -774,16 +823,30 @@ module tb_ingress;
       endcase
     end
 
-    if (io_valid && io_ready) io_expect_q.push_back(io_q.pop_front());
+    if (io_valid && io_ready) begin
+      io_expect_q.push_back(io_q.pop_front());
+      if (io_wait_cycles > 20) n_io_wait++;
+      io_wait_cycles = 0;
+    end else if (io_valid) begin
+      io_wait_cycles++;
+    end
+    if (dut.io_new_use && dut.u_grant.io_refused_q) n_io_late_new++;
 
+    // Protocol errors carry the agent and the line, in any order between sources
     if (err_valid) begin
-      if (err.class_ == ERR_PROTOCOL && err_expect.exists(err.agent) && err_expect[err.agent] != 0) begin
-        err_expect[err.agent]--;
-        n_err_events++;
-      end else if (errors_expected == 0 || err.class_ != ERR_PROTOCOL || err.agent != error_agent) begin
-        fail($sformatf("error event class %0d agent %0d", err.class_, err.agent));
+      int index = -1;
+      foreach (err_expect_q[i]) begin
+        if (err_expect_q[i].agent == err.agent && err_expect_q[i].line == err.line) begin
+          index = i;
+          break;
+        end
+      end
+      if (err.class_ != ERR_PROTOCOL || index < 0 || err.set != line_index(err.line) ||
+          err.way != '0) begin
+        fail($sformatf("error event class %0d agent %0d line %h set %h way %0d", err.class_,
+                       err.agent, err.line, err.set, err.way));
       end else begin
-        errors_expected--;
+        err_expect_q.delete(index);
         n_err_events++;
       end
     end
@@ -883,7 +946,7 @@ module tb_ingress;
       outstanding[a].delete();
       grants[a] = 0;
     end
-    err_expect.delete();
+    err_expect_q.delete();
     req_send_q.delete();
     dat_send_q.delete();
     rsp_send_q.delete();
@@ -913,6 +976,110 @@ module tb_ingress;
     repeat (LINK_UP_DELAY) step();
     link_up = 1'b1;
     n_resets++;
+  endtask
+
+  function automatic void check_errors_done();
+    foreach (err_expect_q[i]) begin
+      fail($sformatf("no error event for agent %0d line %h", err_expect_q[i].agent,
+                     err_expect_q[i].line));
+    end
+    err_expect_q.delete();
+  endfunction
+
+  function automatic dat_in_flit_t data_flit(din_op_e op, agent_t src, line_addr_t line, bit beat);
+    dat_in_flit_t flit;
+    flit = '0;
+    flit.op = op;
+    flit.src = src;
+    flit.txn = txn_t'($urandom);
+    flit.state = ST_M;
+    flit.line = line;
+    flit.beat = beat;
+    flit.data = {8{$urandom}};
+    return flit;
+  endfunction
+
+  // Protocol errors from every source of the ingress back to back: unused op
+  // codes, lone second beats, snoop data for a done-ack entry whose second beat
+  // is wrong too (one record), and flushes whose second beat comes from
+  // another agent. Every one must be logged with its agent and line.
+  task automatic error_burst();
+    pct_send = 100;
+    pct_lane_ready = 100;
+    pct_ctl_ready = 100;
+    for (int i = 0; i < 16; i++) begin
+      req_flit_t flit;
+      flit = '0;
+      flit.op = req_op_e'(5 + i % 3);
+      flit.src = agent_t'(i % NUM_AGENTS);
+      flit.txn = txn_t'(i);
+      flit.line = pool[i%pool.size()];
+      req_send_q.push_back(flit);
+      err_expect_q.push_back('{agent: flit.src, line: flit.line});
+    end
+    for (int i = 0; i < 6; i++) begin
+      dat_in_flit_t beat;
+      agent_t agent;
+      line_addr_t line;
+      agent = agent_t'($urandom_range(NUM_AGENTS - 1));
+      line = pool[$urandom_range(pool.size()-1)];
+      unique case (i % 3)
+        0: begin
+          dat_send_q.push_back(data_flit(DIN_SNOOP_DATA, agent, line, 1'b1));
+          err_expect_q.push_back('{agent: agent, line: line});
+        end
+        1: begin
+          beat = data_flit(DIN_SNOOP_DATA, agent, line, 1'b0);
+          beat.hid = hid_t'(DONE_ACK_HID_BASE);
+          dat_send_q.push_back(beat);
+          dat_send_q.push_back(data_flit(DIN_FLUSH, agent_t'(agent + 1), line, 1'b1));
+          err_expect_q.push_back('{agent: agent, line: line});
+        end
+        default: begin
+          beat = data_flit(DIN_FLUSH, agent, line, 1'b0);
+          evicts.push_back('{flush: 1, agent: agent, txn: beat.txn, line: line, decided: 0});
+          dat_send_q.push_back(beat);
+          dat_send_q.push_back(data_flit(DIN_FLUSH, agent_t'(agent + 1), line, 1'b1));
+          err_expect_q.push_back('{agent: agent, line: line});
+        end
+      endcase
+    end
+    while ((req_send_q.size() != 0 || dat_send_q.size() != 0 || evicts.size() != 0) &&
+           cycle < MAX_CYCLES - 1000) begin
+      step();
+    end
+    repeat (40) step();
+    check_errors_done();
+  endtask
+
+  // After the drain no tracker may stay kept for a grant: as many requests as
+  // trackers, to different lines, all get a tracker
+  task automatic all_trackers_free();
+    int unsigned retries_before;
+    retries_before = n_retry;
+    hold_min = 200;
+    hold_max = 200;
+    build_pool(NUM_TRACKERS);
+    repeat (20) step();
+    for (int i = 0; i < NUM_TRACKERS; i++) begin
+      req_flit_t flit;
+      agent_t agent;
+      agent = agent_t'(i % NUM_AGENTS);
+      flit = '0;
+      flit.op = REQ_FETCH_OWNED;
+      flit.src = agent;
+      flit.txn = txn_t'(next_txn[agent]++);
+      flit.line = pool[i];
+      outstanding[agent][flit.txn] = '{flit: flit, retried: 0};
+      req_send_q.push_back(flit);
+    end
+    while ((count_outstanding() != 0 || wait_list.num() != 0) && cycle < MAX_CYCLES - 1000) begin
+      step();
+    end
+    repeat (10) step();
+    if (n_retry != retries_before) fail("a tracker stayed kept after the drain");
+    hold_min = 2;
+    hold_max = 30;
   endtask
 
   // The hazard unit's link check must flag a broken wait list. It is run on a
@@ -948,10 +1115,9 @@ module tb_ingress;
 
     errors = 0;
     cycle = 0;
-    errors_expected = 0;
+    io_wait_cycles = 0;
     n_err_events = 0;
     n_resets = 0;
-    error_agent = '0;
     req_credits = 0;
     rsp_credits = 0;
     dat_credits = 0;
@@ -967,6 +1133,8 @@ module tb_ingress;
     slot_release_valid = 1'b0;
     slot_release_hid = '0;
     pct_claim = 0;
+    pct_io = 3;
+    pct_bad_op = 0;
     for (int i = 0; i < NUM_BI_SLOTS; i++) slot[i] = '{busy: 0, hold: 0, owed: 0, wb_entry: '0, line: '0};
     for (int i = 0; i < 4; i++) free_pipe[i] = '1;
     for (int t = 0; t < NUM_TRACKERS; t++)
@@ -998,7 +1166,7 @@ module tb_ingress;
 
     // phases: normal load, trackers scarce and slow (retries), one hot line, and
     // a reset in the middle of the retry-heavy load
-    for (int phase = 0; phase < 4; phase++) begin
+    for (int phase = 0; phase < 5; phase++) begin
       build_pool(phase == 2 ? 1 : 6);
       pct_lane_ready = (phase == 0) ? 90 : 70;
       pct_spec_ready = 70;
@@ -1008,7 +1176,15 @@ module tb_ingress;
       pct_claim = (phase == 2) ? 40 : 10;
       hold_min = (phase == 1) ? 30 : 2;
       hold_max = (phase == 1) ? 120 : 30;
-      free_delay = (phase == 3) ? 1 : phase;
+      free_delay = (phase == 3) ? 1 : (phase == 4) ? 2 : phase;
+      pct_io = (phase == 4) ? 25 : (phase == 1) ? 10 : 3;
+      pct_bad_op = (phase == 0) ? 5 : 0;
+      // Trackers scarce and retries piling up behind a slow control stream
+      if (phase == 4) begin
+        pct_ctl_ready = 10;
+        hold_min = 20;
+        hold_max = 80;
+      end
       if (phase == 3) begin
         hold_min = 30;
         hold_max = 120;
@@ -1035,7 +1211,8 @@ module tb_ingress;
           slot_wb_expect_q.size() != 0) begin
         fail("traffic left after drain");
       end
-      foreach (err_expect[a]) if (err_expect[a] != 0) fail($sformatf("no error event for agent %0d", a));
+      if (io_q.size() != 0 || io_expect_q.size() != 0) fail("I/O request left after drain");
+      check_errors_done();
       $display("phase %0d done at cycle %0d", phase, cycle);
     end
 
@@ -1074,29 +1251,34 @@ module tb_ingress;
     // a resend without a grant is reported and served as a new request
     begin
       req_flit_t flit;
-      error_agent = '0;
       flit = '0;
       flit.op = REQ_FETCH_SHARED;
-      flit.src = error_agent;
-      flit.txn = txn_t'(next_txn[error_agent]++);
+      flit.src = '0;
+      flit.txn = txn_t'(next_txn[0]++);
       flit.line = pool[0];
-      if (grants[error_agent] != 0) fail("agent still holds a grant");
-      outstanding[error_agent][flit.txn] = '{flit: flit, retried: 0};
+      if (grants[0] != 0) fail("agent still holds a grant");
+      outstanding[0][flit.txn] = '{flit: flit, retried: 0};
       flit.resend = 1'b1;
       req_send_q.push_back(flit);
-      errors_expected = 1;
+      err_expect_q.push_back('{agent: flit.src, line: flit.line});
       while ((count_outstanding() != 0 || wait_list.num() != 0) && cycle < MAX_CYCLES - 1000) begin
         step();
       end
       repeat (10) step();
-      if (errors_expected != 0) fail("no error event for a resend without a grant");
+      check_errors_done();
     end
+
+    error_burst();
+    all_trackers_free();
 
     check_hazard_checks();
 
     $display("allocs %0d waits %0d woken %0d spec %0d retries %0d grants %0d resent %0d", n_alloc,
              n_wait, n_woken, n_spec, n_retry, n_resend_grant, n_resent);
-    $display("I/O accesses %0d, resets in traffic %0d", n_io, n_resets);
+    $display("I/O accesses %0d (speculative reads %0d, long waits %0d, new tracker after refusal %0d)",
+             n_io, n_io_read_spec, n_io_wait, n_io_late_new);
+    $display("atomics %0d, unused op codes %0d, error events %0d, resets in traffic %0d", n_atomic,
+             n_bad_op, n_err_events, n_resets);
     $display("absorbs %0d rmw %0d drop-acks %0d snoop data %0d responses %0d slot writes %0d",
              n_absorb, n_rmw, n_dropack, n_snoop, n_rsp, n_slot_writes);
     $display("claims %0d (busy %0d), lane R stalls %0d, slot absorbs %0d, slot wakes %0d",
@@ -1106,7 +1288,8 @@ module tb_ingress;
     if (n_retry == 0 || n_resent == 0 || n_wait == 0 || n_woken == 0 || n_absorb == 0 ||
         n_rmw == 0 || n_snoop == 0 || n_io == 0 || n_claims == 0 || n_claims_busy == 0 ||
         n_stalls == 0 || n_slot_absorb == 0 || n_slot_wakes == 0 || n_slot_dirty == 0 ||
-        n_bad_snoop == 0 || n_first_done_ack_snoop == 0) begin
+        n_bad_snoop == 0 || n_first_done_ack_snoop == 0 || n_atomic == 0 || n_io_read_spec == 0 ||
+        n_io_wait == 0 || n_bad_op == 0 || n_evict_events != n_absorb + n_rmw) begin
       fail("a cover point was not reached");
     end
     if (req_credits != REQ_LINK_DEPTH || dat_credits != DAT_LINK_DEPTH ||

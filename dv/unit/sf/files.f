@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/sf
 rtl/pkg/sph_pkg.sv
 rtl/common/sph_fifo.sv
 rtl/common/sph_rr_arb.sv

@@ -138,6 +138,7 @@ package sf_model_pkg;
     way_t way;
     line_addr_t line;
     agent_t agent;
+    bit retire;
     bit optional;
   } expected_error_t;
 
@@ -173,6 +174,7 @@ package sf_model_pkg;
             e.way = way_t'(w);
             e.line = (state.tag_fault[w] == 2) ? '0 : {state.tag[w], index, slice_id};
             e.agent = '0;
+            e.retire = state.tag_fault[w] == 2 && !state.live(w);
             e.optional = optional;
             expected.push_back(e);
             if (trace) begin
@@ -258,6 +260,7 @@ package sf_model_pkg;
         x.way = '0;
         x.line = e.line;
         x.agent = e.agent;
+        x.retire = 1'b0;
         x.optional = 1'b0;
         expected.push_back(x);
       end

@@ -50,6 +50,7 @@ module tb_sf;
   logic init_done;
   logic err_valid;
   err_event_t err;
+  logic retire;
   logic inj_valid;
   logic inj_ready;
   sf_inject_t inj;
@@ -88,6 +89,7 @@ module tb_sf;
       .init_done_o          (init_done),
       .err_valid_o          (err_valid),
       .err_o                (err),
+      .retire_o             (retire),
       .inj_valid_i          (inj_valid),
       .inj_ready_o          (inj_ready),
       .inj_i                (inj)
@@ -204,6 +206,7 @@ module tb_sf;
 
   Lookup outstanding[NUM_HOME_IDS];
   err_event_t seen_errors[$];
+  bit seen_retire[$];
 
   // Victim reads, the open one of each slot, and the last victim way of each bank
   sf_victim_t vic_queue[$];
@@ -794,8 +797,10 @@ module tb_sf;
     check_wakes();
     if (lk_rsp_valid) take_result();
     if (vic_rsp_valid) take_victim_answer();
+    if (retire && !err_valid) fail("retire pulse without its error event");
     if (err_valid) begin
       seen_errors.push_back(err);
+      seen_retire.push_back(retire);
       if (trace) begin
         $display("%0d: error event class %0d set %0d way %0d line %h agent %0d", cycle, err.class_,
                  err.set, err.way, err.line, err.agent);
@@ -1179,7 +1184,7 @@ module tb_sf;
       found = 1'b0;
       foreach (expected[j]) begin
         if (expected[j].class_ == seen_errors[i].class_ && expected[j].set == seen_errors[i].set
-            && expected[j].line == seen_errors[i].line
+            && expected[j].line == seen_errors[i].line && expected[j].retire == seen_retire[i]
             && (seen_errors[i].class_ == ERR_PROTOCOL ? expected[j].agent == seen_errors[i].agent :
                 expected[j].way == seen_errors[i].way)) begin
           expected.delete(j);
@@ -1189,12 +1194,13 @@ module tb_sf;
       end
       if (!found) begin
         fail($sformatf(
-             "unexpected error event class %0d set %0d way %0d line %h agent %0d",
+             "unexpected error event class %0d set %0d way %0d line %h agent %0d retire %b",
              seen_errors[i].class_,
              seen_errors[i].set,
              seen_errors[i].way,
              seen_errors[i].line,
-             seen_errors[i].agent
+             seen_errors[i].agent,
+             seen_retire[i]
              ));
       end
     end
@@ -1292,6 +1298,7 @@ module tb_sf;
     relk_queue.delete();
     wr_queue.delete();
     seen_errors.delete();
+    seen_retire.delete();
     for (int s = 0; s < POOL_SETS; s++) begin
       last_evict[s]  = -1000;
       last_inject[s] = -1000;
@@ -1434,6 +1441,8 @@ module tb_sf;
     drain();
   endtask
 
+  `include "tb_sf_errors.svh"
+
   initial begin
     string test;
     failures = 0;
@@ -1521,6 +1530,9 @@ module tb_sf;
     drain();
     sweep_pool();
     check_errors();
+
+    // Directed error cases on a freshly reset pipeline
+    errors_directed();
 
     $display("lookups %0d hits %0d victims %0d parks %0d reserved-way hits %0d wake_seen %0d",
              count_lookups, count_hits, count_victims, count_parks, count_reserved_hits,
