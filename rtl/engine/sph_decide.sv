@@ -45,6 +45,7 @@ module sph_decide
     logic      park;
     logic      need_victim;
     logic      recover;
+    logic      hit;
     logic      wake_seen;
     way_t      way;
     dir_live_t stored;
@@ -65,6 +66,13 @@ module sph_decide
     logic       op_shared;
     logic       op_owned;
     logic       op_upgrade;
+    logic       op_atomic;
+    logic       op_io_read;
+    logic       op_io_write;
+    logic       io_full;
+    agent_vec_t holders;
+    logic       holders_any;
+    logic       absorbed_any;
     agent_cnt_t count_next;
   } plan_terms_t;
 
@@ -97,6 +105,7 @@ module sph_decide
     lookup_d.need_victim = lk_rsp_i.need_victim;
     lookup_d.recover = lk_rsp_i.recover || (lk_rsp_i.hit &&
         (lk_rsp_i.dir.kind == DIR_SHARED_ALL || lk_rsp_i.dir.kind == DIR_RETIRED));
+    lookup_d.hit = lk_rsp_i.hit;
     lookup_d.way = lk_rsp_i.way;
     lookup_d.stored = lk_rsp_i.hit ? dir_decode(lk_rsp_i.dir) : '0;
     // A wake of the bank in this cycle would reach neither the snoop filter's
@@ -161,10 +170,15 @@ module sph_decide
       terms.live.count = lookup.stored.count - tracker.absorbed_count + agent_cnt_t'(owner_gone);
     end
 
+    // An I/O access has no requesting agent, so agent 0 is never left out
+    terms.op_io_read = (tracker.op == HOP_IO_READ);
+    terms.op_io_write = (tracker.op == HOP_IO_WRITE);
     terms.count_mode = (terms.live.kind == DIR_COUNT);
-    terms.requester_bit = agent_vec_t'(1) << tracker.agent;
+    terms.requester_bit = (terms.op_io_read || terms.op_io_write) ? '0 :
+        (agent_vec_t'(1) << tracker.agent);
     terms.owner_bit = terms.live.owner_valid ? (agent_vec_t'(1) << terms.live.owner) : '0;
-    terms.owner_is_requester = terms.live.owner_valid && (terms.live.owner == tracker.agent);
+    terms.owner_is_requester = terms.live.owner_valid && (terms.requester_bit != '0) &&
+        (terms.live.owner == tracker.agent);
     terms.other_owner = terms.live.owner_valid && !terms.owner_is_requester;
     terms.others = terms.live.sharers & ~terms.requester_bit & ~terms.owner_bit;
     terms.alone = terms.count_mode ? (terms.live.count == '0) : (terms.others == '0);
@@ -174,6 +188,11 @@ module sph_decide
     terms.op_shared = (tracker.op == HOP_FETCH_SHARED);
     terms.op_owned = (tracker.op == HOP_FETCH_OWNED);
     terms.op_upgrade = (tracker.op == HOP_UPGRADE);
+    terms.op_atomic = (tracker.op == HOP_ATOMIC);
+    terms.io_full = tracker.io_full;
+    terms.holders = terms.live.sharers & ~terms.owner_bit;
+    terms.holders_any = terms.count_mode ? (terms.live.count != '0) : (terms.holders != '0);
+    terms.absorbed_any = (tracker.absorbed_count != '0);
     terms.upgrade_in_place = (tracker.op == HOP_UPGRADE) &&
         (terms.owner_is_requester || (!terms.count_mode && terms.live.sharers[tracker.agent]));
     return terms;
@@ -198,8 +217,14 @@ module sph_decide
     logic       other_owner;
     logic       upgrade_in_place;
     logic       alone;
+    snp_op_e    sharer_job_op;
+    snp_op_e    owner_job_op;
+    agent_vec_t sharer_targets;
 
     live = terms.live;
+    sharer_job_op = SNP_KILL;
+    owner_job_op = SNP_RECALL;
+    sharer_targets = '0;
     count_mode = terms.count_mode;
     requester_bit = terms.requester_bit;
     owner_bit = terms.owner_bit;
@@ -213,6 +238,9 @@ module sph_decide
 
     decision = '0;
     decision.way = lookup.way;
+    decision.way_valid = lookup.hit || terms.op_shared || terms.op_owned || terms.op_upgrade;
+    decision.write_entry = 1'b1;
+    decision.modify = MODIFY_NONE;
     decision.wake_seen = lookup.wake_seen;
     decision.comp_kind = COMP_FILL;
     decision.grant = ST_M;
@@ -239,7 +267,28 @@ module sph_decide
       decision.comp_needed = 1'b1;
       decision.data_src = SRC_RECALL;
       decision.grant = terms.op_shared ? ST_E : ST_M;
-      decision.error = !(terms.op_shared || terms.op_owned || terms.op_upgrade);
+      decision.error = !(terms.op_shared || terms.op_owned || terms.op_upgrade ||
+                         terms.op_atomic || terms.op_io_read || terms.op_io_write);
+
+      // Nothing stays cached after an atomic or I/O access, and the recovered
+      // data goes to memory for an atomic or a write
+      if (terms.op_atomic || terms.op_io_read || terms.op_io_write) begin
+        decision.live = '0;
+        decision.grant = ST_I;
+      end
+      if (terms.op_atomic) begin
+        decision.comp_kind = COMP_ATOMIC_OLD;
+        decision.mem_write = 1'b1;
+        decision.modify = MODIFY_ATOMIC;
+      end
+      if (terms.op_io_read) begin
+        decision.comp_kind = COMP_IO_READ;
+      end
+      if (terms.op_io_write) begin
+        decision.comp_needed = 1'b0;
+        decision.mem_write = 1'b1;
+        decision.modify = MODIFY_IO;
+      end
 
     end else begin
       // One-hot by construction; checked below, because the terms are
@@ -341,8 +390,77 @@ module sph_decide
           end
         end
 
+        terms.op_atomic, terms.op_io_write: begin
+          // Every copy goes, the requester's own included. The owner is
+          // recalled, or killed by a write of the whole line.
+          decision.live = '0;
+          decision.grant = ST_I;
+          decision.mem_write = 1'b1;
+          if (terms.op_atomic) begin
+            decision.comp_needed = 1'b1;
+            decision.comp_kind = COMP_ATOMIC_OLD;
+            decision.data_src = SRC_MEMORY;
+            decision.modify = MODIFY_ATOMIC;
+          end else begin
+            decision.modify = MODIFY_IO;
+          end
+
+          if (count_mode && terms.holders_any) begin
+            sharer_job_op = SNP_KILL_ALL;
+            sharer_targets = ~owner_bit;
+            decision.counted = ~owner_bit;
+            decision.holders_needed = live.count;
+          end else begin
+            sharer_job_op = SNP_KILL;
+            sharer_targets = terms.holders;
+            decision.must = terms.holders;
+          end
+          owner_job_op = (terms.op_io_write && terms.io_full) ? SNP_KILL : SNP_RECALL;
+          decision.owed = sharer_targets | owner_bit;
+          decision.must = decision.must | owner_bit;
+          if (live.owner_valid && owner_job_op == SNP_RECALL) begin
+            decision.data_src = SRC_RECALL;
+            decision.owner_snooped = 1'b1;
+          end
+
+          // The owner's job goes first when there is no sharer to kill, so
+          // that it takes the direct path
+          if (terms.holders_any) begin
+            decision.job_a_valid = 1'b1;
+            decision.job_a_op = sharer_job_op;
+            decision.job_a_targets = sharer_targets;
+            decision.job_b_valid = live.owner_valid;
+            decision.job_b_op = owner_job_op;
+            decision.job_b_targets = owner_bit;
+          end else begin
+            decision.job_a_valid = live.owner_valid;
+            decision.job_a_op = owner_job_op;
+            decision.job_a_targets = owner_bit;
+          end
+        end
+
+        terms.op_io_read: begin
+          // A copy from the owner, who keeps its state, or memory data. The
+          // entry is given back unchanged unless an eviction edited it.
+          decision.live = live;
+          decision.grant = ST_I;
+          decision.comp_needed = 1'b1;
+          decision.comp_kind = COMP_IO_READ;
+          decision.data_src = SRC_MEMORY;
+          decision.write_entry = terms.absorbed_any;
+          if (live.owner_valid) begin
+            decision.job_a_valid = 1'b1;
+            decision.job_a_op = SNP_COPY;
+            decision.job_a_targets = owner_bit;
+            decision.owed = owner_bit;
+            decision.must = owner_bit;
+            decision.data_src = SRC_RECALL;
+            decision.owner_snooped = 1'b1;
+            decision.owner_keeps = 1'b1;
+          end
+        end
+
         default: begin
-          // Atomics and I/O are not served yet, so the entry is left as found
           decision.error = 1'b1;
           decision.live  = live;
         end
@@ -389,8 +507,9 @@ module sph_decide
   `SPH_ASSERT(lookup_for_tracker_a, lk_valid_i |-> int'(lk_rsp_i.hid) < NUM_TRACKERS, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(decision_hit_known_a, decision_hit_o, clk_i, rst_ni)
   `SPH_ASSERT_ONEHOT0(decision_hit_onehot_a, decision_hit_o, clk_i, rst_ni)
-  `SPH_ASSERT_ONEHOT0(op_onehot_a, {terms_q.op_shared, terms_q.op_owned, terms_q.op_upgrade}, clk_i,
-                      rst_ni)
+  `SPH_ASSERT_ONEHOT0(op_onehot_a, {terms_q.op_shared, terms_q.op_owned, terms_q.op_upgrade,
+                                    terms_q.op_atomic, terms_q.op_io_read, terms_q.op_io_write},
+                      clk_i, rst_ni)
   `SPH_ASSERT(early_job_a, valid_q |-> job_first_q == (!decision_o.park && decision_o.job_a_valid),
               clk_i, rst_ni)
   `SPH_ASSERT(

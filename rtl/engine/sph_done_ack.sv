@@ -33,6 +33,7 @@ module sph_done_ack
     input logic      handoff_valid_i,
     input done_ack_t handoff_entry_i,
     input tracker_t  handoff_tracker_i,
+    input logic      handoff_way_valid_i,
     input logic      ack_valid_i,
     input done_ack_t ack_entry_i,
     input rin_op_e   ack_op_i,
@@ -80,6 +81,7 @@ module sph_done_ack
   tracker_t   [E-1:0] tracker_q;
   line_addr_t [E-1:0] line_q;
   way_t       [E-1:0] way_q;
+  logic       [E-1:0] has_way_q;
 
   logic                comp_lock_q;
   logic                comp_lock_valid_q;
@@ -206,6 +208,10 @@ module sph_done_ack
     end
 
     for (int e = 0; e < E; e++) begin
+      // A line that missed without a way (an atomic) has no way to give back
+      if (state_q[e] == DA_HANDED && acked_q[e] && !has_way_q[e]) begin
+        state_d[e] = DA_RELEASE;
+      end
       if (wr_accept[e]) begin
         state_d[e] = DA_WRITE;
       end
@@ -235,7 +241,11 @@ module sph_done_ack
       tracker_q <= '0;
       line_q <= '0;
       way_q <= '0;
+      has_way_q <= '0;
     end else begin
+      if (handoff_valid_i) begin
+        has_way_q[handoff_entry_i] <= handoff_way_valid_i;
+      end
       if (comp_take_i) begin
         tracker_q[comp_name] <= comp_tracker_i;
         line_q[comp_name] <= comp_line_i;
@@ -251,7 +261,7 @@ module sph_done_ack
 
   // Way give-back once both the hand-off and the done-ack are in
   for (genvar e = 0; e < E; e++) begin : g_request
-    assign wr_req[e] = (state_q[e] == DA_HANDED) && acked_q[e];
+    assign wr_req[e] = (state_q[e] == DA_HANDED) && acked_q[e] && has_way_q[e];
     assign release_req[e] = (state_q[e] == DA_RELEASE);
   end
 
@@ -291,18 +301,23 @@ module sph_done_ack
   assign release_entry_o = release_index;
 
   // Errors
+  logic bound;
+
+  assign bound = !(state_q[ack_entry_i] inside {DA_FREE, DA_HELD});
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
       err_q <= '0;
     end else begin
       err_valid_q <= ack_bad;
+      // An entry that is not bound has no line
       if (ack_bad) begin
         err_q <= '{
             class_: ERR_PROTOCOL,
-            set: line_index(line_q[ack_entry_i]),
-            way: way_q[ack_entry_i],
-            line: line_q[ack_entry_i],
+            set: bound ? line_index(line_q[ack_entry_i]) : '0,
+            way: '0,
+            line: bound ? line_q[ack_entry_i] : '0,
             agent: ack_agent_i
         };
       end

@@ -23,33 +23,42 @@ package sph_engine_pkg;
     agent_vec_t absorbed;
     agent_cnt_t absorbed_count;
     logic       read_needed;
+    logic       io_full;
   } decide_in_t;
 
-  // Plan for one transaction, loaded into its tracker at the end of cycle 5
+  // Plan for one transaction, loaded into its tracker at the end of cycle 5.
+  // way_valid is low for a miss that reserved no way (atomics and I/O do not
+  // allocate), and such a tracker skips its snoop filter write. write_entry
+  // low gives the way back unchanged.
   typedef struct packed {
-    logic       park;
-    logic       give_back;
-    logic       wake_seen;
-    way_t       way;
-    dir_live_t  live;
-    logic       job_a_valid;
-    snp_op_e    job_a_op;
-    agent_vec_t job_a_targets;
-    logic       job_b_valid;
-    snp_op_e    job_b_op;
-    agent_vec_t job_b_targets;
-    agent_vec_t owed;
-    agent_vec_t must;
-    agent_vec_t counted;
-    agent_cnt_t holders_needed;
-    logic       comp_needed;
-    comp_kind_e comp_kind;
-    state_e     grant;
-    data_src_e  data_src;
-    logic       owner_snooped;
-    agent_t     snooped_owner;
-    logic       forward_shared;
-    logic       error;
+    logic         park;
+    logic         give_back;
+    logic         wake_seen;
+    way_t         way;
+    logic         way_valid;
+    logic         write_entry;
+    dir_live_t    live;
+    logic         job_a_valid;
+    snp_op_e      job_a_op;
+    agent_vec_t   job_a_targets;
+    logic         job_b_valid;
+    snp_op_e      job_b_op;
+    agent_vec_t   job_b_targets;
+    agent_vec_t   owed;
+    agent_vec_t   must;
+    agent_vec_t   counted;
+    agent_cnt_t   holders_needed;
+    logic         comp_needed;
+    comp_kind_e   comp_kind;
+    state_e       grant;
+    data_src_e    data_src;
+    logic         owner_snooped;
+    agent_t       snooped_owner;
+    logic         forward_shared;
+    logic         owner_keeps;
+    logic         mem_write;
+    line_modify_e modify;
+    logic         error;
   } decision_t;
 
 `ifndef SYNTHESIS

@@ -4,7 +4,7 @@
 // we collect the answers and apply absorbed evictions to our live copy of the
 // directory entry. Once the outcome is final the entry is written, and the line
 // either passes to the done-ack entry named in the completion or is released by
-// the tracker itself after the requester's done-ack.
+// the tracker itself, after the requester's done-ack where one is owed.
 module sph_tracker
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -57,6 +57,7 @@ module sph_tracker
     input  logic      wr_accept_i,
     input  logic      wr_done_i,
     output logic      wr_handoff_o,
+    output logic      way_valid_o,
     output logic      release_req_o,
     input  logic      release_accept_i,
 
@@ -72,9 +73,12 @@ module sph_tracker
     output logic rd_req_o,
     input  logic rd_accept_i,
     output logic rd_drop_o,
-    output logic mw_req_o,
-    input  logic mw_accept_i,
-    input  logic mw_done_i,
+    output logic         mw_req_o,
+    output line_modify_e mw_modify_o,
+    output logic         mw_full_o,
+    input  logic         mw_accept_i,
+    input  logic         mw_done_i,
+    output logic         io_write_o,
 
     // Snoops, completion and errors
     output logic       job_req_o,
@@ -88,6 +92,7 @@ module sph_tracker
     input  logic       err_accept_i,
 
     output line_addr_t line_o,
+    output txn_t       txn_o,
     output logic       free_o
 );
 
@@ -121,16 +126,18 @@ module sph_tracker
   agent_cnt_t absorbed_count_q, absorbed_count_d;
   agent_vec_t evicted_owed_q, evicted_owed_d;
 
-  // Data slot and memory read
-  logic flush_seen_q, flush_seen_d;
-  logic [1:0] flush_delay_q, flush_delay_d;
-  logic link_data_q, link_data_d;
-  logic read_outstanding_q, read_outstanding_d;
-  logic read_tainted_q, read_tainted_d;
-  logic mem_valid_q, mem_valid_d;
-  logic rd_pending_q, rd_pending_d;
-  logic rd_drop_q, rd_drop_d;
+  // Data slot, memory read and memory write
+  logic link_data;
+  logic flush_seen;
+  logic flush_busy;
+  logic mem_valid;
+  logic read_outstanding;
+  logic read_pending;
+  logic read_needed;
+  logic slot_clear;
   logic mw_needed_q, mw_needed_d;
+  line_modify_e modify_q, modify_d;
+  logic mw_full_q, mw_full_d;
 
   // Plan
   logic job_a_valid_q, job_a_valid_d;
@@ -148,13 +155,11 @@ module sph_tracker
   logic owner_snooped_q, owner_snooped_d;
   agent_t snooped_owner_q, snooped_owner_d;
   logic forward_shared_q, forward_shared_d;
-  logic done_ack_seen_q, done_ack_seen_d;
   logic fill_pending_q, fill_pending_d;
 
   // Name that the requester acknowledges: a done-ack entry or the tracker
-  logic ack_named_q, ack_named_d;
-  logic entry_valid_q, entry_valid_d;
-  done_ack_t entry_q, entry_d;
+  logic entry_valid;
+  logic done_ack_seen;
 
   // Victim slot
   logic victim_q, victim_d;
@@ -162,13 +167,17 @@ module sph_tracker
   logic go_seen_q, go_seen_d;
   logic refused_seen_q, refused_seen_d;
 
-  // Snoop filter write
+  // Snoop filter write. Without a reserved way there is nothing to write.
+  logic way_valid_q, way_valid_d;
+  logic write_entry_q, write_entry_d;
+  logic owner_keeps_q, owner_keeps_d;
   logic wake_latched_q, wake_latched_d;
   logic rewrite_q, rewrite_d;
   logic written_live_q, written_live_d;
 
   logic err_pending_q, err_pending_d;
   agent_t err_agent_q, err_agent_d;
+  logic err_line_known_q, err_line_known_d;
   logic       free_q;
 
   // Collector
@@ -185,7 +194,12 @@ module sph_tracker
 
   logic       deciding;
   logic       before_plan;
+  logic       absorb_live;
+  logic       absorb_listed;
   logic       absorb_edit;
+  logic       req_io;
+  logic       sf_skip;
+  logic       slot_settled;
   logic       wake_now;
   logic       data_ready;
   logic       comp_ready;
@@ -193,7 +207,6 @@ module sph_tracker
   logic       finished;
   logic       done_ack_now;
   logic       self_ack_owed;
-  logic       naming;
   hid_t       ack_hid;
   logic       job_forward;
   logic       victim_clear;
@@ -201,9 +214,7 @@ module sph_tracker
   logic       refused_now;
   logic       held_recover;
   agent_vec_t collect_owed;
-  logic       usable_read;
   logic       write_now;
-  logic       fresh_memory;
   logic       rsp_error;
   logic       data_error;
   logic       absorb_error;
@@ -225,7 +236,13 @@ module sph_tracker
   assign held_recover = job_a_valid_q && (job_a_op_q == SNP_RECOVER);
   assign collect_load = (deciding && !decision_i.park && !lookup_victim_i) || go_now;
   assign collect_owed = go_now ? (held_recover ? '1 : '0) : decision_i.owed;
-  assign absorb_edit = absorb_valid_i && !before_plan && !evict_owes;
+  assign req_io = req_q.op inside {HOP_IO_READ, HOP_IO_WRITE};
+  assign sf_skip = !way_valid_q;
+  assign absorb_live = absorb_valid_i && !before_plan && !evict_owes;
+  assign absorb_listed = (live_q.owner_valid && live_q.owner == absorb_agent_i) ||
+      (live_q.kind == DIR_EXACT && live_q.sharers[absorb_agent_i]) ||
+      (live_q.kind == DIR_COUNT && live_q.count != '0);
+  assign absorb_edit = absorb_live && absorb_listed;
   assign rsp_answer = rsp_valid_i && (rsp_op_i != RIN_DONE_ACK);
   assign owed_now = collect_load ? collect_owed : owed;
 
@@ -257,34 +274,72 @@ module sph_tracker
       .all_in_o        (all_in)
   );
 
-  // Data and completion readiness. A fill from memory goes to the router once
-  // memory is settled as the source and a read that will land in the slot is
-  // out, and the router waits there for the beats. A read that met the drop
-  // flag may have lost a beat, so it is waited for and read again.
-  assign fresh_memory = rd_done_i && !read_tainted_q && !rd_drop_q;
-  assign usable_read = mem_valid_q || fresh_memory ||
-      (read_outstanding_q && !read_tainted_q && !rd_drop_q);
-  assign data_ready = link_data_q ||
-      (data_src_q == SRC_MEMORY && usable_read && !flush_seen_q);
+  // Data slot and memory read
+  assign mem_wanted = (state_q == TRK_RUN) && comp_needed_q && !comp_sent_q;
+  assign slot_clear = (state_q != TRK_FREE) && (state_d == TRK_FREE);
+
+  sph_tracker_slot u_slot (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (slot_clear),
+      .spec_issued_i     (spec_issued_i),
+      .rd_accept_i       (rd_accept_i),
+      .rd_done_i         (rd_done_i),
+      .flush_i           (absorb_valid_i && absorb_flush_i),
+      .snoop_data_i      (snoop_data_valid_i && data_expected),
+      .memory_source_i   (data_src_q == SRC_MEMORY),
+      .read_wanted_i     (mem_wanted),
+      .recall_i          (data_src_d == SRC_RECALL),
+      .rd_req_o          (rd_req_o),
+      .rd_drop_o         (rd_drop_o),
+      .link_data_o       (link_data),
+      .flush_seen_o      (flush_seen),
+      .flush_busy_o      (flush_busy),
+      .mem_valid_o       (mem_valid),
+      .read_outstanding_o(read_outstanding),
+      .read_pending_o    (read_pending),
+      .read_needed_o     (read_needed),
+      .data_ready_o      (data_ready)
+  );
+
   assign comp_ready = (state_q == TRK_RUN) && comp_needed_q && !comp_sent_q &&
       (comp_kind_q == COMP_UPGRADED || data_ready) && needed_in;
-  assign mem_wanted = (state_q == TRK_RUN) && comp_needed_q && !comp_sent_q &&
-      (data_src_q == SRC_MEMORY) && !flush_seen_q && !link_data_q && !mem_valid_q &&
-      !read_outstanding_q;
-  // Only a tracker that named itself waits for the done-ack before its write
-  assign self_ack_owed = ack_named_q && !entry_valid_q;
-  assign done_ack_now = rsp_valid_i && (rsp_op_i == RIN_DONE_ACK) && self_ack_owed &&
-      !done_ack_seen_q;
+  // The memory write copies the slot, so a line from memory must have landed.
+  // An I/O write without owner data in the slot writes only the bridge's bytes,
+  // and the choice is kept while the write waits for its port.
+  assign slot_settled = link_data || mem_valid || (modify_q == MODIFY_IO);
+  // Done-ack name
   assign job_forward = deciding ?
       (decision_i.job_a_valid && (decision_i.job_a_op inside {SNP_FWD_SHARED, SNP_FWD_OWNED})) :
       (job_a_valid_q && (job_a_op_q inside {SNP_FWD_SHARED, SNP_FWD_OWNED}));
-  assign naming = !ack_named_q && (comp_accept_i || (job_accept_i && job_forward));
+
+  sph_tracker_name #(
+      .ID(ID)
+  ) u_name (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (slot_clear),
+      .no_ack_i       (req_io),
+      .comp_accept_i  (comp_accept_i),
+      .job_accept_i   (job_accept_i),
+      .job_forward_i  (job_forward),
+      .bind_valid_i   (bind_valid_i),
+      .bind_entry_i   (bind_entry_i),
+      .done_ack_i     (rsp_valid_i && rsp_op_i == RIN_DONE_ACK),
+      .named_o        (ack_named_o),
+      .entry_valid_o  (entry_valid),
+      .entry_o        (entry_o),
+      .ack_hid_o      (ack_hid),
+      .self_ack_owed_o(self_ack_owed),
+      .done_ack_now_o (done_ack_now),
+      .done_ack_seen_o(done_ack_seen)
+  );
   assign victim_clear = !victim_q || victim_done_q;
 
   // Flush beats reach the slot two cycles after their absorb
   assign finished = (state_q == TRK_RUN) && !job_a_valid_q && !job_b_valid_q && all_in &&
       (!comp_needed_q || comp_sent_q) && !comp_pending_q &&
-      (!self_ack_owed || done_ack_seen_q || done_ack_now) && (flush_delay_q == '0);
+      (!self_ack_owed || done_ack_seen || done_ack_now) && !flush_busy;
   assign write_now = finished && !mw_needed_q && victim_clear;
 
   always_comb begin
@@ -295,14 +350,12 @@ module sph_tracker
     absorbed_d = absorbed_q;
     absorbed_count_d = absorbed_count_q;
     evicted_owed_d = evicted_owed_q;
-    flush_seen_d = flush_seen_q;
-    flush_delay_d = {flush_delay_q[0], 1'b0};
-    link_data_d = link_data_q || flush_delay_q[1];
-    read_outstanding_d = read_outstanding_q;
-    read_tainted_d = read_tainted_q || (read_outstanding_q && rd_drop_q);
-    mem_valid_d = mem_valid_q;
-    rd_pending_d = rd_pending_q;
     mw_needed_d = mw_needed_q;
+    modify_d = modify_q;
+    mw_full_d = mw_full_q;
+    way_valid_d = way_valid_q;
+    write_entry_d = write_entry_q;
+    owner_keeps_d = owner_keeps_q;
     job_a_valid_d = job_a_valid_q;
     job_a_op_d = job_a_op_q;
     job_a_targets_d = job_a_targets_q;
@@ -318,11 +371,7 @@ module sph_tracker
     owner_snooped_d = owner_snooped_q;
     snooped_owner_d = snooped_owner_q;
     forward_shared_d = forward_shared_q;
-    done_ack_seen_d = done_ack_seen_q;
     fill_pending_d = fill_pending_q && !fill_done_i;
-    ack_named_d = ack_named_q || naming;
-    entry_valid_d = entry_valid_q;
-    entry_d = entry_q;
     victim_d = victim_q;
     victim_done_d = victim_done_q || victim_done_i;
     go_seen_d = go_seen_q || victim_go_i;
@@ -332,6 +381,7 @@ module sph_tracker
     written_live_d = written_live_q;
     err_pending_d = err_pending_q && !err_accept_i;
     err_agent_d = err_agent_q;
+    err_line_known_d = err_line_known_q;
     rsp_error = 1'b0;
     data_error = 1'b0;
     absorb_error = 1'b0;
@@ -371,6 +421,11 @@ module sph_tracker
             owner_snooped_d = decision_i.owner_snooped;
             snooped_owner_d = decision_i.snooped_owner;
             forward_shared_d = decision_i.forward_shared;
+            owner_keeps_d = decision_i.owner_keeps;
+            way_valid_d = decision_i.way_valid;
+            write_entry_d = decision_i.write_entry;
+            mw_needed_d = decision_i.mem_write;
+            modify_d = decision_i.modify;
           end
         end
       end
@@ -419,7 +474,10 @@ module sph_tracker
 
       TRK_RUN: begin
         if (finished && mw_needed_q) begin
-          state_d = TRK_MEM_WRITE;
+          state_d = slot_settled ? TRK_MEM_WRITE : TRK_RUN;
+          mw_full_d = (modify_q != MODIFY_IO) || link_data;
+        end else if (write_now && sf_skip) begin
+          state_d = entry_valid ? TRK_HANDOFF : TRK_RELEASE;
         end else if (write_now && wr_accept_i) begin
           state_d = TRK_WRITE_WAIT;
           rewrite_d = 1'b0;
@@ -442,7 +500,9 @@ module sph_tracker
       end
 
       TRK_WRITE: begin
-        if (wr_accept_i) begin
+        if (sf_skip) begin
+          state_d = entry_valid ? TRK_HANDOFF : TRK_RELEASE;
+        end else if (wr_accept_i) begin
           state_d = TRK_WRITE_WAIT;
           rewrite_d = 1'b0;
           written_live_d = live_q.owner_valid || (live_q.sharers != '0) || (live_q.count != '0);
@@ -451,24 +511,24 @@ module sph_tracker
 
       TRK_WRITE_WAIT: begin
         if (wr_done_i) begin
-          state_d = rewrite_q ? TRK_WRITE : entry_valid_q ? TRK_HANDOFF : TRK_RELEASE;
+          state_d = rewrite_q ? TRK_WRITE : entry_valid ? TRK_HANDOFF : TRK_RELEASE;
         end
       end
 
       TRK_RELEASE: begin
         if (release_accept_i) begin
-          state_d = (read_outstanding_q || rd_pending_q || fill_pending_q) ? TRK_DRAIN : TRK_FREE;
+          state_d = (read_outstanding || read_pending || fill_pending_q) ? TRK_DRAIN : TRK_FREE;
         end
       end
 
       TRK_HANDOFF: begin
         if (handoff_accept_i) begin
-          state_d = (read_outstanding_q || rd_pending_q) ? TRK_DRAIN : TRK_FREE;
+          state_d = (read_outstanding || read_pending) ? TRK_DRAIN : TRK_FREE;
         end
       end
 
       TRK_DRAIN: begin
-        if (!read_outstanding_q && !rd_pending_q && !fill_pending_q) begin
+        if (!read_outstanding && !read_pending && !fill_pending_q) begin
           state_d = TRK_FREE;
         end
       end
@@ -493,23 +553,6 @@ module sph_tracker
       fill_pending_d = (comp_kind_q != COMP_UPGRADED);
     end
 
-    // Done-ack name, fixed by the first message that carries it
-    if (bind_valid_i) begin
-      entry_valid_d = 1'b1;
-      entry_d = bind_entry_i;
-    end
-
-    // Memory read
-    rd_pending_d = (mem_wanted || rd_pending_q) && !rd_accept_i;
-    if (spec_issued_i || rd_accept_i) begin
-      read_outstanding_d = 1'b1;
-      read_tainted_d = 1'b0;
-    end
-    // A read that met the drop flag may have lost a beat, so its data is not used
-    if (rd_done_i) begin
-      read_outstanding_d = 1'b0;
-      mem_valid_d = !(read_tainted_q || rd_drop_q);
-    end
 
     // Snoop answers
     if (rsp_answer) begin
@@ -534,6 +577,10 @@ module sph_tracker
           if (forward_shared_q) begin
             live_d.owner_valid = 1'b0;
           end
+          if (owner_keeps_q) begin
+            live_d.owner_valid = 1'b0;
+            write_entry_d = 1'b1;
+          end
           if (data_src_q == SRC_FORWARD) begin
             comp_needed_d = 1'b1;
             comp_kind_d   = COMP_FILL;
@@ -547,7 +594,6 @@ module sph_tracker
       if (!data_expected) begin
         data_error = 1'b1;
       end else begin
-        link_data_d = 1'b1;
         if (!owner_snooped_q && grant_q != ST_M && snoop_data_state_i inside {ST_M, ST_O}) begin
           mw_needed_d = 1'b1;
         end
@@ -556,24 +602,16 @@ module sph_tracker
 
     // Recover that found no owner data
     if (state_q == TRK_RUN && data_src_q == SRC_RECALL && !owner_snooped_q && all_in &&
-        !link_data_q && !flush_seen_q) begin
+        !link_data && !flush_seen) begin
       data_src_d = SRC_MEMORY;
     end
 
     if (rsp_valid_i && rsp_op_i == RIN_DONE_ACK) begin
-      if (done_ack_now) begin
-        done_ack_seen_d = 1'b1;
-      end else begin
-        rsp_error = 1'b1;
-      end
+      rsp_error = !done_ack_now;
     end
 
     // Absorbed evictions
     if (absorb_valid_i) begin
-      if (absorb_flush_i) begin
-        flush_seen_d = 1'b1;
-        flush_delay_d[0] = 1'b1;
-      end
       if (before_plan) begin
         absorbed_d[absorb_agent_i] = 1'b1;
         absorbed_count_d = absorbed_count_q + 1'b1;
@@ -581,7 +619,10 @@ module sph_tracker
         // Its own answer decides the data source later
         evicted_owed_d[absorb_agent_i] = 1'b1;
       end else begin
-        absorb_error = (live_d.kind == DIR_EXACT) && !live_d.sharers[absorb_agent_i] &&
+        // Nothing is listed once an atomic or I/O access has its plan, so any
+        // drop then comes from an agent that held no copy
+        absorb_error = (live_d.kind inside {DIR_EXACT, DIR_INVALID}) &&
+            !live_d.sharers[absorb_agent_i] &&
             !(live_d.owner_valid && live_d.owner == absorb_agent_i);
         live_d = dir_remove(live_d, absorb_agent_i);
       end
@@ -589,25 +630,26 @@ module sph_tracker
 
     // A live entry that changes around the snoop filter write is written again
     if (absorb_edit) begin
+      write_entry_d = 1'b1;
       if ((state_q == TRK_WRITE || state_q == TRK_RUN) && wr_accept_i) begin
         rewrite_d = 1'b1;
       end else if (state_q == TRK_WRITE_WAIT && wr_done_i) begin
         state_d = TRK_WRITE;
       end else if (state_q == TRK_WRITE_WAIT) begin
         rewrite_d = 1'b1;
-      end else if (state_q inside {TRK_RELEASE, TRK_HANDOFF}) begin
-        // The array drops a release or hand-off granted in the cycle of such an eviction
-        state_d = TRK_WRITE;
       end
     end
 
-    // Memory beats are dropped while the slot holds or expects link data, so a
-    // late read never overwrites a flush or recalled data
-    rd_drop_d = flush_seen_d || link_data_d || (data_src_d == SRC_RECALL);
+    // The array drops a release or hand-off granted in the cycle of any
+    // absorbed eviction, so it is asked for again, after a rewrite if needed
+    if (absorb_live && state_q inside {TRK_RELEASE, TRK_HANDOFF}) begin
+      state_d = absorb_edit ? TRK_WRITE : state_q;
+    end
 
     // Errors
     if ((rsp_error || data_error || absorb_error || decide_error) && !err_pending_q) begin
       err_pending_d = 1'b1;
+      err_line_known_d = (state_q != TRK_FREE);
       err_agent_d = rsp_error ? rsp_agent_i :
                     data_error ? snoop_data_agent_i :
                     absorb_error ? absorb_agent_i : req_q.agent;
@@ -618,13 +660,9 @@ module sph_tracker
       absorbed_d = '0;
       absorbed_count_d = '0;
       evicted_owed_d = '0;
-      flush_seen_d = 1'b0;
-      flush_delay_d = '0;
-      link_data_d = 1'b0;
-      read_tainted_d = 1'b0;
-      mem_valid_d = 1'b0;
-      rd_drop_d = 1'b0;
       mw_needed_d = 1'b0;
+      modify_d = MODIFY_NONE;
+      owner_keeps_d = 1'b0;
       job_a_valid_d = 1'b0;
       job_b_valid_d = 1'b0;
       comp_needed_d = 1'b0;
@@ -632,10 +670,7 @@ module sph_tracker
       data_src_d = SRC_NONE;
       owner_snooped_d = 1'b0;
       forward_shared_d = 1'b0;
-      done_ack_seen_d = 1'b0;
       fill_pending_d = 1'b0;
-      ack_named_d = 1'b0;
-      entry_valid_d = 1'b0;
       victim_d = 1'b0;
       victim_done_d = 1'b0;
       go_seen_d = 1'b0;
@@ -656,15 +691,12 @@ module sph_tracker
       absorbed_q <= '0;
       absorbed_count_q <= '0;
       evicted_owed_q <= '0;
-      flush_seen_q <= 1'b0;
-      flush_delay_q <= '0;
-      link_data_q <= 1'b0;
-      read_outstanding_q <= 1'b0;
-      read_tainted_q <= 1'b0;
-      mem_valid_q <= 1'b0;
-      rd_pending_q <= 1'b0;
-      rd_drop_q <= 1'b0;
       mw_needed_q <= 1'b0;
+      modify_q <= MODIFY_NONE;
+      mw_full_q <= 1'b1;
+      way_valid_q <= 1'b0;
+      write_entry_q <= 1'b0;
+      owner_keeps_q <= 1'b0;
       job_a_valid_q <= 1'b0;
       job_a_op_q <= SNP_KILL;
       job_a_targets_q <= '0;
@@ -680,11 +712,7 @@ module sph_tracker
       owner_snooped_q <= 1'b0;
       snooped_owner_q <= '0;
       forward_shared_q <= 1'b0;
-      done_ack_seen_q <= 1'b0;
       fill_pending_q <= 1'b0;
-      ack_named_q <= 1'b0;
-      entry_valid_q <= 1'b0;
-      entry_q <= '0;
       victim_q <= 1'b0;
       victim_done_q <= 1'b0;
       go_seen_q <= 1'b0;
@@ -694,6 +722,7 @@ module sph_tracker
       written_live_q <= 1'b0;
       err_pending_q <= 1'b0;
       err_agent_q <= '0;
+      err_line_known_q <= 1'b0;
       free_q <= 1'b1;
     end else begin
       state_q <= state_d;
@@ -703,15 +732,12 @@ module sph_tracker
       absorbed_q <= absorbed_d;
       absorbed_count_q <= absorbed_count_d;
       evicted_owed_q <= evicted_owed_d;
-      flush_seen_q <= flush_seen_d;
-      flush_delay_q <= flush_delay_d;
-      link_data_q <= link_data_d;
-      read_outstanding_q <= read_outstanding_d;
-      read_tainted_q <= read_tainted_d;
-      mem_valid_q <= mem_valid_d;
-      rd_pending_q <= rd_pending_d;
-      rd_drop_q <= rd_drop_d;
       mw_needed_q <= mw_needed_d;
+      modify_q <= modify_d;
+      mw_full_q <= mw_full_d;
+      way_valid_q <= way_valid_d;
+      write_entry_q <= write_entry_d;
+      owner_keeps_q <= owner_keeps_d;
       job_a_valid_q <= job_a_valid_d;
       job_a_op_q <= job_a_op_d;
       job_a_targets_q <= job_a_targets_d;
@@ -727,11 +753,7 @@ module sph_tracker
       owner_snooped_q <= owner_snooped_d;
       snooped_owner_q <= snooped_owner_d;
       forward_shared_q <= forward_shared_d;
-      done_ack_seen_q <= done_ack_seen_d;
       fill_pending_q <= fill_pending_d;
-      ack_named_q <= ack_named_d;
-      entry_valid_q <= entry_valid_d;
-      entry_q <= entry_d;
       victim_q <= victim_d;
       victim_done_q <= victim_done_d;
       go_seen_q <= go_seen_d;
@@ -741,6 +763,7 @@ module sph_tracker
       written_live_q <= written_live_d;
       err_pending_q <= err_pending_d;
       err_agent_q <= err_agent_d;
+      err_line_known_q <= err_line_known_d;
       free_q <= (state_d == TRK_FREE);
     end
   end
@@ -753,27 +776,27 @@ module sph_tracker
           line: req_q.line,
           absorbed: absorbed_q,
           absorbed_count: absorbed_count_q,
-          read_needed: !read_outstanding_q && !mem_valid_q && !flush_seen_q && !link_data_q
+          read_needed: read_needed,
+          io_full: req_q.io_full
       };
 
   assign relk_req_o = (state_q == TRK_RELOOK);
-  assign wr_req_o = (state_q == TRK_GIVE_BACK) || (state_q == TRK_WRITE && victim_clear) ||
-      write_now;
-  assign wr_write_o = (state_q != TRK_GIVE_BACK);
-  assign wr_handoff_o = entry_valid_q && (state_q != TRK_GIVE_BACK);
+  assign wr_req_o = (state_q == TRK_GIVE_BACK) ||
+      (state_q == TRK_WRITE && victim_clear && !sf_skip) || (write_now && !sf_skip);
+  assign wr_write_o = (state_q != TRK_GIVE_BACK) && write_entry_q;
+  assign wr_handoff_o = entry_valid && wr_write_o;
+  assign way_valid_o = way_valid_q;
   assign live_o = live_q;
   assign way_o = way_q;
 
   assign release_req_o = (state_q == TRK_RELEASE);
   assign handoff_req_o = (state_q == TRK_HANDOFF) && !fill_pending_q;
-  assign ack_named_o = ack_named_q;
-  assign entry_o = entry_q;
 
-  assign rd_req_o = mem_wanted || rd_pending_q;
-  assign rd_drop_o = rd_drop_q;
   assign mw_req_o = (state_q == TRK_MEM_WRITE);
+  assign mw_modify_o = modify_q;
+  assign mw_full_o = mw_full_q;
+  assign io_write_o = (req_q.op == HOP_IO_WRITE);
 
-  assign ack_hid = entry_valid_q ? hid_t'(DONE_ACK_HID_BASE + int'(entry_q)) : hid_t'(ID);
 
   assign job_req_o = (state_q == TRK_RUN) && (job_a_valid_q || job_b_valid_q);
   assign job_o = '{
@@ -800,13 +823,14 @@ module sph_tracker
   assign err_req_o = err_pending_q;
   assign err_o = '{
           class_: ERR_PROTOCOL,
-          set: line_index(req_q.line),
-          way: way_q,
-          line: req_q.line,
+          set: err_line_known_q ? line_index(req_q.line) : '0,
+          way: '0,
+          line: err_line_known_q ? req_q.line : '0,
           agent: err_agent_q
       };
 
   assign line_o = req_q.line;
+  assign txn_o = req_q.txn;
   assign free_o = free_q;
 
   // Invariants
@@ -819,18 +843,15 @@ module sph_tracker
   `SPH_ASSERT(spec_when_waiting_a, spec_issued_i |-> (alloc_valid_i || state_q == TRK_LOOKUP),
               clk_i, rst_ni)
   `SPH_ASSERT(free_flag_a, free_q == (state_q == TRK_FREE), clk_i, rst_ni)
-  `SPH_ASSERT(one_read_a, (spec_issued_i || rd_accept_i) |-> !read_outstanding_q, clk_i, rst_ni)
-  `SPH_ASSERT(read_done_owed_a, rd_done_i |-> read_outstanding_q, clk_i, rst_ni)
   `SPH_ASSERT(one_completion_a, comp_accept_i |-> !comp_sent_q, clk_i, rst_ni)
   `SPH_ASSERT(rewrite_of_live_entry_a, (state_q == TRK_WRITE_WAIT && rewrite_q) |-> written_live_q,
               clk_i, rst_ni)
   `SPH_ASSERT(
       free_is_clean_a,
-      (state_q != TRK_FREE && state_d == TRK_FREE) |-> (!read_outstanding_q && owed == '0 && !comp_pending_q && !fill_pending_q),
+      (state_q != TRK_FREE && state_d == TRK_FREE) |-> (!read_outstanding && owed == '0 && !comp_pending_q && !fill_pending_q),
       clk_i, rst_ni)
-  `SPH_ASSERT(bind_on_first_name_a, bind_valid_i |-> naming, clk_i, rst_ni)
   `SPH_ASSERT(fill_done_owed_a, fill_done_i |-> fill_pending_q, clk_i, rst_ni)
-  `SPH_ASSERT(handoff_with_entry_a, (state_q == TRK_HANDOFF) |-> entry_valid_q, clk_i, rst_ni)
+  `SPH_ASSERT(handoff_with_entry_a, (state_q == TRK_HANDOFF) |-> entry_valid, clk_i, rst_ni)
   `SPH_ASSERT(victim_outcome_when_held_a,
               (victim_go_i || victim_refused_i) |-> state_q inside {TRK_LOOKUP, TRK_VICTIM}, clk_i,
               rst_ni)

@@ -66,6 +66,10 @@ module sph_tracker_array
     input  logic                        mw_done_valid_i,
     input  tracker_t                    mw_done_tracker_i,
 
+    // I/O bridge: a write's response may go
+    output logic io_done_valid_o,
+    output txn_t io_done_txn_o,
+
     // Response router
     output logic      comp_valid_o,
     input  logic      comp_ready_i,
@@ -105,6 +109,8 @@ module sph_tracker_array
   snp_job_t           job         [N];
   comp_req_t          comp        [N];
   err_event_t         err         [N];
+  txn_t               txn         [N];
+  line_modify_e       mw_modify   [N];
 
   logic       [N-1:0] alloc_hit;
   logic       [N-1:0] spec_hit;
@@ -120,6 +126,9 @@ module sph_tracker_array
   logic       [N-1:0] refused_hit;
   logic       [N-1:0] victim_done_hit;
   logic       [N-1:0] wr_handoff;
+  logic       [N-1:0] way_valid;
+  logic       [N-1:0] mw_full;
+  logic       [N-1:0] io_write;
   logic       [N-1:0] ack_named;
   logic       [N-1:0] bind_valid;
   done_ack_t          entry       [N];
@@ -134,9 +143,9 @@ module sph_tracker_array
   logic [N-1:0] err_req, err_accept;
   logic [N-1:0] handoff_req, handoff_accept;
 
-  tracker_t relk_index, wr_index, release_index, rd_index, mw_index, job_index, comp_index;
+  tracker_t relk_index, rd_index, mw_index, job_index, comp_index;
   tracker_t err_index;
-  logic wr_grant_valid, release_grant_valid, job_valid, err_grant_valid;
+  logic job_valid, err_grant_valid;
   logic      job_ready;
 
   logic      lookup_ours;
@@ -156,25 +165,6 @@ module sph_tracker_array
   logic         rd_stalled_q;
   logic [N-1:0] decided_bit;
   snp_job_t     job_base;
-
-  typedef struct packed {
-    hid_t       hid;
-    logic       write;
-    logic       handoff;
-    hid_t       next_hid;
-    line_addr_t line;
-    way_t       way;
-    dir_live_t  live;
-  } write_stage_t;
-
-  logic         stage_valid_q;
-  write_stage_t stage_q;
-  logic         stage_load;
-  logic         wr_valid_q;
-  sf_write_t    wr_q;
-  logic         release_valid_q;
-  hid_t         release_hid_q;
-  logic         wr_load;
 
   // Done-ack table and hand-off
   logic       comp_name_valid;
@@ -210,6 +200,7 @@ module sph_tracker_array
   logic       handoff_valid_q;
   tracker_t   handoff_tracker_q;
   done_ack_t  handoff_entry_q;
+  logic       handoff_way_valid_q;
 
   // Lookup results for trackers go through the shared decision. A miss that
   // needs a victim while a slot is free is decided as a plain miss, and the
@@ -271,7 +262,7 @@ module sph_tracker_array
       data_hit[t] = snoop_data_valid_i && (snoop_data_i.hid == hid_t'(t));
       rd_done_hit[t] = rd_done_valid_i && (rd_done_tracker_i == tracker_t'(t));
       mw_done_hit[t] = mw_done_valid_i && (mw_done_tracker_i == tracker_t'(t));
-      wr_done_hit[t] = wr_valid_q && wr_ready_i && (wr_q.hid == hid_t'(t));
+      wr_done_hit[t] = wr_valid_o && wr_ready_i && (wr_o.hid == hid_t'(t));
       fill_done_hit[t] = fill_done_valid_i && (fill_done_tracker_i == tracker_t'(t));
       go_hit[t] = bi_go_valid_i && !bi_go_refused_i && (bi_go_tracker_i == tracker_t'(t));
       refused_hit[t] = bi_go_valid_i && bi_go_refused_i && (bi_go_tracker_i == tracker_t'(t));
@@ -321,6 +312,7 @@ module sph_tracker_array
         .wr_accept_i       (wr_accept[t]),
         .wr_done_i         (wr_done_hit[t]),
         .wr_handoff_o      (wr_handoff[t]),
+        .way_valid_o       (way_valid[t]),
         .release_req_o     (release_req[t]),
         .release_accept_i  (release_accept[t]),
         .ack_named_o       (ack_named[t]),
@@ -333,8 +325,11 @@ module sph_tracker_array
         .rd_accept_i       (rd_accept[t]),
         .rd_drop_o         (rd_drop_o[t]),
         .mw_req_o          (mw_req[t]),
+        .mw_modify_o       (mw_modify[t]),
+        .mw_full_o         (mw_full[t]),
         .mw_accept_i       (mw_accept[t]),
         .mw_done_i         (mw_done_hit[t]),
+        .io_write_o        (io_write[t]),
         .job_req_o         (job_req[t]),
         .job_o             (job[t]),
         .job_accept_i      (job_accept[t]),
@@ -345,6 +340,7 @@ module sph_tracker_array
         .err_o             (err[t]),
         .err_accept_i      (err_accept[t]),
         .line_o            (line[t]),
+        .txn_o             (txn[t]),
         .free_o            (trk_free_o[t])
     );
   end
@@ -373,8 +369,8 @@ module sph_tracker_array
 
   assign ack_valid = rsp_in_valid_i && hid_is_done_ack(rsp_in_i.hid);
   assign ack_entry = done_ack_t'(rsp_in_i.hid - hid_t'(DONE_ACK_HID_BASE));
-  assign table_wr_done = wr_valid_q && wr_ready_i && hid_is_done_ack(wr_q.hid);
-  assign table_wr_done_entry = done_ack_t'(wr_q.hid - hid_t'(DONE_ACK_HID_BASE));
+  assign table_wr_done = wr_valid_o && wr_ready_i && hid_is_done_ack(wr_o.hid);
+  assign table_wr_done_entry = done_ack_t'(wr_o.hid - hid_t'(DONE_ACK_HID_BASE));
 
   sph_done_ack u_done_ack (
       .clk_i             (clk_i),
@@ -397,6 +393,7 @@ module sph_tracker_array
       .handoff_valid_i   (handoff_valid_q),
       .handoff_entry_i   (handoff_entry_q),
       .handoff_tracker_i (handoff_tracker_q),
+      .handoff_way_valid_i(handoff_way_valid_q),
       .ack_valid_i       (ack_valid),
       .ack_entry_i       (ack_entry),
       .ack_op_i          (rsp_in_i.op),
@@ -416,139 +413,35 @@ module sph_tracker_array
       .busy_o            (done_ack_busy)
   );
 
-  // Snoop filter write. The winner's live state is registered first and
-  // encoded in the next stage, because the encoder is too deep to follow the
-  // arbiter and its 64-way mux in one cycle. Trackers and done-ack entries
-  // take turns when both want the stage.
-  logic trk_wr_ready;
-  logic pick_table_wr;
-  logic last_wr_table_q;
-
-  sph_engine_arb #(
-      .N(N)
-  ) u_wr_arb (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .request_i       (wr_req),
-      .priority_valid_i(1'b0),
-      .priority_index_i('0),
-      .ready_i         (trk_wr_ready),
-      .valid_o         (wr_grant_valid),
-      .index_o         (wr_index),
-      .accept_o        (wr_accept)
+  // Snoop filter writes and line releases
+  sph_engine_release u_release (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .wr_req_i             (wr_req),
+      .wr_accept_o          (wr_accept),
+      .wr_write_i           (wr_write),
+      .wr_handoff_i         (wr_handoff),
+      .entry_i              (entry),
+      .line_i               (line),
+      .way_i                (way),
+      .live_i               (live),
+      .table_wr_valid_i     (table_wr_valid),
+      .table_wr_ready_o     (table_wr_ready),
+      .table_wr_entry_i     (table_wr_entry),
+      .table_wr_line_i      (table_wr_line),
+      .table_wr_way_i       (table_wr_way),
+      .wr_valid_o           (wr_valid_o),
+      .wr_ready_i           (wr_ready_i),
+      .wr_o                 (wr_o),
+      .release_req_i        (release_req),
+      .release_accept_o     (release_accept),
+      .absorb_hit_i         (absorb_hit),
+      .table_release_valid_i(table_release_valid),
+      .table_release_ready_o(table_release_ready),
+      .table_release_entry_i(table_release_entry),
+      .release_valid_o      (release_valid_o),
+      .release_hid_o        (release_hid_o)
   );
-
-  assign wr_load = !wr_valid_q || wr_ready_i;
-  assign stage_load = !stage_valid_q || wr_load;
-  assign pick_table_wr = table_wr_valid && (!wr_grant_valid || !last_wr_table_q);
-  assign trk_wr_ready = stage_load && !pick_table_wr;
-  assign table_wr_ready = stage_load && pick_table_wr;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q <= 1'b0;
-      stage_q <= '0;
-      last_wr_table_q <= 1'b0;
-    end else if (stage_load) begin
-      stage_valid_q <= wr_grant_valid || table_wr_valid;
-      if (wr_grant_valid || table_wr_valid) begin
-        last_wr_table_q <= pick_table_wr;
-      end
-      if (pick_table_wr) begin
-        stage_q <= '{
-            hid: done_ack_hid(table_wr_entry),
-            write: 1'b0,
-            handoff: 1'b0,
-            next_hid: '0,
-            line: table_wr_line,
-            way: table_wr_way,
-            live: '0
-        };
-      end else if (wr_grant_valid) begin
-        stage_q <= '{
-            hid: hid_t'(wr_index),
-            write: wr_write[wr_index],
-            handoff: wr_handoff[wr_index],
-            next_hid: done_ack_hid(entry[wr_index]),
-            line: line[wr_index],
-            way: way[wr_index],
-            live: live[wr_index]
-        };
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_valid_q <= 1'b0;
-      wr_q <= '0;
-    end else if (wr_load) begin
-      wr_valid_q <= stage_valid_q;
-      if (stage_valid_q) begin
-        wr_q <= '{
-            hid: stage_q.hid,
-            write: stage_q.write,
-            handoff: stage_q.handoff,
-            next_hid: stage_q.handoff ? stage_q.next_hid : '0,
-            line: stage_q.line,
-            way: stage_q.way,
-            dir: stage_q.write ? dir_encode(stage_q.live) : '0
-        };
-      end
-    end
-  end
-
-  assign wr_valid_o = wr_valid_q;
-  assign wr_o = wr_q;
-
-  // Line release. The release is registered, and a release granted in the
-  // cycle in which its tracker absorbs an eviction is dropped, because the
-  // tracker must write the edited entry first. A done-ack entry is never
-  // the target of an eviction, so its release always goes.
-  logic trk_release_ready;
-  logic pick_table_release;
-  logic last_release_table_q;
-
-  sph_engine_arb #(
-      .N(N)
-  ) u_release_arb (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .request_i       (release_req),
-      .priority_valid_i(1'b0),
-      .priority_index_i('0),
-      .ready_i         (trk_release_ready),
-      .valid_o         (release_grant_valid),
-      .index_o         (release_index),
-      .accept_o        (release_accept)
-  );
-
-  assign pick_table_release = table_release_valid &&
-      (!release_grant_valid || !last_release_table_q);
-  assign trk_release_ready = !pick_table_release;
-  assign table_release_ready = pick_table_release;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      release_valid_q <= 1'b0;
-      release_hid_q   <= '0;
-      last_release_table_q <= 1'b0;
-    end else begin
-      if (release_grant_valid || table_release_valid) begin
-        last_release_table_q <= pick_table_release;
-      end
-      if (pick_table_release) begin
-        release_valid_q <= 1'b1;
-        release_hid_q   <= done_ack_hid(table_release_entry);
-      end else begin
-        release_valid_q <= release_grant_valid && !absorb_hit[release_index];
-        release_hid_q   <= hid_t'(release_index);
-      end
-    end
-  end
-
-  assign release_valid_o = release_valid_q;
-  assign release_hid_o   = release_hid_q;
 
   // Hand-off of a line to its done-ack entry, registered and dropped on an
   // absorb in the grant cycle as a release is
@@ -571,10 +464,12 @@ module sph_tracker_array
       handoff_valid_q <= 1'b0;
       handoff_tracker_q <= '0;
       handoff_entry_q <= '0;
+      handoff_way_valid_q <= 1'b0;
     end else begin
       handoff_valid_q <= handoff_grant_valid && !absorb_hit[handoff_index];
       handoff_tracker_q <= handoff_index;
       handoff_entry_q <= entry[handoff_index];
+      handoff_way_valid_q <= way_valid[handoff_index];
     end
   end
 
@@ -613,7 +508,33 @@ module sph_tracker_array
       .accept_o        (mw_accept)
   );
 
-  assign mw_o = '{tracker: mw_index, line: line[mw_index], strobe: '1, modify: MODIFY_NONE, txn: '0};
+  // The strobe is all ones unless an I/O write has no owner data in the slot,
+  // and then only the bridge's bytes are written
+  assign mw_o = '{
+          tracker: mw_index,
+          line: line[mw_index],
+          strobe: mw_full[mw_index] ? '1 : '0,
+          modify: mw_modify[mw_index],
+          txn: txn[mw_index]
+      };
+
+  // An I/O write's response may go once its line is in the write-back buffer,
+  // which comes after every answer
+  logic io_done_valid_q;
+  txn_t io_done_txn_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_done_valid_q <= 1'b0;
+      io_done_txn_q <= '0;
+    end else begin
+      io_done_valid_q <= mw_done_valid_i && io_write[mw_done_tracker_i];
+      io_done_txn_q <= txn[mw_done_tracker_i];
+    end
+  end
+
+  assign io_done_valid_o = io_done_valid_q;
+  assign io_done_txn_o = io_done_txn_q;
 
   // Snoop jobs. A forward from a tracker that has not yet named its done-ack
   // target names a free entry, or the tracker when none is free.
@@ -707,7 +628,6 @@ module sph_tracker_array
 
   // Handshakes and invariants
   `SPH_ASSERT_STABLE(relk_stable_a, relk_valid_o, relk_ready_i, relk_o, clk_i, rst_ni)
-  `SPH_ASSERT_STABLE(wr_stable_a, wr_valid_o, wr_ready_i, wr_o, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(rd_stable_a, rd_valid_o, rd_ready_i, rd_o, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(mw_stable_a, mw_valid_o, mw_ready_i, mw_o, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(comp_stable_a, comp_valid_o, comp_ready_i, comp_o, clk_i, rst_ni)
@@ -719,8 +639,6 @@ module sph_tracker_array
   `SPH_ASSERT(lookup_in_range_a, lk_rsp_valid_i |-> lk_rsp_i.hid < hid_t'(NUM_HOME_IDS), clk_i,
               rst_ni)
   `SPH_ASSERT_KNOWN(free_known_a, trk_free_o, clk_i, rst_ni)
-  `SPH_ASSERT(encode_matches_serial_a, stage_valid_q |-> dir_encode(stage_q.live) ==
-              dir_encode_serial(stage_q.live), clk_i, rst_ni)
   `SPH_ASSERT(one_bind_per_tracker_a, !(comp_take && job_take && comp_index == job_index), clk_i,
               rst_ni)
   `SPH_ASSERT(victim_lookup_for_tracker_a, (lk_rsp_valid_i && lookup_victim) |-> lookup_ours,

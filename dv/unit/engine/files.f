@@ -1,4 +1,5 @@
 -Irtl/include
+-Idv/unit/engine
 rtl/pkg/sph_pkg.sv
 rtl/common/sph_fifo.sv
 rtl/common/sph_rr_arb.sv
@@ -7,7 +8,10 @@ rtl/engine/sph_engine_arb.sv
 rtl/engine/sph_decide.sv
 rtl/engine/sph_snoop_collect.sv
 rtl/engine/sph_snoop.sv
+rtl/engine/sph_tracker_slot.sv
+rtl/engine/sph_tracker_name.sv
 rtl/engine/sph_tracker.sv
 rtl/engine/sph_done_ack.sv
+rtl/engine/sph_engine_release.sv
 rtl/engine/sph_tracker_array.sv
 dv/unit/engine/tb_engine.sv

@@ -55,6 +55,8 @@ module tb_engine;
   mem_wr_t mw;
   logic mw_done_valid;
   tracker_t mw_done_tracker;
+  logic io_done_valid;
+  txn_t io_done_txn;
   logic comp_valid;
   logic comp_ready;
   comp_req_t comp;
@@ -127,6 +129,8 @@ module tb_engine;
       .mw_o                 (mw),
       .mw_done_valid_i      (mw_done_valid),
       .mw_done_tracker_i    (mw_done_tracker),
+      .io_done_valid_o      (io_done_valid),
+      .io_done_txn_o        (io_done_txn),
       .comp_valid_o         (comp_valid),
       .comp_ready_i         (comp_ready),
       .comp_o               (comp),
@@ -198,6 +202,11 @@ module tb_engine;
     hid_t        to;
   } handoff_seen_t;
 
+  typedef struct {
+    int unsigned cycle;
+    txn_t        txn;
+  } io_done_seen_t;
+
   mem_write_seen_t mem_writes[$];
   hid_t            releases  [$];
   int unsigned     release_cycles[$];
@@ -205,6 +214,9 @@ module tb_engine;
   int unsigned     fill_done_cycles[$];
   sf_lookup_t      relooks   [$];
   err_event_t      errors    [$];
+  io_done_seen_t   io_dones  [$];
+  int unsigned     mw_done_cycles[$];
+  int unsigned     rd_done_cycles[$];
 
   // Name that each agent and tracker must see acknowledged, from the last
   // completion or forward snoop that carried one
@@ -236,6 +248,9 @@ module tb_engine;
       if (fill_done_valid) fill_done_cycles.push_back(cycle);
       if (relk_valid && relk_ready) relooks.push_back(relk);
       if (err_valid) errors.push_back(err);
+      if (io_done_valid) io_dones.push_back('{cycle, io_done_txn});
+      if (mw_done_valid) mw_done_cycles.push_back(cycle);
+      if (rd_done_valid) rd_done_cycles.push_back(cycle);
     end
   end
 
@@ -402,15 +417,21 @@ module tb_engine;
     return dir;
   endfunction
 
-  // Cycle 2 allocation, with a speculative read when asked
+  // Cycle 2 allocation, with a speculative read when asked. An I/O access
+  // carries the bridge's transaction index and no agent.
   task automatic allocate(int unsigned tracker, home_op_e op, int unsigned agent, line_addr_t line,
-                          bit spec);
+                          bit spec, bit io_full = 1'b0);
     alloc_valid = 1'b1;
     alloc_tracker = tracker_t'(tracker);
     alloc_req = '0;
     alloc_req.op = op;
     alloc_req.agent = agent_t'(agent);
     alloc_req.txn = txn_t'(tracker + 8'h40);
+    if (op inside {HOP_IO_READ, HOP_IO_WRITE}) begin
+      alloc_req.agent = '0;
+      alloc_req.txn = txn_t'(tracker % IO_TXNS);
+    end
+    alloc_req.io_full = io_full;
     alloc_req.line = line;
     alloc_active = 1'b1;
     spec_issued_valid = spec;
@@ -528,6 +549,9 @@ module tb_engine;
     fill_done_cycles.delete();
     relooks.delete();
     errors.delete();
+    io_dones.delete();
+    mw_done_cycles.delete();
+    rd_done_cycles.delete();
     ack_of_agent.delete();
     ack_of_tracker.delete();
   endtask
@@ -570,30 +594,50 @@ module tb_engine;
         ));
   endtask
 
+  // How a transaction leaves its snoop filter way: written, given back
+  // unchanged, or untouched because a miss without allocation reserved none
+  typedef enum {
+    END_WRITE,
+    END_GIVE_BACK,
+    END_NO_WAY
+  } end_write_e;
+
   // Completion write, release and free, with the entry compared field by field.
   // A tracker whose completion named a done-ack entry writes with the hand-off
   // flag, hands the line over, and the entry gives back the way before it
   // releases the line.
-  task automatic expect_finish(int unsigned tracker, sf_dir_t expected);
+  task automatic expect_finish(int unsigned tracker, sf_dir_t expected,
+                               end_write_e mode = END_WRITE);
     dir_live_t seen_live;
     dir_live_t expected_live;
     hid_t name;
     int found;
     int give_back;
+    int others;
     bit handed;
     name = tracker_ack_name(tracker);
-    wait_for(SEEN_WRITES, 1, "snoop filter write");
+    if (mode != END_NO_WAY) wait_for(SEEN_WRITES, 1, "snoop filter write");
     wait_for(SEEN_RELEASES, 1, "release");
     found = -1;
     give_back = -1;
+    others = 0;
     foreach (writes[i]) begin
-      if (writes[i].write.hid == hid_t'(tracker) && writes[i].write.write) found = i;
+      if (writes[i].write.hid == hid_t'(tracker)) begin
+        if (writes[i].write.write == (mode == END_WRITE)) found = i;
+        else others++;
+      end
       if (writes[i].write.hid == name && !writes[i].write.write && hid_is_done_ack(name)) begin
         give_back = i;
       end
     end
-    check(found >= 0, "completion write missing its write flag or home id");
-    if (found >= 0) begin
+    if (mode == END_GIVE_BACK) begin
+      check(found >= 0 && others == 0, "way not given back unchanged");
+    end else if (mode == END_NO_WAY) begin
+      check(found < 0 && others == 0 && give_back < 0, "snoop filter write without a reserved way");
+    end else begin
+      check(found >= 0, "completion write missing its write flag or home id");
+    end
+    if (found >= 0 && mode == END_WRITE) begin
       seen_live = dir_decode(writes[found].write.dir);
       expected_live = dir_decode(expected);
       check(writes[found].write.dir.kind == expected.kind && seen_live == expected_live,
@@ -624,7 +668,7 @@ module tb_engine;
         if (handoffs[i].hid == hid_t'(tracker) && handoffs[i].to == name) handed = 1'b1;
       end
       check(handed, "no hand-off to the named done-ack entry");
-      check(give_back >= 0, "done-ack entry did not give its way back");
+      check(give_back >= 0 || mode == END_NO_WAY, "done-ack entry did not give its way back");
       if (give_back >= 0 && releases.size() != 0) begin
         check(writes[give_back].cycle < release_cycles[0], "line released before the way give-back");
         check(writes[give_back].write.line == writes[found].write.line &&
@@ -641,6 +685,8 @@ module tb_engine;
     check(trk_free[tracker], "tracker not free at the end");
     check(errors.size() == 0, "unexpected error event");
   endtask
+
+  `include "tb_engine_io.svh"
 
   // Tests
   task automatic test_shared_alone();
@@ -1620,7 +1666,23 @@ module tb_engine;
     test_victim_recover();
     test_slot_ids_ignored();
     test_all_trackers();
+    test_atomic_other_owner();
+    test_atomic_owner_requester();
+    test_atomic_sharers();
+    test_atomic_uncached();
+    test_io_read_owner();
+    test_io_read_memory();
+    test_io_read_owner_dropped();
+    test_io_write_partial_owner();
+    test_io_write_full_owner();
+    test_io_write_no_owner();
+    test_recover_atomic();
+    test_recover_io_read();
+    test_recover_io_write();
+    test_io_errors();
     if (SF_POINTER_MODE) begin
+      test_atomic_count();
+      test_io_write_count();
       test_count_upgrade();
       test_pointer_overflow();
       test_count_owned_evict();
