@@ -1,6 +1,8 @@
 // Memory AXI4 master: the read side and the write-back buffer, with their
 // error events merged. Reads of a line wait for every write-back of that line
 // allocated or reserved before them, so a read never passes a write to its line.
+// Tracker slots reach the buffer through the modify stage, which applies
+// atomics and merges I/O writes.
 module sph_mem_axi
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -22,10 +24,11 @@ module sph_mem_axi
     output tracker_t rd_done_tracker_o,
     output logic     rd_done_error_o,
 
-    input  logic [NUM_TRACKERS-1:0] rd_drop_i,
-    output logic [NUM_TRACKERS-1:0] slot_wait_o,
-    output logic                    rd_last_valid_o,
-    output tracker_t                rd_last_tracker_o,
+    input  logic     [NUM_TRACKERS-1:0] rd_drop_i,
+    output logic     [NUM_TRACKERS-1:0] slot_wait_o,
+    output logic                        rd_last_valid_o,
+    output tracker_t                    rd_last_tracker_o,
+    output logic                        spec_drop_event_o,
 
     // Write-back entries for lane E
     output logic       wb_free_valid_o,
@@ -44,6 +47,16 @@ module sph_mem_axi
     input  mem_wr_t  mw_i,
     output logic     mw_done_valid_o,
     output tracker_t mw_done_tracker_o,
+
+    // Atomic arguments, written at allocation
+    input logic         alloc_valid_i,
+    input tracker_t     alloc_tracker_i,
+    input home_op_e     alloc_op_i,
+    input atomic_args_t alloc_args_i,
+
+    // I/O write bytes, read from the bridge during a merge
+    output logic     [IO_TXN_W-1:0] io_line_txn_o,
+    input  io_line_t                io_line_i,
 
     // Entries reserved for back-invalidation slots
     input  logic       wb_rsv_valid_i,
@@ -129,6 +142,18 @@ module sph_mem_axi
   logic wb_err_ready;
   logic wb_err_first_q;
 
+  // Copies between the buffer and the modify stage
+  logic copy_rd_valid;
+  logic copy_rd_ready;
+  tracker_t copy_rd_slot;
+  line_modify_e copy_rd_modify;
+  txn_t copy_rd_txn;
+  logic [AXI_STRB_W*BEATS_PER_LINE-1:0] copy_rd_strobe;
+  logic copy_data_valid;
+  logic copy_data_beat;
+  data_t copy_data;
+  logic [AXI_STRB_W-1:0] copy_strobe;
+
   sph_mem_rd #(
       .AR_DEPTH(AR_DEPTH)
   ) u_rd (
@@ -144,6 +169,7 @@ module sph_mem_axi
       .rd_done_tracker_o(rd_done_tracker_o),
       .rd_done_error_o  (rd_done_error_o),
       .rd_drop_i        (rd_drop_i),
+      .spec_drop_event_o(spec_drop_event_o),
       .slot_wait_o      (slot_wait_o),
       .rd_last_valid_o  (rd_last_valid_o),
       .rd_last_tracker_o(rd_last_tracker_o),
@@ -183,61 +209,92 @@ module sph_mem_axi
   sph_mem_wb #(
       .AR_DEPTH(AR_DEPTH)
   ) u_wb (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .wb_free_valid_o      (wb_free_valid_o),
+      .wb_free_entry_o      (wb_free_entry_o),
+      .wb_alloc_valid_i     (wb_alloc_valid_i),
+      .wb_alloc_line_i      (wb_alloc_line_i),
+      .wb_data_valid_i      (wb_data_valid_i),
+      .wb_data_entry_i      (wb_data_entry_i),
+      .wb_data_beat_i       (wb_data_beat_i),
+      .wb_data_i            (wb_data_i),
+      .mw_valid_i           (mw_valid_i),
+      .mw_ready_o           (mw_ready_o),
+      .mw_i                 (mw_i),
+      .mw_done_valid_o      (mw_done_valid_o),
+      .mw_done_tracker_o    (mw_done_tracker_o),
+      .wb_rsv_valid_i       (wb_rsv_valid_i),
+      .wb_rsv_ready_o       (wb_rsv_ready_o),
+      .wb_rsv_line_i        (wb_rsv_line_i),
+      .wb_rsv_entry_o       (wb_rsv_entry_o),
+      .wb_cancel_valid_i    (wb_cancel_valid_i),
+      .wb_cancel_entry_i    (wb_cancel_entry_i),
+      .dbuf_rd_valid_o      (copy_rd_valid),
+      .dbuf_rd_ready_i      (copy_rd_ready),
+      .dbuf_rd_slot_o       (copy_rd_slot),
+      .dbuf_rd_modify_o     (copy_rd_modify),
+      .dbuf_rd_txn_o        (copy_rd_txn),
+      .dbuf_rd_strobe_o     (copy_rd_strobe),
+      .dbuf_rd_data_valid_i (copy_data_valid),
+      .dbuf_rd_data_beat_i  (copy_data_beat),
+      .dbuf_rd_data_i       (copy_data),
+      .dbuf_rd_data_strobe_i(copy_strobe),
+      .flight_line_i        (flight_line),
+      .flight_valid_i       (flight_valid),
+      .ar_backlog_i         (ar_backlog),
+      .ar_pop_i             (ar_pop),
+      .wb_line_o            (wb_line),
+      .wb_pending_o         (wb_pending),
+      .wb_done_o            (wb_done),
+      .err_valid_o          (wb_err_valid),
+      .err_ready_i          (wb_err_ready),
+      .err_o                (wb_err),
+      .m_axi_awid_o         (m_axi_awid_o),
+      .m_axi_awaddr_o       (m_axi_awaddr_o),
+      .m_axi_awlen_o        (m_axi_awlen_o),
+      .m_axi_awsize_o       (m_axi_awsize_o),
+      .m_axi_awburst_o      (m_axi_awburst_o),
+      .m_axi_awcache_o      (m_axi_awcache_o),
+      .m_axi_awprot_o       (m_axi_awprot_o),
+      .m_axi_awvalid_o      (m_axi_awvalid_o),
+      .m_axi_awready_i      (m_axi_awready_i),
+      .m_axi_wdata_o        (m_axi_wdata_o),
+      .m_axi_wstrb_o        (m_axi_wstrb_o),
+      .m_axi_wlast_o        (m_axi_wlast_o),
+      .m_axi_wvalid_o       (m_axi_wvalid_o),
+      .m_axi_wready_i       (m_axi_wready_i),
+      .m_axi_bid_i          (m_axi_bid_i),
+      .m_axi_bresp_i        (m_axi_bresp_i),
+      .m_axi_bvalid_i       (m_axi_bvalid_i),
+      .m_axi_bready_o       (m_axi_bready_o)
+  );
+
+  sph_mem_modify u_modify (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .wb_free_valid_o     (wb_free_valid_o),
-      .wb_free_entry_o     (wb_free_entry_o),
-      .wb_alloc_valid_i    (wb_alloc_valid_i),
-      .wb_alloc_line_i     (wb_alloc_line_i),
-      .wb_data_valid_i     (wb_data_valid_i),
-      .wb_data_entry_i     (wb_data_entry_i),
-      .wb_data_beat_i      (wb_data_beat_i),
-      .wb_data_i           (wb_data_i),
-      .mw_valid_i          (mw_valid_i),
-      .mw_ready_o          (mw_ready_o),
-      .mw_i                (mw_i),
-      .mw_done_valid_o     (mw_done_valid_o),
-      .mw_done_tracker_o   (mw_done_tracker_o),
-      .wb_rsv_valid_i      (wb_rsv_valid_i),
-      .wb_rsv_ready_o      (wb_rsv_ready_o),
-      .wb_rsv_line_i       (wb_rsv_line_i),
-      .wb_rsv_entry_o      (wb_rsv_entry_o),
-      .wb_cancel_valid_i   (wb_cancel_valid_i),
-      .wb_cancel_entry_i   (wb_cancel_entry_i),
+      .alloc_valid_i       (alloc_valid_i),
+      .alloc_tracker_i     (alloc_tracker_i),
+      .alloc_op_i          (alloc_op_i),
+      .alloc_args_i        (alloc_args_i),
+      .copy_rd_valid_i     (copy_rd_valid),
+      .copy_rd_ready_o     (copy_rd_ready),
+      .copy_rd_slot_i      (copy_rd_slot),
+      .copy_rd_modify_i    (copy_rd_modify),
+      .copy_rd_txn_i       (copy_rd_txn),
+      .copy_rd_strobe_i    (copy_rd_strobe),
+      .copy_data_valid_o   (copy_data_valid),
+      .copy_data_beat_o    (copy_data_beat),
+      .copy_data_o         (copy_data),
+      .copy_strobe_o       (copy_strobe),
       .dbuf_rd_valid_o     (dbuf_rd_valid_o),
       .dbuf_rd_ready_i     (dbuf_rd_ready_i),
       .dbuf_rd_slot_o      (dbuf_rd_slot_o),
       .dbuf_rd_data_valid_i(dbuf_rd_data_valid_i),
       .dbuf_rd_data_beat_i (dbuf_rd_data_beat_i),
       .dbuf_rd_data_i      (dbuf_rd_data_i),
-      .flight_line_i       (flight_line),
-      .flight_valid_i      (flight_valid),
-      .ar_backlog_i        (ar_backlog),
-      .ar_pop_i            (ar_pop),
-      .wb_line_o           (wb_line),
-      .wb_pending_o        (wb_pending),
-      .wb_done_o           (wb_done),
-      .err_valid_o         (wb_err_valid),
-      .err_ready_i         (wb_err_ready),
-      .err_o               (wb_err),
-      .m_axi_awid_o        (m_axi_awid_o),
-      .m_axi_awaddr_o      (m_axi_awaddr_o),
-      .m_axi_awlen_o       (m_axi_awlen_o),
-      .m_axi_awsize_o      (m_axi_awsize_o),
-      .m_axi_awburst_o     (m_axi_awburst_o),
-      .m_axi_awcache_o     (m_axi_awcache_o),
-      .m_axi_awprot_o      (m_axi_awprot_o),
-      .m_axi_awvalid_o     (m_axi_awvalid_o),
-      .m_axi_awready_i     (m_axi_awready_i),
-      .m_axi_wdata_o       (m_axi_wdata_o),
-      .m_axi_wstrb_o       (m_axi_wstrb_o),
-      .m_axi_wlast_o       (m_axi_wlast_o),
-      .m_axi_wvalid_o      (m_axi_wvalid_o),
-      .m_axi_wready_i      (m_axi_wready_i),
-      .m_axi_bid_i         (m_axi_bid_i),
-      .m_axi_bresp_i       (m_axi_bresp_i),
-      .m_axi_bvalid_i      (m_axi_bvalid_i),
-      .m_axi_bready_o      (m_axi_bready_o)
+      .io_line_txn_o       (io_line_txn_o),
+      .io_line_i           (io_line_i)
   );
 
   // Error events, taking turns when both wait

@@ -1,6 +1,7 @@
 // Write-back buffer of the memory master. Lane E allocates an entry for a
 // flush and sends its beats, a tracker-sourced write takes an entry and has
-// its data slot copied in, and a back-invalidation slot reserves an entry that
+// its data slot copied in through the modify stage, and a back-invalidation
+// slot reserves an entry that
 // its snoop data fills later or that it cancels. An entry is written to memory
 // once its data is complete and every older entry for the same line is done,
 // and it frees at its own B or cancel. Nothing here waits on the rest of the
@@ -43,13 +44,17 @@ module sph_mem_wb
     input  logic       wb_cancel_valid_i,
     input  wb_t        wb_cancel_entry_i,
 
-    // Data slot reads for the copies
-    output logic     dbuf_rd_valid_o,
-    input  logic     dbuf_rd_ready_i,
-    output tracker_t dbuf_rd_slot_o,
-    input  logic     dbuf_rd_data_valid_i,
-    input  logic     dbuf_rd_data_beat_i,
-    input  data_t    dbuf_rd_data_i,
+    // Data slot reads for the copies, through the modify stage
+    output logic                                         dbuf_rd_valid_o,
+    input  logic                                         dbuf_rd_ready_i,
+    output tracker_t                                     dbuf_rd_slot_o,
+    output line_modify_e                                 dbuf_rd_modify_o,
+    output txn_t                                         dbuf_rd_txn_o,
+    output logic         [AXI_STRB_W*BEATS_PER_LINE-1:0] dbuf_rd_strobe_o,
+    input  logic                                         dbuf_rd_data_valid_i,
+    input  logic                                         dbuf_rd_data_beat_i,
+    input  data_t                                        dbuf_rd_data_i,
+    input  logic         [               AXI_STRB_W-1:0] dbuf_rd_data_strobe_i,
 
     // Reads that may reach AR before a write allocated now
     input line_addr_t                    flight_line_i [FLIGHT_READS],
@@ -114,6 +119,8 @@ module sph_mem_wb
     wb_t                                  entry;
     tracker_t                             tracker;
     logic [AXI_STRB_W*BEATS_PER_LINE-1:0] strobe;
+    line_modify_e                         modify;
+    txn_t                                 txn;
   } copy_t;
 
   typedef struct packed {
@@ -173,10 +180,12 @@ module sph_mem_wb
   logic copy_empty;
   copy_t copy_head;
   logic copy_busy_q;
-  copy_t copy_q;
+  wb_t copy_entry_q;
+  tracker_t copy_tracker_q;
   logic [BEATS_PER_LINE-1:0] hold_valid_q;
   logic [BEATS_PER_LINE-1:0] written_q;
   data_t hold_q[BEATS_PER_LINE];
+  strobe_t hold_strobe_q[BEATS_PER_LINE];
   logic copy_write;
   logic copy_write_beat;
   logic copy_finish;
@@ -368,7 +377,7 @@ module sph_mem_wb
       complete_d[wb_data_entry_i] = 1'b1;
     end
     if (copy_finish) begin
-      complete_d[copy_q.entry] = 1'b1;
+      complete_d[copy_entry_q] = 1'b1;
     end
     if (issue) begin
       complete_d = complete_d & ~issue_grant;
@@ -421,7 +430,7 @@ module sph_mem_wb
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (mw_take),
-      .data_i ({side_entry_q, mw_i.tracker, mw_i.strobe}),
+      .data_i ({side_entry_q, mw_i.tracker, mw_i.strobe, mw_i.modify, mw_i.txn}),
       .full_o (copy_full),
       .pop_i  (dbuf_rd_valid_o && dbuf_rd_ready_i),
       .data_o (copy_head),
@@ -431,6 +440,9 @@ module sph_mem_wb
 
   assign dbuf_rd_valid_o = !copy_empty && !copy_busy_q;
   assign dbuf_rd_slot_o = copy_head.tracker;
+  assign dbuf_rd_modify_o = copy_head.modify;
+  assign dbuf_rd_txn_o = copy_head.txn;
+  assign dbuf_rd_strobe_o = copy_head.strobe;
 
   // Flush beats are always accepted and own the RAM write port, so we park
   // copied beats in hold registers until the port is free
@@ -441,13 +453,15 @@ module sph_mem_wb
   always_ff @(posedge clk_i) begin
     if (dbuf_rd_data_valid_i) begin
       hold_q[dbuf_rd_data_beat_i] <= dbuf_rd_data_i;
+      hold_strobe_q[dbuf_rd_data_beat_i] <= dbuf_rd_data_strobe_i;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       copy_busy_q <= 1'b0;
-      copy_q <= '0;
+      copy_entry_q <= '0;
+      copy_tracker_q <= '0;
       hold_valid_q <= '0;
       written_q <= '0;
       mw_done_valid_q <= 1'b0;
@@ -455,7 +469,8 @@ module sph_mem_wb
     end else begin
       if (dbuf_rd_valid_o && dbuf_rd_ready_i) begin
         copy_busy_q <= 1'b1;
-        copy_q <= copy_head;
+        copy_entry_q <= copy_head.entry;
+        copy_tracker_q <= copy_head.tracker;
         written_q <= '0;
       end
       if (dbuf_rd_data_valid_i) begin
@@ -470,7 +485,7 @@ module sph_mem_wb
       end
       mw_done_valid_q <= copy_finish;
       if (copy_finish) begin
-        mw_done_tracker_q <= copy_q.tracker;
+        mw_done_tracker_q <= copy_tracker_q;
       end
     end
   end
@@ -485,12 +500,9 @@ module sph_mem_wb
       ram_wr_row  = {wb_data_entry_i, wb_data_beat_i};
       ram_wr_data = '{data_strobe: '1, data: wb_data_i};
     end else begin
-      ram_wr_en = copy_write;
-      ram_wr_row = {copy_q.entry, copy_write_beat};
-      ram_wr_data = '{
-          data_strobe: copy_q.strobe[copy_write_beat*AXI_STRB_W+:AXI_STRB_W],
-          data: hold_q[copy_write_beat]
-      };
+      ram_wr_en   = copy_write;
+      ram_wr_row  = {copy_entry_q, copy_write_beat};
+      ram_wr_data = '{data_strobe: hold_strobe_q[copy_write_beat], data: hold_q[copy_write_beat]};
     end
   end
 

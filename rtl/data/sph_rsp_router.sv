@@ -1,9 +1,10 @@
 // Outbound response and data links. Control flits from ingress and upgraded
-// completions share the response link in turn. A fill or atomic-old waits in a
-// per-tracker table until no memory data is still due in its slot, or starts
-// in the cycle in which its last memory beat is written, and goes out as two
-// data flits on consecutive cycles. A packet starts only with two credits in
-// hand, so it never splits, and packets of different trackers may leave in
+// completions share the response link in turn. A fill, atomic-old or I/O read
+// waits in a per-tracker table until no memory data is still due in its slot,
+// or starts in the cycle in which its last memory beat is written, and goes
+// out as two beats on consecutive cycles. A data-link packet starts only with
+// two credits in hand, so it never splits, while an I/O read goes to the
+// bridge, which always has room. Packets of different trackers may leave in
 // any order. Both links restart their credit count at link-up.
 module sph_rsp_router
   import sph_cfg_pkg::*;
@@ -49,7 +50,13 @@ module sph_rsp_router
     // Data link out
     output logic          dat_out_valid_o,
     output dat_out_flit_t dat_out_flit_o,
-    input  logic          dat_out_credit_i
+    input  logic          dat_out_credit_i,
+
+    // I/O read data to the bridge
+    output logic                 io_rd_valid_o,
+    output logic  [IO_TXN_W-1:0] io_rd_txn_o,
+    output logic                 io_rd_beat_o,
+    output data_t                io_rd_data_o
 );
 
   `include "sph_assert.svh"
@@ -64,7 +71,7 @@ module sph_rsp_router
 
   // Data packet header as kept per tracker
   typedef struct packed {
-    logic       atomic;
+    comp_kind_e kind;
     hid_t       ack_hid;
     agent_t     dst;
     txn_t       txn;
@@ -99,6 +106,7 @@ module sph_rsp_router
   // Waiting fills and the next one picked
   tracker_vec_t waiting_q;
   tracker_vec_t waiting_d;
+  tracker_vec_t io_read_q;
   tracker_vec_t ready;
   tracker_vec_t pick_grant;
   tracker_t pick_index;
@@ -123,6 +131,7 @@ module sph_rsp_router
   // Data link
   credit_t dat_credit_q;
   credit_t dat_credit_d;
+  logic start_io;
   logic packet_room;
   logic dat_start;
   fill_header_t header_q;
@@ -131,6 +140,12 @@ module sph_rsp_router
   dat_out_flit_t dat_flit_q;
   logic fill_done_valid_q;
   tracker_t fill_done_tracker_q;
+
+  // Bridge
+  logic io_valid_q;
+  logic [IO_TXN_W-1:0] io_txn_q;
+  logic io_beat_q;
+  data_t io_data_q;
 
   // verilator lint_off UNUSEDSIGNAL
   // Queue occupancy is only needed as full and empty here
@@ -145,7 +160,7 @@ module sph_rsp_router
   assign fill_take = comp_take && !comp_upgraded;
 
   assign comp_header = '{
-          atomic: (comp_i.kind == COMP_ATOMIC_OLD),
+          kind: comp_i.kind,
           ack_hid: comp_i.ack_hid,
           dst: comp_i.dst,
           txn: comp_i.txn,
@@ -282,6 +297,16 @@ module sph_rsp_router
     end
   end
 
+  // I/O reads are marked apart from the header RAM, because a start must know
+  // whether it needs credits before its header is read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_read_q <= '0;
+    end else if (fill_take) begin
+      io_read_q[comp_i.tracker] <= (comp_i.kind == COMP_IO_READ);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       waiting_q <= '0;
@@ -298,8 +323,9 @@ module sph_rsp_router
     end
   end
 
-  // Data link: a packet starts with its slot read and both credits taken
-  assign packet_room = link_up_i && (dat_credit_q >= PACKET_CREDITS);
+  // A packet starts with its slot read and, on the data link, both credits taken
+  assign start_io = pick_valid_q ? io_read_q[pick_q] : io_read_q[rd_last_tracker_i];
+  assign packet_room = link_up_i && (start_io || dat_credit_q >= PACKET_CREDITS);
   assign pick_start = packet_room && pick_valid_q && !pick_header_due_q && fill_rd_ready_i;
   assign direct_start = packet_room && direct_try && fill_rd_ready_i;
   assign fill_rd_valid_o = packet_room && ((pick_valid_q && !pick_header_due_q) || direct_try);
@@ -309,7 +335,7 @@ module sph_rsp_router
 
   always_comb begin
     dat_credit_d = dat_credit_q;
-    if (dat_start) begin
+    if (dat_start && !start_io) begin
       dat_credit_d = dat_credit_d - PACKET_CREDITS;
     end
     if (dat_out_credit_i) begin
@@ -341,10 +367,10 @@ module sph_rsp_router
       if (dat_start) begin
         header_tracker_q <= fill_rd_slot_o;
       end
-      dat_valid_q <= fill_data_valid_i;
+      dat_valid_q <= fill_data_valid_i && (header.kind != COMP_IO_READ);
       if (fill_data_valid_i) begin
         dat_flit_q <= '{
-            op: header.atomic ? DOUT_ATOMIC_OLD : DOUT_FILL,
+            op: (header.kind == COMP_ATOMIC_OLD) ? DOUT_ATOMIC_OLD : DOUT_FILL,
             dst: header.dst,
             txn: header.txn,
             hid: header.ack_hid,
@@ -363,8 +389,28 @@ module sph_rsp_router
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_valid_q <= 1'b0;
+    end else begin
+      io_valid_q <= fill_data_valid_i && (header.kind == COMP_IO_READ);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_data_valid_i) begin
+      io_txn_q  <= header.txn[IO_TXN_W-1:0];
+      io_beat_q <= fill_data_beat_i;
+      io_data_q <= fill_data_i;
+    end
+  end
+
   assign dat_out_valid_o = dat_valid_q;
   assign dat_out_flit_o = dat_flit_q;
+  assign io_rd_valid_o = io_valid_q;
+  assign io_rd_txn_o = io_txn_q;
+  assign io_rd_beat_o = io_beat_q;
+  assign io_rd_data_o = io_data_q;
   assign fill_done_valid_o = fill_done_valid_q;
   assign fill_done_tracker_o = fill_done_tracker_q;
 
@@ -386,9 +432,13 @@ module sph_rsp_router
               !(dat_out_credit_i && !dat_start && dat_credit_q == CREDIT_MAX), clk_i, rst_ni)
   `SPH_ASSERT(no_credit_before_link_up_a, !link_up_i |-> !(rsp_out_credit_i || dat_out_credit_i),
               clk_i, rst_ni)
-  `SPH_ASSERT(comp_kind_a,
-              comp_valid_i |-> comp_i.kind inside {COMP_UPGRADED, COMP_FILL, COMP_ATOMIC_OLD},
-              clk_i, rst_ni)
+  `SPH_ASSERT(
+      comp_kind_a,
+      comp_valid_i |-> comp_i.kind inside {COMP_UPGRADED, COMP_FILL, COMP_ATOMIC_OLD, COMP_IO_READ},
+      clk_i, rst_ni)
+  `SPH_ASSERT(io_txn_range_a,
+              (comp_valid_i && comp_i.kind == COMP_IO_READ) |-> (32'(comp_i.txn) < IO_TXNS), clk_i,
+              rst_ni)
   `SPH_ASSERT(
       fill_data_follows_a,
       dat_start |=> (fill_data_valid_i && !fill_data_beat_i) ##1
@@ -398,8 +448,14 @@ module sph_rsp_router
       dat_beats_back_to_back_a,
       (dat_out_valid_o && !dat_out_flit_o.beat) |=> (dat_out_valid_o && dat_out_flit_o.beat),
       clk_i, rst_ni)
-  `SPH_ASSERT(fill_done_with_beat_zero_a,
-              fill_done_valid_o |-> (dat_out_valid_o && !dat_out_flit_o.beat), clk_i, rst_ni)
+  `SPH_ASSERT(io_beats_back_to_back_a,
+              (io_rd_valid_o && !io_rd_beat_o) |=> (io_rd_valid_o && io_rd_beat_o && $stable
+              (io_rd_txn_o)), clk_i, rst_ni)
+  `SPH_ASSERT(
+      fill_done_with_beat_zero_a,
+      fill_done_valid_o |-> ((dat_out_valid_o && !dat_out_flit_o.beat) || (io_rd_valid_o && !io_rd_beat_o)),
+      clk_i, rst_ni)
+  `SPH_ASSERT(one_output_a, !(dat_out_valid_o && io_rd_valid_o), clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(ctl_valid_known_a, ctl_valid_i, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(comp_valid_known_a, comp_valid_i, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(slot_wait_known_a, slot_wait_i, clk_i, rst_ni)

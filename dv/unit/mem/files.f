@@ -4,6 +4,8 @@ rtl/pkg/sph_pkg.sv
 rtl/common/sph_fifo.sv
 rtl/common/sph_rr_arb.sv
 rtl/common/sph_ram_1r1w.sv
+rtl/data/sph_atomic_alu.sv
+rtl/data/sph_mem_modify.sv
 rtl/data/sph_mem_rd.sv
 rtl/data/sph_mem_wb.sv
 rtl/data/sph_mem_axi.sv

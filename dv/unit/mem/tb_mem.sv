@@ -43,6 +43,16 @@ module tb_mem;
     bit             comp_pushed;
     bit             fill_done;
     logic [1:0]     mem_beats_in;
+    bit             speculative;
+    bit             drop_seen;
+    bit             read_out;
+    int             drop_pulse;
+    line_modify_e   modify;
+    atomic_args_t   args;
+    bit             alloc_pending;
+    line_strobe_t   mw_strobe;
+    int             io_txn;
+    bit             atomic_old;
   } tracker_rec_t;
 
   // A write-back as the reference sees it
@@ -80,8 +90,14 @@ module tb_mem;
     data_t    data;
   } link_beat_t;
 
-  // A fill or atomic-old the router holds. A fill from memory takes its
-  // data from the tracker's read when its packet leaves.
+  typedef struct {
+    tracker_t     tracker;
+    home_op_e     op;
+    atomic_args_t args;
+  } alloc_rec_t;
+
+  // A fill, atomic-old or I/O read the router holds. A fill from memory
+  // takes its data from the tracker's read when its packet leaves.
   typedef struct {
     comp_req_t  comp;
     line_data_t data;
@@ -131,6 +147,17 @@ module tb_mem;
   tracker_t fill_done_tracker;
   logic err_valid;
   err_event_t err;
+  logic spec_drop_event;
+  logic alloc_valid;
+  tracker_t alloc_tracker;
+  home_op_e alloc_op;
+  atomic_args_t alloc_args;
+  logic [IO_TXN_W-1:0] io_line_txn;
+  io_line_t io_line;
+  logic io_rd_valid;
+  logic [IO_TXN_W-1:0] io_rd_txn;
+  logic io_rd_beat;
+  data_t io_rd_data;
 
   logic dbuf_wr_valid;
   logic dbuf_wr_drop;
@@ -220,6 +247,7 @@ module tb_mem;
       .slot_wait_o         (slot_wait),
       .rd_last_valid_o     (rd_last_valid),
       .rd_last_tracker_o   (rd_last_tracker),
+      .spec_drop_event_o   (spec_drop_event),
       .wb_free_valid_o     (wb_free_valid),
       .wb_free_entry_o     (wb_free_entry),
       .wb_alloc_valid_i    (wb_alloc_valid),
@@ -233,6 +261,12 @@ module tb_mem;
       .mw_i                (mw),
       .mw_done_valid_o     (mw_done_valid),
       .mw_done_tracker_o   (mw_done_tracker),
+      .alloc_valid_i       (alloc_valid),
+      .alloc_tracker_i     (alloc_tracker),
+      .alloc_op_i          (alloc_op),
+      .alloc_args_i        (alloc_args),
+      .io_line_txn_o       (io_line_txn),
+      .io_line_i           (io_line),
       .wb_rsv_valid_i      (wb_rsv_valid),
       .wb_rsv_ready_o      (wb_rsv_ready),
       .wb_rsv_line_i       (wb_rsv_line),
@@ -341,7 +375,11 @@ module tb_mem;
       .rsp_out_credit_i   (rsp_out_credit),
       .dat_out_valid_o    (dat_out_valid),
       .dat_out_flit_o     (dat_out_flit),
-      .dat_out_credit_i   (dat_out_credit)
+      .dat_out_credit_i   (dat_out_credit),
+      .io_rd_valid_o      (io_rd_valid),
+      .io_rd_txn_o        (io_rd_txn),
+      .io_rd_beat_o       (io_rd_beat),
+      .io_rd_data_o       (io_rd_data)
   );
 
   tb_mem_slave u_slave (
@@ -415,6 +453,18 @@ module tb_mem;
   // Fills waiting in the router by ack_hid, which the testbench keeps unique
   fill_exp_t fills[int];
   int fill_hid_of[int];
+
+  // The I/O bridge: written bytes by transaction, and I/O reads by transaction
+  io_line_t io_lines[IO_TXNS];
+  bit io_busy[IO_TXNS];
+
+  assign io_line = io_lines[io_line_txn];
+
+  fill_exp_t io_reads[int];
+  int io_of[int];
+  int io_txn_now;
+  int io_beat_seen;
+  alloc_rec_t alloc_q[$];
   int dat_hid;
   int last_cut_latency;
   comp_req_t upg_exp[$];
@@ -476,9 +526,19 @@ module tb_mem;
   int rsv_delay_max;
   int lane_e_take_pct;
   bit hold_dat_credits;
+  bit hold_copies;
+  int atomic_pct;
+  int io_write_pct;
+  int io_read_pct;
+  int io_full_pct;
+  int cas_match_pct;
 
   int reads_done;
   int fills_checked;
+  int io_reads_checked;
+  int atomics_done;
+  int io_writes_done;
+  int spec_drops;
   int mw_done_count;
   int flushes_done;
   longint last_progress;
@@ -514,6 +574,103 @@ module tb_mem;
       if (strobe[b]) result[b*8+:8] = data[b*8+:8];
     end
     return result;
+  endfunction
+
+  // Atomic result from the specification: add wraps at the operand size,
+  // swap stores the operand, compare-swap stores it only on a match
+  function automatic line_data_t atomic_model(line_data_t old, atomic_args_t args);
+    line_data_t result;
+    int bits;
+    int offset;
+    logic [63:0] mask;
+    logic [63:0] value;
+    logic [63:0] operand;
+    logic [63:0] updated;
+    bits   = args.wide ? 64 : 32;
+    offset = int'(args.word) * 32;
+    mask   = args.wide ? 64'hffff_ffff_ffff_ffff : 64'h0000_0000_ffff_ffff;
+    value  = '0;
+    for (int i = 0; i < bits; i++) value[i] = old[offset+i];
+    operand = args.operand & mask;
+    case (args.op)
+      ATOMIC_ADD: updated = (value + operand) & mask;
+      ATOMIC_SWAP: updated = operand;
+      ATOMIC_CAS: updated = (value == (args.compare & mask)) ? operand : value;
+      default: updated = value;
+    endcase
+    result = old;
+    for (int i = 0; i < bits; i++) result[offset+i] = updated[i];
+    return result;
+  endfunction
+
+  function automatic logic [63:0] value_at(line_data_t data, atomic_args_t args);
+    logic [63:0] value;
+    value = '0;
+    for (int i = 0; i < (args.wide ? 64 : 32); i++) value[i] = data[int'(args.word)*32+i];
+    return value;
+  endfunction
+
+  function automatic atomic_args_t random_args(line_data_t slot);
+    atomic_args_t args;
+    args.op   = atomic_op_e'($urandom_range(2));
+    args.wide = $urandom_range(1);
+    args.word = 4'($urandom_range(15));
+    if (args.wide) args.word[0] = 1'b0;
+    args.operand = {$urandom(), $urandom()};
+    args.compare = {$urandom(), $urandom()};
+    if ($urandom_range(99) < cas_match_pct) begin
+      args.compare = value_at(slot, args);
+      // The half the narrow compare ignores still holds junk
+      if (!args.wide) args.compare[63:32] = $urandom();
+    end
+    return args;
+  endfunction
+
+  function automatic io_line_t random_io_line(bit full);
+    io_line_t line;
+    line.data[0] = data_t'(random_line_data());
+    line.data[1] = data_t'(random_line_data());
+    case (full ? 3 : $urandom_range(
+        2
+    ))
+      0: line.strobe = {$urandom(), $urandom()};
+      1: line.strobe = line_strobe_t'(32'hff) << (8 * $urandom_range(7));
+      2: line.strobe = line_strobe_t'({$urandom(), $urandom()}) << (AXI_STRB_W * $urandom_range(1));
+      default: line.strobe = '1;
+    endcase
+    return line;
+  endfunction
+
+  // Bridge transactions: a free one, or -1
+  function automatic int take_io_txn();
+    int free[$];
+    int txn;
+    for (int i = 0; i < IO_TXNS; i++) if (!io_busy[i]) free.push_back(i);
+    if (free.size() == 0) return -1;
+    txn = free[$urandom_range(free.size()-1)];
+    io_busy[txn] = 1'b1;
+    return txn;
+  endfunction
+
+  function automatic void free_io_txn(int txn);
+    io_busy[txn] = 1'b0;
+  endfunction
+
+  // What a copy puts in the write-back buffer
+  function automatic void expected_copy(tracker_t t, mem_wr_t request, output line_data_t data,
+                                        output line_strobe_t strobe);
+    data   = trackers[t].slot;
+    strobe = request.strobe;
+    case (request.modify)
+      MODIFY_ATOMIC: data = atomic_model(trackers[t].slot, trackers[t].args);
+      MODIFY_IO: begin
+        io_line_t bytes;
+        bytes  = io_lines[int'(request.txn)];
+        data   = merge(trackers[t].slot, {bytes.data[1], bytes.data[0]}, bytes.strobe);
+        strobe = request.strobe | bytes.strobe;
+      end
+      default: ;
+    endcase
   endfunction
 
   function automatic void fail(string message);
@@ -570,7 +727,7 @@ module tb_mem;
     expect_ar  = -1;
     ar_waiting = 1'b0;
     for (int t = 0; t < NUM_TRACKERS; t++) begin
-      trackers[t] = '{state: T_IDLE, default: 0};
+      trackers[t] = '{state: T_IDLE, modify: MODIFY_NONE, default: 0};
     end
     versions.delete();
     writes.delete();
@@ -587,6 +744,12 @@ module tb_mem;
     ctl_q.delete();
     fills.delete();
     fill_hid_of.delete();
+    io_reads.delete();
+    io_of.delete();
+    io_beat_seen = 0;
+    io_txn_now   = -1;
+    for (int i = 0; i < IO_TXNS; i++) io_busy[i] = 1'b0;
+    alloc_q.delete();
     dat_hid = -1;
     cancel_now = -1;
     upg_exp.delete();
@@ -633,8 +796,10 @@ module tb_mem;
 
   // In reset and in the first cycle after it, no port offers or accepts a transfer
   function automatic void check_quiet(string when);
-    logic [19:0] outputs;
+    logic [21:0] outputs;
     outputs = {
+      io_rd_valid,
+      spec_drop_event,
       spec_ready,
       rd_ready,
       mw_ready,
@@ -661,12 +826,18 @@ module tb_mem;
   endfunction
 
   task automatic monitor_inputs();
+    // A read counts as dropped when the drop flag meets it while out
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      if (trackers[t].read_out && rd_drop[t]) trackers[t].drop_seen = 1'b1;
+    end
+
     // A speculative offer lasts one cycle, and a refused one becomes a normal read
     if (spec_valid) begin
       tracker_t t;
       t = spec.tracker;
       if (spec_ready) begin
         trackers[t].accepted = 1'b1;
+        trackers[t].speculative = 1'b1;
         trackers[t].accept = cycle;
         trackers[t].mem_beats_in = '0;
         trackers[t].state = T_READ;
@@ -681,6 +852,8 @@ module tb_mem;
       trackers[rd.tracker].mem_beats_in = '0;
       void'(rd_q.pop_front());
     end
+    if (spec_valid && spec_ready) trackers[spec.tracker].read_out = 1'b1;
+    if (rd_valid && rd_ready) trackers[rd.tracker].read_out = 1'b1;
     if ((spec_valid && spec_ready) || (rd_valid && rd_ready)) begin
       tracker_t t;
       t = (spec_valid && spec_ready) ? spec.tracker : rd.tracker;
@@ -731,9 +904,12 @@ module tb_mem;
                           data: data[2*DATA_W-1:DATA_W]});
     end
     if (mw_valid && mw_ready) begin
-      write_rec_t write;
-      tracker_t   t;
+      write_rec_t   write;
+      tracker_t     t;
+      line_data_t   data;
+      line_strobe_t strobe;
       t = mw.tracker;
+      expected_copy(t, mw, data, strobe);
       write = '{
           line: mw.line,
           alloc: cycle,
@@ -741,11 +917,11 @@ module tb_mem;
           reserved: 1'b0,
           entry: -1,
           issued: 1'b0,
-          data: trackers[t].slot,
-          strobe: mw.strobe
+          data: data,
+          strobe: strobe
       };
       writes.push_back(write);
-      note_version(mw.line, merge(last_value(mw.line), trackers[t].slot, mw.strobe));
+      note_version(mw.line, merge(last_value(mw.line), data, strobe));
       void'(mw_q.pop_front());
       trackers[t].state = T_MW_WAIT;
     end
@@ -779,6 +955,9 @@ module tb_mem;
     end
     if (wb_data_valid && !beat0_with_alloc) begin
       void'(wb_beat_q.pop_front());
+    end
+    if (alloc_valid && alloc_op == HOP_ATOMIC) begin
+      trackers[alloc_tracker].alloc_pending = 1'b0;
     end
     if (link_wr_valid) begin
       trackers[link_wr_slot].links--;
@@ -899,7 +1078,20 @@ module tb_mem;
       t = fill_rd_slot;
       writing_last = dbuf_wr_valid && dbuf_wr_ready && !dbuf_wr_drop && dbuf_wr_beat &&
           dbuf_wr_slot == t;
-      if (!fill_hid_of.exists(int'(t))) begin
+      if (io_of.exists(int'(t))) begin
+        int txn;
+        txn = io_of[int'(t)];
+        if (io_reads[txn].read_cycle >= 0) fail($sformatf("I/O read of tracker %0d read twice", t));
+        io_reads[txn].read_cycle = cycle;
+        if (io_reads[txn].from_memory && !(trackers[t].mem_beats_in[0] &&
+                                           (trackers[t].mem_beats_in[1] || writing_last))) begin
+          fail($sformatf(
+               "I/O read of tracker %0d read with memory beats %b in its slot",
+               t,
+               trackers[t].mem_beats_in
+               ));
+        end
+      end else if (!fill_hid_of.exists(int'(t))) begin
         fail($sformatf("slot of tracker %0d read with no fill waiting", t));
       end else begin
         int hid;
@@ -917,6 +1109,11 @@ module tb_mem;
                ));
         end
       end
+    end
+
+    // A read is out from the edge after its acceptance to its last beat
+    if (dbuf_wr_valid && dbuf_wr_beat && (dbuf_wr_ready || dbuf_wr_drop)) begin
+      trackers[dbuf_wr_slot].read_out = 1'b0;
     end
 
     // Memory beats landing in a slot
@@ -993,6 +1190,8 @@ module tb_mem;
   endtask
 
   task automatic monitor_outputs();
+    bit fill_done_claimed;
+    fill_done_claimed = 1'b0;
     if (rd_done_valid) begin
       tracker_t t;
       t = rd_done_tracker;
@@ -1002,6 +1201,16 @@ module tb_mem;
         if (rd_done_error != trackers[t].error)
           fail($sformatf("read error flag of tracker %0d", t));
         if (trackers[t].error) err_exp.push_back(axi_error(ERR_AXI_READ, trackers[t].line));
+        if (spec_drop_event != (trackers[t].speculative && trackers[t].drop_seen)) begin
+          fail($sformatf(
+               "speculative drop event %0d for tracker %0d (speculative %0d, dropped %0d)",
+               spec_drop_event,
+               t,
+               trackers[t].speculative,
+               trackers[t].drop_seen
+               ));
+        end
+        if (spec_drop_event) spec_drops++;
         if (!version_ok(trackers[t].line, trackers[t].accept, trackers[t].rdata)) begin
           fail($sformatf(
                "tracker %0d read stale data of line %h (accepted %0d, version %0d of %0d)",
@@ -1016,7 +1225,9 @@ module tb_mem;
                )
                ));
         end
-        if (!trackers[t].dropped) trackers[t].slot = trackers[t].rdata;
+        if (!trackers[t].dropped || trackers[t].drop_mode == 5) begin
+          trackers[t].slot = trackers[t].rdata;
+        end
         trackers[t].state = T_CHECK;
         // A completion issued ahead of the data is either out or still waiting
         if (trackers[t].comp_pushed) begin
@@ -1027,8 +1238,10 @@ module tb_mem;
             trackers[t].state = T_COMP;
           end
         end
-        // A bare drop leaves the slot undefined, so it is not read back
-        if (trackers[t].drop_mode == 4) begin
+        // A bare drop leaves the slot undefined, so it is not read back, and
+        // neither is a slot that a drop pulse kept a beat from
+        if (trackers[t].drop_mode == 4 ||
+            (trackers[t].drop_mode == 5 && trackers[t].mem_beats_in != 2'b11)) begin
           drop_bits[t] = 1'b0;
           trackers[t].state = T_IDLE;
         end
@@ -1037,19 +1250,31 @@ module tb_mem;
       end
     end
 
+    if (spec_drop_event && !rd_done_valid) fail("speculative drop event without a read done");
+
     if (mw_done_valid) begin
       tracker_t t;
       t = mw_done_tracker;
       if (trackers[t].state != T_MW_WAIT) begin
         fail($sformatf("copy done for tracker %0d without a copy", t));
       end else begin
-        // Scribble over the slot to catch a copy that is reported early
-        if (overwrite_after_mw) begin
-          line_data_t junk;
-          junk = random_line_data();
-          queue_link(t, junk);
+        if (trackers[t].modify == MODIFY_ATOMIC) atomics_done++;
+        if (trackers[t].modify == MODIFY_IO) begin
+          io_writes_done++;
+          free_io_txn(trackers[t].io_txn);
         end
-        trackers[t].state = T_IDLE;
+        if (trackers[t].comp_pushed && !trackers[t].fill_done) begin
+          // The atomic-old still reads the slot
+          trackers[t].state = T_COMP;
+        end else begin
+          // Scribble over the slot to catch a copy that is reported early
+          if (overwrite_after_mw) begin
+            line_data_t junk;
+            junk = random_line_data();
+            queue_link(t, junk);
+          end
+          trackers[t].state = T_IDLE;
+        end
         mw_done_count++;
         last_progress = cycle;
       end
@@ -1086,22 +1311,15 @@ module tb_mem;
           if (!fill_done_valid || fill_done_tracker != t) begin
             fail($sformatf("no fill_done for tracker %0d with its first beat", t));
           end
+          fill_done_claimed = 1'b1;
           fill_hid_of.delete(int'(t));
-          fill_dones++;
-          trackers[t].fill_done = 1'b1;
-          if (trackers[t].state == T_COMP) begin
-            drop_bits[t] = 1'b0;
-            trackers[t].state = T_IDLE;
-          end
-          // Scribble over the slot to catch a fill_done that comes early
-          if (overwrite_after_mw) queue_link(t, random_line_data());
+          note_fill_done(t);
         end
       end else begin
         if (dat_out_flit.beat != 1'b1 || int'(dat_out_flit.hid) != dat_hid) begin
           fail("data packet interleaved with another");
         end
         check_data_flit(1);
-        if (fill_done_valid) fail("fill_done with beat 1");
         fills.delete(dat_hid);
         dat_beat_seen = 0;
         fills_checked++;
@@ -1112,8 +1330,47 @@ module tb_mem;
         fail("data packet split");
         dat_beat_seen = 0;
       end
-      if (fill_done_valid) fail("fill_done without a data flit");
     end
+
+    // I/O reads to the bridge: beat 0 then beat 1, with fill_done on beat 0
+    if (io_rd_valid) begin
+      if (io_beat_seen == 0) begin
+        if (io_rd_beat != 1'b0) fail("I/O read starts with beat 1");
+        if (!io_reads.exists(int'(io_rd_txn))) begin
+          fail($sformatf("I/O read data for transaction %0d that has none waiting", io_rd_txn));
+        end else begin
+          tracker_t t;
+          io_txn_now = int'(io_rd_txn);
+          t = io_reads[io_txn_now].comp.tracker;
+          io_beat_seen = 1;
+          check_io_beat(0);
+          if (io_reads[io_txn_now].from_memory) begin
+            io_reads[io_txn_now].data = trackers[t].rdata;
+            io_reads[io_txn_now].from_memory = 1'b0;
+          end
+          if (!fill_done_valid || fill_done_tracker != t) begin
+            fail($sformatf("no fill_done for tracker %0d with its first I/O beat", t));
+          end
+          fill_done_claimed = 1'b1;
+          io_of.delete(int'(t));
+          note_fill_done(t);
+        end
+      end else begin
+        if (io_rd_beat != 1'b1 || int'(io_rd_txn) != io_txn_now) begin
+          fail("I/O read beats interleaved with another");
+        end
+        check_io_beat(1);
+        io_reads.delete(io_txn_now);
+        free_io_txn(io_txn_now);
+        io_beat_seen = 0;
+        io_reads_checked++;
+        last_progress = cycle;
+      end
+    end else if (io_beat_seen == 1) begin
+      fail("I/O read split");
+      io_beat_seen = 0;
+    end
+    if (fill_done_valid && !fill_done_claimed) fail("fill_done without a first beat");
 
     if (rsp_out_valid) begin
       rsp_flits++;
@@ -1157,6 +1414,32 @@ module tb_mem;
     end
   endfunction
 
+  function automatic void check_io_beat(int beat);
+    fill_exp_t  expected;
+    line_data_t data;
+    expected = io_reads[io_txn_now];
+    data = expected.from_memory ? trackers[expected.comp.tracker].rdata : expected.data;
+    if (expected.read_cycle < 0) fail("I/O read data before its slot was read");
+    if (io_rd_data != data[beat*DATA_W+:DATA_W]) begin
+      fail($sformatf("I/O read beat %0d of tracker %0d", beat, expected.comp.tracker));
+    end
+  endfunction
+
+  // The slot is free once a fill, atomic-old or I/O read has read it
+  function automatic void note_fill_done(tracker_t t);
+    fill_dones++;
+    trackers[t].fill_done = 1'b1;
+    if (trackers[t].state == T_COMP) begin
+      drop_bits[t] = 1'b0;
+      trackers[t].state = T_IDLE;
+    end
+    // Scribble over the slot to catch a fill_done that comes early, unless
+    // a copy still has to read it
+    if (overwrite_after_mw && !(trackers[t].state inside {T_MW_FILL, T_MW_SEND, T_MW_WAIT})) begin
+      queue_link(t, random_line_data());
+    end
+  endfunction
+
   // Drivers, on the falling edge
 
   function automatic void queue_link(tracker_t t, line_data_t data);
@@ -1186,8 +1469,15 @@ module tb_mem;
     return hid_t'(hid);
   endfunction
 
+  // An I/O read needs a free bridge transaction, and becomes a fill without one
   function automatic void push_comp(tracker_t t, comp_kind_e kind, bit from_memory);
     comp_req_t request;
+    int txn;
+    txn = -1;
+    if (kind == COMP_IO_READ) begin
+      txn = take_io_txn();
+      if (txn < 0) kind = COMP_FILL;
+    end
     request = '{
         tracker: t,
         ack_hid: (kind == COMP_UPGRADED) ? hid_t'($urandom_range(NUM_HOME_IDS - 1)) : unused_hid(),
@@ -1197,9 +1487,20 @@ module tb_mem;
         state: state_e'($urandom_range(4)),
         line: trackers[t].line
     };
+    if (kind == COMP_IO_READ) request.txn = txn_t'(txn);
     comp_q.push_back(request);
     if (kind == COMP_UPGRADED) begin
       upg_exp.push_back(request);
+    end else if (kind == COMP_IO_READ) begin
+      io_reads[txn] = '{
+          comp: request,
+          data: trackers[t].slot,
+          from_memory: from_memory,
+          read_cycle: -1
+      };
+      io_of[int'(t)] = txn;
+      trackers[t].comp_pushed = 1'b1;
+      trackers[t].fill_done = 1'b0;
     end else begin
       fills[int'(request.ack_hid)] = '{
           comp: request,
@@ -1214,7 +1515,28 @@ module tb_mem;
   endfunction
 
   function automatic comp_kind_e random_fill_kind();
+    if ($urandom_range(99) < io_read_pct) return COMP_IO_READ;
     return $urandom_range(1) ? COMP_FILL : COMP_ATOMIC_OLD;
+  endfunction
+
+  // Allocation as the ingress reports it. Only atomics write the operand array.
+  function automatic void queue_alloc(tracker_t t, home_op_e op, atomic_args_t args);
+    alloc_q.push_back('{tracker: t, op: op, args: args});
+    if (op == HOP_ATOMIC) begin
+      trackers[t].alloc_pending = 1'b1;
+      trackers[t].args = args;
+    end
+  endfunction
+
+  function automatic home_op_e random_other_op();
+    home_op_e ops[5] = '{HOP_FETCH_SHARED, HOP_FETCH_OWNED, HOP_UPGRADE, HOP_IO_READ, HOP_IO_WRITE};
+    return ops[$urandom_range(4)];
+  endfunction
+
+  function automatic atomic_args_t junk_args();
+    atomic_args_t args;
+    args = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+    return args;
   endfunction
 
   function automatic void start_read(tracker_t t, line_addr_t line, bit speculative, int drop_mode);
@@ -1223,15 +1545,96 @@ module tb_mem;
         line: line,
         drop_mode: drop_mode,
         slot: trackers[t].slot,
+        modify: MODIFY_NONE,
         default: 0
     };
     if (speculative) spec_q.push_back(t);
     else rd_q.push_back('{tracker: t, line: line});
+    queue_alloc(t, random_other_op(), junk_args());
+  endfunction
+
+  // An atomic on memory data: the tracker reads the line, then sends
+  // atomic-old and copies the slot through the ALU
+  function automatic void start_atomic_read(tracker_t t, line_addr_t line, bit speculative,
+                                            int drop_mode);
+    start_read(t, line, speculative, drop_mode);
+    trackers[t].modify = MODIFY_ATOMIC;
+    trackers[t].atomic_old = 1'b1;
+    trackers[t].mw_strobe = '1;
+    queue_alloc(t, HOP_ATOMIC, random_args(last_value(line)));
   endfunction
 
   function automatic void start_copy(tracker_t t, line_addr_t line);
-    trackers[t] = '{state: T_MW_FILL, line: line, slot: trackers[t].slot, default: 0};
+    trackers[t] = '{
+        state: T_MW_FILL,
+        line: line,
+        slot: trackers[t].slot,
+        modify: MODIFY_NONE,
+        default: 0
+    };
     queue_link(t, random_line_data());
+  endfunction
+
+  // An atomic on data recalled into the slot. Now and then another
+  // allocation of the tracker follows, which must leave its operands alone.
+  function automatic void start_atomic_copy(tracker_t t, line_addr_t line, atomic_args_t args,
+                                            line_data_t data, bit atomic_old);
+    trackers[t] = '{
+        state: T_MW_FILL,
+        line: line,
+        slot: trackers[t].slot,
+        modify: MODIFY_ATOMIC,
+        default: 0
+    };
+    trackers[t].atomic_old = atomic_old;
+    trackers[t].mw_strobe = '1;
+    queue_link(t, data);
+    queue_alloc(t, HOP_ATOMIC, args);
+    if ($urandom_range(99) < 30) queue_alloc(t, random_other_op(), junk_args());
+  endfunction
+
+  function automatic void start_random_atomic(tracker_t t, line_addr_t line);
+    line_data_t data;
+    data = random_line_data();
+    start_atomic_copy(t, line, random_args(data), data, $urandom_range(99) < 70);
+  endfunction
+
+  // An I/O write: with slot data (recalled from an owner) the tracker's
+  // strobes are all set, without it they are clear and only the bridge's
+  // bytes reach memory
+  function automatic bit start_io_write(tracker_t t, line_addr_t line, bit with_slot, bit full);
+    int txn;
+    txn = take_io_txn();
+    if (txn < 0) return 1'b0;
+    io_lines[txn] = random_io_line(full);
+    trackers[t] = '{
+        state: T_MW_FILL,
+        line: line,
+        slot: trackers[t].slot,
+        modify: MODIFY_IO,
+        default: 0
+    };
+    trackers[t].io_txn = txn;
+    trackers[t].mw_strobe = with_slot ? '1 : '0;
+    if (with_slot) queue_link(t, random_line_data());
+    queue_alloc(t, HOP_IO_WRITE, junk_args());
+    return 1'b1;
+  endfunction
+
+  function automatic void push_copy(tracker_t t);
+    mem_wr_t request;
+    request = '{
+        tracker: t,
+        line: trackers[t].line,
+        strobe: (trackers[t].modify == MODIFY_NONE) ? random_strobe() : trackers[t].mw_strobe,
+        modify: trackers[t].modify,
+        txn: (trackers[t].modify == MODIFY_IO) ? txn_t'(trackers[t].io_txn) : txn_t'($urandom())
+    };
+    mw_q.push_back(request);
+    // An atomic's read is done by now, so its drop flag goes down
+    drop_bits[t] = 1'b0;
+    if (trackers[t].atomic_old) push_comp(t, COMP_ATOMIC_OLD, 1'b0);
+    trackers[t].state = T_MW_SEND;
   endfunction
 
   function automatic void queue_flush(line_addr_t line);
@@ -1247,9 +1650,23 @@ module tb_mem;
           if (trackers[t].drop_mode == 1 && trackers[t].accepted && $urandom_range(99) < 5) begin
             start_drop(tracker_t'(t));
           end
+          // A short drop pulse, as when the tracker expects recalled data
+          // and its read is then no longer wanted
+          if (trackers[t].drop_mode == 5 && trackers[t].accepted && !trackers[t].dropped &&
+              $urandom_range(
+                  99
+              ) < 10) begin
+            trackers[t].dropped = 1'b1;
+            trackers[t].drop_pulse = $urandom_range(1, 3);
+            drop_bits[t] = 1'b1;
+          end else if (trackers[t].drop_pulse > 0) begin
+            trackers[t].drop_pulse--;
+            if (trackers[t].drop_pulse == 0) drop_bits[t] = 1'b0;
+          end
           // Completions ahead of the data: from memory once the read is
           // accepted, or from link data while a dropped read is still out
-          if (trackers[t].accepted && !trackers[t].comp_pushed && $urandom_range(
+          if (trackers[t].accepted && !trackers[t].comp_pushed &&
+              trackers[t].modify == MODIFY_NONE && $urandom_range(
                   99
               ) < cut_pct) begin
             if (trackers[t].drop_mode == 0) begin
@@ -1262,16 +1679,16 @@ module tb_mem;
           end
         end
         T_CHECK: begin
-          if (trackers[t].links == 0) begin
+          if (trackers[t].links == 0 && trackers[t].modify == MODIFY_ATOMIC) begin
+            if (!trackers[t].alloc_pending) push_copy(tracker_t'(t));
+          end else if (trackers[t].links == 0) begin
             push_comp(tracker_t'(t), random_fill_kind(), 1'b0);
             trackers[t].state = T_COMP;
           end
         end
         T_MW_FILL: begin
-          if (trackers[t].links == 0) begin
-            mw_q.push_back('{tracker: tracker_t'(t), line: trackers[t].line,
-                           strobe: random_strobe()});
-            trackers[t].state = T_MW_SEND;
+          if (trackers[t].links == 0 && !trackers[t].alloc_pending && !hold_copies) begin
+            push_copy(tracker_t'(t));
           end
         end
         T_IDLE: begin
@@ -1281,10 +1698,23 @@ module tb_mem;
             if ($urandom_range(99) < read_pct) begin
               int drop_mode;
               drop_mode = 0;
-              if ($urandom_range(99) < drop_pct) drop_mode = $urandom_range(1, 3);
-              start_read(tracker_t'(t), line, $urandom_range(99) < spec_pct, drop_mode);
+              if ($urandom_range(99) < drop_pct) drop_mode = $urandom_range(1, 4);
+              if (drop_mode == 4) drop_mode = 5;
+              if ($urandom_range(99) < atomic_pct) begin
+                start_atomic_read(tracker_t'(t), line, $urandom_range(99) < spec_pct, drop_mode);
+              end else begin
+                start_read(tracker_t'(t), line, $urandom_range(99) < spec_pct, drop_mode);
+              end
             end else begin
-              start_copy(tracker_t'(t), line);
+              int kind;
+              kind = $urandom_range(99);
+              if (kind < atomic_pct) begin
+                start_random_atomic(tracker_t'(t), line);
+              end else if (kind >= atomic_pct + io_write_pct || !start_io_write(
+                      tracker_t'(t), line, $urandom_range(1), $urandom_range(99) < io_full_pct
+                  )) begin
+                start_copy(tracker_t'(t), line);
+              end
             end
           end
         end
@@ -1352,6 +1782,21 @@ module tb_mem;
     dat_out_credit <= 1'b0;
     wb_rsv_valid <= 1'b0;
     wb_cancel_valid <= 1'b0;
+    alloc_valid <= 1'b0;
+
+    if (alloc_q.size() != 0) begin
+      alloc_rec_t request;
+      request = alloc_q.pop_front();
+      alloc_valid <= 1'b1;
+      alloc_tracker <= request.tracker;
+      alloc_op <= request.op;
+      alloc_args <= request.args;
+    end
+
+    // Bytes of transactions the bridge does not hold are junk that changes
+    for (int i = 0; i < IO_TXNS; i++) begin
+      if (!io_busy[i]) io_lines[i] = random_io_line(1'b0);
+    end
 
     if (rsv_req_q.size() != 0) begin
       wb_rsv_valid <= 1'b1;
@@ -1467,6 +1912,12 @@ module tb_mem;
     rsv_delay_max = 120;
     lane_e_take_pct = 75;
     hold_dat_credits = 1'b0;
+    hold_copies = 1'b0;
+    atomic_pct = 20;
+    io_write_pct = 25;
+    io_read_pct = 20;
+    io_full_pct = 30;
+    cas_match_pct = 50;
     credit_delay_max = 4;
     u_slave.ar_ready_pct = 80;
     u_slave.aw_ready_pct = 80;
@@ -1490,6 +1941,7 @@ module tb_mem;
         wb_beat_q.size() == 0 && link_q.size() == 0 && mw_q.size() == 0 &&
         comp_q.size() == 0 && ctl_q.size() == 0 && writes.size() == 0 &&
         fills.num() == 0 && upg_exp.size() == 0 && ctl_exp.size() == 0 &&
+        io_reads.num() == 0 && alloc_q.size() == 0 &&
         rsv_req_q.size() == 0 && rsv_open.size() == 0 && cancel_now < 0;
   endfunction
 
@@ -1528,9 +1980,10 @@ module tb_mem;
     if (u_slave.errors != 0)
       fail($sformatf("%s: memory model saw %0d faults", phase, u_slave.errors));
     $display(
-        "%s: done at cycle %0d, reads %0d (%0d timed), fills %0d (%0d ahead of data), copies %0d, writes %0d, flush entries %0d, reservations %0d, quiet checks %0d, errors %0d",
-        phase, cycle, reads_done, latency_checks, fills_checked, cut_fills, mw_done_count,
-        flushes_done, lane_e_grants, rsv_grants, quiet_checks, errors);
+        "%s: done at cycle %0d, reads %0d (%0d timed, %0d speculative dropped), fills %0d (%0d ahead of data), I/O reads %0d, copies %0d (%0d atomic, %0d I/O), writes %0d, flush entries %0d, reservations %0d, quiet checks %0d, errors %0d",
+        phase, cycle, reads_done, latency_checks, spec_drops, fills_checked, cut_fills,
+        io_reads_checked, mw_done_count, atomics_done, io_writes_done, flushes_done, lane_e_grants,
+        rsv_grants, quiet_checks, errors);
   endtask
 
   task automatic do_reset(int cycles);
@@ -1604,7 +2057,7 @@ module tb_mem;
     check_phase("write after write");
   endtask
 
-  // Reads dropped at acceptance and between their two beats
+  // Reads dropped at acceptance, between their two beats, and by a short drop pulse
   task automatic test_drop();
     default_knobs();
     set_pool(8);
@@ -1614,6 +2067,7 @@ module tb_mem;
     end
     start_read(tracker_t'(6), pool[6], 1'b1, 3);
     start_read(tracker_t'(7), pool[7], 1'b0, 3);
+    for (int t = 8; t < 12; t++) start_read(tracker_t'(t), pool[t%8], t % 2 == 0, 5);
     drain("drop");
     check_phase("drop");
   endtask
@@ -1822,6 +2276,134 @@ module tb_mem;
     check_phase("entry fairness");
   endtask
 
+  function automatic line_data_t set_value(line_data_t data, int word, bit wide,
+                                           logic [63:0] value);
+    line_data_t result;
+    result = data;
+    for (int i = 0; i < (wide ? 64 : 32); i++) result[word*32+i] = value[i];
+    return result;
+  endfunction
+
+  // One atomic case: variant 0 has random values (a compare-swap misses),
+  // 1 compares equal, 2 puts all ones at the offset (an add wraps, and a
+  // compare-swap matches only in the low half), 3 carries from the low half
+  // of an 8-byte add into the high half
+  task automatic atomic_case(tracker_t t, atomic_op_e op, bit wide, int word, int variant);
+    atomic_args_t args;
+    line_data_t   data;
+    data = random_line_data();
+    args.op = op;
+    args.wide = wide;
+    args.word = 4'(word);
+    args.operand = {$urandom(), $urandom()};
+    args.compare = {$urandom(), $urandom()};
+    case (variant)
+      1: begin
+        args.compare = value_at(data, args);
+        if (!wide) args.compare[63:32] = $urandom();
+      end
+      2: begin
+        data = set_value(data, word, wide, '1);
+        args.operand = 64'd3;
+        args.compare = '1;
+        if (wide) args.compare[63:32] = 32'h1234_5678;
+      end
+      3: begin
+        data = set_value(data, word, wide, 64'h0000_0001_ffff_ffff);
+        args.operand = 64'd1;
+      end
+      default: ;
+    endcase
+    start_atomic_copy(t, pool[int'(t)%pool_size], args, data, 1'b1);
+  endtask
+
+  // Every op and size at offsets in both beats, both ends of each beat
+  task automatic test_atomics();
+    int words[4];
+    int t;
+    default_knobs();
+    set_pool(8);
+    t = 0;
+    for (int op = 0; op < 3; op++) begin
+      for (int wide = 0; wide < 2; wide++) begin
+        words = wide ? '{0, 6, 8, 14} : '{0, 7, 8, 15};
+        foreach (words[w]) begin
+          for (int variant = 0; variant < (wide ? 4 : 3); variant++) begin
+            while (trackers[t].state != T_IDLE || trackers[t].links != 0) @(negedge clk);
+            atomic_case(tracker_t'(t), atomic_op_e'(op), wide[0], words[w], variant);
+            t = (t + 1) % NUM_TRACKERS;
+          end
+        end
+      end
+    end
+    drain("atomics");
+    check_phase("atomics");
+  endtask
+
+  // Operands written at allocation are read at a much later copy, while
+  // other allocations write other rows, and the trackers are then reused
+  task automatic test_operand_reuse();
+    default_knobs();
+    set_pool(8);
+    for (int round = 0; round < 3; round++) begin
+      hold_copies = 1'b1;
+      for (int t = 0; t < NUM_TRACKERS; t++) start_random_atomic(tracker_t'(t), pool[t%8]);
+      repeat (NUM_TRACKERS + 40) @(negedge clk);
+      for (int t = 0; t < NUM_TRACKERS; t++)
+      queue_alloc(tracker_t'(t), random_other_op(), junk_args());
+      repeat (NUM_TRACKERS + 40) @(negedge clk);
+      hold_copies = 1'b0;
+      drain("operand reuse");
+    end
+    check_phase("operand reuse");
+  endtask
+
+  // I/O merges, partial and full, with and without data in the slot
+  task automatic test_io_merge();
+    int t;
+    default_knobs();
+    set_pool(4);
+    t = 0;
+    for (int i = 0; i < 64; i++) begin
+      while (trackers[t].state != T_IDLE || trackers[t].links != 0 || !start_io_write(
+          tracker_t'(t), pool[i%4], i[0], i[2:1] == 2'b11
+      )) begin
+        @(negedge clk);
+      end
+      t = (t + 1) % NUM_TRACKERS;
+    end
+    drain("I/O merge");
+    check_phase("I/O merge");
+  endtask
+
+  // I/O reads go to the bridge without data-link credits, from the slot or
+  // cut through from memory
+  task automatic test_io_read();
+    int flits_before;
+    default_knobs();
+    set_pool(8);
+    io_read_pct = 100;
+    cut_pct = 50;
+    upgraded_pct = 0;
+    hold_dat_credits = 1'b1;
+    repeat (30) @(negedge clk);
+    flits_before = dat_flits;
+    for (int round = 0; round < 8; round++) begin
+      for (int i = 0; i < IO_TXNS; i++) begin
+        start_read(tracker_t'((round * IO_TXNS + i) % NUM_TRACKERS), pool[i], i[0], 0);
+      end
+      last_progress = cycle;
+      while (!all_idle()) begin
+        @(negedge clk);
+        if (cycle - last_progress > STALL_LIMIT) $fatal(1, "I/O reads stuck without credits");
+      end
+    end
+    if (dat_flits != flits_before) fail("I/O reads used the data link");
+    hold_dat_credits = 1'b0;
+    drain("I/O read");
+    check_phase("I/O read");
+  endtask
+
   task automatic run_random(string phase, int cycles, int pool_lines);
     default_knobs();
     set_pool(pool_lines);
@@ -1900,11 +2482,24 @@ module tb_mem;
     test_flush_rate();
     test_cut_through();
     test_entry_fairness();
+    test_atomics();
+    test_operand_reuse();
+    test_io_merge();
+    test_io_read();
     run_random("random small pool", 40_000, 4);
     run_random("random large pool", 40_000, POOL_MAX);
     run_errors();
     test_reset();
 
+    if (atomics_done == 0 || io_writes_done == 0 || io_reads_checked == 0 || spec_drops == 0) begin
+      fail($sformatf(
+           "traffic missed a kind: %0d atomics, %0d I/O writes, %0d I/O reads, %0d drops",
+           atomics_done,
+           io_writes_done,
+           io_reads_checked,
+           spec_drops
+           ));
+    end
     if (errors != 0) $fatal(1, "tb_mem: %0d errors", errors);
     $display("TEST PASSED");
     $finish;
