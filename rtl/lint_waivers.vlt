@@ -8,5 +8,3 @@ lint_off -rule UNUSEDSIGNAL -file "*/sph_pkg.sv"
 // Assertions disable on the asynchronous reset, which Verilator counts as a synchronous use
 lint_off -rule SYNCASYNCNET
 // I/O slave and APB inputs are read by the bridge and register block, not built yet
-lint_off -rule UNUSEDSIGNAL -file "*/sph_top.sv" -match "*s_axi_*"
-lint_off -rule UNUSEDSIGNAL -file "*/sph_top.sv" -match "*apb_*"

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/pkg/sph_pkg.sv
 rtl/sf/sph_sf_pkg.sv
+rtl/regs/sph_regs_pkg.sv
 rtl/engine/sph_engine_pkg.sv
 rtl/common/sph_fifo.sv
 rtl/common/sph_rr_arb.sv
@@ -27,15 +28,23 @@ rtl/engine/sph_engine_arb.sv
 rtl/engine/sph_decide.sv
 rtl/engine/sph_snoop_collect.sv
 rtl/engine/sph_snoop.sv
+rtl/engine/sph_tracker_slot.sv
+rtl/engine/sph_tracker_name.sv
 rtl/engine/sph_tracker.sv
 rtl/engine/sph_done_ack.sv
+rtl/engine/sph_engine_release.sv
 rtl/engine/sph_tracker_array.sv
 rtl/bi/sph_bi_arb.sv
 rtl/bi/sph_bi_slot.sv
 rtl/bi/sph_bi_engine.sv
+rtl/data/sph_atomic_alu.sv
+rtl/data/sph_mem_modify.sv
 rtl/data/sph_mem_rd.sv
 rtl/data/sph_mem_wb.sv
 rtl/data/sph_mem_axi.sv
 rtl/data/sph_data_buf.sv
 rtl/data/sph_rsp_router.sv
+rtl/io/sph_io_bridge.sv
+rtl/regs/sph_err_log.sv
+rtl/regs/sph_regs.sv
 rtl/top/sph_top.sv

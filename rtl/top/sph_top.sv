@@ -268,21 +268,36 @@ module sph_top
   logic fill_done_valid;
   tracker_t fill_done_tracker;
 
-  // Error events go to the register block, which is not built yet
+  // Atomics and the I/O bridge
+  atomic_args_t alloc_args;
+  logic io_req_valid;
+  logic io_req_ready;
+  trk_req_t io_req;
+  logic io_done_valid;
+  txn_t io_done_txn;
+  logic io_rd_valid;
+  logic [IO_TXN_W-1:0] io_rd_txn;
+  logic io_rd_beat;
+  data_t io_rd_data;
+  logic [IO_TXN_W-1:0] io_line_txn;
+  io_line_t io_line;
+
+  // Registers, error events and counters
+  localparam int unsigned NUM_ERR_SOURCES = 6;
+  logic [NUM_ERR_SOURCES-1:0] err_valid;
+  err_event_t [NUM_ERR_SOURCES-1:0] err;
+  logic spec_enable;
+  logic sf_retire;
+  logic inj_valid;
+  logic inj_ready;
+  sph_sf_pkg::sf_inject_t inj;
+  logic evict_event;
+  logic spec_drop_event;
+  perf_event_t perf_event;
+
+  // The snoop filter's hit-on-reserved flag is for its testbench only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic ingress_err_valid;
-  err_event_t ingress_err;
-  logic sf_err_valid;
-  err_event_t sf_err;
-  logic engine_err_valid;
-  err_event_t engine_err;
-  logic mem_err_valid;
-  err_event_t mem_err;
-  logic bi_err_valid;
-  err_event_t bi_err;
   logic sf_hit_reserved;
-  logic sf_inj_ready;
-  logic io_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Reset
@@ -299,7 +314,7 @@ module sph_top
       .clk_i                (clk_i),
       .rst_ni               (rst_n),
       .link_up_i            (link_up),
-      .spec_enable_i        (1'b1),
+      .spec_enable_i        (spec_enable),
       .req_valid_i          (req_valid_i),
       .req_flit_i           (req_flit_i),
       .req_credit_o         (req_credit_o),
@@ -313,6 +328,7 @@ module sph_top
       .alloc_valid_o        (alloc_valid),
       .alloc_tracker_o      (alloc_tracker),
       .alloc_req_o          (alloc_req),
+      .alloc_args_o         (alloc_args),
       .alloc_active_o       (alloc_active),
       .spec_issued_valid_o  (spec_issued_valid),
       .spec_issued_tracker_o(spec_issued_tracker),
@@ -355,14 +371,15 @@ module sph_top
       .hz_e_hid_i           (hz_e_hid),
       .wake_valid_i         (wake_valid),
       .wake_hid_i           (wake_hid),
-      .io_valid_i           (1'b0),
-      .io_ready_o           (io_ready),
-      .io_i                 ('0),
+      .io_valid_i           (io_req_valid),
+      .io_ready_o           (io_req_ready),
+      .io_i                 (io_req),
+      .evict_event_o        (evict_event),
       .ctl_valid_o          (ctl_valid),
       .ctl_ready_i          (ctl_ready),
       .ctl_o                (ctl),
-      .err_valid_o          (ingress_err_valid),
-      .err_o                (ingress_err)
+      .err_valid_o          (err_valid[0]),
+      .err_o                (err[0])
   );
 
   // Hazard unit
@@ -424,11 +441,12 @@ module sph_top
       .wake_o               (sf_wake),
       .slot_end_i           (slot_end),
       .init_done_o          (link_up),
-      .err_valid_o          (sf_err_valid),
-      .err_o                (sf_err),
-      .inj_valid_i          (1'b0),
-      .inj_ready_o          (sf_inj_ready),
-      .inj_i                ('0)
+      .retire_o             (sf_retire),
+      .err_valid_o          (err_valid[1]),
+      .err_o                (err[1]),
+      .inj_valid_i          (inj_valid),
+      .inj_ready_o          (inj_ready),
+      .inj_i                (inj)
   );
 
   // Protocol engine
@@ -492,8 +510,10 @@ module sph_top
       .snp_valid_o          (snp_valid_o),
       .snp_flit_o           (snp_flit_o),
       .snp_credit_i         (snp_credit_i),
-      .err_valid_o          (engine_err_valid),
-      .err_o                (engine_err)
+      .io_done_valid_o      (io_done_valid),
+      .io_done_txn_o        (io_done_txn),
+      .err_valid_o          (err_valid[2]),
+      .err_o                (err[2])
   );
 
   // Back-invalidation engine
@@ -540,8 +560,8 @@ module sph_top
       .snoop_data_i        (snoop_data),
       .absorb_valid_i      (absorb_valid),
       .absorb_i            (absorb),
-      .err_valid_o         (bi_err_valid),
-      .err_o               (bi_err)
+      .err_valid_o         (err_valid[4]),
+      .err_o               (err[4])
   );
 
   // Memory master
@@ -580,8 +600,15 @@ module sph_top
       .wb_rsv_entry_o      (wb_rsv_entry),
       .wb_cancel_valid_i   (wb_cancel_valid),
       .wb_cancel_entry_i   (wb_cancel_entry),
-      .err_valid_o         (mem_err_valid),
-      .err_o               (mem_err),
+      .err_valid_o         (err_valid[3]),
+      .err_o               (err[3]),
+      .alloc_valid_i       (alloc_valid),
+      .alloc_tracker_i     (alloc_tracker),
+      .alloc_op_i          (alloc_req.op),
+      .alloc_args_i        (alloc_args),
+      .io_line_txn_o       (io_line_txn),
+      .io_line_i           (io_line),
+      .spec_drop_event_o   (spec_drop_event),
       .dbuf_wr_valid_o     (dbuf_wr_valid),
       .dbuf_wr_drop_o      (dbuf_wr_drop),
       .dbuf_wr_ready_i     (dbuf_wr_ready),
@@ -679,6 +706,10 @@ module sph_top
       .fill_data_valid_i(fill_data_valid),
       .fill_data_beat_i (fill_data_beat),
       .fill_data_i      (fill_data),
+      .io_rd_valid_o    (io_rd_valid),
+      .io_rd_txn_o      (io_rd_txn),
+      .io_rd_beat_o     (io_rd_beat),
+      .io_rd_data_o     (io_rd_data),
       .rsp_out_valid_o  (rsp_out_valid_o),
       .rsp_out_flit_o   (rsp_out_flit_o),
       .rsp_out_credit_i (rsp_out_credit_i),
@@ -687,25 +718,96 @@ module sph_top
       .dat_out_credit_i (dat_out_credit_i)
   );
 
-  // I/O bridge not built: no transfer is accepted and no response is sent
-  assign s_axi_awready_o = 1'b0;
-  assign s_axi_wready_o = 1'b0;
-  assign s_axi_bid_o = '0;
-  assign s_axi_bresp_o = '0;
-  assign s_axi_bvalid_o = 1'b0;
-  assign s_axi_arready_o = 1'b0;
-  assign s_axi_rid_o = '0;
-  assign s_axi_rdata_o = '0;
-  assign s_axi_rresp_o = '0;
-  assign s_axi_rlast_o = 1'b0;
-  assign s_axi_rvalid_o = 1'b0;
+  // I/O bridge
+  sph_io_bridge u_io_bridge (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .link_up_i      (link_up),
+      .s_axi_awid_i   (s_axi_awid_i),
+      .s_axi_awaddr_i (s_axi_awaddr_i),
+      .s_axi_awlen_i  (s_axi_awlen_i),
+      .s_axi_awsize_i (s_axi_awsize_i),
+      .s_axi_awburst_i(s_axi_awburst_i),
+      .s_axi_awvalid_i(s_axi_awvalid_i),
+      .s_axi_awready_o(s_axi_awready_o),
+      .s_axi_wdata_i  (s_axi_wdata_i),
+      .s_axi_wstrb_i  (s_axi_wstrb_i),
+      .s_axi_wlast_i  (s_axi_wlast_i),
+      .s_axi_wvalid_i (s_axi_wvalid_i),
+      .s_axi_wready_o (s_axi_wready_o),
+      .s_axi_bid_o    (s_axi_bid_o),
+      .s_axi_bresp_o  (s_axi_bresp_o),
+      .s_axi_bvalid_o (s_axi_bvalid_o),
+      .s_axi_bready_i (s_axi_bready_i),
+      .s_axi_arid_i   (s_axi_arid_i),
+      .s_axi_araddr_i (s_axi_araddr_i),
+      .s_axi_arlen_i  (s_axi_arlen_i),
+      .s_axi_arsize_i (s_axi_arsize_i),
+      .s_axi_arburst_i(s_axi_arburst_i),
+      .s_axi_arvalid_i(s_axi_arvalid_i),
+      .s_axi_arready_o(s_axi_arready_o),
+      .s_axi_rid_o    (s_axi_rid_o),
+      .s_axi_rdata_o  (s_axi_rdata_o),
+      .s_axi_rresp_o  (s_axi_rresp_o),
+      .s_axi_rlast_o  (s_axi_rlast_o),
+      .s_axi_rvalid_o (s_axi_rvalid_o),
+      .s_axi_rready_i (s_axi_rready_i),
+      .req_valid_o    (io_req_valid),
+      .req_ready_i    (io_req_ready),
+      .req_o          (io_req),
+      .rd_valid_i     (io_rd_valid),
+      .rd_txn_i       (io_rd_txn),
+      .rd_beat_i      (io_rd_beat),
+      .rd_data_i      (io_rd_data),
+      .done_valid_i   (io_done_valid),
+      .done_txn_i     (io_done_txn),
+      .line_txn_i     (io_line_txn),
+      .line_o         (io_line),
+      .err_valid_o    (err_valid[5]),
+      .err_o          (err[5])
+  );
 
-  // Register block not built: every access completes at once with an error
-  assign apb_pready_o = 1'b1;
-  assign apb_pslverr_o = 1'b1;
-  assign apb_prdata_o = '0;
-  assign irq_o = 1'b0;
+  // Event counter increments
+  assign perf_event = '{
+          request: alloc_valid,
+          retry: rsp_out_valid_o && rsp_out_flit_o.op == ROUT_RETRY,
+          snoop: snp_valid_o,
+          mem_read: m_axi_arvalid_o && m_axi_arready_i,
+          spec_dropped: spec_drop_event,
+          mem_write: m_axi_awvalid_o && m_axi_awready_i,
+          eviction: evict_event,
+          back_inval: bi_go_valid && !bi_go_refused
+      };
 
+  // Registers and error log
+  sph_regs #(
+      .NUM_ERR_SOURCES(NUM_ERR_SOURCES)
+  ) u_regs (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .apb_paddr_i  (apb_paddr_i),
+      .apb_psel_i   (apb_psel_i),
+      .apb_penable_i(apb_penable_i),
+      .apb_pwrite_i (apb_pwrite_i),
+      .apb_pwdata_i (apb_pwdata_i),
+      .apb_pstrb_i  (apb_pstrb_i),
+      .apb_pprot_i  (apb_pprot_i),
+      .apb_pready_o (apb_pready_o),
+      .apb_prdata_o (apb_prdata_o),
+      .apb_pslverr_o(apb_pslverr_o),
+      .init_done_i  (link_up),
+      .retire_i     (sf_retire),
+      .err_valid_i  (err_valid),
+      .err_i        (err),
+      .event_i      (perf_event),
+      .spec_enable_o(spec_enable),
+      .inj_valid_o  (inj_valid),
+      .inj_ready_i  (inj_ready),
+      .inj_o        (inj),
+      .irq_o        (irq_o)
+  );
+
+  `SPH_ASSERT(slice_stable_a, $stable(slice_id_i), clk_i, rst_n)
   `SPH_ASSERT_KNOWN(link_up_known_a, link_up_o, clk_i, rst_n)
 
 endmodule
