@@ -28,7 +28,7 @@ test-top:
 	dv/bin/run_tests --out $(OUT) --jobs $(JOBS) --builds "$(BUILDS)" --only top
 
 # One-line RTL faults of the units whose own testbenches pass
-MUTANT_UNITS ?= front sf engine data bi
+MUTANT_UNITS ?= front sf engine data bi regs io
 
 mutants:
 	MUTANT_UNITS="$(MUTANT_UNITS)" MUTANT_JOBS=$(JOBS) dv/bin/mutants run
