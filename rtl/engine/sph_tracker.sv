@@ -336,10 +336,13 @@ module sph_tracker
   );
   assign victim_clear = !victim_q || victim_done_q;
 
-  // Flush beats reach the slot two cycles after their absorb
+  // Flush beats reach the slot two cycles after their absorb. An I/O read owes
+  // no done-ack, so we keep its line until the bridge has the data. Otherwise a
+  // later request on the line can be served first and overtake it.
   assign finished = (state_q == TRK_RUN) && !job_a_valid_q && !job_b_valid_q && all_in &&
       (!comp_needed_q || comp_sent_q) && !comp_pending_q &&
-      (!self_ack_owed || done_ack_seen || done_ack_now) && !flush_busy;
+      (!self_ack_owed || done_ack_seen || done_ack_now) && !flush_busy &&
+      !(comp_kind_q == COMP_IO_READ && fill_pending_q);
   assign write_now = finished && !mw_needed_q && victim_clear;
 
   always_comb begin

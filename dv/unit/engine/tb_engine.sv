@@ -1673,6 +1673,7 @@ module tb_engine;
     test_io_read_owner();
     test_io_read_memory();
     test_io_read_owner_dropped();
+    test_io_read_holds_line();
     test_io_write_partial_owner();
     test_io_write_full_owner();
     test_io_write_no_owner();

@@ -161,9 +161,8 @@
               comps[0].comp.ack_hid == hid_t'(9),
           "I/O read completion with the wrong transaction or a done-ack name");
     check(reads.size() == 0 && mem_writes.size() == 0, "memory used although the owner sent data");
-    wait_for(SEEN_RELEASES, 1, "release");
-    step(4);
-    check(!trk_free[9], "tracker freed before the router read the line out");
+    step(10);
+    check(releases.size() == 0 && !trk_free[9], "line let go before the router read the line out");
     fill_hold = 1'b0;
     expect_finish(9, make_dir(1'b1, 6, agents('{1})), END_GIVE_BACK);
     check(handoffs.size() == 0, "hand-off of an I/O read");
@@ -209,6 +208,20 @@
     wait_for(SEEN_READS, 1, "memory read after the empty answer");
     expect_comp(11, COMP_IO_READ, 0, ST_I);
     expect_finish(11, make_dir(1'b0, 0, agents('{1})));
+  endtask
+
+  task automatic test_io_read_holds_line();
+    $display("test: I/O read keeps its line until the bridge has the data");
+    clear_seen();
+    fill_hold = 1'b1;
+    allocate(9, HOP_IO_READ, 0, make_line(178), 1'b0);
+    lookup(9, 1'b1, make_dir(1'b0, 0, agents('{2})));
+    expect_comp(9, COMP_IO_READ, 0, ST_I);
+    step(MEMORY_LATENCY + 10);
+    check(releases.size() == 0 && writes.size() == 0 && !trk_free[9],
+          "line let go while the read data is still in the slot");
+    fill_hold = 1'b0;
+    expect_finish(9, make_dir(1'b0, 0, agents('{2})), END_GIVE_BACK);
   endtask
 
   // I/O writes
