@@ -41,6 +41,7 @@ module sph_tb_agent
   int unsigned retries_seen;
   int unsigned resends_seen;
   int unsigned snoops_seen;
+  int unsigned atomics_done;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -74,6 +75,7 @@ module sph_tb_agent
     retries_seen <= core.retries_seen;
     resends_seen <= core.resends_seen;
     snoops_seen <= core.snoops_seen;
+    atomics_done <= core.atomics_done;
   end
 
   // Test interface
@@ -82,8 +84,8 @@ module sph_tb_agent
     core.configure(knobs);
   endfunction
 
-  task automatic run(operation_e kind, longint unsigned line);
-    operation_t operation = core.post(kind, line, 1'b1);
+  task automatic run(operation_e kind, longint unsigned line, atomic_args_t args = '0);
+    operation_t operation = core.post(kind, line, 1'b1, args);
     while (!core.take_done(operation.id)) @(posedge clk_i);
   endtask
 
@@ -98,6 +100,16 @@ module sph_tb_agent
   task automatic evict(input longint unsigned line);
     run(OPERATION_EVICT, line);
   endtask
+
+  // Returns the old operand value from the atomic-old line
+  task automatic atomic(input longint unsigned line, input atomic_args_t args, output longint unsigned old);
+    run(OPERATION_ATOMIC, line, args);
+    old = core.last_atomic_old;
+  endtask
+
+  function automatic void start_atomic(input longint unsigned line, input atomic_args_t args);
+    void'(core.post(OPERATION_ATOMIC, line, 1'b0, args));
+  endfunction
 
   function automatic void start_load(input longint unsigned line);
     void'(core.post(OPERATION_LOAD, line, 1'b0));

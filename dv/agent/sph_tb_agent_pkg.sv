@@ -20,6 +20,12 @@ package sph_tb_agent_pkg;
     int unsigned     pct_evict;
     int unsigned     think_max;
     int unsigned     capacity;
+    int unsigned     pct_atomic;
+    logic [15:0]     atomic_units;       // 4-byte operands may sit at these units
+    logic [15:0]     atomic_wide_units;  // 8-byte operands start at these (even) units
+    logic [2:0]      atomic_ops;         // add, swap, compare-swap
+    int unsigned     pct_wide;
+    longint unsigned operand_max;        // 0 for any 64-bit operand
   } agent_knobs_t;
 
   function automatic agent_knobs_t default_knobs();
@@ -34,15 +40,21 @@ package sph_tb_agent_pkg;
     knobs.pct_evict = 10;
     knobs.think_max = 4;
     knobs.capacity = 8;
+    knobs.pct_atomic = 0;
+    knobs.atomic_units = '1;
+    knobs.atomic_wide_units = 16'h5555;
+    knobs.atomic_ops = 3'b111;
+    knobs.pct_wide = 50;
+    knobs.operand_max = 0;
     return knobs;
   endfunction
 
-  // Word 0 is the version, word 1 the line address, the rest come from the model
+  // A store writes word 0 with the version, word 1 with the line address and
+  // the rest from a hash; atomics and I/O writes leave other contents, which
+  // only the model knows
   function automatic logic [63:0] pattern_word(longint unsigned line, longint unsigned version,
                                                int unsigned word);
-    if (word == 0) return version;
-    if (word == 1) return line;
-    return sph_model_word(longint'(line), longint'(version), int'(word));
+    return sph_model_line_word(longint'(line), longint'(version), int'(word));
   endfunction
 
   // Word w of the line sits in beat w / 4, bits 64 * (w % 4) upwards
@@ -55,17 +67,27 @@ package sph_tb_agent_pkg;
     return data;
   endfunction
 
-  // Returns the version held in a line, or sets bad when a word does not fit the pattern
+  // Returns the version held in a line, or sets bad when no version had that content
   function automatic longint unsigned pattern_decode(longint unsigned line, data_t beat0,
                                                      data_t beat1, output bit bad);
-    longint unsigned version;
-    data_t expect0;
-    data_t expect1;
-    version = beat0[63:0];
-    expect0 = pattern_beat(line, version, 0);
-    expect1 = pattern_beat(line, version, 1);
-    bad = (beat0 !== expect0) || (beat1 !== expect1);
-    return version;
+    longint version;
+    version = sph_model_identify(longint'(line), {beat1, beat0});
+    bad = version < 0 || $isunknown({beat1, beat0});
+    return bad ? longint'(beat0[63:0]) : version;
+  endfunction
+
+  // Value of an atomic operand in a line image
+  function automatic longint unsigned operand_value(logic [2*DATA_W-1:0] line_data, int unsigned unit,
+                                                    bit wide);
+    longint unsigned value = line_data[unit*32+:64];
+    return wide ? value : (value & 64'hffff_ffff);
+  endfunction
+
+  // Sum of every add that completed, per line and 4-byte unit, over all agents
+  longint unsigned atomic_added[longint unsigned];
+
+  function automatic longint unsigned counter_key(longint unsigned line, int unsigned unit);
+    return (line << 4) | longint'(unit);
   endfunction
 
   localparam longint unsigned AGENT_TIMEOUT_CYCLES = 20000;
@@ -78,7 +100,8 @@ package sph_tb_agent_pkg;
     PENDING_FETCH_OWNED,
     PENDING_UPGRADE,
     PENDING_DROP,
-    PENDING_FLUSH
+    PENDING_FLUSH,
+    PENDING_ATOMIC
   } pending_e;
 
   typedef enum int {
@@ -90,13 +113,15 @@ package sph_tb_agent_pkg;
   typedef enum int {
     OPERATION_LOAD,
     OPERATION_STORE,
-    OPERATION_EVICT
+    OPERATION_EVICT,
+    OPERATION_ATOMIC
   } operation_e;
 
   typedef struct {
     int              id;
     operation_e      kind;
     longint unsigned line;
+    atomic_args_t    args;
   } operation_t;
 
   // Stable state and the one transaction a line may have
@@ -113,6 +138,8 @@ package sph_tb_agent_pkg;
     longint unsigned issued;
     follow_e         follow = FOLLOW_NONE;
     int              directed = -1;
+    atomic_args_t    args;
+    int              model_handle;
 
     function new(longint unsigned address);
       line = address;
@@ -131,6 +158,8 @@ package sph_tb_agent_pkg;
     int unsigned retries_seen;
     int unsigned resends_seen;
     int unsigned snoops_seen;
+    int unsigned atomics_done;
+    longint unsigned last_atomic_old;
 
     agent_line_c lines[longint unsigned];
     bit txn_busy[AGENT_TXNS];
@@ -208,7 +237,23 @@ package sph_tb_agent_pkg;
       flit.txn = record.txn;
       flit.resend = resend;
       flit.line = line_addr_t'(record.line);
+      if (op == REQ_ATOMIC) begin
+        flit.atomic_op = record.args.op;
+        flit.atomic_wide = record.args.wide;
+        flit.atomic_word = record.args.word;
+        flit.operand = record.args.operand;
+        flit.compare = record.args.compare;
+      end
       req_q.push_back(flit);
+    endfunction
+
+    function req_op_e request_op(pending_e op);
+      unique case (op)
+        PENDING_FETCH_SHARED: return REQ_FETCH_SHARED;
+        PENDING_FETCH_OWNED:  return REQ_FETCH_OWNED;
+        PENDING_ATOMIC:       return REQ_ATOMIC;
+        default:              return REQ_UPGRADE;
+      endcase
     endfunction
 
     function void send_response(rin_op_e op, hid_t hid, state_e state);
@@ -314,11 +359,15 @@ package sph_tb_agent_pkg;
     function void issue_request(agent_line_c record, pending_e op, follow_e follow,
                                           int directed);
       open_transaction(record, op, follow, directed);
-      unique case (op)
-        PENDING_FETCH_SHARED: send_request(REQ_FETCH_SHARED, record, 1'b0);
-        PENDING_FETCH_OWNED:  send_request(REQ_FETCH_OWNED, record, 1'b0);
-        default:         send_request(REQ_UPGRADE, record, 1'b0);
-      endcase
+      send_request(request_op(op), record, 1'b0);
+    endfunction
+
+    // An atomic goes out from any state; the copy stays until the slice recalls it
+    function void issue_atomic(agent_line_c record, atomic_args_t args, int directed);
+      record.args = args;
+      record.model_handle = sph_model_atomic_begin(longint'(record.line), int'(args.op), int'(args.wide),
+                                                   int'(args.word), longint'(args.operand), longint'(args.compare));
+      issue_request(record, PENDING_ATOMIC, FOLLOW_NONE, directed);
     endfunction
 
     // S and E drop without data, M and O flush with it. The copy counts as gone from here on.
@@ -476,10 +525,15 @@ package sph_tb_agent_pkg;
       longint unsigned version;
       bit bad;
 
-      if (flit.op == DOUT_ATOMIC_OLD || record == null || record.txn != flit.txn ||
-          !(record.op inside {PENDING_FETCH_SHARED, PENDING_FETCH_OWNED, PENDING_UPGRADE}) || record.retried) begin
+      if (record == null || record.txn != flit.txn || record.retried ||
+          (flit.op == DOUT_ATOMIC_OLD) != (record.op == PENDING_ATOMIC) ||
+          !(record.op inside {PENDING_FETCH_SHARED, PENDING_FETCH_OWNED, PENDING_UPGRADE, PENDING_ATOMIC})) begin
         $error("agent %0d line 0x%0h: %s for txn %0d with no matching request", id, line,
                flit.op.name(), flit.txn);
+        return;
+      end
+      if (flit.op == DOUT_ATOMIC_OLD) begin
+        take_atomic_old(record, flit, beat1);
         return;
       end
 
@@ -501,6 +555,30 @@ package sph_tb_agent_pkg;
       send_done_ack(record, flit.hid);
       close_transaction(record);
       make_room(line);
+    endfunction
+
+    // The slice recalled every copy before it sent the old line, ours included
+    function void take_atomic_old(agent_line_c record, dat_out_flit_t flit, data_t beat1);
+      atomic_args_t args = record.args;
+      longint unsigned mask = args.wide ? '1 : 64'hffff_ffff;
+      if (flit.state != ST_I) begin
+        $error("agent %0d line 0x%0h: atomic-old carries state %s", id, record.line, flit.state.name());
+      end
+      if (record.state != ST_I) begin
+        $error("agent %0d line 0x%0h: atomic-old while the line is still held in %s", id, record.line,
+               record.state.name());
+        set_state(record, ST_I);
+      end
+      void'(sph_model_atomic(int'(id), longint'(record.line), record.model_handle, {beat1, flit.data}));
+      last_atomic_old = operand_value({beat1, flit.data}, args.word, args.wide);
+      if (args.op == ATOMIC_ADD) begin
+        longint unsigned key = counter_key(record.line, args.word);
+        if (!atomic_added.exists(key)) atomic_added[key] = 0;
+        atomic_added[key] = (atomic_added[key] + args.operand) & mask;
+      end
+      atomics_done++;
+      send_done_ack(record, flit.hid);
+      close_transaction(record);
     endfunction
 
     // Snoops are answered from the stable state whatever the line has pending
@@ -563,7 +641,7 @@ package sph_tb_agent_pkg;
     // Operations, random or directed; each returns 0 when it cannot start yet
 
     function bit start_operation(operation_e kind, longint unsigned line, int directed,
-                                           bit limited);
+                                           bit limited, atomic_args_t args = '0);
       agent_line_c record = line_get(line);
       bit room = txn_available() && (!limited || outstanding < knobs.max_outstanding);
       if (line_busy(line)) return 1'b0;
@@ -593,6 +671,11 @@ package sph_tb_agent_pkg;
           end
         end
 
+        OPERATION_ATOMIC: begin
+          if (!room) return 1'b0;
+          issue_atomic(record, args, directed);
+        end
+
         default: begin
           if (record.state == ST_I) begin
             directed_finish(directed);
@@ -603,6 +686,36 @@ package sph_tb_agent_pkg;
           end
         end
       endcase
+      return 1'b1;
+    endfunction
+
+    function int unsigned pick_unit(logic [15:0] units);
+      int unsigned choices[$];
+      for (int unsigned u = 0; u < 16; u++) begin
+        if (units[u]) choices.push_back(u);
+      end
+      return choices[$urandom_range(choices.size() - 1, 0)];
+    endfunction
+
+    // Random arguments within the knobs; a compare-swap matches about half the time when we hold the line
+    function bit random_args(agent_line_c record, output atomic_args_t args);
+      atomic_op_e ops[$];
+      logic [15:0] wide_units = knobs.atomic_wide_units & 16'h5555;
+      args = '0;
+      if (knobs.atomic_ops[0]) ops.push_back(ATOMIC_ADD);
+      if (knobs.atomic_ops[1]) ops.push_back(ATOMIC_SWAP);
+      if (knobs.atomic_ops[2]) ops.push_back(ATOMIC_CAS);
+      if (ops.size() == 0 || (knobs.atomic_units == 0 && wide_units == 0)) return 1'b0;
+      args.op = ops[$urandom_range(ops.size() - 1, 0)];
+      args.wide = wide_units != 0 && (knobs.atomic_units == 0 || ($urandom % 100) < knobs.pct_wide);
+      args.word = 4'(pick_unit(args.wide ? wide_units : knobs.atomic_units));
+      args.operand = knobs.operand_max != 0 ? 64'($urandom_range(32'(knobs.operand_max), 1)) :
+          {$urandom, $urandom};
+      args.compare = {$urandom, $urandom};
+      if (args.op == ATOMIC_CAS && record.state != ST_I && $urandom_range(1, 0) == 1) begin
+        args.compare = operand_value({pattern_beat(record.line, record.version, 1),
+                                      pattern_beat(record.line, record.version, 0)}, args.word, args.wide);
+      end
       return 1'b1;
     endfunction
 
@@ -619,7 +732,7 @@ package sph_tb_agent_pkg;
       for (int i = 0; i < directed_q.size();) begin
         operation_t operation = directed_q[i];
         if (!blocked.exists(operation.line) &&
-            start_operation(operation.kind, operation.line, operation.id, 1'b0)) begin
+            start_operation(operation.kind, operation.line, operation.id, 1'b0, operation.args)) begin
           directed_q.delete(i);
         end else begin
           blocked[operation.line] = 1'b1;
@@ -645,6 +758,10 @@ package sph_tb_agent_pkg;
         void'(start_operation(OPERATION_STORE, line, -1, 1'b1));
       else if (pick < knobs.pct_load + knobs.pct_store + knobs.pct_evict)
         void'(start_operation(OPERATION_EVICT, line, -1, 1'b1));
+      else if (pick < knobs.pct_load + knobs.pct_store + knobs.pct_evict + knobs.pct_atomic) begin
+        atomic_args_t args;
+        if (random_args(line_get(line), args)) void'(start_operation(OPERATION_ATOMIC, line, -1, 1'b1, args));
+      end
       think = $urandom_range(knobs.think_max, 0);
     endfunction
 
@@ -656,11 +773,7 @@ package sph_tb_agent_pkg;
         grants_held--;
         record.retried = 1'b0;
         record.resent = 1'b1;
-        unique case (record.op)
-          PENDING_FETCH_SHARED: send_request(REQ_FETCH_SHARED, record, 1'b1);
-          PENDING_FETCH_OWNED:  send_request(REQ_FETCH_OWNED, record, 1'b1);
-          default:         send_request(REQ_UPGRADE, record, 1'b1);
-        endcase
+        send_request(request_op(record.op), record, 1'b1);
       end
     endfunction
 
@@ -752,11 +865,13 @@ package sph_tb_agent_pkg;
       if (cycle % AGENT_SWEEP_PERIOD == 0) sweep();
     endfunction
 
-    function operation_t post(operation_e kind, longint unsigned line, bit blocking);
+    function operation_t post(operation_e kind, longint unsigned line, bit blocking,
+                              atomic_args_t args = '0);
       operation_t operation;
       operation.id = directed_next++;
       operation.kind = kind;
       operation.line = line;
+      operation.args = args;
       directed_q.push_back(operation);
       if (blocking) directed_blocking[operation.id] = 1'b1;
       return operation;

@@ -17,6 +17,8 @@ extern "C" {
 
 struct home_txn;
 struct eviction_log;
+struct special_version;
+struct io_write;
 
 /* Directory as the home must record it: owner (-1 for none) and sharers */
 typedef struct {
@@ -42,6 +44,16 @@ typedef struct {
   int64_t sf_sweep;
   struct home_txn *txn;
   struct eviction_log *evictions;
+  int recover_allowed;
+  int recovers;
+  uint64_t stray_expected;
+
+  /* Contents that differ from the store pattern, and I/O writes not yet seen to land */
+  struct special_version *special;
+  struct io_write *pending;
+  uint64_t protect;
+  int mem_pending;
+  uint64_t mem_content[8];
 } line_entry_t;
 
 static line_entry_t *table;
@@ -152,6 +164,8 @@ static void check_owners(int agent, const line_entry_t *entry) {
    handed out twice, to keep data from before the reset recognizable, and the
    counts run on so that a reset cannot hide an earlier violation. */
 static void home_reset(void);
+static void pending_clear(line_entry_t *entry);
+static int64_t content_install(line_entry_t *entry, const uint64_t word[]);
 
 void sph_model_init(int num_agents) {
   agents = (num_agents > 0 && num_agents <= MAX_AGENTS) ? num_agents : MAX_AGENTS;
@@ -160,6 +174,8 @@ void sph_model_init(int num_agents) {
     if (table[i].used) {
       memset(table[i].state, 0, sizeof(table[i].state));
       table[i].version = table[i].mem_version;
+      pending_clear(&table[i]);
+      if (table[i].mem_pending) content_install(&table[i], table[i].mem_content);
     }
   }
   home_reset();
@@ -176,6 +192,384 @@ long long sph_model_word(long long line, long long version, int word) {
   x *= 0x94d049bb133111ebULL;
   x ^= x >> 31;
   return (long long)x;
+}
+
+/* Line contents. A version holds the store pattern (word 0 the version, word
+   1 the line, the rest hashed) unless an atomic, an I/O write or a store to a
+   line with kept bytes made it something else; those are listed per line. */
+#define LINE_WORDS 8
+#define LINE_BYTES 64
+#define MAX_CHAIN 3
+
+typedef struct special_version {
+  int64_t version;
+  uint64_t word[LINE_WORDS];
+  struct special_version *next;
+} special_version_t;
+
+/* A pending change to a line: an I/O write, or an atomic between its request
+   and its atomic-old line */
+typedef struct io_write {
+  int handle;
+  uint64_t strobe;
+  uint64_t word[LINE_WORDS];
+  int atomic;
+  int op;
+  int wide;
+  int unit;
+  uint64_t operand;
+  uint64_t compare;
+  struct io_write *next;
+} io_write_t;
+
+static long atomics;
+static long io_writes;
+static long io_reads;
+static int io_handles;
+
+static void words_of(const uint32_t *data, uint64_t word[]) {
+  for (int w = 0; w < LINE_WORDS; w++) word[w] = (uint64_t)data[2 * w] | ((uint64_t)data[2 * w + 1] << 32);
+}
+
+static unsigned byte_of(const uint64_t word[], int b) { return (unsigned)(word[b / 8] >> (8 * (b % 8))) & 0xffu; }
+
+static void byte_set(uint64_t word[], int b, unsigned value) {
+  word[b / 8] &= ~(0xffULL << (8 * (b % 8)));
+  word[b / 8] |= (uint64_t)(value & 0xffu) << (8 * (b % 8));
+}
+
+static int masked_equal(const uint64_t a[], const uint64_t b[], uint64_t mask) {
+  for (int i = 0; i < LINE_BYTES; i++) {
+    if (((mask >> i) & 1) && byte_of(a, i) != byte_of(b, i)) return 0;
+  }
+  return 1;
+}
+
+static void pattern_content(uint64_t line, int64_t version, uint64_t word[]) {
+  word[0] = (uint64_t)version;
+  word[1] = line;
+  for (int w = 2; w < LINE_WORDS; w++) word[w] = (uint64_t)sph_model_word((long long)line, version, w);
+}
+
+static const special_version_t *special_find(const line_entry_t *entry, int64_t version) {
+  for (const special_version_t *s = entry->special; s; s = s->next) {
+    if (s->version == version) return s;
+  }
+  return NULL;
+}
+
+static void content_of(const line_entry_t *entry, int64_t version, uint64_t word[]) {
+  const special_version_t *s = special_find(entry, version);
+  if (s) memcpy(word, s->word, sizeof(s->word));
+  else pattern_content(entry->line, version, word);
+}
+
+/* A changed content becomes the next version. Unchanged content keeps the
+   current version, so that one content never names two versions in a row. */
+static int64_t content_install(line_entry_t *entry, const uint64_t word[]) {
+  uint64_t current[LINE_WORDS];
+  special_version_t *s;
+  content_of(entry, entry->version, current);
+  if (!memcmp(current, word, sizeof(current))) return entry->version;
+  if (entry->last_issued < entry->version) entry->last_issued = entry->version;
+  entry->last_issued++;
+  entry->version = entry->last_issued;
+  s = (special_version_t *)calloc(1, sizeof(special_version_t));
+  if (!s) exit(2);
+  s->version = entry->version;
+  memcpy(s->word, word, sizeof(s->word));
+  s->next = entry->special;
+  entry->special = s;
+
+  /* Memory may already hold this content, written before the model knew it */
+  if (entry->mem_pending && !memcmp(entry->mem_content, word, sizeof(current))) {
+    entry->mem_pending = 0;
+    entry->mem_version = entry->version;
+  }
+  return entry->version;
+}
+
+static long long protected_store(line_entry_t *entry) {
+  uint64_t old[LINE_WORDS];
+  uint64_t word[LINE_WORDS];
+  content_of(entry, entry->version, old);
+  if (entry->last_issued < entry->version) entry->last_issued = entry->version;
+  pattern_content(entry->line, entry->last_issued + 1, word);
+  for (int b = 0; b < LINE_BYTES; b++) {
+    if ((entry->protect >> b) & 1) byte_set(word, b, byte_of(old, b));
+  }
+  return content_install(entry, word);
+}
+
+static void alu_apply(uint64_t word[], int op, int wide, int unit, uint64_t operand, uint64_t compare) {
+  uint64_t old = 0;
+  uint64_t result;
+  uint64_t mask = wide ? ~0ULL : 0xffffffffULL;
+  int size = wide ? 8 : 4;
+  int offset = (unit & 15) * 4;
+  if (offset + size > LINE_BYTES) return;
+  for (int b = size - 1; b >= 0; b--) old = (old << 8) | byte_of(word, offset + b);
+  switch (op) {
+    case 0: result = (old + operand) & mask; break;
+    case 1: result = operand & mask; break;
+    case 2: result = (old == (compare & mask)) ? (operand & mask) : old; break;
+    default: result = old; break;
+  }
+  for (int b = 0; b < size; b++) byte_set(word, offset + b, (unsigned)(result >> (8 * b)));
+}
+
+static void merge_write(uint64_t word[], const io_write_t *write) {
+  if (write->atomic) {
+    alu_apply(word, write->op, write->wide, write->unit, write->operand, write->compare);
+    return;
+  }
+  for (int b = 0; b < LINE_BYTES; b++) {
+    if ((write->strobe >> b) & 1) byte_set(word, b, byte_of(write->word, b));
+  }
+}
+
+static io_write_t *pending_find(line_entry_t *entry, int handle) {
+  for (io_write_t *write = entry->pending; write; write = write->next) {
+    if (write->handle == handle) return write;
+  }
+  return NULL;
+}
+
+static void pending_unlink(line_entry_t *entry, io_write_t *write) {
+  io_write_t **link = &entry->pending;
+  while (*link && *link != write) link = &(*link)->next;
+  if (*link) *link = write->next;
+  free(write);
+}
+
+static void pending_clear(line_entry_t *entry) {
+  while (entry->pending) pending_unlink(entry, entry->pending);
+}
+
+/* I/O writes land unseen, so data that shows the current content merged with
+   up to MAX_CHAIN pending writes is evidence that they have landed */
+static int chain_search(line_entry_t *entry, const uint64_t base[], const uint64_t seen[], uint64_t mask,
+                        io_write_t *chain[], int depth, int with_atomics) {
+  for (io_write_t *write = entry->pending; write; write = write->next) {
+    uint64_t merged[LINE_WORDS];
+    int used = write->atomic && !with_atomics;
+    for (int d = 0; d < depth; d++) used |= chain[d] == write;
+    if (used) continue;
+    memcpy(merged, base, sizeof(merged));
+    merge_write(merged, write);
+    /* A write that changes nothing (a compare-swap that misses) cannot be
+       shown to have landed, so it stays pending until its own completion */
+    if (!memcmp(merged, base, sizeof(merged))) continue;
+    chain[depth] = write;
+    if (masked_equal(merged, seen, mask)) return depth + 1;
+    if (depth + 1 < MAX_CHAIN) {
+      int found = chain_search(entry, merged, seen, mask, chain, depth + 1, with_atomics);
+      if (found) return found;
+    }
+  }
+  return 0;
+}
+
+static int pending_landed(line_entry_t *entry, const uint64_t seen[], uint64_t mask) {
+  io_write_t *chain[MAX_CHAIN];
+  uint64_t current[LINE_WORDS];
+  int length;
+  if (!entry->pending) return 0;
+  content_of(entry, entry->version, current);
+  length = chain_search(entry, current, seen, mask, chain, 0, 0);
+  for (int d = 0; d < length; d++) {
+    content_of(entry, entry->version, current);
+    merge_write(current, chain[d]);
+    content_install(entry, current);
+    pending_unlink(entry, chain[d]);
+  }
+  return length > 0;
+}
+
+/* Version whose content is seen: the current one first, then the current one
+   after landed I/O writes, then any older one; -1 for an unknown content */
+static int64_t identify_current(line_entry_t *entry, const uint64_t seen[]) {
+  uint64_t content[LINE_WORDS];
+  content_of(entry, entry->version, content);
+  if (!memcmp(content, seen, sizeof(content))) return entry->version;
+  if (pending_landed(entry, seen, ~0ULL)) return entry->version;
+  return -1;
+}
+
+static int64_t identify_older(line_entry_t *entry, const uint64_t seen[]) {
+  uint64_t content[LINE_WORDS];
+  if (seen[1] == entry->line && !special_find(entry, (int64_t)seen[0])) {
+    pattern_content(entry->line, (int64_t)seen[0], content);
+    if (!memcmp(content, seen, sizeof(content))) return (int64_t)seen[0];
+  }
+  for (const special_version_t *s = entry->special; s; s = s->next) {
+    if (!memcmp(s->word, seen, sizeof(s->word))) return s->version;
+  }
+  return -1;
+}
+
+static int64_t identify(line_entry_t *entry, const uint64_t seen[]) {
+  int64_t version = identify_current(entry, seen);
+  return version >= 0 ? version : identify_older(entry, seen);
+}
+
+long long sph_model_current(long long line) { return lookup((uint64_t)line)->version; }
+
+long long sph_model_line_word(long long line, long long version, int word) {
+  uint64_t content[LINE_WORDS];
+  content_of(lookup((uint64_t)line), version, content);
+  return (long long)content[word & (LINE_WORDS - 1)];
+}
+
+long long sph_model_identify(long long line, const uint32_t *data) {
+  uint64_t seen[LINE_WORDS];
+  words_of(data, seen);
+  return identify(lookup((uint64_t)line), seen);
+}
+
+/* Bytes of the line that stores leave alone, such as atomic counters */
+void sph_model_protect(long long line, long long mask) { lookup((uint64_t)line)->protect = (uint64_t)mask; }
+
+/* An atomic request left its agent. Its result may reach memory before the
+   atomic-old line reaches the agent, and only the atomic-old line applies it. */
+int sph_model_atomic_begin(long long line, int op, int wide, int unit, long long operand, long long compare) {
+  line_entry_t *entry = lookup((uint64_t)line);
+  io_write_t *write = (io_write_t *)calloc(1, sizeof(io_write_t));
+  io_write_t **tail = &entry->pending;
+  if (!write) exit(2);
+  write->handle = ++io_handles;
+  write->atomic = 1;
+  write->op = op;
+  write->wide = wide;
+  write->unit = unit;
+  write->operand = (uint64_t)operand;
+  write->compare = (uint64_t)compare;
+  while (*tail) tail = &(*tail)->next;
+  *tail = write;
+  return write->handle;
+}
+
+/* The old line of an atomic arrived at its requester: every copy must be gone
+   and the data current. The operation then makes the next version. */
+int sph_model_atomic(int agent, long long line, int handle, const uint32_t *data) {
+  line_entry_t *entry = lookup((uint64_t)line);
+  io_write_t *atomic = pending_find(entry, handle);
+  uint64_t seen[LINE_WORDS];
+  uint64_t word[LINE_WORDS];
+  int64_t version;
+  long before = errors;
+  char expected[48];
+  char seen_text[MAX_AGENTS * 8];
+
+  atomics++;
+  words_of(data, seen);
+  version = identify(entry, seen);
+  if (version != entry->version) {
+    snprintf(expected, sizeof(expected), "version %lld", (long long)entry->version);
+    if (version < 0) snprintf(seen_text, sizeof(seen_text), "unknown data");
+    else snprintf(seen_text, sizeof(seen_text), "version %lld", (long long)version);
+    violation(agent, (uint64_t)line, "atomic-old data", expected, seen_text);
+  }
+  holders_text(entry, seen_text, sizeof(seen_text));
+  if (strcmp(seen_text, "none")) violation(agent, (uint64_t)line, "atomic with a copy left", "none", seen_text);
+  if (!atomic) {
+    violation(agent, (uint64_t)line, "atomic-old", "a pending atomic", "none");
+    return (int)(errors - before);
+  }
+  content_of(entry, entry->version, word);
+  merge_write(word, atomic);
+  content_install(entry, word);
+  pending_unlink(entry, atomic);
+  return (int)(errors - before);
+}
+
+/* An I/O write whose beats are all in. It lands unseen, and counts as landed
+   at the latest when its response arrives. */
+int sph_model_io_write_begin(long long line, long long strobe, const uint32_t *data) {
+  line_entry_t *entry = lookup((uint64_t)line);
+  io_write_t *write = (io_write_t *)calloc(1, sizeof(io_write_t));
+  io_write_t **tail = &entry->pending;
+  if (!write) exit(2);
+  io_writes++;
+  write->handle = ++io_handles;
+  write->strobe = (uint64_t)strobe;
+  words_of(data, write->word);
+  while (*tail) tail = &(*tail)->next;
+  *tail = write;
+
+  /* Its snoops come from a tracker with no request on the links */
+  entry->unmodelled = 1;
+  return write->handle;
+}
+
+void sph_model_io_write_done(long long line, int handle) {
+  line_entry_t *entry = lookup((uint64_t)line);
+  for (io_write_t *write = entry->pending; write; write = write->next) {
+    if (write->handle == handle) {
+      uint64_t content[LINE_WORDS];
+      content_of(entry, entry->version, content);
+      merge_write(content, write);
+      content_install(entry, content);
+      pending_unlink(entry, write);
+      return;
+    }
+  }
+}
+
+long long sph_model_io_read_begin(long long line) {
+  io_reads++;
+  return lookup((uint64_t)line)->version;
+}
+
+/* The read bytes must be one content the line held since the read was accepted */
+int sph_model_io_read_check(long long line, long long first, long long mask, const uint32_t *data) {
+  line_entry_t *entry = lookup((uint64_t)line);
+  uint64_t seen[LINE_WORDS];
+  uint64_t content[LINE_WORDS];
+  char expected[64];
+  words_of(data, seen);
+  for (int64_t version = entry->version; version >= first && version >= 0; version--) {
+    content_of(entry, version, content);
+    if (masked_equal(content, seen, (uint64_t)mask)) return 0;
+  }
+  if (pending_landed(entry, seen, (uint64_t)mask)) return 0;
+  snprintf(expected, sizeof(expected), "a version from %lld to %lld", first, (long long)entry->version);
+  violation(-1, (uint64_t)line, "I/O read data", expected, "other bytes");
+  return 1;
+}
+
+void sph_model_mem_write(long long line, long long version);
+
+/* A memory write of a whole line, named by its content */
+void sph_model_mem_line(long long line, const uint32_t *data) {
+  line_entry_t *entry = lookup((uint64_t)line);
+  uint64_t seen[LINE_WORDS];
+  int64_t version;
+  char expected[48];
+  words_of(data, seen);
+  version = identify_current(entry, seen);
+  if (version < 0) {
+    io_write_t *chain[MAX_CHAIN];
+    uint64_t current[LINE_WORDS];
+
+    /* The result of an atomic whose atomic-old line is still on its way.
+       Memory takes the version once the atomic-old line applies it. */
+    content_of(entry, entry->version, current);
+    if (chain_search(entry, current, seen, ~0ULL, chain, 0, 1)) {
+      entry->mem_pending = 1;
+      memcpy(entry->mem_content, seen, sizeof(seen));
+      mem_writes++;
+      return;
+    }
+    version = identify_older(entry, seen);
+  }
+  if (version < 0) {
+    snprintf(expected, sizeof(expected), "version %lld or a landed I/O write", (long long)entry->version);
+    violation(-1, (uint64_t)line, "memory write of data the model does not know", expected, "unknown data");
+    return;
+  }
+  entry->mem_pending = 0;
+  sph_model_mem_write(line, version);
 }
 
 void sph_model_set_state(int agent, long long line, int state) {
@@ -203,6 +597,7 @@ long long sph_model_store(int agent, long long line) {
     violation(agent, (uint64_t)line, "store", "M", seen);
   }
   stores++;
+  if (entry->protect) return protected_store(entry);
   if (entry->last_issued < entry->version) entry->last_issued = entry->version;
   entry->last_issued++;
   entry->version = entry->last_issued;
@@ -283,6 +678,9 @@ void sph_model_report(void) {
   printf("sph_model: %zu lines, %ld state changes, %ld stores, %ld data checks, %ld memory writes, "
          "%ld errors\n",
          table_used, state_changes, stores, checks, mem_writes, errors);
+  if (atomics || io_writes || io_reads) {
+    printf("sph_model: %ld atomics, %ld I/O writes, %ld I/O reads\n", atomics, io_writes, io_reads);
+  }
   sph_home_report();
 }
 
@@ -306,6 +704,8 @@ enum { COMP_FILL = 0, COMP_UPGRADED = 1, COMP_FORWARD = 2, COMP_ATOMIC_OLD = 3 }
 #define C_FWD_S (1u << 3)
 #define C_FWD_M (1u << 4)
 #define C_UPGRADED (1u << 5)
+#define C_ATOMIC (1u << 6)
+#define C_WRONG (1u << 7)
 
 #define MAX_HIDS 256
 #define MAX_POSSIBLE_EVICTIONS 10
@@ -347,6 +747,7 @@ typedef struct home_txn {
   int max_sharers;
   int granted_exclusive;
   int failed;
+  int recover;
 } home_txn_t;
 
 typedef struct {
@@ -377,6 +778,18 @@ static long sf_entries;
 static long sf_count_entries;
 
 static int popcount64(uint64_t value) { return __builtin_popcountll(value); }
+
+/* Snoop filter geometry and the sets and lines whose entries were lost */
+#define SF_SETS 4096
+#define KIND_SHARED_ALL 3
+static int geometry_slice_bits;
+static uint8_t recover_sets[SF_SETS];
+static int sweep_retired[SF_SETS];
+static int sweep_untracked[SF_SETS];
+static long sf_shared_all;
+static long recover_unexpected;
+
+static int set_of(uint64_t line) { return (int)((line >> geometry_slice_bits) & (SF_SETS - 1)); }
 
 static void dir_text(dir_t dir, char *text, size_t size) {
   size_t used = (size_t)snprintf(text, size, "owner ");
@@ -436,7 +849,7 @@ static void home_plan(dir_t dir, int mode, int kind, int requester, int op, int8
   if (op == OP_UPGRADE && !count_mode && owner != requester && !(sharers & BIT(requester))) {
     op = OP_FETCH_OWNED;
   }
-  if (op != OP_UPGRADE) {
+  if (op != OP_UPGRADE && op != OP_ATOMIC) {
     if (owner == requester) owner = -1;
     sharers &= ~BIT(requester);
   }
@@ -488,9 +901,35 @@ static void home_plan(dir_t dir, int mode, int kind, int requester, int op, int8
         *completions = C_UPGRADED;
       }
       break;
+    case OP_ATOMIC:
+      /* Every copy goes, the requester's own included */
+      if (owner >= 0) plan[owner] = SNP_RECALL;
+      for (int a = 0; a < agents; a++) {
+        if (a == owner) continue;
+        if (count_mode) plan[a] = SNP_KILL_ALL;
+        else if (sharers & BIT(a)) plan[a] = SNP_KILL;
+      }
+      *completions = C_ATOMIC;
+      break;
     default:
       break;
   }
+}
+
+/* After a lost directory field every agent gets recover, and the request is
+   served as on an invalid entry once each of them has answered */
+static int recover_consistent(const home_txn_t *txn, int final) {
+  uint64_t all = agents >= 64 ? ~0ULL : BIT(agents) - 1;
+  for (int a = 0; a < agents; a++) {
+    if (txn->snoop_op[a] >= 0 && txn->snoop_op[a] != SNP_RECOVER) return 0;
+    if (final && txn->snoop_op[a] != SNP_RECOVER) return 0;
+  }
+  if (txn->kind == TXN_REQUEST && txn->completion) {
+    unsigned allowed = txn->op == OP_FETCH_SHARED ? C_FILL_E : txn->op == OP_ATOMIC ? C_ATOMIC : C_FILL_M;
+    if (!(txn->completion & allowed)) return 0;
+    if (((txn->answered_at_completion | txn->evicted_at_completion) & all) != all) return 0;
+  }
+  return 1;
 }
 
 /* Is there a decision state (the start state with any of the possible
@@ -499,6 +938,8 @@ static int home_consistent(const home_txn_t *txn, int final) {
   int8_t plan[MAX_AGENTS];
   unsigned completions;
   int subsets = 1 << txn->ev_count;
+
+  if (txn->recover) return recover_consistent(txn, final);
 
   for (int subset = 0; subset < subsets; subset++) {
     dir_t dir = txn->start;
@@ -522,10 +963,10 @@ static int home_consistent(const home_txn_t *txn, int final) {
          waits for every listed holder it snooped */
       if (txn->kind == TXN_REQUEST && txn->completion) {
         if (!(completions & txn->completion)) continue;
-        if (txn->completion & (C_FILL_S | C_FILL_M | C_UPGRADED)) {
+        if (txn->completion & (C_FILL_S | C_FILL_M | C_UPGRADED | C_ATOMIC)) {
           holders = dir.sharers | (dir.owner >= 0 ? BIT(dir.owner) : 0);
           for (int a = 0; a < agents && ok; a++) {
-            if (a == txn->agent || !(holders & BIT(a)) || plan[a] < 0) continue;
+            if ((a == txn->agent && txn->op != OP_ATOMIC) || !(holders & BIT(a)) || plan[a] < 0) continue;
             if (!(txn->answered_at_completion & BIT(a)) && !(txn->evicted_at_completion & BIT(a))) {
               ok = 0;
             }
@@ -701,9 +1142,12 @@ static void home_reset(void) {
     entry->base_mode = MODE_EXACT;
     entry->base_cycle = -1;
     entry->unmodelled = 0;
+    entry->recover_allowed = 0;
+    entry->stray_expected = 0;
   }
   memset(requests, 0, sizeof(requests));
   memset(snoop_open, 0, sizeof(snoop_open));
+  memset(recover_sets, 0, sizeof(recover_sets));
 }
 
 void sph_home_config(int num_trackers, int slot_base, int done_base, int num_ids, int pointer_mode,
@@ -719,13 +1163,11 @@ void sph_home_config(int num_trackers, int slot_base, int done_base, int num_ids
 void sph_home_tick(long long cycle) { now = cycle; }
 
 void sph_home_request(int agent, int txn, int op, long long line) {
-  line_entry_t *entry;
   if (agent < 0 || agent >= agents) return;
   requests[agent][txn & 255].line_valid = 1;
   requests[agent][txn & 255].line = (uint64_t)line;
   requests[agent][txn & 255].op = op;
-  entry = lookup((uint64_t)line);
-  if (op == OP_ATOMIC) entry->unmodelled = 1;
+  (void)lookup((uint64_t)line);
 }
 
 void sph_home_evict(int agent, long long line) {
@@ -736,6 +1178,7 @@ void sph_home_evict(int agent, long long line) {
   if (agent < 0 || agent >= agents) return;
   if (entry->home.owner == agent) role = ROLE_OWNER;
   else if (entry->home.sharers & BIT(agent)) role = ROLE_SHARER;
+  else if (entry->stray_expected & BIT(agent)) entry->stray_expected &= ~BIT(agent);
   else if (!entry->unmodelled) {
     dir_text(entry->home, detail, sizeof(detail));
     home_error(entry, "eviction from an agent the home does not list", detail);
@@ -773,6 +1216,21 @@ void sph_home_drop_ack(int agent, long long line) {
   }
 }
 
+/* A recover broadcast is expected only on a line or in a set whose entry was lost */
+static void recover_begin(line_entry_t *entry, home_txn_t *txn) {
+  char detail[64];
+  txn->recover = 1;
+  entry->recovers++;
+  if (recover_sets[set_of(entry->line)]) return;
+  if (entry->recover_allowed > 0) {
+    entry->recover_allowed--;
+    return;
+  }
+  recover_unexpected++;
+  snprintf(detail, sizeof(detail), "set 0x%03x", set_of(entry->line));
+  home_error(entry, "recover without a lost directory entry", detail);
+}
+
 void sph_home_snoop(int dst, int hid, int op, long long line) {
   line_entry_t *entry = lookup((uint64_t)line);
   home_txn_t *txn = entry->txn;
@@ -782,7 +1240,7 @@ void sph_home_snoop(int dst, int hid, int op, long long line) {
   home_snoops++;
   snoop_line[dst][hid] = (uint64_t)line;
   snoop_open[dst][hid]++;
-  if (op == SNP_RECOVER || op == SNP_COPY) entry->unmodelled = 1;
+  if (op == SNP_COPY) entry->unmodelled = 1;
   if (hid < home_trackers) {
     kind = TXN_REQUEST;
   } else if (hid >= home_slot_base && hid < home_done_base) {
@@ -800,6 +1258,7 @@ void sph_home_snoop(int dst, int hid, int op, long long line) {
   }
   txn->snoop_op[dst] = (int8_t)op;
   txn->snooped |= BIT(dst);
+  if (op == SNP_RECOVER && !txn->recover) recover_begin(entry, txn);
   txn_check(entry, txn, 0, "snoop the directory does not call for");
   txn_update(entry);
 }
@@ -841,12 +1300,9 @@ void sph_home_completion(int agent, int txn_tag, int kind, int state, long long 
   request = &requests[agent][txn_tag & 255];
   if (!request->line_valid || request->line != (uint64_t)line) return;
   home_completions++;
-  if (kind == COMP_ATOMIC_OLD || request->op == OP_ATOMIC) {
-    entry->unmodelled = 1;
-    return;
-  }
 
-  if (kind == COMP_UPGRADED) completion = C_UPGRADED;
+  if (kind == COMP_ATOMIC_OLD) completion = state == STATE_I ? C_ATOMIC : C_WRONG;
+  else if (kind == COMP_UPGRADED) completion = C_UPGRADED;
   else if (kind == COMP_FORWARD) completion = (state == STATE_M) ? C_FWD_M : C_FWD_S;
   else if (state == STATE_S) completion = C_FILL_S;
   else if (state == STATE_E) completion = C_FILL_E;
@@ -862,8 +1318,12 @@ void sph_home_completion(int agent, int txn_tag, int kind, int state, long long 
   txn->evicted_at_completion = txn->evicted;
   for (int e = 0; e < txn->ev_count; e++) txn->evicted_at_completion |= BIT(txn->ev_agent[e]);
 
-  /* Directory after the grant */
-  if (completion & (C_FILL_E | C_FILL_M | C_FWD_M | C_UPGRADED)) {
+  /* Directory after the grant; an atomic leaves the line uncached */
+  if (completion & (C_ATOMIC | C_WRONG)) {
+    entry->home.owner = -1;
+    entry->home.sharers = 0;
+    txn->granted_exclusive = 1;
+  } else if (completion & (C_FILL_E | C_FILL_M | C_FWD_M | C_UPGRADED)) {
     entry->home.owner = agent;
     entry->home.sharers = 0;
     txn->granted_exclusive = 1;
@@ -894,6 +1354,8 @@ void sph_home_done_ack(int agent, int txn_tag) {
    entries, given one call each, with the caches */
 void sph_home_sf_begin(void) {
   sf_sweep++;
+  memset(sweep_retired, 0, sizeof(sweep_retired));
+  memset(sweep_untracked, 0, sizeof(sweep_untracked));
   for (size_t i = 0; i < table_size; i++) {
     if (table[i].used && table[i].txn) txn_close(&table[i], "transaction still open at a quiet point");
   }
@@ -920,12 +1382,18 @@ int sph_home_sf_entry(long long line, int bank, int way, int kind, int owner_val
   long before = home_errors;
 
   sf_entries++;
-  if (entry->unmodelled) return 0;
+
+  /* Lines with unmodelled transactions are still checked against the caches,
+     but either form of the entry is accepted */
   if (entry->sf_sweep == sf_sweep) {
     snprintf(seen, sizeof(seen), "second entry in bank %d way %d", bank, way);
     home_error(entry, "snoop filter lists the line twice", seen);
   }
   entry->sf_sweep = sf_sweep;
+  if (kind == KIND_SHARED_ALL) {
+    sf_shared_all++;
+    return (int)(home_errors - before);
+  }
   cache_dir(entry, &caches);
   stored.owner = owner_valid ? owner : -1;
   stored.sharers = (uint64_t)sharers;
@@ -937,7 +1405,7 @@ int sph_home_sf_entry(long long line, int bank, int way, int kind, int owner_val
       snprintf(seen, sizeof(seen), "owner %d count %d in bank %d way %d", stored.owner, count, bank, way);
       home_error(entry, "snoop filter count entry does not match the caches", seen);
       printf("sph_model:   caches hold %s\n", expected);
-    } else if (!(entry->mode & MODE_COUNT)) {
+    } else if (!entry->unmodelled && !(entry->mode & MODE_COUNT)) {
       snprintf(seen, sizeof(seen), "count entry with %d sharers in bank %d way %d", count, bank, way);
       home_error(entry, "snoop filter entry in count mode that should list its sharers", seen);
     }
@@ -946,7 +1414,7 @@ int sph_home_sf_entry(long long line, int bank, int way, int kind, int owner_val
       dir_text(stored, seen, sizeof(seen));
       home_error(entry, "snoop filter entry does not match the caches", seen);
       printf("sph_model:   caches hold %s (bank %d way %d)\n", expected, bank, way);
-    } else if (entry->mode == MODE_COUNT) {
+    } else if (!entry->unmodelled && entry->mode == MODE_COUNT) {
       snprintf(seen, sizeof(seen), "exact entry with %d sharers in bank %d way %d",
                popcount64(stored.sharers), bank, way);
       home_error(entry, "snoop filter entry should be in count mode", seen);
@@ -962,12 +1430,18 @@ int sph_home_sf_end(void) {
   for (size_t i = 0; i < table_size; i++) {
     line_entry_t *entry = &table[i];
     dir_t caches;
-    if (!entry->used || entry->unmodelled) continue;
+    if (!entry->used) continue;
     cache_dir(entry, &caches);
     if ((caches.owner >= 0 || caches.sharers) && entry->sf_sweep != sf_sweep) {
-      dir_text(caches, text, sizeof(text));
-      home_error(entry, "line held by caches has no snoop filter entry", text);
+      int set = set_of(entry->line);
+      if (sweep_untracked[set] < sweep_retired[set]) {
+        sweep_untracked[set]++;
+      } else {
+        dir_text(caches, text, sizeof(text));
+        home_error(entry, "line held by caches has no snoop filter entry", text);
+      }
     }
+    if (entry->unmodelled) continue;
     if (caches.owner != entry->home.owner || caches.sharers != entry->home.sharers) {
       dir_text(caches, text, sizeof(text));
       dir_text(entry->home, home_text, sizeof(home_text));
@@ -980,11 +1454,31 @@ int sph_home_sf_end(void) {
 
 int sph_home_errors(void) { return (int)home_errors; }
 
+/* Lost entries. A retired way may have taken one held line of its set with
+   it, and a directory double error leaves one line to be recovered. */
+void sph_home_geometry(int slice_bits) { geometry_slice_bits = slice_bits; }
+
+void sph_home_sf_retired(int set) { sweep_retired[set & (SF_SETS - 1)]++; }
+
+void sph_home_allow_recover_line(long long line) { lookup((uint64_t)line)->recover_allowed++; }
+
+void sph_home_allow_recover_set(int set) { recover_sets[set & (SF_SETS - 1)] = 1; }
+
+int sph_home_recovers(long long line) { return lookup((uint64_t)line)->recovers; }
+
+void sph_home_expect_stray(int agent, long long line) {
+  if (agent >= 0 && agent < agents) lookup((uint64_t)line)->stray_expected |= BIT(agent);
+}
+
 void sph_home_report(void) {
   printf("sph_model: home %ld snoops, %ld completions, %ld transactions checked, %ld too uncertain, "
          "%ld snoop filter entries read (%ld in count mode), %ld home errors\n",
          home_snoops, home_completions, home_checked, home_unchecked, sf_entries, sf_count_entries,
          home_errors);
+  if (sf_shared_all || recover_unexpected) {
+    printf("sph_model: %ld shared-by-all entries read, %ld unexpected recover broadcasts\n", sf_shared_all,
+           recover_unexpected);
+  }
   fflush(stdout);
 }
 

@@ -5,6 +5,20 @@ import "DPI-C" function void sph_model_set_state(input int agent, input longint 
 import "DPI-C" function longint sph_model_store(input int agent, input longint line);
 import "DPI-C" function void sph_model_check_data(input int agent, input longint line, input longint version);
 import "DPI-C" function void sph_model_mem_write(input longint line, input longint version);
+import "DPI-C" function void sph_model_mem_line(input longint line, input bit [511:0] data);
+import "DPI-C" function longint sph_model_current(input longint line);
+import "DPI-C" function longint sph_model_line_word(input longint line, input longint version, input int word);
+import "DPI-C" function longint sph_model_identify(input longint line, input bit [511:0] data);
+import "DPI-C" function void sph_model_protect(input longint line, input longint mask);
+import "DPI-C" function int sph_model_atomic_begin(input longint line, input int op, input int wide, input int unit,
+                                                   input longint operand, input longint compare);
+import "DPI-C" function int sph_model_atomic(input int agent, input longint line, input int handle,
+                                             input bit [511:0] data);
+import "DPI-C" function int sph_model_io_write_begin(input longint line, input longint strobe, input bit [511:0] data);
+import "DPI-C" function void sph_model_io_write_done(input longint line, input int handle);
+import "DPI-C" function longint sph_model_io_read_begin(input longint line);
+import "DPI-C" function int sph_model_io_read_check(input longint line, input longint first, input longint mask,
+                                                    input bit [511:0] data);
 import "DPI-C" function int sph_model_errors();
 import "DPI-C" function void sph_model_report();
 import "DPI-C" function int sph_model_check_idle();
@@ -28,3 +42,9 @@ import "DPI-C" function int sph_home_sf_entry(input longint line, input int bank
 import "DPI-C" function int sph_home_sf_end();
 import "DPI-C" function int sph_home_errors();
 import "DPI-C" function void sph_home_report();
+import "DPI-C" function void sph_home_geometry(input int slice_bits);
+import "DPI-C" function void sph_home_sf_retired(input int set);
+import "DPI-C" function void sph_home_allow_recover_line(input longint line);
+import "DPI-C" function void sph_home_allow_recover_set(input int set);
+import "DPI-C" function int sph_home_recovers(input longint line);
+import "DPI-C" function void sph_home_expect_stray(input int agent, input longint line);

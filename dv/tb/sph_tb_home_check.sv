@@ -6,6 +6,8 @@ module sph_tb_home_check
   import sph_tb_agent_pkg::sph_home_sf_begin;
   import sph_tb_agent_pkg::sph_home_sf_entry;
   import sph_tb_agent_pkg::sph_home_sf_end;
+  import sph_tb_agent_pkg::sph_home_sf_retired;
+  import sph_tb_agent_pkg::sph_home_geometry;
 (
     input logic   clk_i,
     input logic   rst_ni,
@@ -52,8 +54,23 @@ module sph_tb_home_check
     dir = sf_dir_t'(word[DIR_LO+:SF_DIR_W]);
     tag = word[TAG_LO+:SF_TAG_W];
     if (dir.kind == DIR_INVALID) return;
-    if (dir.kind == DIR_SHARED_ALL || dir.kind == DIR_RETIRED) begin
+
+    // A retired way names no line, and a shared-by-all entry lists nobody
+    if (dir.kind == DIR_RETIRED) begin
       error_entries++;
+      if (dir.owner_valid || dir.owner != '0 || dir.sharers != '0) begin
+        bad_word(bank, way, set_in_bank, word, "retired way with directory fields set");
+      end
+      sph_home_sf_retired(int'({BANK_SET_W'(set_in_bank), BANK_W'(bank)}));
+      return;
+    end
+    if (dir.kind == DIR_SHARED_ALL) begin
+      error_entries++;
+      if (dir.owner_valid || dir.owner != '0 || dir.sharers != '0) begin
+        bad_word(bank, way, set_in_bank, word, "shared-by-all entry with directory fields set");
+      end
+      line = {tag, BANK_SET_W'(set_in_bank), BANK_W'(bank), slice_i};
+      void'(sph_home_sf_entry(longint'(line), bank, way, int'(dir.kind), 0, 0, 0, 0));
       return;
     end
     if (dir.owner_valid && int'(dir.owner) >= NUM_AGENTS) begin
@@ -128,6 +145,68 @@ module sph_tb_home_check
     end
   end
 
+  // Words of one set, copied out of the RAM models on request
+  word_t set_words[SF_WAYS];
+  int    set_request = 0;
+  int    set_index = 0;
+
+  function automatic void take_word(int way, word_t word);
+    set_words[way] = word;
+  endfunction
+
+  for (genvar b = 0; b < SF_BANKS; b++) begin : g_set_bank
+    for (genvar w = 0; w < SF_WAYS; w++) begin : g_set_way
+      int served = 0;
+
+      always @(posedge clk_i) begin
+        if (served != set_request) begin
+          served = set_request;
+          if (set_index % SF_BANKS == b) begin
+            take_word(w, sph_tb_top.u_dut.u_sf_pipe.g_bank[b].u_bank.g_way[w].u_ram.g_model.mem_q[set_index / SF_BANKS]);
+          end
+        end
+      end
+    end
+  end
+
+  task automatic read_set(input int set, output word_t words[SF_WAYS]);
+    set_index = set;
+    set_request++;
+    repeat (2) @(posedge clk_i);
+    words = set_words;
+  endtask
+
+  function automatic dir_kind_e word_kind(word_t word);
+    sf_dir_t dir = sf_dir_t'(word[DIR_LO+:SF_DIR_W]);
+    return dir.kind;
+  endfunction
+
+  function automatic sf_tag_t word_tag(word_t word);
+    return word[TAG_LO+:SF_TAG_W];
+  endfunction
+
+  // Way that holds a line, or -1
+  task automatic find_way(input longint line, output int way);
+    word_t words[SF_WAYS];
+    line_addr_t address = line_addr_t'(line);
+    read_set(int'(line_index(address)), words);
+    way = -1;
+    for (int w = 0; w < SF_WAYS; w++) begin
+      if (word_kind(words[w]) inside {DIR_EXACT, DIR_COUNT, DIR_SHARED_ALL} &&
+          word_tag(words[w]) == line_tag(address)) begin
+        way = w;
+      end
+    end
+  endtask
+
+  task automatic kind_of(input int set, input int way, output dir_kind_e kind);
+    word_t words[SF_WAYS];
+    read_set(set, words);
+    kind = word_kind(words[way]);
+  endtask
+
+  initial sph_home_geometry(int'(SLICE_BITS));
+
   // Called at quiet points: nothing in flight, so every entry must match the caches
   task automatic check_snoop_filter(string who);
     int errors;
@@ -191,7 +270,7 @@ module sph_tb_home_check
 
   // One transaction's hold on its line
   function automatic longint line_hold();
-    return 16 + 2 * (NUM_TRACKERS + NUM_SLOTS) + snoop_queue() + 4 * fabric_delay + 2 * memory_latency;
+    return 16 + 2 * (NUM_TRACKERS + NUM_SLOTS) + snoop_queue() + 4 * fabric_delay + 3 * memory_latency;
   endfunction
 
   function automatic longint slot_bound();

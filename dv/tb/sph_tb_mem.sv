@@ -42,6 +42,7 @@ module sph_tb_mem
   localparam int unsigned MAX_WRITES = 16;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
 
   typedef logic [LINE_BITS-1:0] line_data_t;
 
@@ -98,6 +99,13 @@ module sph_tb_mem
   int unsigned reads_accepted;
   int unsigned writes_accepted;
   int unsigned read_errors_sent;
+  int unsigned write_errors_sent;
+
+  // Error responses: the share of them that are DECERR, and the lines they
+  // answered, in the order the last read beat or the write response left
+  int unsigned decerr_pct = 0;
+  longint      read_error_lines[$];
+  longint      write_error_lines[$];
   longint      last_ar_cycle;
   longint      last_ar_line;
 
@@ -124,6 +132,15 @@ module sph_tb_mem
   function automatic void error_line(longint line, bit enable);
     if (enable) error_lines[line] = 1'b1;
     else if (error_lines.exists(line)) error_lines.delete(line);
+  endfunction
+
+  function automatic logic [1:0] error_response();
+    return chance(decerr_pct) ? RESP_DECERR : RESP_SLVERR;
+  endfunction
+
+  function automatic void clear_error_record();
+    read_error_lines.delete();
+    write_error_lines.delete();
   endfunction
 
   function automatic void note_accepted(longint line, longint version);
@@ -223,6 +240,7 @@ module sph_tb_mem
     reads_accepted = 0;
     writes_accepted = 0;
     read_errors_sent = 0;
+    write_errors_sent = 0;
     last_ar_cycle = -1;
     last_ar_line = -1;
   end
@@ -292,7 +310,7 @@ module sph_tb_mem
         read.due = cycle - 1 + longint'(latency(line));
         read.data = read_line(line);
         read.beat = 0;
-        read.resp = (chance(knobs.read_error_pct) || error_lines.exists(line)) ? RESP_SLVERR : RESP_OKAY;
+        read.resp = (chance(knobs.read_error_pct) || error_lines.exists(line)) ? error_response() : RESP_OKAY;
         if (trace) $display("%0d arh  id %0d line 0x%0h", cycle - 1, arid_i, line);
         reads.push_back(read);
         reads_accepted++;
@@ -339,12 +357,12 @@ module sph_tb_mem
         end
         store[address.line] = data;
         check_write_order(address.line, longint'(data[63:0]));
-        sph_tb_agent_pkg::sph_model_mem_write(address.line, longint'(data[63:0]));
+        sph_tb_agent_pkg::sph_model_mem_line(address.line, data);
         rsp.id = address.id;
         rsp.line = address.line;
         rsp.due = cycle - 1 + longint'(latency(address.line));
         rsp.resp = (chance(knobs.write_error_pct) || error_lines.exists(address.line)) ?
-            RESP_SLVERR : RESP_OKAY;
+            error_response() : RESP_OKAY;
         write_rsps.push_back(rsp);
       end
 
@@ -353,7 +371,10 @@ module sph_tb_mem
       if (r_done) begin
         reads[r_index].beat++;
         if (reads[r_index].beat == BEATS_PER_LINE) begin
-          if (reads[r_index].resp != RESP_OKAY) read_errors_sent++;
+          if (reads[r_index].resp != RESP_OKAY) begin
+            read_errors_sent++;
+            read_error_lines.push_back(reads[r_index].line);
+          end
           reads.delete(r_index);
         end
         r_index = -1;
@@ -375,6 +396,10 @@ module sph_tb_mem
       // Write responses
       if (bvalid_o && bready_i) begin
         if (trace) $display("%0d b    id %0d line 0x%0h", cycle - 1, bid_o, write_rsps[b_index].line);
+        if (write_rsps[b_index].resp != RESP_OKAY) begin
+          write_errors_sent++;
+          write_error_lines.push_back(write_rsps[b_index].line);
+        end
         writes_open.delete(write_rsps[b_index].line);
         last_b_cycle[write_rsps[b_index].line] = cycle - 1;
         write_rsps.delete(b_index);

@@ -80,6 +80,8 @@ module sph_tb_monitor
   // Knobs
   longint completion_bound = 10000;
   bit     hammer_check = 1'b0;
+  // Requests that may be served ahead of one; the I/O port counts as one more requester
+  longint hammer_limit = NUM_PORTS - 1;
   longint watch_line = -1;
 
   // Counters
@@ -258,9 +260,9 @@ module sph_tb_monitor
     if (served[line] - requests[key].served_before > longint'(max_served_ahead)) begin
       max_served_ahead = int'(served[line] - requests[key].served_before);
     end
-    if (hammer_check && served[line] - requests[key].served_before > longint'(NUM_PORTS - 1)) begin
+    if (hammer_check && served[line] - requests[key].served_before > hammer_limit) begin
       $error("monitor: agent %0d line 0x%0h served after %0d later completions, limit %0d", agent,
-             line, served[line] - requests[key].served_before, NUM_PORTS - 1);
+             line, served[line] - requests[key].served_before, hammer_limit);
     end
     served[line]++;
 
@@ -311,6 +313,16 @@ module sph_tb_monitor
                  agent_fwd_flit_i[a].state.name(), agent_fwd_flit_i[a].line, agent_fwd_flit_i[a].data[63:0]);
       end
     end
+  endfunction
+
+  // An I/O access served on a line counts toward the arrival order like an agent's request
+  function automatic void io_served(longint line);
+    if (!served.exists(line)) served[line] = 0;
+    served[line]++;
+  endfunction
+
+  function automatic longint served_on(longint line);
+    return served.exists(line) ? served[line] : 0;
   endfunction
 
   // Snoop-ack, forward-done or snoop-data: exactly one per snoop

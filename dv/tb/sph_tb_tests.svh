@@ -1746,9 +1746,6 @@ task automatic test_own_evict_overtakes_done_ack();
   end
 endtask
 
-`include "sph_tb_tests_err.svh"
-`include "sph_tb_tests_io.svh"
-
 // Test selection. Every test runs from its own initial block, because the
 // simulator inlines tasks into their caller. One block calling every test
 // became a single C++ routine of over 300,000 lines, which compiled very slowly.
@@ -1802,19 +1799,13 @@ bit   test_known;
 `SPH_TB_TEST("fills_stalled_on_credits", test_fills_stalled_on_credits())
 `SPH_TB_TEST("own_evict_overtakes_done_ack", test_own_evict_overtakes_done_ack())
 
-initial begin
-  bit known_error;
-  bit known_io;
+`include "sph_tb_tests_err.svh"
+`include "sph_tb_tests_io.svh"
 
+initial begin
   @(tests_start);
-  run_error_test(test_name, known_error);
-  if (!known_error) run_io_test(test_name, known_io);
-  if (known_error || known_io) begin
-    finish_test();
-  end else begin
-    @(posedge clk);
-    if (!test_known) $fatal(1, "unknown test %s", test_name);
-  end
+  @(posedge clk);
+  if (!test_known) $fatal(1, "unknown test %s", test_name);
 end
 
 initial begin

@@ -251,6 +251,7 @@ module sph_tb_top;
       .rst_ni   (rst_n),
       .link_up_i(link_up),
       .junk_i   (junk),
+      .slice_i  (slice_id),
       .awid_o   (io_awid),
       .awaddr_o (io_awaddr),
       .awlen_o  (io_awlen),
@@ -447,7 +448,39 @@ module sph_tb_top;
       if (awvalid && (awcache != 4'b0011 || awprot != 3'b000 || 32'(awid) >= WB_ENTRIES)) begin
         $error("write with AWID %0d, AWCACHE %b, AWPROT %b", awid, awcache, awprot);
       end
-      if (wvalid && wstrb != '1) $error("write with strobes %h, expected all set", wstrb);
+    end
+  end
+
+  // Memory writes have every strobe set, except an I/O write to a line that
+  // no cache owned, which writes exactly the bytes the I/O master wrote
+  longint unsigned               mem_write_lines[$];
+  logic [2*AXI_STRB_W-1:0]       mem_write_strobes[$];
+  logic [2*AXI_STRB_W-1:0]       mem_strobes;
+  int unsigned                   mem_beat;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mem_write_lines.delete();
+      mem_write_strobes.delete();
+      mem_beat = 0;
+    end else begin
+      if (awvalid && awready) mem_write_lines.push_back(longint'(awaddr >> LINE_OFFSET_W));
+      if (wvalid && wready) begin
+        if (mem_beat < BEATS_PER_LINE) mem_strobes[mem_beat*AXI_STRB_W+:AXI_STRB_W] = wstrb;
+        mem_beat++;
+        if (wlast) begin
+          mem_write_strobes.push_back(mem_strobes);
+          mem_beat = 0;
+        end
+      end
+      while (mem_write_lines.size() != 0 && mem_write_strobes.size() != 0) begin
+        automatic longint unsigned line = mem_write_lines.pop_front();
+        automatic logic [2*AXI_STRB_W-1:0] strobes = mem_write_strobes.pop_front();
+        if (strobes != '1 && !u_io.take_partial(line, strobes)) begin
+          $error("memory write of line 0x%0h with strobes %h, and no I/O write to an unowned line wrote those bytes",
+                 line, strobes);
+        end
+      end
     end
   end
 
@@ -651,12 +684,15 @@ module sph_tb_top;
     CMD_WAIT_IDLE,
     CMD_STATE,
     CMD_VERSION,
-    CMD_EVICT_ALL
+    CMD_EVICT_ALL,
+    CMD_ATOMIC,
+    CMD_START_ATOMIC
   } command_e;
 
   typedef struct {
-    command_e op;
-    longint   line;
+    command_e     op;
+    longint       line;
+    atomic_args_t args;
   } command_t;
 
   command_t     commands[NUM_PORTS][$];
@@ -669,6 +705,8 @@ module sph_tb_top;
   int unsigned  agent_retries[NUM_PORTS];
   int unsigned  agent_resends[NUM_PORTS];
   int unsigned  agent_snoops[NUM_PORTS];
+  int unsigned  agent_atomics[NUM_PORTS];
+  longint unsigned agent_atomic_old[NUM_PORTS];
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : agent
     sph_tb_agent #(
@@ -703,6 +741,7 @@ module sph_tb_top;
       agent_retries[i] <= u_agent.retries_seen;
       agent_resends[i] <= u_agent.resends_seen;
       agent_snoops[i] <= u_agent.snoops_seen;
+      agent_atomics[i] <= u_agent.atomics_done;
     end
 
     initial begin
@@ -723,6 +762,8 @@ module sph_tb_top;
           CMD_STATE: agent_state[i] = u_agent.state_of(command.line);
           CMD_VERSION: agent_version[i] = u_agent.version_of(command.line);
           CMD_EVICT_ALL: u_agent.evict_all();
+          CMD_ATOMIC: u_agent.atomic(command.line, command.args, agent_atomic_old[i]);
+          CMD_START_ATOMIC: u_agent.start_atomic(command.line, command.args);
           default: ;
         endcase
         void'(commands[i].pop_front());
