@@ -1,15 +1,13 @@
 Design review
 =============
 
-The plan was reviewed twice by engineers who had no part in it, and every
-fault they could show with a failing case is listed below with its fix and
-the test or run that covers it. Rows 1 to 26 come from the first review and
-rows 27 to 32 from the second, whose fixes are the protocol decisions that the
-interface specification states. Rows 33 to 36 come from the review of the
-tracker hand-off to the done-ack table. "Later work" marks a test of a unit that is
-not built yet, and "not yet written" a test that can run today but does not
-exist yet. The protocol model and the SF pipeline model are the two Murphi
-models run by ``make model``.
+The plan was reviewed twice by engineers who had no part in it, and every fault
+they could show with a failing case is listed below with its fix and the test
+or run that covers it. Rows 1 to 26 come from the first review and rows 27 to
+32 from the second, whose fixes are the protocol decisions that the interface
+specification states. Rows 33 to 36 come from the review of the tracker
+hand-off to the done-ack table. The protocol model and the SF pipeline model
+are the two Murphi models run by ``make model``.
 
 .. list-table::
    :header-rows: 1
@@ -71,7 +69,7 @@ models run by ``make model``.
        requester's later flush overwrites the result.
      - serious
      - Atomics recall every copy, the requester's own included.
-     - ``atomic_counter`` with agents holding the line (later work)
+     - ``atomic_counter`` with agents holding the line, ``atomic_by_holder``
    * - 6
      - Four victims with slow dirty owners fill the back-invalidation slots.
        A later lookup parks for a slot, but slots end without a snoop filter
@@ -90,7 +88,7 @@ models run by ``make model``.
      - Correction writes go only to ways that were not busy at the read, and
        are dropped if a write to that way has entered the bank since.
      - SF pipeline model, SF unit testbench (scrub only in ways not busy at
-       the read), ``sf_error_recovery`` (later work)
+       the read, a way written between read and scrub), ``sf_error_recovery``
    * - 8
      - The slice is reset while its partners run. Credited links have no
        ready, so flits sent during reset are captured or lost, credits double
@@ -165,37 +163,37 @@ models run by ``make model``.
        from memory.
      - minor
      - That lookup is also resolved by recover.
-     - ``sf_error_recovery`` (later work)
+     - ``sf_error_recovery`` (tag double-bit round: the misses in the set recover)
    * - 18
      - An eviction absorbed during recovery and acknowledged only at
        completion deadlocks with the agent's held recover answer.
      - minor
      - Absorbed evictions are acknowledged at once.
-     - protocol model, ``sf_error_recovery`` (later work)
+     - protocol model, ``sf_error_recovery``, ``recover_pending_writer``
    * - 19
      - An upgrader's own recover answer removes its copy.
      - minor
      - The upgrade is then served as fetch-owned.
-     - ``sf_error_recovery`` (later work)
+     - ``recover_pending_writer`` (the upgrader gets a fill in M)
    * - 20
      - The I/O bridge was outside the resend-grant round robin and could
        starve.
      - minor
      - It takes part in the round robin.
-     - ``io_ordering`` (later work)
+     - ``io_hammer_one_line``, ``io_random_mix``, ingress unit testbench (I/O
+       requests waiting for grants)
    * - 21
      - A tag double-bit error in a busy way would be retired and then
        restored by the tracker's completion write.
      - minor
      - Errors in busy ways are logged only.
-     - SF unit testbench (errors in busy ways logged only),
-       ``sf_error_recovery`` (later work)
+     - SF unit testbench (errors in busy ways logged only)
    * - 22
      - An error log holding only the first and last records loses errors
        between reads.
      - minor
      - The log is a queue with an overflow count.
-     - ``error_log_overflow`` (later work)
+     - ``error_log_overflow``
    * - 23
      - The macro map and the entry width were not stated.
      - minor
@@ -211,7 +209,7 @@ models run by ``make model``.
      - Several I/O transactions on one line would break the hammering bound.
      - minor
      - The bridge holds at most one transaction per line.
-     - ``hammer_one_line`` with the I/O master (later work)
+     - ``io_hammer_one_line``
    * - 26
      - Several units exceed about 600 lines of logic.
      - minor
@@ -265,7 +263,7 @@ models run by ``make model``.
      - serious
      - When recover returns owner data for a request that does not end in M,
        the slice writes that data to memory before the line is released.
-     - ``sf_error_recovery`` (later work)
+     - ``recover_dirty_to_memory``
    * - 32
      - A resend grant overtakes the retry it answers. The agent, holding no
        retry, ignored the grant, so the request never went out again and a

@@ -147,8 +147,7 @@ described under `Links and credits`_.
 The APB port works during the sweep, so software can read the status register
 while ``link_up_o`` is still low. An APB access that starts while the internal
 reset is still asserted gets wait states (``apb_pready_o`` low) until the
-register block is out of reset. The register block is later work, and the
-known-issues list gives the idle values driven until then.
+register block is out of reset.
 
 
 Links and credits
@@ -512,10 +511,14 @@ IDs, 48-bit addresses, 256-bit data and 32-bit write strobes.
      - in
      - 32
      - Write data
-   * - ``apb_pstrb_i``, ``apb_pprot_i``
+   * - ``apb_pstrb_i``
      - in
-     - 4, 3
-     - Ignored, a write always writes the whole register
+     - 4
+     - Byte strobes of a write
+   * - ``apb_pprot_i``
+     - in
+     - 3
+     - Not checked
    * - ``apb_pready_o``
      - out
      - 1
@@ -1213,7 +1216,7 @@ never take a tracker and are never retried.
 Speculative reads
 ~~~~~~~~~~~~~~~~~
 
-A fetch-shared, fetch-owned or atomic that arrives at an idle line with no
+A fetch-shared, fetch-owned, atomic or I/O read that arrives at an idle line with no
 write-back of that line pending issues a memory read before its lookup, when
 speculative reads are enabled (the default). The slice may also issue one for
 a request woken from a wait list. If the lookup then finds an owner, or a
@@ -1463,9 +1466,6 @@ the miss that found the error included, because the lost line could be any
 line of the set. Hits are served normally. Drops and flushes from unlisted
 agents are expected in such a set and on a shared-by-all line. They are
 acknowledged without a log record, and flush data is written to memory.
-Trackers and back-invalidation slots send recover, but nothing creates a
-shared-by-all entry or a retired way until error injection is built with the
-register block.
 
 Protocol and bus errors
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1508,14 +1508,15 @@ only through the log.
 Atomics
 -------
 
-Atomics are specified and not yet built. An atomic works on 4 or 8 bytes at
-byte offset ``atomic_word`` times 4 in the line (even ``atomic_word`` for 8
-bytes), using the low 4 or all 8 bytes of ``operand`` and ``compare``. The
-slice recalls every copy, the requester's own included (recall to the owner,
-kill to the sharers, or kill-all to every agent but the owner in count mode),
-and takes the owner's data or memory data. It then applies the operation,
-writes the whole line to memory, and sends atomic-old with the line as it was
-before the operation. Nothing stays cached, and the requester ends in I.
+An atomic works on 4 or 8 bytes at byte offset ``atomic_word`` times 4 in the
+line, using the low 4 or all 8 bytes of ``operand`` and ``compare``. For 8
+bytes bit 0 of ``atomic_word`` is ignored, so the operand never crosses a
+256-bit beat. The unused operation code 3 writes the old value back. The slice
+recalls every copy, the requester's own included (recall to the owner, kill to
+the sharers, or kill-all to every agent but the owner in count mode), and takes
+the owner's data or memory data. It then applies the operation, writes the
+whole line to memory, and sends atomic-old with the line as it was before the
+operation. Nothing stays cached, and the requester ends in I.
 
 .. list-table:: Atomic operations
    :header-rows: 1
@@ -1535,13 +1536,25 @@ before the operation. Nothing stays cached, and the requester ends in I.
 I/O bridge
 ----------
 
-The bridge is specified and not yet built. It is an AXI4 slave for I/O masters.
-Each access becomes one transaction at the slice on its line, so an I/O access
-is coherent with the caches. An access is supported when all bytes it touches
-lies in one 64-byte line, its size is at most 32 bytes, and its burst is INCR
-(any burst type is accepted for a single beat). Anything else is answered with
-SLVERR and has no side effect. A refused write still takes all its beats, and a
-refused read returns all its beats with zero data.
+The bridge is an AXI4 slave for I/O masters. Each access becomes one
+transaction at the slice on its line, so an I/O access is coherent with the
+caches. An access is supported when all bytes it touches lie in one 64-byte
+line, its size is at most 32 bytes, and its burst is INCR (any burst type is
+accepted for a single beat). For example, four 8-byte beats from byte 36 of a
+line are supported, and the same burst from byte 40 is not. Anything else is
+answered with SLVERR and has no side effect. A refused write still takes all
+its beats, a refused read returns all its beats with zero data, and each
+refused access raises one error event of class 6 with the line of its start
+address. Supported accesses get OKAY, also when memory answered with an error.
+
+Narrow beats are supported. A write beat writes the bytes whose strobe is set
+and whose lane lies inside the beat, and other strobes are ignored. A read
+beat carries the 32-byte half of the line that holds its address, so its
+bytes are on their own lanes. The beats of one read are returned together,
+never interleaved with those of another read. W beats are accepted only after
+their write's AW. The bridge keeps ``IO_TXNS`` (4) accesses, refused ones
+included, and accepts no further address until one of them has sent its
+response.
 
 An I/O read takes a copy from the owner, or memory data when there is no owner,
 and changes no cache state. An I/O write kills all copies, merges the written
@@ -1550,7 +1563,9 @@ some bytes of the line are not written, so that its data can be merged, and
 kill otherwise. The write's response is sent once no copy is left and the
 line is in the write-back buffer.
 
-The bridge holds at most one transaction per line. Writes with the same ID are
+The bridge holds at most one transaction per line, and starts the
+transactions of a line in the order it accepted their addresses, an AW before
+an AR accepted in the same cycle. Writes with the same ID are
 issued one after the other, each starting once the previous one's response
 condition holds, so a polling agent sees them in order. Responses with the same
 ID come back in order, and there is no order between IDs. Across slices the
@@ -1568,10 +1583,11 @@ set, and writes to read-only fields of a read-write register are ignored.
 ``apb_pprot_i`` is not checked, so every access is allowed whatever its
 protection type. ``apb_pslverr_o`` is raised, with no other effect, for an
 access to an unlisted offset, a write to a read-only register and a read of
-the write-only ``ERR_LOG_CTRL``. Such a read returns zero. ``apb_pready_o`` is
-high in the access phase, so a transfer takes no wait states. The register
-block works during the snoop filter's init sweep and from the first cycle
-after reset.
+the write-only ``ERR_LOG_CTRL``. Such a read returns zero. Out of reset
+``apb_pready_o`` is high in the access phase, so a transfer takes no wait
+states, and the register block works during the snoop filter's init sweep. A
+read returns the register as it was in the transfer's setup phase, so an
+event in the access phase shows in the next read.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1887,12 +1903,28 @@ reads zero when it is unknown, as after a tag double-bit error, whose record
 still gives the set and way. For a protocol error the line is the flit's, or
 the home id's line for an unexpected answer.
 
+Events of one cycle enter the log in source order (ingress, snoop filter,
+engine, memory master, back-invalidation engine, I/O bridge). The record that
+a pop removes is free for the events of later cycles, not for those of the
+pop's own cycle. While the log is empty,
+``ERR_REC0`` to ``ERR_REC2`` read zero. A clear loses no event of its own
+cycle. ``COUNTER_CLEAR`` and ``CLEAR_OVERFLOW`` restart their counts from that
+cycle's events, and an ``INT_STATUS`` bit written with 1 in the cycle in
+which its class fires stays set.
+
 Error injection flips the bits set in the two masks (bit *i* of a mask flips
 bit *i* of the stored SECDED code word) on the next write to the chosen set and
 way after ``ARM`` is set. One flipped bit gives a single-bit error on the next
 read of that set and two give a double-bit error. Mask bits above the code
 word's width are ignored. Any write counts (completion write, eviction
 update, correction write or way invalidation), except the init sweep.
+
+While ``ARM`` is set, writes to ``INJECT_CTRL`` and the four mask registers
+are ignored, so the armed request stays as it was. Software polls ``ARM``
+until it reads zero before it arms again. Mask bits above the code word's
+width read back as written. ``INJECT_CTRL.WAY`` and ``ERR_REC0.WAY`` have
+``WAY_W`` bits, and ``ERR_REC0.AGENT`` has ``AGENT_W`` bits, so the bits above
+them read zero (bit 19 of both registers in the small build).
 
 Event counters are 32 bits wide, wrap around, and are cleared only by reset and
 ``COUNTER_CLEAR``.
@@ -1973,9 +2005,11 @@ entry against the bound for its own settings.
        when credits are short: *Q* = (*T* + *S*) *A* max(1, (*F* + 2) / *C*)
    * - *H*
      - one transaction's hold on its line: 16 + 2(*T* + *S*) + *Q* + 4\ *F* +
-       2\ *M* (lookup behind every queued write, the snoop queue, snoop and
-       answer each way plus a held answer's eviction round trip, and a memory
-       read that waits behind a write-back)
+       3\ *M* (lookup behind every queued write, the snoop queue, snoop and
+       answer each way plus a held answer's eviction round trip, a memory
+       read that waits behind a write-back, and the copy of an atomic's or I/O
+       write's line into the write-back buffer, which may wait for a free
+       entry)
    * - *n*
      - requests on the line ahead of the tracker's own when it is allocated
 
@@ -1997,9 +2031,5 @@ entry against the bound for its own settings.
 
 For example, the small build with the default fabric (delay 1, accept always,
 16 credits) and memory (10 to 40 cycles) gives *F* = 29, *M* = 88, *Q* = 310
-and *H* = 658, so a tracker with no request ahead must free within 1492
-cycles, a slot within 746 and a done-ack entry within 103. In the small-build
-runs that passed on the tree we tested, the closest any entry came to its
-bound was a tracker held 824 cycles against 1492 (a write-back crossing a
-forward with a slow write response), a slot 27 against 844 and a done-ack
-entry 70 against 229.
+and *H* = 746, so a tracker with no request ahead must free within 1668
+cycles, a slot within 834 and a done-ack entry within 103.

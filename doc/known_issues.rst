@@ -1,37 +1,9 @@
 Known issues
 ============
 
-The slice serves coherent reads, writes, upgrades and evictions end to end,
-and frees snoop-filter ways by back-invalidation. The units below are
-specified in the interface specification and not built yet, and until they
-are, their ports are held in the idle state given here. Missed targets and
-weaknesses found by tests, probes or reading follow.
-
-.. list-table:: Not built yet
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Issue
-     - Reason
-   * - Recover broadcasts are issued by the trackers and by back-invalidation
-       slots, but nothing can create a shared-by-all entry or a retired way
-       yet, because error injection is driven by the register block. The
-       recover path has no top-level test.
-     - Error injection and the error log come with the register block.
-   * - The atomic ALU is missing, and agents must not send atomic requests.
-       One that arrives is logged as a protocol error and gets no completion.
-     - Atomics are last in the build order.
-   * - The I/O bridge is missing. ``s_axi_awready_o``, ``s_axi_wready_o`` and
-       ``s_axi_arready_o`` are held low, and no response is sent.
-     - The bridge is last in the build order. An I/O master simply waits, and
-       nothing it sends is lost.
-   * - The APB registers and the error log are missing. ``apb_pready_o`` is
-       held high, ``apb_pslverr_o`` high and ``apb_prdata_o`` zero, so every
-       access ends at once with an error. Speculative reads are always
-       enabled, and error events are not recorded.
-     - The registers are last in the build order.
-   * - ``irq_o`` is held low.
-     - It is driven by the error log, which is missing.
+Every unit of the slice is built and wired, and no port of ``sph_top`` is tied
+off. The missed targets and the weaknesses found by tests, probes or reading
+are listed below, each with its reason.
 
 .. list-table:: Missed targets and open weaknesses
    :header-rows: 1
@@ -56,29 +28,80 @@ weaknesses found by tests, probes or reading follow.
        third attempt at the target (0.475, then 0.480 in a reverted trial).
        The next steps are binding the entry when the fill leaves the router
        and shortening write-back entry hold times.
-   * - Synthesis misses 2083 ps before repair by 239.6 ps on the large build
-       (a tracker's ``state_q`` into its own ``live_q``) and by 192.3 ps on
-       the small one (the write-back buffer's ``b_entry_q`` into its AW
-       FIFO). The tool's estimate after repair meets it by 3.2 ps and 2.4 ps
-       (``make synth``).
-     - Two rounds of RTL repair removed the decision path, the tracker
-       arbiters and the eviction re-encode from the worst paths. The tracker
-       state update and the write-back buffer's entry compares need a
-       pipeline stage each. Place and route has not been run.
+   * - Synthesis misses 2083 ps before repair by 172.5 ps on the large build
+       and by 180.0 ps on the small one, both on a tracker's ``state_q`` into
+       its own error record and live directory state. The tool's estimate
+       after repair meets it by 45.7 ps and 6.6 ps (``make synth``).
+     - The register block and the I/O bridge were repaired in the RTL and
+       have positive slack. The remaining paths need a pipeline stage in
+       their units, and concrete fixes are worked out but not applied: the
+       tracker's error record taken from registered causes and absorbed
+       evictions applied one cycle late, a registered error output of the
+       engine, the write-back done decode taken out of two arbiter requests
+       in the memory master, the atomic ALU's old-word select in a stage of
+       its own, and a registered wake head in lane R. Place and route has not
+       been run.
+   * - ``sph_tracker`` has about 750 lines that are not comments, past the
+       limit of about 600 lines of logic, and ``sph_sf_bank``,
+       ``sph_sf_pipe`` and ``sph_mem_wb`` are close to it.
+     - Three parts of the tracker were split out (data slot, done-ack name,
+       release stage). Its port list and register declarations make up much
+       of what is left, and a further split has to cut its state machine.
+   * - ``CNT_SPEC_DROPPED`` counts only speculative reads whose beats were
+       discarded because the data slot held or expected other data. A read
+       made useless by a forward lands in the slot unused and is not counted,
+       so ``regs_reset_access`` fails on both builds (listed in
+       ``dv/known_failures.txt``).
+     - The event comes from the memory master's drop flag. Counting every
+       unused read needs the tracker's final data source, and several
+       trackers can settle in one cycle, so the event has to become a count
+       or be queued.
+   * - ``victim_under_load`` at slice 3 on the large build fails with a
+       reference-model error (listed in ``dv/known_failures.txt``).
+     - A back-invalidation slot leaves out of its kill-all broadcast an agent
+       whose drop it absorbed before the snoops went out, because that agent
+       no longer holds the line. The specification sends kill-all to every
+       agent but the owner, and the model waits for the left-out agent's
+       answer. The slot's choice looks safe, but either the specification
+       and the model must allow it or the slot must snoop every agent. The
+       same run passed on the previous revision, where the timing never
+       produced this case.
+   * - ``io_hammer_one_line`` and ``io_random_mix`` fail on the large build
+       on their progress floors (5 I/O accesses finish in the hammering run,
+       and too few in the random mix). Both pass on the small build, and the
+       hammering bound holds on both (at most 32 requests served ahead of an
+       I/O access on the large build).
+     - An I/O access takes about 600 cycles under random traffic on the
+       large build, because the bridge waits behind every agent for the line
+       and for resend grants. Whether that is the expected share for one port
+       among 32 agents or a slow path in the bridge or the ingress has not
+       been worked out.
+   * - The reference model's home plan leaves out lines written by the I/O
+       bridge, so snoops sent for I/O accesses are checked only by the
+       directed I/O tests. Their snoop filter entries are still compared with
+       the caches at every quiet point.
+     - I/O transactions have no request on the agent links for the model to
+       follow. Feeding the bridge's requests to the model is the next step.
+   * - An error that a completion write removes between a lookup's first
+       read and its replay is never logged.
+     - The replay reads the set again after the queued writes, and by then
+       the way holds the new entry. Only a busy way can be written in that
+       window, and errors in busy ways are only logged anyway.
    * - Line coverage is measured (``make coverage``: 99 % of 1,543 points in
        ``rtl/``) and not yet gated. Verilator counts each branch arm as its
        own point, and no separate branch figure is reported.
      - The coverage gate joins CI once every unit runs at the top level.
-   * - One of the 32 one-line faults of ``dv/mutants.tsv`` (M33, the reset
-       value of a back-invalidation slot's write-back flag) survives its unit
-       testbench and is listed in ``dv/known_failures.txt``. Two more are
-       waived as equivalent in the table with their reasons (M24, M26), and
-       the other 29 are caught (``make mutants``). Two rows left the table
-       because their lines were rewritten away (M04, M21), and six followed
-       their line to its new form with the same fault (M08, M09, M17, M22,
-       M27, M28).
-     - M33 is most likely equivalent, because the flag is loaded before it
-       is read, but no proof has been run, and a third waiver is not allowed.
+   * - Two of the 38 rows of ``dv/mutants.tsv`` survive their unit testbench
+       and are listed in ``dv/known_failures.txt``: M33 (the reset value of a
+       back-invalidation slot's write-back flag) and M40 (the write-back
+       buffer's reset loop running one index past the end). Two more are
+       waived as equivalent in the table with their reasons (M24, M26). Rows
+       M35 to M40 were drawn for the register block, the I/O bridge and the
+       memory master before any run of them, and M35 to M39 are caught
+       (``make mutants``).
+     - Both survivors are most likely equivalent: the flag is loaded before it
+       is read, and a write to index 16 of a 16-entry array has no effect.
+       No proof has been run, and a third waiver is not allowed.
    * - Two deliberate test bugs of ``dv/test_bugs.tsv`` (B02, a count-mode
        drop that does not lower the count, and B04, count mode entered at
        four sharers) are not shown to be caught (``make test-bugs``).
@@ -102,9 +125,6 @@ weaknesses found by tests, probes or reading follow.
        and the protocol model has no done-ack entry.
      - Both parts are covered by directed and random top-level tests and by
        the snoop-filter and engine unit testbenches.
-   * - The memory error response knob of the testbench memory is not used by
-       any listed test.
-     - Errors are only recorded by the register block, which is missing.
    * - The protocol model checks one line with three agents, and the
        pipeline model three lines in one set.
      - Two lines, or a second set, take the checker past five minutes

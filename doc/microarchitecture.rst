@@ -14,6 +14,8 @@ cycle in which a request flit is on the request link.
                         │               └── sph_bi_engine ◄───────────┴─ slot jobs  │              ▲
                         ├── write-backs, spec reads ──► sph_mem_axi ◄───────────────┘              │
                         └── snoop and flush data ─────► sph_data_buf ◄─────────────────────────────┘
+   AXI slave    ──► sph_io_bridge ──► sph_ingress lane R     (written bytes ──► sph_mem_axi, read lines ◄── sph_rsp_router)
+   APB          ──► sph_regs ◄── error events and counter events of every unit, injection ──► sph_sf_pipe
 
 Units
 -----
@@ -24,9 +26,12 @@ Unit             Modules
 Front end        ``sph_ingress``, ``sph_hazard`` and their submodules
 Snoop filter     ``sph_sf_pipe``, ``sph_sf_bank``, ``sph_secded_enc``, ``sph_secded_dec``, ``sph_ram_sp``
 Back-inval.      ``sph_bi_engine``, ``sph_bi_slot``, ``sph_bi_arb``
-Protocol engine  ``sph_tracker_array``, ``sph_tracker``, ``sph_done_ack``, ``sph_decide``, ``sph_snoop``,
-                 ``sph_snoop_collect``
-Data path        ``sph_mem_axi``, ``sph_data_buf``, ``sph_rsp_router``, ``sph_ram_1r1w``
+Protocol engine  ``sph_tracker_array``, ``sph_tracker``, ``sph_tracker_slot``, ``sph_tracker_name``,
+                 ``sph_engine_release``, ``sph_done_ack``, ``sph_decide``, ``sph_snoop``, ``sph_snoop_collect``
+Data path        ``sph_mem_axi``, ``sph_mem_modify``, ``sph_atomic_alu``, ``sph_data_buf``, ``sph_rsp_router``,
+                 ``sph_ram_1r1w``
+I/O bridge       ``sph_io_bridge``
+Registers        ``sph_regs``, ``sph_err_log``, ``sph_regs_pkg``
 Shared           ``sph_fifo``, ``sph_rr_arb``, ``sph_rst_sync``, ``sph_top``
 ===============  ============================================================================================
 
@@ -101,8 +106,7 @@ Signal (at ``sph_ingress``)           Direction                                 
 ``rsp_in_valid_o``, ``rsp_in_o`` out  Response link flits (snoop-ack, forward-done, done-ack).
 ``snoop_data_valid_o``                out                                                         Both beats of snoop data are in the data slot of the
 ``snoop_data_o``                      home id (``snoop_data_t``).
-``io_valid_i/ready_o``, ``io_i`` in   I/O bridge request (``trk_req_t``), tied off until the
-                                      bridge is built.
+``io_valid_i/ready_o``, ``io_i`` in   I/O bridge request (``trk_req_t``), held until ready.
 ``ctl_valid_o/ready_i``               out                                                         Retry, resend and drop-ack flits to the response router.
 ``ctl_o``
 ====================================  ==========================================================  ==========================================================
@@ -223,6 +227,38 @@ Signal (at ``sph_ingress``)                 Direction  Meaning
                                                        were dropped (slot data not in M or O).
 ==========================================  =========  ==============================================
 
+Lane R picks a woken waiter first, then the I/O bridge, then the request link
+head. The bridge's request is held on ``io_i`` until ``io_ready_o``. A bridge
+that finds no tracker is marked refused and takes its turn in the resend-grant
+round robin after the agents, with no resend flit. A bridge that finds a free
+tracker before its grant drops the refusal, so no tracker stays kept for a
+bridge that no longer waits. A speculative read goes out for a fetch, an atomic
+and an I/O read, never for an upgrade or an I/O write.
+
+The atomic fields of a request flit are registered once, in cycle 1, and leave
+on ``alloc_args_o`` with the allocation. They live nowhere else in the front
+end. ``evict_event_o`` pulses in cycle 2 of every drop and flush, whether it
+is absorbed or becomes a read-modify-write.
+
+The ingress has three error sources: lane R (unused op codes, a resend without
+a grant), lane E (a flush whose second beat does not follow) and the snoop data
+path (an answer for a done-ack entry or an unused home id, a lone or wrong
+second beat). Each holds one event until the error output takes it. Lane E
+cannot wait but logs at most every other cycle, so it goes first. Lane R and
+the snoop data path hold back their next erroring flit while an event of
+theirs is still held, and a snoop data packet logs at most one error. No event
+is overwritten, which an assertion checks.
+
+=====================  =========  ===================================================
+Signal                 Direction  Meaning
+=====================  =========  ===================================================
+``retire_o``           out        ``sph_sf_pipe``. A way was retired, with its class 2
+                                  event.
+``alloc_args_o``       out        ``sph_ingress``. ``atomic_args_t`` of the request,
+                                  valid with ``alloc_valid_o``.
+``evict_event_o``      out        ``sph_ingress``. One pulse per drop or flush.
+=====================  =========  ===================================================
+
 Snoop filter
 ------------
 
@@ -317,6 +353,64 @@ line and agent, and its way field is zero.
 
 A completion write that reaches a way before its victim read has written it
 invalid is a design error and fires an assertion in simulation.
+
+Snoop filter errors
+~~~~~~~~~~~~~~~~~~~
+
+Every bank read computes the syndromes of all ways of the set on raw data. A
+read with any nonzero syndrome gives no result and goes into the bank's replay
+queue. The replay waits until the completion writes queued ahead of it are in
+the RAM, reads the set again (the capture pass), registers the syndromes and
+then evaluates the held RAM output corrected (the correcting pass). The RAM
+port is frozen between the capture read and the correcting pass, so the
+repair writes of that pass go into the RAM in the same cycle and carry exactly
+what the capture read saw.
+
+This is how we keep the scrub rules. A way that a tracker or slot holds at the
+capture read is never repaired, because its holder rewrites it whole. A write
+that entered the bank before the capture read is already in the RAM when the
+set is read again, and one that enters later lands after the repair. A scrub
+can therefore never put back an entry older than the last write. When a
+completion write cleans a way between the first read and the capture read, the
+error is gone and is not logged. Ways held by done-ack entries count as not
+held, since their entries are final.
+
+The correcting pass classifies each faulty way, worst first, and repairs the
+ways that are not held.
+
+=====================================  =====  ===========================================
+Fault                                  Class  Repair of a way that is not held
+=====================================  =====  ===========================================
+Tag double, any directory fault        2      Written as retired (tag zero, good checks)
+Directory double, tag good or single   1      Written as shared-by-all with the tag
+Single in tag, directory or both       0      Written back corrected
+=====================================  =====  ===========================================
+
+A held way is logged with its class and left alone. In the lookup result a
+held way with a lost tag matches nothing and is not counted as retired, and a
+held way with a lost directory field reads as shared-by-all. Each faulty way
+gives one event, one way per cycle through the pipe's error port. The event
+carries the set, the way and the way's own line rebuilt from the corrected tag,
+the set and ``slice_id_i``. After a tag double error the line is zero.
+``retire_o`` pulses together with the class 2 event of every way that the pass
+retired, so the register block counts retired ways from it. A held way with a
+lost tag gives the class 2 event without the pulse.
+
+A victim read that finds a double error in its named way answers
+shared-by-all, and the slot recovers the line by broadcast. A lost tag can
+only have been the victim's, because the requester holds the way. The way is
+then written invalid as usual.
+
+Injection
+~~~~~~~~~
+
+``inj_valid_i`` stays high until the flip is applied, and ``inj_ready_o``
+pulses in the cycle of the RAM write that takes it. Any write to the chosen set
+and way qualifies: a completion write, an eviction update, a victim
+invalidation or a repair write of the correcting pass. The init sweep is
+excluded. The flip is masked to the code word bits (``TAG_CODE_W`` bits of the
+tag column, all 39 of the directory column), so the unused top bits of the tag
+column stay zero.
 
 Back-invalidation engine
 ------------------------
@@ -681,6 +775,122 @@ nothing: ``spec_ready_o``, ``rd_ready_o``, ``mw_ready_o``, ``wb_rsv_ready_o``,
 ready output and every other valid output are low. Reads, flushes and
 reservations offered in that first cycle are refused.
 
+.. list-table:: New ports of ``sph_mem_axi``
+   :header-rows: 1
+   :widths: 32 10 58
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``alloc_valid_i``, ``alloc_tracker_i``, ``alloc_op_i``, ``alloc_args_i``
+     - in
+     - Tracker allocation from the ingress. The arguments (``atomic_args_t``)
+       are written into the tracker's row of the operand array when
+       ``alloc_op_i`` is ``HOP_ATOMIC``.
+   * - ``io_line_txn_o``, ``io_line_i``
+     - out, in
+     - Read of the bridge's written bytes (``io_line_t``) of one transaction.
+       ``io_line_i`` may come straight from the bridge's storage. The index is
+       registered and holds for the whole copy.
+   * - ``spec_drop_event_o``
+     - out
+     - Registered pulse, in the cycle of ``rd_done_valid_o``, for a
+       speculative read whose data was dropped.
+
+.. list-table:: New ports of ``sph_rsp_router``
+   :header-rows: 1
+   :widths: 32 10 58
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``io_rd_valid_o``, ``io_rd_txn_o``, ``io_rd_beat_o``, ``io_rd_data_o``
+     - out
+     - Line of an I/O read (``COMP_IO_READ``) for bridge transaction
+       ``io_rd_txn_o``, beat 0 and then beat 1 in the next cycle. There is no
+       flow control, because the bridge always has room.
+
+Modify stage
+~~~~~~~~~~~~
+
+A tracker-sourced memory write (``mem_wr_t``) copies the tracker's data slot
+into a write-back entry. The copy passes through the modify stage
+(``sph_mem_modify``), which sits between the write-back buffer and the data
+buffer's memory-master read port. The buffer still starts one copy at a time
+and raises ``mw_done`` once both beats are in its RAM. Only the contents and
+the byte strobes of the beats change on the way.
+
+* ``MODIFY_NONE`` passes the line through with ``mw.strobe``.
+* ``MODIFY_ATOMIC`` applies the atomic ALU to the beat that holds the operand,
+  with the arguments from the tracker's row of the operand array.
+* ``MODIFY_IO`` takes the bridge's bytes of transaction ``mw.txn`` wherever
+  the bridge's strobe is set and the slot's bytes elsewhere. The strobes
+  written with the line are ``mw.strobe | io_line_i.strobe``.
+
+For example, an I/O write of bytes 8 to 15 of a line that no cache owned
+comes with ``mw.strobe`` all zero. The slot holds no data for it, and the
+memory write carries strobes for bytes 8 to 15 only. The same write to a line
+with a dirty owner comes with the recalled line in the slot and ``mw.strobe``
+all ones, so memory gets the whole merged line. A write with strobes that are
+not all ones therefore reaches AXI W only for I/O writes.
+
+The stage adds three cycles to every copy, whatever its kind, so beats never
+overtake each other. The bridge must keep a transaction's bytes unchanged
+until its response, which comes after ``mw_done``.
+
+Operand array
+~~~~~~~~~~~~~
+
+Atomic arguments are kept in a one-read one-write array of ``NUM_TRACKERS``
+rows of ``atomic_args_t`` (135 bits) behind ``sph_ram_1r1w``. That is three
+64x64 register-file macros in the large build and flops in the small one. A
+row is written at allocation and read when the tracker's atomic copy starts.
+The read data stays on the array output for both beats, since the next read
+waits for the next copy. A row is never read and written in the same cycle,
+because a tracker with a copy in progress cannot be allocated.
+
+Atomic ALU
+~~~~~~~~~~
+
+``sph_atomic_alu`` works on one 256-bit beat. Beat ``atomic_word[3]`` holds
+the operand, at 32-bit word ``atomic_word[2:0]`` of the beat. For 8 bytes the
+low bit of ``atomic_word`` is ignored, so the operand never crosses a beat.
+The ALU has three register stages.
+
+=====  ==========================================================
+Stage  Work
+=====  ==========================================================
+1      Input register (beat, arguments, strobes)
+2      Old value selected, low 32-bit add, both 32-bit compares
+3      High 32-bit add with the carry, result chosen and inserted
+=====  ==========================================================
+
+An add wraps at the operand size, so a 4-byte add never carries into the
+next word. A 4-byte compare-swap compares only the low half of ``compare``.
+The unused operation code (3) writes the old value back. Both 32-bit adds
+start from registers, which keeps each stage well inside the 2083 ps clock
+at the slow corner.
+
+I/O reads in the router
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A completion with ``COMP_IO_READ`` waits in the fill table and starts like a
+fill, by pick or by the direct start in the cycle of its last memory beat. It
+needs no data-link credits. A per-tracker flag, set when the completion is
+taken, tells a start whether it needs credits, because the header is read
+from its RAM only in the start cycle. The two beats go to ``io_rd_*``
+instead of the data link, and ``fill_done`` is raised with beat 0 as for a
+fill.
+
+Dropped speculative reads
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The read side records which trackers' reads came in as speculative reads. A
+read counts as dropped when the tracker's ``rd_drop`` flag is high in any
+cycle while the read is out, even if the flag falls again before the beats
+arrive, because the tracker then does not use the data. The event is raised
+with that read's ``rd_done``.
+
 Protocol engine
 ---------------
 =================================  =========================================================  =========================================================
@@ -830,6 +1040,143 @@ a done-ack entry go to the table. The table module ``sph_done_ack`` has an
 output ``busy_o`` (one bit per entry, bound or holding a line) that the
 testbench reads to report occupancy.
 
+Atomics and I/O accesses in the engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Atomics and the bridge's reads and writes run in ordinary trackers. They go
+through the same lookup, decision, snoop and answer collection as the fetches,
+and differ only in the plan that ``sph_decide`` picks and in how the tracker
+ends. An I/O request has no requesting agent. Its ``agent`` field is zero and
+the decision treats it as nobody. Agent 0 is snooped like any other holder.
+
+.. list-table:: Plans for atomics and I/O accesses
+   :header-rows: 1
+   :widths: 16 34 22 28
+
+   * - Request
+     - Snoops
+     - Data and completion
+     - Memory and snoop filter
+   * - atomic
+     - recall to the owner, the requester included. Kill to every sharer, the
+       requester included, or kill-all to every agent but the owner in count
+       mode.
+     - owner's snoop data or memory, then atomic-old (``COMP_ATOMIC_OLD``,
+       state I) from the slot
+     - memory write with ``MODIFY_ATOMIC`` and all strobes, then the entry
+       is written invalid. Done-ack as for a fill.
+   * - I/O read
+     - copy to the owner, if there is one
+     - owner's snoop data or memory, then ``COMP_IO_READ`` with ``txn`` set to
+       the bridge's index
+     - the way is given back unchanged (``write`` low), or written if an
+       eviction changed the entry. No done-ack.
+   * - I/O write
+     - kill to every sharer (kill-all in count mode). The owner gets recall
+       when ``io_full`` is low and kill when it is high.
+     - no completion
+     - memory write with ``MODIFY_IO`` and ``txn``, then ``io_done``, then the
+       entry is written invalid. No done-ack.
+
+When there is no sharer to kill, the owner's snoop becomes the first job. It
+then takes the direct path and leaves in cycle 6 like the first snoop of a fetch.
+
+The strobe of an I/O write's memory write is all ones when the slot holds the
+owner's recalled data (or an absorbed flush), and zero otherwise. The data path
+then writes the bridge's bytes on top of what it copies from the slot. The
+choice is latched when the tracker asks for the write, and the request stays
+stable while it waits for the port.
+
+The memory write copies the tracker's slot, so a tracker whose data comes
+from memory waits until its read has landed before it asks for the write. The
+atomic-old may leave earlier, cut through from memory as a fill does, and both
+only read the slot.
+
+Ending without a way
+^^^^^^^^^^^^^^^^^^^^
+
+Atomics and I/O accesses look up without allocation, because nothing is cached
+after them. A miss then reserves no way, and the tracker skips its snoop filter
+write and goes straight to the hand-off or the release. A done-ack entry that
+takes such a line records that it has no way and releases the line at the
+hazard unit without the give-back write. A miss in a set with a retired way is
+recovered by broadcast as before, and it also ends without a write.
+
+Order of the last steps
+^^^^^^^^^^^^^^^^^^^^^^^
+
+A line whose data goes to memory is kept busy until it is in the write-back
+buffer. So an atomic, an I/O write and a recover with dirty data run in this
+order once every answer is in and the completion (if any) is accepted:
+
+#. memory write request, and ``mw_done`` once the line is in the buffer,
+#. for an I/O write, ``io_done_valid_o`` one cycle after ``mw_done``,
+#. the snoop filter write, then the hand-off or the release.
+
+For example, a partial I/O write to a line that agent 4 holds in M and agents
+0 and 5 hold in S sends kill to 0 and 5 and recall to 4. Once the three
+answers are in and agent 4's data is in the slot, the tracker asks for a
+memory write with ``MODIFY_IO`` and all strobes. One cycle after ``mw_done``
+the bridge may send BRESP, and the tracker writes the way invalid and releases
+the line.
+
+An I/O read gets no done-ack, so nothing outside the tracker tells us when the
+bridge has its line. The tracker therefore keeps the line until the router
+reports the fill done, and only then writes the entry and releases the line.
+Were the line released when the completion is accepted, the next waiter could
+start at once, and with both lines coming from memory at random latency an
+agent's later fill could reach its requester before the bridge answers. The
+home order would still be right, but the I/O port would see more than
+``NUM_AGENTS`` requests served between its address handshake and its
+response, which breaks the hammering bound.
+
+.. list-table:: New and changed ports of ``sph_tracker_array``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``io_done_valid_o``, ``io_done_txn_o``
+     - out
+     - Registered. The I/O write of bridge transaction ``io_done_txn_o`` has
+       no copy left and its line in the write-back buffer, so its response may
+       go.
+   * - ``mw_o``
+     - out
+     - Now carries ``modify``, ``txn`` and ``strobe`` as above.
+
+Errors
+^^^^^^
+
+Protocol errors from the trackers and the done-ack table carry the agent and
+the line, with ``way`` zero. An answer to a free tracker or to a done-ack entry
+that is not bound has no line, and its record gives line and set zero. A drop
+or flush absorbed from an unlisted agent after the plan is logged, including
+one during an atomic or I/O write, whose entry lists nobody. A release or
+hand-off that meets such an eviction is asked for again, and nothing waits on
+the error.
+
+Hold time
+^^^^^^^^^
+
+An atomic whose data comes from memory does three memory steps in a row: its
+read, which may wait behind a write-back of its line, and its copy into the
+write-back buffer, which may wait for a free entry. Its hold on the line is
+therefore up to *H* + *M*, one *M* more than the *H* of the specification's
+Hold-time bounds. The tracker bound for an atomic becomes (*n* + 1) *H* +
+(*H* + *M*) + 2\ *M*. I/O reads and writes stay within *H*.
+
+Structure
+^^^^^^^^^
+
+Three modules were split off for size. ``sph_tracker_slot`` keeps one
+tracker's data slot and memory read state (flush seen, link data, read
+outstanding or tainted, memory data valid, the read request and the drop flag).
+``sph_tracker_name`` keeps the done-ack name that the tracker's messages carry.
+``sph_engine_release`` holds the array's snoop filter write stage, with its
+arbiter and encoder, and the line release port.
+
 Timing and arbitration
 ----------------------
 
@@ -948,34 +1295,318 @@ Synthesis results
 ``make synth`` synthesizes both builds at the slow corner. The table gives the
 worst setup slack at 2083 ps as the netlist is written (before repair), the
 synthesis tool's own estimate after layout repair, and the total negative
-slack before repair, for the design as it stands.
+slack before repair. Every figure in it comes from ``make synth``, run on the
+tree before the last changes to the engine and the memory master (the atomic
+and I/O paths and the I/O read release), and not repeated since. ``make
+elab`` reads the same sources and finds no latch, combinational loop, undriven
+or multiply driven net in either build.
 
-=====  ==========  ==============  ==============  ===============  ========
-Build  Cells       Before repair   After estimate  Total negative   Macros
-=====  ==========  ==============  ==============  ===============  ========
-large  381,984     -239.6 ps       +3.2 ps         -161 ns          141
-small  116,017     -192.3 ps       +2.4 ps         -44 ns           45
-=====  ==========  ==============  ==============  ===============  ========
+=====  ========  ======  ==============  ==============  ===============
+Build  Cells     Macros  Before repair   After estimate  Total negative
+=====  ========  ======  ==============  ==============  ===============
+large  463,682   144     -172.5 ps       +45.7 ps        -53.0 ns
+small  167,675   45      -180.0 ps       +6.6 ps         -38.1 ns
+=====  ========  ======  ==============  ==============  ===============
 
-The worst paths before repair are these.
+The worst paths before repair are these. The tracker paths appear in several
+copies, one per endpoint register of the same tracker.
 
-=====  =======  ==========================================  ==========================================
-Build  Slack    Start                                       End
-=====  =======  ==========================================  ==========================================
-large  -239.6   tracker ``state_q``                         the same tracker's ``live_q``
-large  -156.6   tracker ``state_q``                         the same tracker's ``victim_done_q``
-large  -156.2   ``u_mem_axi.u_wb.cancel_entry_q``           ``u_mem_axi.u_wb.u_aw_fifo``
-small  -192.3   ``u_mem_axi.u_wb.b_entry_q``                ``u_mem_axi.u_wb.u_aw_fifo.head_q``
-small  -183.0   tracker ``state_q``                         ``u_mem_axi.u_wb.free_valid_q``
-=====  =======  ==========================================  ==========================================
+=====  =======  ===============================================  ===============================================
+Build  Slack    Start                                            End
+=====  =======  ===============================================  ===============================================
+large  -172.5   tracker ``state_q``                              the same tracker's ``err_pending_q``
+large  -172.0   tracker ``state_q``                              the same tracker's ``live_q``
+large  -122.8   ``u_bi_engine.go_tracker_q``                     tracker ``err_pending_q``
+large  -110.5   ``u_mem_axi.u_wb.b_entry_q``                     ``u_mem_axi.u_rd.release_line_q``
+large  -84.8    ``u_ingress.u_req_fifo.head_q``                  ``u_ingress.u_grant.res_pick_q``
+small  -180.0   tracker ``state_q``                              the same tracker's ``owner_snooped_q``
+small  -171.7   tracker ``state_q``                              the same tracker's ``live_q``
+small  -109.2   ``u_mem_axi.u_modify.u_alu.word_q``              ``u_mem_axi.u_modify.u_alu.sum_low_q``
+small  -108.6   ``u_tracker_array.u_decide.terms_q``             tracker ``err_pending_q``
+=====  =======  ===============================================  ===============================================
 
-The decision path from the lookup result into the trackers, the tracker
-arbiters and the snoop-filter eviction update no longer appear among them. The
-remaining paths are the tracker's own state update, which decodes its events
-and the live directory state in one cycle, and the write-back buffer's entry
-release and allocation, which compare every entry in the cycle of a response.
-Each needs a pipeline stage in its unit. Results vary between runs by a few
-tens of picoseconds, so a small difference between two runs says little.
+The estimate after repair is limited by a path from a tracker's ``state_q``
+into the snoop filter's bank queue (small) and from ``u_tracker_array.u_relk_arb``
+into the enables of the snoop filter macros (large).
+
+Compared with the previous figures (-239.6 ps and -192.3 ps before repair,
++3.2 ps and +2.4 ps after), the design has gained the register block, the I/O
+bridge and the atomic ALU with its modify stage. That added about 12,000
+flops to each build: the bridge's four line buffers, the three 256-bit stages
+of the ALU, the register block and, in the small build, the operand array. The
+large build keeps its operand array in three register-file macros, hence 144
+macros instead of 141. The tracker's own state update is still the worst
+path, now mostly through the capture of its error record, which depends on the
+live directory state of the same cycle. The write-back buffer's release moved
+from its AW queue to the read side's release arbiter.
+
+The register block and the I/O bridge have positive slack before repair in
+both builds (register block +32.8 ps large and +166.8 ps small, bridge
++452.7 ps and +330.1 ps). To get there we took logic out of the paths that
+start late:
+
+* The register block registers error events as they arrive and decodes them
+  afterwards. Before, the field masking and the corrected-error count sat in
+  front of the input flops, behind the engine's error arbiter.
+* The error log picks the entry for each record by comparing the record's rank
+  with the entry's distance from the write pointer, which comes from flops.
+  Before, every rank was added to the write pointer first, and the write
+  enables that fan out to all 67 bits of a record waited for those adders.
+* ``SF_SINGLE_COUNT`` keeps the carry out of its three low bits in a flop and
+  adds it to the high bits one cycle later, so the 32-bit saturating add is no
+  longer behind the class decode. ``OVERFLOW`` adds the late lost-record count
+  to its low bits only and takes an increment of its high bits that is
+  prepared from the register. Software sees the same values in the same
+  cycles as before.
+* The bridge decides whether an access is supported when it accepts the
+  address, so the span adder is no longer on the path from the entry states
+  through allocation into the error record.
+
+Note that the figures before repair depend on more than the RTL of the path
+itself. A second run of the same sources gives the same figures, but any change
+in any unit reshuffles its area recovery, and unrelated paths then move by up
+to about 150 ps. With one intermediate version of the register block the
+large build's estimate after repair was -136.4 ps, on the same path from
+``u_relk_arb`` into the macro enables. An estimate of a few tens of picoseconds is therefore
+no margin, and the tracker paths above need a pipeline stage in their unit
+before the layout can be expected to close.
+
+I/O bridge
+----------
+
+``sph_io_bridge`` is the AXI4 slave for I/O masters. It turns every supported
+access into one home transaction on the access's line (``HOP_IO_READ`` or
+``HOP_IO_WRITE``) and offers it to lane R of the ingress, where it takes its
+tracker through the resend-grant round robin like an agent. An access that is
+not supported never reaches the home. It gets SLVERR and an error event.
+
+Accesses live in ``IO_TXNS`` (4) transaction entries, and the entry number is
+the ``txn`` of the home request. Refused accesses take an entry too, because
+their responses must keep their place in the ID order. AW and AR each have one
+holding register in front of the entries. An address is accepted into its
+holding register whenever that register is empty or is being emptied, and it
+moves into the lowest free entry from there. When both registers hold an
+address, the older one goes first, and an AW goes ahead of an AR accepted in
+the same cycle. The entries are therefore allocated in acceptance order.
+
+Entries
+~~~~~~~
+
+=================  ===========================================================================
+State              Meaning
+=================  ===========================================================================
+``TXN_FREE``       Unused.
+``TXN_GATHER``     A write taking its W beats. W beats go to the oldest write in this state,
+                   so they follow AW order. ``s_axi_wready_o`` is high while one exists.
+``TXN_QUEUED``     Waiting to be offered to the home, until its issue wait vector is clear.
+``TXN_HOME``       Offered or accepted by the ingress. A read leaves with beat 1 of its line on
+                   ``rd_*``, a write with ``done_valid_i``.
+``TXN_RESPOND``    Waiting for its turn on R or B. A refused read enters here at allocation,
+                   and a refused write after its last W beat.
+=================  ===========================================================================
+
+An entry frees in the cycle its last R beat or its B moves into the output
+register, so the entry can be reused while that response still waits for
+ready.
+
+Each entry keeps two wait vectors over the other entries, computed once at
+allocation from the entries that are older by construction:
+
+- The issue wait holds every entry that still has a home transaction pending on
+  the same line, and for a write also every write of the same ID whose done has
+  not arrived. A bit clears when that entry's read data (beat 1) or done
+  arrives. Refused entries neither wait nor are waited for.
+- The order wait holds every live entry of the same kind (read or write) and
+  the same ID. A bit clears when that entry frees.
+
+An entry is offered to the home only with a clear issue wait, and responds only
+with a clear order wait. This gives the bridge's three ordering rules: one home
+transaction per line, same-ID writes issued one after the other (each after the
+previous one's done), and R and B in order per ID. There is no order between
+IDs, and the issue and response arbiters are round robin. For example, with
+writes A (ID 2, line L) and B (ID 2, line M) and a read C (ID 5, line L)
+accepted in that order, B is not offered until A's done has arrived, C is not
+offered until A's done either, and C can return its data before B's response
+goes out.
+
+Data and responses
+~~~~~~~~~~~~~~~~~~
+
+Each entry has a 64-byte line buffer with a strobe bit per byte. The buffers
+are flops rather than a RAM, because the data path reads a whole line
+combinationally through ``line_txn_i`` and ``line_o`` during its merge. A W
+beat writes the bytes whose strobe is set and whose lane lies inside the beat
+(a narrow beat uses only the lanes of its own address), and sets their strobe
+bits. The strobes are cleared when the write's entry is allocated. A write is
+offered only after its last W beat, with ``io_full`` set when all 64 strobe bits
+are set, and its buffer does not change until the entry frees.
+
+Read data arrives on ``rd_*`` as two beats (beat 0 first) into the entry's
+buffer, and is always accepted. R returns one access at a time, so the beats of
+two accesses never interleave. Each R beat carries the 32-byte half of the line
+that holds the beat's address, so a narrow beat is on its own byte lanes.
+Refused reads return all ``ARLEN`` + 1 beats with zero data and SLVERR, and
+refused writes take all ``AWLEN`` + 1 W beats before their SLVERR.
+
+An access is supported when its size is at most 32 bytes, its burst is INCR or
+it is a single beat, and every byte from the start address to the end of its
+last beat lies in the start address's line. With beats of *B* bytes
+(2 to the power ``AxSIZE``) and the start address taken within the line, that
+is the start rounded down to a multiple of *B*, plus (``AxLEN`` + 1) times *B*,
+at most 64. For example, four 8-byte beats from offset 36 cover bytes 36 to 63
+and are supported, and the same burst from offset 40 is refused. A refused access raises ``err_valid_o`` for one cycle at allocation
+with class ``ERR_IO_UNSUPPORTED``, the line of its start address and that line's
+set, and way and agent zero.
+
+.. list-table:: Latencies
+   :header-rows: 1
+   :widths: 60 40
+
+   * - From
+     - To
+   * - AR handshake in cycle 0, entry free
+     - ``req_valid_o`` in cycle 3 (RVALID of a refused read in cycle 3)
+   * - Last W beat in cycle 0, no wait
+     - ``req_valid_o`` in cycle 2
+   * - Read beat 1 on ``rd_*`` in cycle 0, order wait clear
+     - First RVALID in cycle 2
+   * - ``done_valid_i`` in cycle 0, order wait clear
+     - BVALID in cycle 2
+
+All AXI outputs, ``req_*`` and ``err_*`` come from flops, and no ready depends
+combinationally on a valid. The three ready outputs are low while
+``link_up_i`` is low, which covers reset and the snoop filter's init sweep.
+``line_o`` is the only combinational output.
+
+.. list-table:: Ports to the other units
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``req_valid_o``, ``req_ready_i``, ``req_o``
+     - out
+     - Home transaction (``trk_req_t``) to the ingress ``io_*`` port. Held
+       until ready, also when the ingress refuses it for lack of a tracker.
+   * - ``rd_valid_i``, ``rd_txn_i``, ``rd_beat_i``, ``rd_data_i``
+     - in
+     - Line of an I/O read from the response router, beat 0 then beat 1.
+   * - ``done_valid_i``, ``done_txn_i``
+     - in
+     - An I/O write's response may go, from the engine.
+   * - ``line_txn_i``, ``line_o``
+     - in, out
+     - Written bytes of a transaction (``io_line_t``), read by the data path.
+   * - ``err_valid_o``, ``err_o``
+     - out
+     - Unsupported access (``err_event_t``).
+
+Register block
+--------------
+
+``sph_regs`` holds the registers of the APB port, the error log, the
+interrupt and the injection request for the snoop filter. It runs on the
+synchronized reset like every other unit. The register offsets, fields and
+reset values are named in ``sph_regs_pkg``, and ``sw/sph_regs.h`` gives
+software the same map.
+
+An APB transfer completes in its access phase. ``apb_pready_o`` is the
+block's reset input itself, so it is low exactly while the block is in reset
+and high from the first cycle after. The read data and the error response are
+decoded from the address in every cycle in which the transfer is open (its
+setup phase, and any cycle of its access phase spent in reset) and are
+registered, so a read returns the registers as they stood in the cycle
+before its access phase ended. These two response flops have no reset, which
+lets an access that waited through the end of a reset answer in the first
+cycle after it. Writes take effect at the end of the access phase, so the
+setup phase of the next transfer already sees them.
+
+Error events, retire pulses and counter events are registered on entry,
+because their sources are spread over the slice. They reach the log, the
+interrupt causes and the counters one cycle after they are seen at the
+block's ports. Software cannot see that cycle.
+
+.. list-table:: Ports of ``sph_regs``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``apb_*``
+     - in, out
+     - APB4 slave, as on ``sph_top``. ``apb_pprot_i`` and ``apb_paddr_i``
+       bits 1:0 are not used.
+   * - ``init_done_i``
+     - in
+     - ``link_up``, read directly as ``STATUS.INIT_DONE``
+   * - ``retire_i``
+     - in
+     - One pulse per retired snoop filter way
+   * - ``err_valid_i``, ``err_i``
+     - in
+     - One ``err_event_t`` per source (``NUM_ERR_SOURCES``, 6), packed with
+       index 0 for the ingress. No ready.
+   * - ``event_i``
+     - in
+     - ``perf_event_t``, one bit per event counter per cycle
+   * - ``spec_enable_o``
+     - out
+     - ``CTRL.SPEC_READ_EN``
+   * - ``inj_valid_o``, ``inj_ready_i``, ``inj_o``
+     - out, in, out
+     - Injection request, ``sf_inject_t``. Valid is ``INJECT_CTRL.ARM``.
+   * - ``irq_o``
+     - out
+     - Registered interrupt, low in reset
+
+Error log
+~~~~~~~~~
+
+``sph_err_log`` is a FIFO of 8 records in flops that takes up to one record
+per source in a cycle. The records of one cycle are ranked in source order
+(ingress, snoop filter, engine, memory master, back-invalidation engine, I/O
+bridge) and written to consecutive entries from the write pointer. Records
+that find no free entry are counted, and that count goes into ``OVERFLOW``
+and raises ``LOG_OVERFLOW``. A pop removes the head that software read, and
+the records of its own cycle do not use the entry it frees. That keeps the
+APB decode out of the paths into the overflow count. For example, with 6
+records in the log and events from the ingress, the snoop filter and the
+engine in the cycle of a pop, the ingress and snoop filter records are kept,
+the engine's is lost, ``OVERFLOW`` goes up by one and the log holds 7
+records afterwards.
+
+Each record is the ``err_event_t`` of its event, with ``way`` cleared outside
+the snoop filter classes and ``agent`` cleared outside protocol errors as it is
+registered. ``ERR_REC0`` to ``ERR_REC2`` show the head entry and read zero
+while the log is empty.
+
+Counts and clears
+~~~~~~~~~~~~~~~~~
+
+``SF_SINGLE_COUNT`` adds the class 0 events of each cycle and stops at
+0xFFFF_FFFF. The class 0 events are counted as the events are registered, so
+the 32-bit add starts from a flop. ``RETIRED_WAYS`` and ``OVERFLOW`` stop at 0xFFFF. The eight
+event counters wrap. A clear never loses an event of its own cycle: the count
+restarts from that cycle's events, and an ``INT_STATUS`` bit that is written
+with 1 in the cycle in which its class fires stays set. The clears only
+select between the full sum and that cycle's events, because they arrive
+late from the APB inputs. ``irq_o`` is
+registered from the next values of ``INT_STATUS`` and ``INT_ENABLE``, so it
+changes in the same cycle as the registers that software reads.
+
+Injection
+~~~~~~~~~
+
+``INJECT_CTRL.ARM`` drives ``inj_valid_o``, and ``inj_o`` carries the set,
+the way and the two masks as ``{directory mask, tag mask}``. Tag mask bits
+above the tag code word (``SF_TAG_W`` + 7 bits) are cleared on the way out,
+and they read back as written. The snoop filter requires the request to hold
+until ``inj_ready_i``, so while ARM is set the block ignores writes to
+``INJECT_CTRL`` and the four mask registers. ARM clears in the cycle of
+``inj_ready_i``. The ``WAY`` fields have ``WAY_W`` bits, so bit 19 of
+``INJECT_CTRL`` and of ``ERR_REC0`` reads zero in the small build.
 
 Details of the built units
 --------------------------

@@ -70,8 +70,16 @@ the low bits in count mode). The check bits are not checked.
        entry that lists nobody
      - home check: ... holds ...
 
-Entries in the shared-by-all and retired forms are counted and skipped,
-because they only follow injected errors.
+The reference model accepts a recover broadcast only on a line whose directory
+field a test has reported lost, or in a set with a retired way. It then expects
+recover to every agent, and a completion as on an invalid entry (a fill in E
+for a fetch-shared, in M otherwise) only after every agent has answered or
+dropped its copy.
+
+At quiet points a shared-by-all entry counts as the entry of its line, with
+any holders, and a retired way must have its directory fields zero. A set with
+retired ways may have as many lines held by caches without an entry as it has
+retired ways.
 
 Top-level tests
 ---------------
@@ -179,93 +187,455 @@ Tracker hand-off
 acknowledged (from the links), and write-back entries in use (allocations at
 the memory master's ``wb_alloc`` and ``mw`` ports, frees at B).
 
-Results
--------
+Registers, errors and recovery
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Run on the tree of 18:17 with Verilator, each run alone on a lightly loaded
-machine. Times are wall-clock seconds of the simulation, without the build
-(about 5 minutes small and 10 to 15 minutes large).
+These tests drive the register block through the testbench's APB4 driver
+(``sph_tb_apb``). Its ``read`` and ``write`` tasks take a byte strobe and a
+protection type, count wait states, and give up on a transfer that reset cuts
+off. When a test offers a transfer in the first cycle after reset (the
+``junk`` flag of ``reset_all``), the driver also starts a read of ``ID`` in
+that cycle, and the test checks that it completes with the right value and at
+most three wait states. Register offsets, fields and reset values come from
+``sw/sph_regs.h`` through a small DPI file (``dv/tb/sph_tb_regs_dpi.c``), and
+the tests hold them against the register map of the specification, so the
+header, the RTL and the specification cannot drift apart unnoticed.
+
+Errors are injected through ``INJECT_CTRL`` and the two masks. A test first
+finds the way that holds its line by reading the snoop filter's RAM models,
+arms the injection, makes a request whose completion write takes the flipped
+bits, and then makes a lookup of another line of the same set, which finds the
+error in a way that is not busy. Each injected error is found before the next
+quiet point, because the quiet-point check reads raw entries. Protocol errors
+are sent by the last agent's port while that agent stays idle (a "phantom"
+agent). The testbench takes the home's answers to those flits out of the
+fabric before they reach the agent, and the test keeps the monitor's books
+level for each flit that breaks the protocol on purpose.
+
+.. list-table:: Error and register tests
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``regs_reset_access``
+     - Header offsets and reset values against the specification, and
+       ``CONFIG0`` and ``CONFIG1`` against the build. Every register at its
+       reset value during the init sweep, a read of ``ID`` and a write in the
+       first cycle after reset, ``STATUS.INIT_DONE`` before and after link-up.
+       PSLVERR with no effect for writes to read-only registers, reads of
+       ``ERR_LOG_CTRL`` and every unlisted word of the first 256 bytes (and a
+       spread above), reading zero. Exactly the listed fields of every
+       read-write register, byte strobes, every ``PPROT`` value, ``INT_STATUS``
+       write-one-to-clear, the interrupt against ``INT_ENABLE``. The event
+       counters against the flits and AXI handshakes seen at the ports,
+       ``SPEC_READ_EN`` off (a forwarded fetch reads no memory) and
+       ``COUNTER_CLEAR``.
+   * - ``sf_error_recovery``
+     - Random traffic on a pool of eight lines while a single-bit error, a
+       directory double error and a tag double error are injected, each in a
+       set of its own. Each gives one record with its class, set, way and line
+       (zero after a tag double error). A single-bit error is counted in
+       ``SF_SINGLE_COUNT``, is scrubbed (a second lookup logs nothing) and
+       needs its enable for the interrupt. A directory double error leaves a
+       shared-by-all entry, and the next request on the line sends exactly one
+       recover to every agent. A tag double error retires the way
+       (``STATUS.RETIRED_WAYS`` + 1), a drop of the lost line is acknowledged
+       without a record, misses in the set recover and hits do not. The run
+       ends with every line loaded again and every cache drained, and memory
+       must hold the last version of each line.
+   * - ``recover_pending_writer``
+     - A line shared by two agents loses its directory field. A writer (an
+       upgrade from S, then a fetch-owned from I) starts the recover while one
+       recover snoop is held in the fabric, and two more writers queue behind
+       it, one of them a sharer with its own upgrade pending. Nothing completes
+       while the recover is out, the first writer gets a fill in M, the last
+       writer ends in M and the line is recovered once.
+   * - ``recover_dirty_to_memory``
+     - A line whose owner holds it in M (then in O with a sharer) loses its
+       directory field. A fetch-shared recovers the dirty data and gets a fill
+       in E, then drops the line without data. Memory must hold the owner's
+       version.
+   * - ``error_log_overflow``
+     - Ten memory read errors into the eight-record log. ``LEVEL`` is 8,
+       ``OVERFLOW`` is 2 and ``INT_STATUS.LOG_OVERFLOW`` is set. Records pop in
+       order, two more errors fill the room made, ``CLEAR_OVERFLOW`` clears the
+       count and nothing else, a pop of an empty log does nothing, and the
+       interrupt follows each cause and its enable.
+   * - ``axi_error_responses``
+     - A read answered SLVERR, a read answered DECERR and a write answered
+       SLVERR, each logged as class 4 or 5 with its line. The data arrives
+       unchanged and memory keeps the written line. Then random traffic with 8 %
+       of reads and writes answered with an error, the log drained every 100
+       cycles: every error response is logged once, with its line, or counted
+       as lost.
+   * - ``protocol_errors``
+     - Under random traffic, a drop from an agent that holds nothing, a
+       snoop-ack and a done-ack to a tracker that asked the sender for
+       neither (while the tracker waits for a held kill), requests with op
+       codes 5 to 7, and a resend without a grant. Each is logged as class 3
+       with the sender and the line, raises the interrupt, and changes
+       nothing else: the tracker still waits for its kill, the resent request
+       is served as a new one, and every other request completes.
+   * - ``reset_mid_traffic_apb``
+     - Two resets under random traffic and random register accesses (with
+       memory read errors filling the log), one landing on the setup phase of
+       a transfer and one on its access phase. The transfer is cut off,
+       PREADY stays low for a transfer offered during reset, the first-cycle
+       read of ``ID`` completes, every register is back at its reset value
+       during the sweep, and the first agent access after link-up is served.
+
+Atomics and the I/O bridge
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Line contents in the model
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A store writes a whole line in the store pattern (word 0 the version, word 1
+the line address, the rest hashed from both), so a version number is enough to
+know a line's bytes. Atomics and I/O writes change only some bytes, so the
+model also keeps the content of every version that left the pattern, and it
+names data it sees (a fill, a forward, an atomic-old line, an I/O read, a
+memory write) by comparing the whole content. The current version is tried
+first, so a content that two versions share is never mistaken for an old one.
+A change that leaves the content as it was (a compare-swap that does not
+match, for example) keeps the version.
+
+An atomic is pending in the model from its request until its atomic-old
+line reaches the requester. At that point no agent may hold the line, the old
+line must be the current version, and the model applies the operation to its
+own copy. The next transaction on the line cannot start before the done-ack,
+so no agent can see the line in between. Memory often sees the result first,
+because the slice writes the line before it sends atomic-old and the fabric
+delays the packet. A memory write that matches a pending atomic applied to the
+current content is therefore held, and memory takes that version when the
+atomic-old line applies it.
+
+An I/O write lands unseen, somewhere between its last W beat and its B
+response. The model keeps it pending and applies it when data shows it
+(current content merged with up to three pending writes), or at the latest
+when B arrives. An I/O read must return the bytes of some version the line
+held between its AR handshake and its last R beat.
+
+The home plan treats an atomic like a recall of every copy: recall to the
+owner, kill to every sharer, the requester included, and kill-all to every
+agent but the owner in count mode. Atomic-old must carry state I and come after
+every listed holder has answered. Lines touched by I/O writes leave the home
+plan, because their snoops come from trackers with no request on the links,
+but their snoop filter entries are still compared with the caches at every
+quiet point.
+
+Atomic tests
+^^^^^^^^^^^^
+
+Agents send atomics from any state with the arguments in the request flit and
+check every atomic-old line through the model. Adds are summed per line and
+operand offset over all agents. Stores to a counter line keep bytes 32 to 63,
+where the counters live, so that totals can be compared at the end.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 15 15 30
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``atomic_counter``
+     - Every agent adds to two 8-byte and four 4-byte counters on four lines,
+       with operands of any size (wrapping) and up to 1000, while it also
+       loads, stores and evicts the same lines under a fabric delay of 1 to
+       16. Every counter in memory must equal the sum of the adds.
+   * - ``atomic_owned_elsewhere``
+     - An atomic to a line held M, O (with a sharer) or E by another agent.
+       The owner is recalled once, the sharer killed, the old value is the
+       owner's, and nobody holds the line afterwards.
+   * - ``atomic_by_holder``
+     - The requester holds the line in S, E, M or O. It is itself killed or
+       recalled, and the old value is its own copy's.
+   * - ``atomic_cas``
+     - Compare-swap that matches and that does not, swap, and an add that
+       wraps, at 4 and 8 bytes and at offsets that cover words 0 and 1.
+   * - ``atomic_count_mode``
+     - Large build. With six sharers in count mode every agent gets exactly
+       one kill-all, the requester included, whether it is a sharer or not.
+       With an O owner the owner is recalled and every other agent gets
+       kill-all.
+
+I/O master and tests
+^^^^^^^^^^^^^^^^^^^^
+
+The I/O master keeps a queue per AXI channel and issues a write's W beats
+after its AW handshake. It draws B and R ready at random or holds them off.
+Every response is checked in order per ID: OKAY or SLVERR by the support rule,
+RLAST on the last beat, zero data from a refused read. In the first cycle after
+a reset it offers a read on a probe line (and a write as well in
+``io_reset_mid_traffic``) and holds them until the slice takes them, and it
+reports any transfer taken before link-up. The
+testbench allows a memory write with partial strobes only when it writes
+exactly the bytes of an I/O write to that line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``io_ordering``
+     - One ID writes four data lines and then a flag, 40 rounds, without
+       waiting for B, in full-line, 8-byte and 2-byte beat shapes. Two agents
+       poll the flag and read the data lines. A data line must never hold a
+       smaller round than the flag that was read before it, and the flag never
+       goes back.
+   * - ``io_read_owned``
+     - Whole-line, narrow and one-byte reads of lines held M, O, E and S. The
+       owner gets one copy snoop per read and keeps its state, and a line
+       with no owner is read without a snoop.
+   * - ``io_partial_write``
+     - Partial, narrow (1 to 8 bytes, aligned and not) and multi-beat INCR
+       writes to lines held by nobody, by sharers, or by an E, M or O owner.
+       A partial write recalls the owner, a full one kills it, sharers are
+       killed, and nobody holds the line afterwards.
+   * - ``io_unsupported``
+     - Reads and writes across the line end, with 64- or 128-byte beats, and
+       multi-beat FIXED and WRAP bursts, on lines that caches hold. All get
+       SLVERR, no snoop goes out, memory and cache states do not change, and a
+       single-beat FIXED or WRAP access is served.
+   * - ``io_backpressure``
+     - 24 accesses with B and R held for 600 cycles, then released in bursts
+       with ready at 20 %, then random I/O and agent traffic with both
+       channels held at random.
+   * - ``io_random_mix``
+     - Random I/O reads and writes (8 % refused, six IDs) mixed into random
+       agent traffic with atomics on a pool of 8 lines.
+   * - ``io_hammer_one_line``
+     - Every agent and the I/O port on one line. The I/O port counts as one
+       more requester, so each request may find at most ``NUM_AGENTS`` others
+       served ahead of it.
+   * - ``io_reset_mid_traffic``
+     - Three resets with I/O accesses open. The probe transfers are not taken
+       before link-up and complete after it, and the first I/O and agent
+       accesses after link-up are served.
+
+Every test ends with every cache evicting everything, after which memory must
+hold the model's current content of each line.
+
+Results
+-------
+
+All top-level runs of ``dv/tests.txt`` were run on this revision with
+Verilator (``make test``, top-level part, both builds): 127 of 133 pass. The
+six that fail are in ``dv/known_failures.txt`` and in the known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
 
    * - Run
-     - Small
-     - Large
      - Result
-   * - ``victim_under_load`` ``two_sets_a``
-     - 5
-     - 15
-     - small passes, large fails (see below)
-   * - ``victim_dirty_waiting_request`` ``directed_a``
-     - 2
-     - 6
-     - pass
-   * - ``victim_races_upgrade`` ``directed_a``
-     - 1
-     - 5
-     - pass
-   * - ``victim_count_mode`` ``directed_a``
-     - no run
-     - 4
-     - pass
-   * - ``victim_writeback_crosses_recall`` ``directed_a``
-     - 1
-     - 6
-     - pass
-   * - ``victim_all_slots_busy`` ``directed_a``
-     - 2
-     - 5
-     - pass
-   * - ``victim_all_ways_busy`` ``directed_a``
-     - 1
-     - 5
-     - pass
-   * - ``hammer_fetch_owned`` ``all_agents_f4``
-     - 3
-     - 20
-     - pass
-   * - ``forward_done_ack_table_full`` ``directed_a``
-     - 1
-     - 3
-     - pass
-   * - ``writeback_crosses_forward_slow_bresp`` ``directed_a``
-     - 2
-     - 7
-     - pass
-   * - ``done_ack_ways_then_miss`` ``directed_a``
-     - 1
-     - 3
-     - pass
-   * - ``fills_stalled_on_credits`` ``bursts_a``
-     - 2
-     - 16
-     - pass
-   * - ``own_evict_overtakes_done_ack`` ``directed_a``
-     - 1
-     - 7
-     - pass
-   * - Runs at slices 1 to 3 (six runs)
-     - 2 to 9
-     - 15 to 34
-     - pass
-   * - ``throughput_uniform`` ``uniform_a``
-     - no run
-     - 39
-     - fails, 0.473 requests a cycle
+   * - ``throughput_uniform`` (large)
+     - 0.477 requests a cycle against 0.5, trackers in use 58.4 on average
+       (64 peak), done-ack entries 1.4 (6 peak of 16), write-back entries
+       13.0 (16 peak of 16). 1028 fills and forwards named a done-ack entry
+       and 2787 their tracker.
+   * - ``regs_reset_access`` (both builds)
+     - Every check passes but one: ``CNT_SPEC_DROPPED`` stays at zero for a
+       speculative read made useless by a forward.
+   * - ``victim_under_load`` at slice 3 (large)
+     - Reference-model error: a slot's kill-all leaves out an agent whose drop
+       the slot had absorbed, and the model waits for that agent's answer.
+   * - ``io_hammer_one_line`` (large)
+     - At most 32 requests served ahead of an I/O access, as allowed, but only
+       5 I/O accesses finish, below the test's floor.
+   * - ``io_random_mix`` (large)
+     - Too few I/O accesses finish for the test's traffic floor.
 
-The large ``victim_under_load`` run stops at a reference-model error on a
-slot's kill-all for a line that the model records as having four sharers and
-possibly a fifth. With five sharers the entry is in count mode, so the model's
-uncertainty is the likely cause.
+On the small build ``atomic_counter`` ran 181 atomics with exact totals,
+``io_hammer_one_line`` 23 I/O accesses with at most 8 requests served ahead
+of any, and ``io_random_mix`` 100 atomics, 30 I/O writes and 48 I/O reads (8 more refused). The longest
+hold of a tracker in the hammering runs was 2267 cycles against a bound of
+23,240 (large) and 716 against 2708 (small).
 
-``throughput_uniform`` measured 0.473 requests a cycle against 0.5. Trackers
-in use were 58.0 on average (64 peak), done-ack entries named and not yet
-acknowledged 1.4 (6 peak of 16), and write-back entries 13.3 (16 peak of 16).
-Only 1021 of 3781 fills and forwards in the window named a done-ack entry, so
-most trackers still wait for the done-ack themselves. The run stays in
-``dv/known_failures.txt``.
+Unit testbenches
+----------------
+
+The units that carry most of the new logic have their own testbenches, each
+with a model written from the specification. They run in ``make test`` on
+both builds.
+
+Memory master unit testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_mem`` runs the memory master, the data buffer and the router against a
+reference of memory versions. It also stands in for the I/O bridge: each of
+the four transactions holds random bytes, and a transaction that is not in
+use changes its bytes every cycle, so a copy that reads the wrong transaction
+or reads at the wrong time writes wrong data. The expected atomic results come
+from a model in the testbench written from the Atomics table of the interface
+specification.
+
+.. list-table:: Checks added for atomics, I/O and dropped reads
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - atomics
+     - Add, swap and compare-swap on 4 and 8 bytes at words 0, 7, 8 and 15
+       (0, 6, 8 and 14 for 8 bytes), with a compare that misses, one that
+       matches, all ones at the offset (add wraps, an 8-byte compare-swap that
+       matches only in the low half), and a carry from the low half into the
+       high half. Each atomic also sends atomic-old, which must carry the line
+       unchanged.
+   * - operand reuse
+     - Atomic arguments are allocated for every tracker, other allocations
+       then hit every row, and the copies start later. Three rounds reuse the
+       trackers with new arguments.
+   * - I/O merge
+     - 64 I/O writes, partial and full, with and without slot data. AXI W
+       strobes and data must be ``mw.strobe | bridge strobe`` and the merged
+       bytes.
+   * - I/O read
+     - I/O reads from the slot and cut through from memory reach ``io_rd_*``
+       with data-link credits withheld, and no data flit is sent.
+   * - drop
+     - Adds reads with a short drop pulse. Every ``rd_done`` is checked
+       against ``spec_drop_event`` (speculative, and the drop flag met the read
+       while it was out).
+   * - random, errors, reset
+     - The random mix now includes atomics on memory data and on recalled
+       data, I/O writes and I/O reads, with AXI error responses in the error
+       phase (events of class 4 and 5 with the line, data delivered and
+       written unchanged).
+
+Atomic ALU unit testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_alu`` drives the ALU with 20,000 random beats, one per cycle for the
+first half and with gaps after that, and checks each output beat three
+cycles later against its own model of the Atomics table. A quarter of the
+beats put all ones at the offset with a small addend, so adds wrap and carry
+across the 32-bit halves, and another quarter compare equal. Beats that do
+not hold the operand, beats with ``apply`` low and the unused operation code
+must come out unchanged, and the side bits must follow their beat.
+
+I/O bridge unit testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/io`` drives the bridge from an AXI master model and answers it with a
+stub of the home. The stub takes requests under random ready, returns read
+lines from its own memory after random delays (beats of different transactions
+interleaved), and for each write reads the line buffer twice, to merge it into
+memory and again before it raises done, so a buffer that changes before done
+is caught. The master mixes reads and writes from a small pool of lines and
+IDs, with single beats of every size and burst type, narrow and unaligned INCR
+bursts, full-line writes and every kind of refused access, and lets W lead AW
+at random.
+
+The checks are written from the bridge's rules, with byte positions worked out
+byte by byte rather than by the bridge's formula. Every request must match the
+oldest accepted access on its line, with no other transaction outstanding on
+that line, and a write only after its last W beat, with ``io_full`` exact and
+no older same-ID write still without its done. The line buffer must hold the
+access's bytes and strobes. R and B must come in order per ID with the right
+response, data, beat count and RLAST, a B only after its done, and every refused
+access must raise one error event with its line. No ready may be high in reset
+or before link-up, and nothing may leave the bridge in reset.
+
+The run goes through these phases: a directed set of every supported and
+refused kind on one line, one or two hot lines, a single ID with slow and
+uneven home latency, R and B held off most of the time, a fully random phase,
+and three resets with home transactions outstanding, each with an access
+offered in the first cycle after reset and link-up raised later. The run then
+checks that each stimulus class was reached. Seeds ``io_mix_a``, ``io_mix_b``
+and ``io_mix_c`` run in both builds.
+
+.. list-table:: Results
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Run
+     - Result
+   * - ``unit_io`` in both builds, 3 seeds each
+     - 6 of 6 pass, about 15,000 to 19,000 cycles each
+   * - Line and branch coverage of ``sph_io_bridge``
+     - 236 of 236 points
+   * - One-line faults planted in copies of the bridge (24)
+     - 21 caught, 3 equivalent (a redundant mask, W ready gated by link-up
+       that an empty W queue already gives, buffer writes of a refused write
+       that nothing reads)
+   * - Synthesis of the bridge alone, small build, slow corner
+     - met at 2083 ps (about 15,000 cells), worst path ``line_txn_i`` to
+       ``line_o`` under the unit's port budgets
+
+Register block unit testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/regs`` runs both builds against a register model written from the
+register map. The model takes the inputs of every cycle, applies them one
+edge later as the block does, and checks every APB read, ``apb_pslverr_o``,
+``apb_pready_o``, ``irq_o``, ``spec_enable_o`` and the injection port in
+every cycle. Directed parts cover the reset value of every register, accesses
+that span a reset or start in the first cycle after it, every refused access,
+byte strobes, W1C, the log order with all six sources in one cycle, overflow
+and its clear, the interrupt against ``INT_ENABLE``, the counters and their
+clear, the injection handshake with writes while armed, and the saturating
+and wrapping counts (the 32-bit ones from preloaded values). A random part
+then mixes APB traffic, error bursts that overflow the log, counter events,
+retire pulses, injection answers and resets for 60,000 cycles, and the run
+fails unless every cover point was reached.
+
+.. list-table:: Unit runs
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Run
+     - Result
+     - Notes
+   * - ``unit_regs_large``, seeds ``regs_mix_a`` and ``regs_mix_b``
+     - pass
+     - about 138,000 cycles each
+   * - ``unit_regs_small``, seeds ``regs_mix_a`` and ``regs_mix_b``
+     - pass
+     - about 138,000 cycles each
+
+Snoop filter and ingress error cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The snoop filter testbench injects single and double errors through the
+injection port under random traffic, and its model predicts every event,
+retire pulse and repaired entry. After the random phases it resets the pipe
+and runs directed cases port by port. Each checks the stored word against a
+code word built from the way-word layout, and the events and lookup results.
+
+===========================  ============================================================
+Case                         What it checks
+===========================  ============================================================
+Armed during init            No flip during the sweep, the first write takes it, unused
+                             tag column bits stay zero. The lost tag retires the way,
+                             misses recover, hits do not, no way is taken from it again.
+Shared-by-all                Directory double with a good tag gives a shared-by-all hit
+                             with recover. A drop from an unlisted agent is not logged.
+Single and scrub             Corrected hit and class 0 event. A flip armed meanwhile
+                             goes into the correction write. The entry ends clean.
+Written between read         An error in a held way, and its holder's write at offsets 0
+and scrub                    to 5 from another lookup of the set. The write survives,
+                             at most one class 0 event.
+Victim with double error     Tag and directory double put into an eviction update of a
+                             victim. Logged while held, never retired, and the victim
+                             read answers shared-by-all.
+Done-ack ways                Two lost tags and a lost directory field in ways held by
+                             done-ack entries, found by one read: two retire pulses and
+                             a shared-by-all entry.
+===========================  ============================================================
+
+The ingress testbench checks ``alloc_args_o`` against the flit of every
+atomic, a speculative read with every lookup of a fetch, atomic or I/O read
+when the memory master can take it and none for an I/O write, the I/O
+allocations in order, and one ``evict_event_o`` per eviction. A phase with
+heavy I/O and a slow control stream makes the bridge wait for grants. An error
+burst sends unused op codes, lone second beats, snoop data for a done-ack entry
+and flushes with a foreign second beat back to back, and every one must be
+logged with its agent and line. At the end as many requests as trackers must
+all get a tracker.
 
 Deliberate test bugs
 --------------------

@@ -15,6 +15,8 @@ software have an AXI4 slave and an APB4 port.
                   │            └── back-invalidation slots ◄─────┘          │                         ▲
                   ├── flushes, speculative reads ──► memory AXI master ◄────┘ (write-back buffer)      │
                   └── snoop and flush data ────────► data buffer ◄──────────────────────────────────────┘
+  AXI slave ──► I/O bridge ──► lane R        written bytes ──► memory master (atomic ALU, line merge)
+  APB ──► registers, error log, interrupt ◄── error and counter events of every unit; injection ──► snoop filter
 ```
 
 Two builds come from one source set:
@@ -46,10 +48,17 @@ Two builds come from one source set:
   addresses are rebuilt.
 - Write-back buffer with read-after-write and write-after-write ordering on
   AXI, and a one-read one-write data buffer.
-
-Error injection and the recovery it leads to, atomics, the I/O bridge and the
-register block are specified but not built. Their ports are held idle as
-`doc/known_issues.rst` describes.
+- Far atomics (add, swap, compare-swap on 4 or 8 bytes) executed at the home
+  after recalling every copy, with the operands in a one-read one-write array
+  and the ALU on the copy path into the write-back buffer.
+- An I/O-coherent AXI4 slave: one home transaction per access, partial writes
+  merged with the owner's data, SLVERR for unsupported accesses, one
+  transaction per line, same-ID writes issued in order.
+- APB4 registers: identity and build parameters, speculative-read enable,
+  interrupt enables and causes, an 8-record error log with an overflow count,
+  the corrected-error and retired-way counts, error injection into a chosen
+  snoop-filter entry, and event counters. Double-bit errors are recovered by a
+  recover broadcast, and a lost tag retires its way.
 
 ## Documents
 
@@ -93,18 +102,22 @@ measured it.
 | Request to speculative memory read, idle slice | 3 cycles | 3 cycles, both builds | `make test` (`latency_idle`) |
 | Request to first snoop or memory read, idle slice | 6 cycles | 6 cycles, both builds | `make test` (`latency_idle`) |
 | Every agent on one line for 20,000 cycles | at most agents - 1 ahead, one retry | 31 ahead (large), 7 (small), no retry, also with fetch-owned only | `make test` (`hammer_one_line`, `hammer_fetch_owned`) |
-| Sustained requests, large build, F = 4, 100-cycle memory | 0.5 per cycle | 0.477 per cycle, 58 of 64 trackers and 1.4 of 16 done-ack entries in use (missed) | `make test` (`throughput_uniform`) |
+| Every agent and the I/O port on one line | at most agents ahead | 8 ahead on the small build; 32 on the large build, where the run misses its progress floor (listed) | `make test` (`io_hammer_one_line`) |
+| Sustained requests, large build, F = 4, 100-cycle memory | 0.5 per cycle | 0.477 per cycle, 58.4 of 64 trackers and 1.4 of 16 done-ack entries in use (missed) | `make test` (`throughput_uniform`) |
 | 32 readers, then one writer | exactly the counted answers | 32 holder answers of 32 kill-all snoops | `make test` (`count_mode_overflow`) |
-| Victims under load, both builds | no data lost, write-backs in order | passes, with the reference model and golden memory | `make test` (`victim_under_load`) |
-| Setup slack at 2083 ps, slow corner, before repair | 0 ps or more | -239.6 ps large, -192.3 ps small (missed) | `make synth` |
-| Setup slack at 2083 ps, synthesis estimate after repair | 0 ps or more | +3.2 ps large, +2.4 ps small | `make synth` |
-| Cells and macros | | 381,984 cells and 141 macros large, 116,017 and 45 small | `make synth` |
-| One-line RTL faults of `dv/mutants.tsv` | every fault caught | 29 of 32 caught, 2 waived as equivalent, M33 survives (listed) | `make mutants` |
-| Deliberate test bugs of `dv/test_bugs.tsv` | every bug caught | 5 of 7 caught, 2 not shown (run before the last engine changes, not repeated) | `make test-bugs` |
+| Victims under load, both builds | no data lost, write-backs in order | passes, except the large run at slice 3 (a model disagreement, listed) | `make test` (`victim_under_load`) |
+| Atomic counters hit by every agent | exact totals | exact, 181 atomics (small) and 170 (large) | `make test` (`atomic_counter`) |
+| I/O write sequences seen by a polling agent | in order | in order, 40 rounds, both builds | `make test` (`io_ordering`) |
+| Injected errors | each reaches the log | single, directory double and tag double errors logged with their fields, both builds | `make test` (`sf_error_recovery`) |
+| Setup slack at 2083 ps, slow corner, before repair | 0 ps or more | -172.5 ps large, -180.0 ps small (missed) | `make synth` |
+| Setup slack at 2083 ps, synthesis estimate after repair | 0 ps or more | +45.7 ps large, +6.6 ps small | `make synth` |
+| Cells and macros | | 463,682 cells and 144 macros large, 167,675 and 45 small | `make synth` |
 
-Line coverage (`make coverage`) and the protocol and pipeline models
-(`make model`) were not re-run for this revision. Place and route and proofs
-in CI are not part of it. The hazard unit's proof (`make formal`: no line with
-two active entries, a done-ack entry active only through a hand-off, the claim
-bound) was run outside CI at 2 trackers, 4 slots and 1 done-ack entry and
-passes. Known issues and missed targets are listed in `doc/known_issues.rst`.
+The synthesis figures were measured on the tree before the last changes to
+the engine and the memory master (atomic and I/O paths, the I/O read release)
+and were not repeated. Top-level results: 127 of 133 runs pass, and the six
+that fail are listed in `dv/known_failures.txt` (`make test`, top-level part).
+Line coverage (`make coverage`), the protocol and pipeline models
+(`make model`) and the hazard proof (`make formal`) were not re-run for this
+revision. Place and route is not part of it. Fault and CI results are in
+`doc/known_issues.rst`. Known issues and missed targets are listed there too.
