@@ -108,13 +108,15 @@ are listed below, each with its reason.
      - The large random mix and hammering one line never reach those
        package lines, and the count-mode overflow test they name needs its
        own check of the stored count.
-   * - CI (``.ci/run`` from a fresh clone) takes 35 minutes against the
-       ten-minute aim: lint 63 s, elab 2 s, the 32 fault copies 1,153 s and
-       the tests 870 s (121 runs pass, one known failure).
-     - Each fault copy builds its own unit testbench, four at a time, and the
-       test step compiles fourteen testbenches from an empty compiler cache,
-       the large top-level one for about ten minutes. Lint time is mostly
-       Verilator unrolling the loops of ``sph_sf_lookup``.
+   * - CI (``.ci/run`` from a fresh clone) takes 37 minutes against the
+       ten-minute aim: lint 65 s, elab 2 s, the 38 fault copies 1,228 s
+       (34 caught, 2 waived, 2 known survivors) and the tests 902 s (170 runs
+       pass, 6 known failures).
+     - Each fault copy builds its own unit testbench, four at a time. The
+       top-level builds now take a few minutes, since every test runs from its
+       own initial block, and the longest build is the snoop filter's unit
+       testbench. Lint time is mostly Verilator unrolling the loops of
+       ``sph_sf_lookup``.
    * - The hazard unit's proof (``make formal``) is complete for 2 trackers,
        the 4 slots and 1 done-ack entry. With 4 trackers and 2 done-ack
        entries it had not finished after 15 minutes.
