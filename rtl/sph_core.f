@@ -41,6 +41,7 @@ rtl/data/sph_atomic_alu.sv
 rtl/data/sph_mem_modify.sv
 rtl/data/sph_mem_rd.sv
 rtl/data/sph_mem_wb.sv
+rtl/data/sph_mem_wb_issue.sv
 rtl/data/sph_mem_axi.sv
 rtl/data/sph_data_buf.sv
 rtl/data/sph_rsp_router.sv

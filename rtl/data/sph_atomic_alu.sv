@@ -1,8 +1,9 @@
 // Atomic add, swap and compare-swap on one 256-bit beat of a line. Only the
 // beat that holds byte offset word x 4 is changed, and every other beat passes
-// through with the same three-cycle latency. We split the 64-bit add over two
-// stages, the low half with the compare and the high half with the insert, so
-// that each stage has one 32-bit add.
+// through with the same four-cycle latency. The old word is selected in a
+// stage of its own. The next stage adds both halves from registers, the high
+// half once without and once with a carry in, and the last stage picks the
+// high sum by the low carry and inserts the result.
 module sph_atomic_alu
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -46,9 +47,24 @@ module sph_atomic_alu
   data_t data_q;
   logic [SIDE_W-1:0] side_q;
 
-  // Low half stage
+  // Select stage
   half_t old_low;
   half_t old_high;
+
+  logic valid_select_q;
+  logic hit_select_q;
+  logic beat_select_q;
+  atomic_op_e op_select_q;
+  logic wide_select_q;
+  word_t word_select_q;
+  logic [63:0] operand_select_q;
+  logic [63:0] compare_select_q;
+  half_t selected_low_q;
+  half_t selected_high_q;
+  data_t data_select_q;
+  logic [SIDE_W-1:0] side_select_q;
+
+  // Add stage
   logic [HALF_W:0] low_sum;
 
   logic valid_low_q;
@@ -61,13 +77,15 @@ module sph_atomic_alu
   half_t old_low_q;
   half_t old_high_q;
   half_t sum_low_q;
+  half_t sum_high_q;
+  half_t sum_high_carry_q;
   logic carry_q;
   logic low_equal_q;
   logic high_equal_q;
   data_t data_low_q;
   logic [SIDE_W-1:0] side_low_q;
 
-  // High half stage
+  // Result stage
   half_t sum_high;
   logic match;
   half_t new_low;
@@ -104,44 +122,72 @@ module sph_atomic_alu
     end
   end
 
-  // Old value, low add and compare
+  // Old value
   always_comb begin
     old_low  = data_q[word_q*HALF_W+:HALF_W];
     old_high = data_q[{word_q[WORD_W-1:1], 1'b1}*HALF_W+:HALF_W];
   end
 
-  assign low_sum = {1'b0, old_low} + {1'b0, operand_q[HALF_W-1:0]};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_select_q <= 1'b0;
+      hit_select_q   <= 1'b0;
+    end else begin
+      valid_select_q <= valid_q;
+      hit_select_q   <= valid_q && hit_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q) begin
+      beat_select_q <= beat_q;
+      op_select_q <= op_q;
+      wide_select_q <= wide_q;
+      word_select_q <= word_q;
+      operand_select_q <= operand_q;
+      compare_select_q <= compare_q;
+      selected_low_q <= old_low;
+      selected_high_q <= old_high;
+      data_select_q <= data_q;
+      side_select_q <= side_q;
+    end
+  end
+
+  // Adds and compares
+  assign low_sum = {1'b0, selected_low_q} + {1'b0, operand_select_q[HALF_W-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_low_q <= 1'b0;
       hit_low_q   <= 1'b0;
     end else begin
-      valid_low_q <= valid_q;
-      hit_low_q   <= valid_q && hit_q;
+      valid_low_q <= valid_select_q;
+      hit_low_q   <= valid_select_q && hit_select_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q) begin
-      beat_low_q <= beat_q;
-      op_low_q <= op_q;
-      wide_low_q <= wide_q;
-      word_low_q <= word_q;
-      operand_low_q <= operand_q;
-      old_low_q <= old_low;
-      old_high_q <= old_high;
+    if (valid_select_q) begin
+      beat_low_q <= beat_select_q;
+      op_low_q <= op_select_q;
+      wide_low_q <= wide_select_q;
+      word_low_q <= word_select_q;
+      operand_low_q <= operand_select_q;
+      old_low_q <= selected_low_q;
+      old_high_q <= selected_high_q;
       sum_low_q <= low_sum[HALF_W-1:0];
+      sum_high_q <= selected_high_q + operand_select_q[63:HALF_W];
+      sum_high_carry_q <= selected_high_q + operand_select_q[63:HALF_W] + HALF_W'(1);
       carry_q <= low_sum[HALF_W];
-      low_equal_q <= (old_low == compare_q[HALF_W-1:0]);
-      high_equal_q <= (old_high == compare_q[63:HALF_W]);
-      data_low_q <= data_q;
-      side_low_q <= side_q;
+      low_equal_q <= (selected_low_q == compare_select_q[HALF_W-1:0]);
+      high_equal_q <= (selected_high_q == compare_select_q[63:HALF_W]);
+      data_low_q <= data_select_q;
+      side_low_q <= side_select_q;
     end
   end
 
-  // High add, result and insert
-  assign sum_high = old_high_q + operand_low_q[63:HALF_W] + HALF_W'(carry_q);
+  // Result and insert
+  assign sum_high = carry_q ? sum_high_carry_q : sum_high_q;
   assign match = low_equal_q && (high_equal_q || !wide_low_q);
 
   always_comb begin

@@ -28,7 +28,6 @@ module sph_mem_axi
     output logic     [NUM_TRACKERS-1:0] slot_wait_o,
     output logic                        rd_last_valid_o,
     output tracker_t                    rd_last_tracker_o,
-    output logic                        spec_drop_event_o,
 
     // Write-back entries for lane E
     output logic       wb_free_valid_o,
@@ -134,6 +133,17 @@ module sph_mem_axi
   logic [WB_ENTRIES-1:0] wb_pending;
   logic [WB_ENTRIES-1:0] wb_done;
 
+  // Write side of the buffer
+  logic [WB_ENTRIES-1:0] wb_ready;
+  logic wb_issue;
+  logic [WB_ENTRIES-1:0] wb_issue_grant;
+  logic wb_ram_rd_en;
+  wb_t wb_ram_rd_entry;
+  logic wb_ram_rd_beat;
+  data_t wb_ram_rd_data;
+  logic [AXI_STRB_W-1:0] wb_ram_rd_strobe;
+  logic [WB_ENTRIES-1:0] wb_b_done;
+
   logic rd_err_valid;
   err_event_t rd_err;
   logic wb_err_valid;
@@ -169,7 +179,6 @@ module sph_mem_axi
       .rd_done_tracker_o(rd_done_tracker_o),
       .rd_done_error_o  (rd_done_error_o),
       .rd_drop_i        (rd_drop_i),
-      .spec_drop_event_o(spec_drop_event_o),
       .slot_wait_o      (slot_wait_o),
       .rd_last_valid_o  (rd_last_valid_o),
       .rd_last_tracker_o(rd_last_tracker_o),
@@ -247,27 +256,51 @@ module sph_mem_axi
       .wb_line_o            (wb_line),
       .wb_pending_o         (wb_pending),
       .wb_done_o            (wb_done),
-      .err_valid_o          (wb_err_valid),
-      .err_ready_i          (wb_err_ready),
-      .err_o                (wb_err),
-      .m_axi_awid_o         (m_axi_awid_o),
-      .m_axi_awaddr_o       (m_axi_awaddr_o),
-      .m_axi_awlen_o        (m_axi_awlen_o),
-      .m_axi_awsize_o       (m_axi_awsize_o),
-      .m_axi_awburst_o      (m_axi_awburst_o),
-      .m_axi_awcache_o      (m_axi_awcache_o),
-      .m_axi_awprot_o       (m_axi_awprot_o),
-      .m_axi_awvalid_o      (m_axi_awvalid_o),
-      .m_axi_awready_i      (m_axi_awready_i),
-      .m_axi_wdata_o        (m_axi_wdata_o),
-      .m_axi_wstrb_o        (m_axi_wstrb_o),
-      .m_axi_wlast_o        (m_axi_wlast_o),
-      .m_axi_wvalid_o       (m_axi_wvalid_o),
-      .m_axi_wready_i       (m_axi_wready_i),
-      .m_axi_bid_i          (m_axi_bid_i),
-      .m_axi_bresp_i        (m_axi_bresp_i),
-      .m_axi_bvalid_i       (m_axi_bvalid_i),
-      .m_axi_bready_o       (m_axi_bready_o)
+      .wb_ready_o           (wb_ready),
+      .issue_i              (wb_issue),
+      .issue_grant_i        (wb_issue_grant),
+      .ram_rd_en_i          (wb_ram_rd_en),
+      .ram_rd_entry_i       (wb_ram_rd_entry),
+      .ram_rd_beat_i        (wb_ram_rd_beat),
+      .ram_rd_data_o        (wb_ram_rd_data),
+      .ram_rd_strobe_o      (wb_ram_rd_strobe),
+      .b_done_i             (wb_b_done)
+  );
+
+  sph_mem_wb_issue u_wb_issue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ready_i        (wb_ready),
+      .line_i         (wb_line),
+      .issue_o        (wb_issue),
+      .issue_grant_o  (wb_issue_grant),
+      .ram_rd_en_o    (wb_ram_rd_en),
+      .ram_rd_entry_o (wb_ram_rd_entry),
+      .ram_rd_beat_o  (wb_ram_rd_beat),
+      .ram_rd_data_i  (wb_ram_rd_data),
+      .ram_rd_strobe_i(wb_ram_rd_strobe),
+      .b_done_o       (wb_b_done),
+      .err_valid_o    (wb_err_valid),
+      .err_ready_i    (wb_err_ready),
+      .err_o          (wb_err),
+      .m_axi_awid_o   (m_axi_awid_o),
+      .m_axi_awaddr_o (m_axi_awaddr_o),
+      .m_axi_awlen_o  (m_axi_awlen_o),
+      .m_axi_awsize_o (m_axi_awsize_o),
+      .m_axi_awburst_o(m_axi_awburst_o),
+      .m_axi_awcache_o(m_axi_awcache_o),
+      .m_axi_awprot_o (m_axi_awprot_o),
+      .m_axi_awvalid_o(m_axi_awvalid_o),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_wdata_o  (m_axi_wdata_o),
+      .m_axi_wstrb_o  (m_axi_wstrb_o),
+      .m_axi_wlast_o  (m_axi_wlast_o),
+      .m_axi_wvalid_o (m_axi_wvalid_o),
+      .m_axi_wready_i (m_axi_wready_i),
+      .m_axi_bid_i    (m_axi_bid_i),
+      .m_axi_bresp_i  (m_axi_bresp_i),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bready_o (m_axi_bready_o)
   );
 
   sph_mem_modify u_modify (

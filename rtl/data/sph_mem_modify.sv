@@ -2,7 +2,7 @@
 // write-back buffer. It passes the buffer's slot reads through, merges an I/O
 // write's bytes from the bridge as the beats come back, and runs every beat
 // through the atomic ALU with the tracker's row of the operand array. Every
-// copy, whatever its kind, gets the same three extra cycles.
+// copy, whatever its kind, gets the same four extra cycles.
 module sph_mem_modify
   import sph_cfg_pkg::*;
   import sph_pkg::*;

@@ -32,7 +32,6 @@ module sph_mem_rd
     input logic [NUM_TRACKERS-1:0] rd_drop_i,
 
     // A speculative read whose data was dropped, with its done report
-    output logic spec_drop_event_o,
 
     // Memory data still due in a tracker's slot, and the last beat of a read
     // being written into its slot in this cycle
@@ -109,8 +108,6 @@ module sph_mem_rd
   tracker_vec_t parked_q;
   tracker_vec_t outstanding_q;
   tracker_vec_t error_q;
-  tracker_vec_t speculative_q;
-  tracker_vec_t dropped_q;
 
   // Release stage
   logic release_valid_q;
@@ -157,7 +154,6 @@ module sph_mem_rd
   logic done_valid_q;
   tracker_t done_tracker_q;
   logic done_error_q;
-  logic spec_drop_q;
 
   logic err_valid_q;
   err_event_t err_q;
@@ -320,8 +316,6 @@ module sph_mem_rd
       parked_q <= '0;
       outstanding_q <= '0;
       error_q <= '0;
-      speculative_q <= '0;
-      dropped_q <= '0;
       release_valid_q <= 1'b0;
       release_tracker_q <= '0;
       release_starved_q <= 1'b0;
@@ -358,18 +352,6 @@ module sph_mem_rd
       end
       if (r_pop && r_head.last) begin
         outstanding_q[r_tracker] <= 1'b0;
-      end
-
-      // A read that meets the drop flag while out counts as dropped, as the
-      // tracker will not use its data even if the flag falls before the beats
-      dropped_q <= dropped_q | (outstanding_q & rd_drop_i);
-      if (spec_take) begin
-        speculative_q[spec_i.tracker] <= 1'b1;
-        dropped_q[spec_i.tracker] <= 1'b0;
-      end
-      if (rd_take) begin
-        speculative_q[rd_i.tracker] <= 1'b0;
-        dropped_q[rd_i.tracker] <= 1'b0;
       end
 
       if (r_pop) begin
@@ -421,12 +403,10 @@ module sph_mem_rd
       done_valid_q <= 1'b0;
       done_tracker_q <= '0;
       done_error_q <= 1'b0;
-      spec_drop_q <= 1'b0;
       err_valid_q <= 1'b0;
       err_q <= '0;
     end else begin
       done_valid_q <= r_pop && r_done;
-      spec_drop_q <= r_pop && r_done && speculative_q[r_tracker] && (r_drop || dropped_q[r_tracker]);
       if (r_pop && r_done) begin
         done_tracker_q <= r_tracker;
         done_error_q   <= r_error || error_q[r_tracker];
@@ -450,7 +430,6 @@ module sph_mem_rd
   assign rd_done_valid_o = done_valid_q;
   assign rd_done_tracker_o = done_tracker_q;
   assign rd_done_error_o = done_error_q;
-  assign spec_drop_event_o = spec_drop_q;
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;
 

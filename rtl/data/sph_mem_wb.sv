@@ -1,11 +1,11 @@
-// Write-back buffer of the memory master. Lane E allocates an entry for a
-// flush and sends its beats, a tracker-sourced write takes an entry and has
-// its data slot copied in through the modify stage, and a back-invalidation
-// slot reserves an entry that
-// its snoop data fills later or that it cancels. An entry is written to memory
-// once its data is complete and every older entry for the same line is done,
-// and it frees at its own B or cancel. Nothing here waits on the rest of the
-// slice, so the buffer always drains.
+// Entry table and storage of the write-back buffer. Lane E allocates an entry
+// for a flush and sends its beats, a tracker-sourced write takes an entry and
+// has its data slot copied in through the modify stage, and a back-invalidation
+// slot reserves an entry that its snoop data fills later or that it cancels.
+// An entry is ready to write once its data is complete and every older entry
+// of its line is done, and it frees at its own B or cancel. The AXI side that
+// takes ready entries is sph_mem_wb_issue. Nothing here waits on the rest of
+// the slice, so the buffer always drains.
 module sph_mem_wb
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -62,38 +62,25 @@ module sph_mem_wb
     input logic       [  AR_COUNT_W-1:0] ar_backlog_i,
     input logic                          ar_pop_i,
 
-    // Pending entries, for the read side
+    // Pending entries, for the read side and the write side
     output line_addr_t                  wb_line_o   [WB_ENTRIES],
     output logic       [WB_ENTRIES-1:0] wb_pending_o,
     output logic       [WB_ENTRIES-1:0] wb_done_o,
 
-    // Write error events
-    output logic       err_valid_o,
-    input  logic       err_ready_i,
-    output err_event_t err_o,
+    // Entries ready to write, and the one the write side takes
+    output logic [WB_ENTRIES-1:0] wb_ready_o,
+    input  logic                  issue_i,
+    input  logic [WB_ENTRIES-1:0] issue_grant_i,
 
-    // AXI write channels
-    output logic [  AXI_ID_W-1:0] m_axi_awid_o,
-    output logic [AXI_ADDR_W-1:0] m_axi_awaddr_o,
-    output logic [           7:0] m_axi_awlen_o,
-    output logic [           2:0] m_axi_awsize_o,
-    output logic [           1:0] m_axi_awburst_o,
-    output logic [           3:0] m_axi_awcache_o,
-    output logic [           2:0] m_axi_awprot_o,
-    output logic                  m_axi_awvalid_o,
-    input  logic                  m_axi_awready_i,
-    output logic [AXI_DATA_W-1:0] m_axi_wdata_o,
-    output logic [AXI_STRB_W-1:0] m_axi_wstrb_o,
-    output logic                  m_axi_wlast_o,
-    output logic                  m_axi_wvalid_o,
-    input  logic                  m_axi_wready_i,
-    input  logic [  AXI_ID_W-1:0] m_axi_bid_i,
-    // verilator lint_off UNUSEDSIGNAL
-    // Only the error bit of BRESP matters, as no exclusive access is issued
-    input  logic [           1:0] m_axi_bresp_i,
-    // verilator lint_on UNUSEDSIGNAL
-    input  logic                  m_axi_bvalid_i,
-    output logic                  m_axi_bready_o
+    // Buffer RAM read port for the write side
+    input  logic                   ram_rd_en_i,
+    input  wb_t                    ram_rd_entry_i,
+    input  logic                   ram_rd_beat_i,
+    output data_t                  ram_rd_data_o,
+    output logic  [AXI_STRB_W-1:0] ram_rd_strobe_o,
+
+    // Entry of each B response, one-hot
+    input logic [WB_ENTRIES-1:0] b_done_i
 );
 
   `include "sph_assert.svh"
@@ -102,9 +89,6 @@ module sph_mem_wb
   localparam int unsigned ROW_W = $clog2(ROWS);
   localparam int unsigned RAM_W = AXI_DATA_W + AXI_STRB_W;
   localparam int unsigned COPY_DEPTH = 2;
-  localparam int unsigned AW_DEPTH = 2;
-  localparam int unsigned W_ORDER_DEPTH = 4;
-  localparam int unsigned W_DEPTH = 4;
 
   typedef logic [WB_ENTRIES-1:0] wb_vec_t;
   typedef logic [ROW_W-1:0] row_t;
@@ -122,16 +106,6 @@ module sph_mem_wb
     line_modify_e                         modify;
     txn_t                                 txn;
   } copy_t;
-
-  typedef struct packed {
-    wb_t        entry;
-    line_addr_t line;
-  } aw_entry_t;
-
-  typedef struct packed {
-    logic      last;
-    row_data_t row;
-  } w_entry_t;
 
   logic active_q;
 
@@ -172,8 +146,7 @@ module sph_mem_wb
   logic side_take;
   line_addr_t side_line;
 
-  logic cancel_valid_q;
-  wb_t cancel_entry_q;
+  wb_vec_t cancel_done_q;
 
   // Copy engine
   logic copy_full;
@@ -196,44 +169,12 @@ module sph_mem_wb
   logic ram_wr_en;
   row_t ram_wr_row;
   row_data_t ram_wr_data;
-  logic ram_rd_en;
-  row_t ram_rd_row;
   row_data_t ram_rd_data;
-
-  // Issue and W engine
-  wb_vec_t eligible;
-  wb_vec_t issue_grant;
-  wb_t issue_index;
-  logic issue_any;
-  logic issue;
-  logic aw_full;
-  logic aw_empty;
-  aw_entry_t aw_head;
-  logic order_full;
-  logic order_empty;
-  wb_t order_head;
-  logic w_beat_q;
-  logic w_read_q;
-  logic w_read_last_q;
-  logic w_full;
-  logic w_empty;
-  w_entry_t w_head;
-  logic [$clog2(W_DEPTH+1)-1:0] w_count;
-  logic w_read;
 
   // verilator lint_off UNUSEDSIGNAL
   // Queue occupancy is only needed as full and empty here
   logic [$clog2(COPY_DEPTH+1)-1:0] copy_count;
-  logic [$clog2(AW_DEPTH+1)-1:0] aw_count;
-  logic [$clog2(W_ORDER_DEPTH+1)-1:0] order_count;
   // verilator lint_on UNUSEDSIGNAL
-
-  // B
-  logic b_valid_q;
-  wb_t b_entry_q;
-  logic b_error_q;
-  logic err_valid_q;
-  err_event_t err_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -266,8 +207,7 @@ module sph_mem_wb
   end
 
   // An entry is done at its B response or, for a reservation, at its cancel
-  assign done = (b_valid_q ? (wb_vec_t'(1) << b_entry_q) : '0) |
-      (cancel_valid_q ? (wb_vec_t'(1) << cancel_entry_q) : '0);
+  assign done = b_done_i | cancel_done_q;
 
   // A read already past its check must reach AR before this write's AW, or
   // the two would be open on AXI together. The entry waits for as many AR
@@ -379,13 +319,11 @@ module sph_mem_wb
     if (copy_finish) begin
       complete_d[copy_entry_q] = 1'b1;
     end
-    if (issue) begin
-      complete_d = complete_d & ~issue_grant;
-      issued_d   = issued_d | issue_grant;
+    if (issue_i) begin
+      complete_d = complete_d & ~issue_grant_i;
+      issued_d   = issued_d | issue_grant_i;
     end
-    if (b_valid_q) begin
-      issued_d[b_entry_q] = 1'b0;
-    end
+    issued_d = issued_d & ~b_done_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -393,10 +331,8 @@ module sph_mem_wb
       pending_q  <= '0;
       complete_q <= '0;
       issued_q   <= '0;
-      for (int e = 0; e < WB_ENTRIES; e++) begin
-        older_q[e]   <= '0;
-        ar_wait_q[e] <= '0;
-      end
+      older_q    <= '{default: '0};
+      ar_wait_q  <= '{default: '0};
     end else begin
       pending_q  <= pending_d;
       complete_q <= complete_d;
@@ -514,165 +450,39 @@ module sph_mem_wb
       .wr_en_i  (ram_wr_en),
       .wr_addr_i(ram_wr_row),
       .wr_data_i(ram_wr_data),
-      .rd_en_i  (ram_rd_en),
-      .rd_addr_i(ram_rd_row),
+      .rd_en_i  (ram_rd_en_i),
+      .rd_addr_i({ram_rd_entry_i, ram_rd_beat_i}),
       .rd_data_o(ram_rd_data)
   );
 
-  // Issue: one write per line on AXI, and none beside a read of its line
+  assign ram_rd_data_o   = ram_rd_data.data;
+  assign ram_rd_strobe_o = ram_rd_data.data_strobe;
+
+  // An entry may be written once its data is in, every older entry of its
+  // line is done and the reads it let ahead are on AR
   always_comb begin
     for (int e = 0; e < WB_ENTRIES; e++) begin
-      eligible[e] = complete_q[e] && (older_q[e] & ~done) == '0 && ar_wait_q[e] == '0;
+      wb_ready_o[e] = complete_q[e] && (older_q[e] & ~done) == '0 && ar_wait_q[e] == '0;
     end
   end
 
-  assign issue = issue_any && !aw_full && !order_full;
-
-  sph_rr_arb #(
-      .N(WB_ENTRIES)
-  ) u_issue_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .request_i    (eligible),
-      .update_i     (issue),
-      .grant_o      (issue_grant),
-      .grant_index_o(issue_index),
-      .grant_valid_o(issue_any)
-  );
-
-  sph_fifo #(
-      .WIDTH($bits(aw_entry_t)),
-      .DEPTH(AW_DEPTH)
-  ) u_aw_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (issue),
-      .data_i ({issue_index, line_q[issue_index]}),
-      .full_o (aw_full),
-      .pop_i  (m_axi_awvalid_o && m_axi_awready_i),
-      .data_o (aw_head),
-      .empty_o(aw_empty),
-      .count_o(aw_count)
-  );
-
-  assign m_axi_awvalid_o = !aw_empty;
-  assign m_axi_awid_o = AXI_ID_W'(aw_head.entry);
-  assign m_axi_awaddr_o = {aw_head.line, LINE_OFFSET_W'(0)};
-  assign m_axi_awlen_o = 8'(BEATS_PER_LINE - 1);
-  assign m_axi_awsize_o = 3'($clog2(AXI_STRB_W));
-  assign m_axi_awburst_o = 2'b01;
-  assign m_axi_awcache_o = 4'b0011;
-  assign m_axi_awprot_o = 3'b000;
-
-  // W beats follow the AW order
-  sph_fifo #(
-      .WIDTH(WB_W),
-      .DEPTH(W_ORDER_DEPTH)
-  ) u_order_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (issue),
-      .data_i (issue_index),
-      .full_o (order_full),
-      .pop_i  (w_read && w_beat_q),
-      .data_o (order_head),
-      .empty_o(order_empty),
-      .count_o(order_count)
-  );
-
-  // A RAM read is only started with room for its beat in the W queue
-  assign w_read = !order_empty && (32'(w_count) + 32'(w_read_q) < W_DEPTH);
-  assign ram_rd_en = w_read;
-  assign ram_rd_row = {order_head, w_beat_q};
-
+  // Cancels free their entry one cycle later, like a B response, and are
+  // decoded before the register for the same reason
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_beat_q <= 1'b0;
-      w_read_q <= 1'b0;
-      w_read_last_q <= 1'b0;
+      cancel_done_q <= '0;
     end else begin
-      if (w_read) begin
-        w_beat_q <= !w_beat_q;
-      end
-      w_read_q <= w_read;
-      w_read_last_q <= w_beat_q;
-    end
-  end
-
-  sph_fifo #(
-      .WIDTH($bits(w_entry_t)),
-      .DEPTH(W_DEPTH)
-  ) u_w_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (w_read_q),
-      .data_i ({w_read_last_q, ram_rd_data}),
-      .full_o (w_full),
-      .pop_i  (m_axi_wvalid_o && m_axi_wready_i),
-      .data_o (w_head),
-      .empty_o(w_empty),
-      .count_o(w_count)
-  );
-
-  assign m_axi_wvalid_o = !w_empty;
-  assign m_axi_wdata_o  = w_head.row.data;
-  assign m_axi_wstrb_o  = w_head.row.data_strobe;
-  assign m_axi_wlast_o  = w_head.last;
-
-  // Cancels free their entry one cycle later, like a B response
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cancel_valid_q <= 1'b0;
-      cancel_entry_q <= '0;
-    end else begin
-      cancel_valid_q <= wb_cancel_valid_i;
+      cancel_done_q <= '0;
       if (wb_cancel_valid_i) begin
-        cancel_entry_q <= wb_cancel_entry_i;
+        cancel_done_q[wb_cancel_entry_i] <= 1'b1;
       end
     end
   end
-
-  // B frees the entry one cycle after the handshake. We hold off the next B
-  // while a write error event waits, so that no event is lost.
-  assign m_axi_bready_o = active_q && !err_valid_q && !(b_valid_q && b_error_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_valid_q <= 1'b0;
-      b_entry_q <= '0;
-      b_error_q <= 1'b0;
-      err_valid_q <= 1'b0;
-      err_q <= '0;
-    end else begin
-      b_valid_q <= m_axi_bvalid_i && m_axi_bready_o;
-      if (m_axi_bvalid_i && m_axi_bready_o) begin
-        b_entry_q <= wb_t'(m_axi_bid_i);
-        b_error_q <= m_axi_bresp_i[1];
-      end
-      if (err_valid_q && err_ready_i) begin
-        err_valid_q <= 1'b0;
-      end
-      if (b_valid_q && b_error_q) begin
-        err_valid_q <= 1'b1;
-        err_q <= '{
-            class_: ERR_AXI_WRITE,
-            set: line_index(line_q[b_entry_q]),
-            way: '0,
-            line: line_q[b_entry_q],
-            agent: '0
-        };
-      end
-    end
-  end
-
-  assign err_valid_o = err_valid_q;
-  assign err_o = err_q;
 
   // Assertions
 `ifndef SYNTHESIS
   logic same_line_issued;
   logic data_entry_open;
-  logic b_entry_issued;
   logic cancel_entry_open;
   wb_vec_t reserved_q;
 
@@ -693,13 +503,12 @@ module sph_mem_wb
 
   assign cancel_entry_open = pending_q[wb_cancel_entry_i] && reserved_q[wb_cancel_entry_i] &&
       !done[wb_cancel_entry_i] && !complete_q[wb_cancel_entry_i] &&
-      !issued_q[wb_cancel_entry_i] && !(cancel_valid_q && cancel_entry_q == wb_cancel_entry_i);
+      !issued_q[wb_cancel_entry_i] && !cancel_done_q[wb_cancel_entry_i];
 
   // Beat 0 of a flush may come with its allocation
   assign data_entry_open = (pending_q[wb_data_entry_i] ||
                             (wb_alloc_valid_i && wb_data_entry_i == free_entry_q)) &&
       !complete_q[wb_data_entry_i] && !issued_q[wb_data_entry_i];
-  assign b_entry_issued = (32'(m_axi_bid_i) < WB_ENTRIES) && issued_q[wb_t'(m_axi_bid_i)];
 
   always_comb begin
     same_line_issued = 1'b0;
@@ -724,24 +533,20 @@ module sph_mem_wb
   `SPH_ASSERT(lane_e_free_a, free_valid_q |-> !pending_q[free_entry_q], clk_i, rst_ni)
   `SPH_ASSERT(cancel_reserved_a, wb_cancel_valid_i |-> cancel_entry_open, clk_i, rst_ni)
   `SPH_ASSERT(data_allocated_a, wb_data_valid_i |-> data_entry_open, clk_i, rst_ni)
-  `SPH_ASSERT(b_issued_a, (m_axi_bvalid_i && m_axi_bready_o) |-> b_entry_issued, clk_i, rst_ni)
+  `SPH_ASSERT(b_issued_a, (b_done_i & ~issued_q) == '0, clk_i, rst_ni)
+  `SPH_ASSERT_ONEHOT0(b_one_a, b_done_i, clk_i, rst_ni)
   `SPH_ASSERT(copy_read_idle_a, dbuf_rd_data_valid_i |-> copy_busy_q, clk_i, rst_ni)
-  `SPH_ASSERT(no_w_overflow_a, w_read_q |-> !w_full, clk_i, rst_ni)
-  `SPH_ASSERT(issue_complete_a, issue |-> (issue_grant & ~complete_q) == '0, clk_i, rst_ni)
+  `SPH_ASSERT(issue_complete_a, issue_i |-> (issue_grant_i & ~complete_q) == '0, clk_i, rst_ni)
+  `SPH_ASSERT_ONEHOT0(issue_one_a, issue_i ? issue_grant_i : '0, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(mw_stable_a, mw_valid_i, mw_ready_o, mw_i, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(rsv_stable_a, wb_rsv_valid_i, wb_rsv_ready_o, wb_rsv_line_i, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(dbuf_rd_stable_a, dbuf_rd_valid_o, dbuf_rd_ready_i, dbuf_rd_slot_o, clk_i,
                      rst_ni)
-  `SPH_ASSERT_STABLE(aw_stable_a, m_axi_awvalid_o, m_axi_awready_i, {m_axi_awid_o, m_axi_awaddr_o},
-                     clk_i, rst_ni)
-  `SPH_ASSERT_STABLE(w_stable_a, m_axi_wvalid_o, m_axi_wready_i, {m_axi_wdata_o, m_axi_wstrb_o,
-                                                                  m_axi_wlast_o}, clk_i, rst_ni)
-  `SPH_ASSERT_STABLE(err_stable_a, err_valid_o, err_ready_i, err_o, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(alloc_valid_known_a, wb_alloc_valid_i, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(data_valid_known_a, wb_data_valid_i, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(mw_valid_known_a, mw_valid_i, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(rsv_valid_known_a, wb_rsv_valid_i, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(cancel_valid_known_a, wb_cancel_valid_i, clk_i, rst_ni)
-  `SPH_ASSERT_KNOWN(bvalid_known_a, m_axi_bvalid_i, clk_i, rst_ni)
+  `SPH_ASSERT_KNOWN(b_done_known_a, b_done_i, clk_i, rst_ni)
 
 endmodule

@@ -93,7 +93,8 @@ module sph_tracker
 
     output line_addr_t line_o,
     output txn_t       txn_o,
-    output logic       free_o
+    output logic       free_o,
+    output logic       spec_dropped_o
 );
 
   `include "sph_assert.svh"
@@ -175,6 +176,10 @@ module sph_tracker
   logic rewrite_q, rewrite_d;
   logic written_live_q, written_live_d;
 
+  // Error causes are registered and the record is built a cycle later
+  logic err_rsp_q, err_data_q, err_absorb_q, err_decide_q;
+  agent_t err_rsp_agent_q, err_data_agent_q, err_absorb_agent_q;
+  logic err_known_q;
   logic err_pending_q, err_pending_d;
   agent_t err_agent_q, err_agent_d;
   logic err_line_known_q, err_line_known_d;
@@ -219,6 +224,7 @@ module sph_tracker
   logic       data_error;
   logic       absorb_error;
   logic       decide_error;
+  logic       spec_unused;
 
   assign wake_now = wake_i[line_bank(req_q.line)];
   assign deciding = (state_q == TRK_LOOKUP) && lookup_valid_i;
@@ -287,6 +293,7 @@ module sph_tracker
       .rd_done_i         (rd_done_i),
       .flush_i           (absorb_valid_i && absorb_flush_i),
       .snoop_data_i      (snoop_data_valid_i && data_expected),
+      .data_taken_i      (comp_accept_i && comp_kind_q != COMP_UPGRADED),
       .memory_source_i   (data_src_q == SRC_MEMORY),
       .read_wanted_i     (mem_wanted),
       .recall_i          (data_src_d == SRC_RECALL),
@@ -299,7 +306,8 @@ module sph_tracker
       .read_outstanding_o(read_outstanding),
       .read_pending_o    (read_pending),
       .read_needed_o     (read_needed),
-      .data_ready_o      (data_ready)
+      .data_ready_o      (data_ready),
+      .spec_unused_o     (spec_unused)
   );
 
   assign comp_ready = (state_q == TRK_RUN) && comp_needed_q && !comp_sent_q &&
@@ -650,12 +658,12 @@ module sph_tracker
     end
 
     // Errors
-    if ((rsp_error || data_error || absorb_error || decide_error) && !err_pending_q) begin
+    if ((err_rsp_q || err_data_q || err_absorb_q || err_decide_q) && !err_pending_q) begin
       err_pending_d = 1'b1;
-      err_line_known_d = (state_q != TRK_FREE);
-      err_agent_d = rsp_error ? rsp_agent_i :
-                    data_error ? snoop_data_agent_i :
-                    absorb_error ? absorb_agent_i : req_q.agent;
+      err_line_known_d = err_known_q;
+      err_agent_d = err_rsp_q ? err_rsp_agent_q :
+                    err_data_q ? err_data_agent_q :
+                    err_absorb_q ? err_absorb_agent_q : req_q.agent;
     end
 
     // Free clears every flag for the next request
@@ -723,6 +731,14 @@ module sph_tracker
       wake_latched_q <= 1'b0;
       rewrite_q <= 1'b0;
       written_live_q <= 1'b0;
+      err_rsp_q <= 1'b0;
+      err_data_q <= 1'b0;
+      err_absorb_q <= 1'b0;
+      err_decide_q <= 1'b0;
+      err_rsp_agent_q <= '0;
+      err_data_agent_q <= '0;
+      err_absorb_agent_q <= '0;
+      err_known_q <= 1'b0;
       err_pending_q <= 1'b0;
       err_agent_q <= '0;
       err_line_known_q <= 1'b0;
@@ -764,6 +780,14 @@ module sph_tracker
       wake_latched_q <= wake_latched_d;
       rewrite_q <= rewrite_d;
       written_live_q <= written_live_d;
+      err_rsp_q <= rsp_error;
+      err_data_q <= data_error;
+      err_absorb_q <= absorb_error;
+      err_decide_q <= decide_error;
+      err_rsp_agent_q <= rsp_agent_i;
+      err_data_agent_q <= snoop_data_agent_i;
+      err_absorb_agent_q <= absorb_agent_i;
+      err_known_q <= (state_q != TRK_FREE);
       err_pending_q <= err_pending_d;
       err_agent_q <= err_agent_d;
       err_line_known_q <= err_line_known_d;
@@ -835,6 +859,12 @@ module sph_tracker
   assign line_o = req_q.line;
   assign txn_o = req_q.txn;
   assign free_o = free_q;
+
+  // A speculative read whose data the transaction did not use is counted when
+  // the line is let go, which happens at most once a cycle on each of the
+  // release and hand-off ports
+  assign spec_dropped_o = spec_unused && (state_q inside {TRK_RELEASE, TRK_HANDOFF}) &&
+      (state_d inside {TRK_DRAIN, TRK_FREE});
 
   // Invariants
   `SPH_ASSERT(alloc_when_free_a, alloc_valid_i |-> state_q == TRK_FREE, clk_i, rst_ni)

@@ -94,7 +94,9 @@ module sph_tracker_array
     input  logic      snp_credit_i,
 
     output logic       err_valid_o,
-    output err_event_t err_o
+    output err_event_t err_o,
+
+    output logic [SPEC_DROP_COUNT_W-1:0] spec_dropped_count_o
 );
 
   `include "sph_assert.svh"
@@ -131,6 +133,7 @@ module sph_tracker_array
   logic       [N-1:0] io_write;
   logic       [N-1:0] ack_named;
   logic       [N-1:0] bind_valid;
+  logic       [N-1:0] spec_dropped;
   done_ack_t          entry       [N];
 
   logic [N-1:0] relk_req, relk_accept;
@@ -341,7 +344,8 @@ module sph_tracker_array
         .err_accept_i      (err_accept[t]),
         .line_o            (line[t]),
         .txn_o             (txn[t]),
-        .free_o            (trk_free_o[t])
+        .free_o            (trk_free_o[t]),
+        .spec_dropped_o    (spec_dropped[t])
     );
   end
 
@@ -623,8 +627,38 @@ module sph_tracker_array
       .accept_o        (err_accept)
   );
 
-  assign err_valid_o = err_grant_valid || table_err_valid;
-  assign err_o = table_err_valid ? table_err : err[err_index];
+  // Registered on the way out, because the arbiter's pick and record mux leave
+  // no time for the log's own input stage
+  logic       err_valid_q;
+  err_event_t err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_q <= '0;
+    end else begin
+      err_valid_q <= err_grant_valid || table_err_valid;
+      err_q <= table_err_valid ? table_err : err[err_index];
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o = err_q;
+
+  // Speculative reads left unused. A tracker lets its line go only on a
+  // release or hand-off grant, and each port grants one tracker a cycle.
+  logic [SPEC_DROP_COUNT_W-1:0] spec_dropped_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spec_dropped_count_q <= '0;
+    end else begin
+      spec_dropped_count_q <= SPEC_DROP_COUNT_W'(|(spec_dropped & release_accept)) +
+          SPEC_DROP_COUNT_W'(|(spec_dropped & handoff_accept));
+    end
+  end
+
+  assign spec_dropped_count_o = spec_dropped_count_q;
 
   // Handshakes and invariants
   `SPH_ASSERT_STABLE(relk_stable_a, relk_valid_o, relk_ready_i, relk_o, clk_i, rst_ni)
@@ -647,5 +681,7 @@ module sph_tracker_array
               !(handoff_valid_o && release_valid_o && handoff_hid_o == release_hid_o), clk_i,
               rst_ni)
   `SPH_ASSERT_KNOWN(handoff_known_a, handoff_valid_o, clk_i, rst_ni)
+  `SPH_ASSERT(spec_dropped_on_grant_a, (spec_dropped & ~(release_accept | handoff_accept)) == '0,
+              clk_i, rst_ni)
 
 endmodule

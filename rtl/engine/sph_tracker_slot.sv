@@ -10,6 +10,7 @@ module sph_tracker_slot (
     input logic rd_done_i,
     input logic flush_i,
     input logic snoop_data_i,
+    input logic data_taken_i,
 
     // Memory is the data source, and the tracker still owes a completion
     input  logic memory_source_i,
@@ -25,7 +26,8 @@ module sph_tracker_slot (
     output logic read_outstanding_o,
     output logic read_pending_o,
     output logic read_needed_o,
-    output logic data_ready_o
+    output logic data_ready_o,
+    output logic spec_unused_o
 );
 
   `include "sph_assert.svh"
@@ -38,6 +40,9 @@ module sph_tracker_slot (
   logic mem_valid_q, mem_valid_d;
   logic rd_pending_q, rd_pending_d;
   logic rd_drop_q, rd_drop_d;
+  logic spec_q, spec_d;
+  logic read_is_spec_q, read_is_spec_d;
+  logic spec_used_q, spec_used_d;
   logic fresh_memory;
   logic usable_read;
   logic read_wanted;
@@ -48,6 +53,7 @@ module sph_tracker_slot (
   assign fresh_memory = rd_done_i && !read_tainted_q && !rd_drop_q;
   assign usable_read = mem_valid_q || fresh_memory ||
       (read_outstanding_q && !read_tainted_q && !rd_drop_q);
+  assign spec_unused_o = spec_q && !spec_used_q;
   assign data_ready_o = link_data_q || (memory_source_i && usable_read && !flush_seen_q);
   assign read_wanted = read_wanted_i && memory_source_i && !flush_seen_q && !link_data_q &&
       !mem_valid_q && !read_outstanding_q;
@@ -60,6 +66,13 @@ module sph_tracker_slot (
     read_tainted_d = read_tainted_q || (read_outstanding_q && rd_drop_q);
     mem_valid_d = mem_valid_q;
     rd_pending_d = (read_wanted || rd_pending_q) && !rd_accept_i;
+    spec_d = spec_q || spec_issued_i;
+    read_is_spec_d = (read_is_spec_q || spec_issued_i) && !rd_accept_i;
+
+    // Data taken from the slot without link data came from the last read. It
+    // was ready, so that read was clean, and if it was the speculative one its
+    // data is used.
+    spec_used_d = spec_used_q || (data_taken_i && !link_data_q && !flush_seen_q && read_is_spec_q);
 
     if (spec_issued_i || rd_accept_i) begin
       read_outstanding_d = 1'b1;
@@ -82,6 +95,9 @@ module sph_tracker_slot (
       read_tainted_d = 1'b0;
       mem_valid_d = 1'b0;
       rd_drop_d = 1'b0;
+      spec_d = spec_issued_i;
+      read_is_spec_d = spec_issued_i;
+      spec_used_d = 1'b0;
     end
   end
 
@@ -95,6 +111,9 @@ module sph_tracker_slot (
       mem_valid_q <= 1'b0;
       rd_pending_q <= 1'b0;
       rd_drop_q <= 1'b0;
+      spec_q <= 1'b0;
+      read_is_spec_q <= 1'b0;
+      spec_used_q <= 1'b0;
     end else begin
       flush_seen_q <= flush_seen_d;
       flush_delay_q <= flush_delay_d;
@@ -104,6 +123,9 @@ module sph_tracker_slot (
       mem_valid_q <= mem_valid_d;
       rd_pending_q <= rd_pending_d;
       rd_drop_q <= rd_drop_d;
+      spec_q <= spec_d;
+      read_is_spec_q <= read_is_spec_d;
+      spec_used_q <= spec_used_d;
     end
   end
 

@@ -418,13 +418,16 @@ package sph_pkg;
     agent_t     agent;
   } err_event_t;
 
-  // Event counter increments, one bit per counter and cycle
+  // Unused speculative reads can end on a release and a hand-off in one cycle
+  localparam int SPEC_DROP_COUNT_W = 2;
+
+  // Event counter increments of one cycle
   typedef struct packed {
     logic request;
     logic retry;
     logic snoop;
     logic mem_read;
-    logic spec_dropped;
+    logic [SPEC_DROP_COUNT_W-1:0] spec_dropped;
     logic mem_write;
     logic eviction;
     logic back_inval;

@@ -131,7 +131,7 @@ module sph_regs
 
   // Event counters
   logic [COUNTER_W-1:0] counter_q[NUM_COUNTERS];
-  logic [NUM_COUNTERS-1:0] counter_inc;
+  logic [COUNTER_W-1:0] counter_inc[NUM_COUNTERS];
 
   // Input registers. The sources drive their events late in the cycle, so
   // nothing is decoded before these flops.
@@ -396,17 +396,17 @@ module sph_regs
     end
   end
 
-  // Event counters. A clear keeps the events of its own cycle.
+  // Event counters. A clear keeps the events of its own cycle, and the
+  // speculative-drop event is a count, not a bit.
   always_comb begin
-    counter_inc = '0;
-    counter_inc[COUNTER_REQUESTS] = event_q.request;
-    counter_inc[COUNTER_RETRIES] = event_q.retry;
-    counter_inc[COUNTER_SNOOPS] = event_q.snoop;
-    counter_inc[COUNTER_MEM_READS] = event_q.mem_read;
-    counter_inc[COUNTER_SPEC_DROPPED] = event_q.spec_dropped;
-    counter_inc[COUNTER_MEM_WRITES] = event_q.mem_write;
-    counter_inc[COUNTER_EVICTIONS] = event_q.eviction;
-    counter_inc[COUNTER_BACK_INVAL] = event_q.back_inval;
+    counter_inc[COUNTER_REQUESTS] = COUNTER_W'(event_q.request);
+    counter_inc[COUNTER_RETRIES] = COUNTER_W'(event_q.retry);
+    counter_inc[COUNTER_SNOOPS] = COUNTER_W'(event_q.snoop);
+    counter_inc[COUNTER_MEM_READS] = COUNTER_W'(event_q.mem_read);
+    counter_inc[COUNTER_SPEC_DROPPED] = COUNTER_W'(event_q.spec_dropped);
+    counter_inc[COUNTER_MEM_WRITES] = COUNTER_W'(event_q.mem_write);
+    counter_inc[COUNTER_EVICTIONS] = COUNTER_W'(event_q.eviction);
+    counter_inc[COUNTER_BACK_INVAL] = COUNTER_W'(event_q.back_inval);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -416,8 +416,7 @@ module sph_regs
       end
     end else begin
       for (int c = 0; c < NUM_COUNTERS; c++) begin
-        counter_q[c] <= counter_clear ? COUNTER_W'(counter_inc[c]) :
-            counter_q[c] + COUNTER_W'(counter_inc[c]);
+        counter_q[c] <= counter_clear ? counter_inc[c] : counter_q[c] + counter_inc[c];
       end
     end
   end

@@ -292,7 +292,7 @@ module sph_top
   logic inj_ready;
   sph_sf_pkg::sf_inject_t inj;
   logic evict_event;
-  logic spec_drop_event;
+  logic [SPEC_DROP_COUNT_W-1:0] spec_dropped_count;
   perf_event_t perf_event;
 
   // The snoop filter's hit-on-reserved flag is for its testbench only
@@ -513,7 +513,8 @@ module sph_top
       .io_done_valid_o      (io_done_valid),
       .io_done_txn_o        (io_done_txn),
       .err_valid_o          (err_valid[2]),
-      .err_o                (err[2])
+      .err_o                (err[2]),
+      .spec_dropped_count_o (spec_dropped_count)
   );
 
   // Back-invalidation engine
@@ -608,7 +609,6 @@ module sph_top
       .alloc_args_i        (alloc_args),
       .io_line_txn_o       (io_line_txn),
       .io_line_i           (io_line),
-      .spec_drop_event_o   (spec_drop_event),
       .dbuf_wr_valid_o     (dbuf_wr_valid),
       .dbuf_wr_drop_o      (dbuf_wr_drop),
       .dbuf_wr_ready_i     (dbuf_wr_ready),
@@ -773,7 +773,7 @@ module sph_top
           retry: rsp_out_valid_o && rsp_out_flit_o.op == ROUT_RETRY,
           snoop: snp_valid_o,
           mem_read: m_axi_arvalid_o && m_axi_arready_i,
-          spec_dropped: spec_drop_event,
+          spec_dropped: spec_dropped_count,
           mem_write: m_axi_awvalid_o && m_axi_awready_i,
           eviction: evict_event,
           back_inval: bi_go_valid && !bi_go_refused

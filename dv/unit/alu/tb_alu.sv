@@ -4,11 +4,12 @@ module tb_alu;
   import sph_cfg_pkg::*;
   import sph_pkg::*;
 
-  localparam int unsigned LATENCY = 3;
+  localparam int unsigned LATENCY = 4;
   localparam int unsigned SIDE_W = 8;
   localparam int unsigned BEATS = 20_000;
 
   typedef struct {
+    longint            cycle;
     logic              beat;
     data_t             data;
     logic [SIDE_W-1:0] side;
@@ -20,6 +21,7 @@ module tb_alu;
   int checked;
   int changed;
   int cas_matches;
+  longint cycle;
 
   logic valid_in;
   logic apply;
@@ -130,10 +132,11 @@ module tb_alu;
   endtask
 
   always @(posedge clk) begin
+    cycle <= cycle + 1;
     if (rst_n) begin
       if (valid_in) begin
-        expected_q.push_back('{beat: beat_in, data: model(data_in, beat_in, apply, args),
-                             side: side_in});
+        expected_q.push_back('{cycle: cycle, beat: beat_in,
+                             data: model(data_in, beat_in, apply, args), side: side_in});
         if (model(data_in, beat_in, apply, args) != data_in) changed++;
         if (apply && args.op == ATOMIC_CAS && beat_in == args.word[3] && compare_hits(
                 data_in, args
@@ -152,6 +155,11 @@ module tb_alu;
             $error("beat %0d: got %h, expected %h", checked, data_out, expected.data);
             errors++;
           end
+          if (cycle - expected.cycle != LATENCY) begin
+            $error("beat %0d: out after %0d cycles, expected %0d", checked, cycle - expected.cycle,
+                   LATENCY);
+            errors++;
+          end
           checked++;
         end
       end
@@ -166,6 +174,7 @@ module tb_alu;
     checked = 0;
     changed = 0;
     cas_matches = 0;
+    cycle = 0;
     rst_n = 1'b0;
     valid_in = 1'b0;
     repeat (4) @(posedge clk);

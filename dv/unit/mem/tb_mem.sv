@@ -147,7 +147,6 @@ module tb_mem;
   tracker_t fill_done_tracker;
   logic err_valid;
   err_event_t err;
-  logic spec_drop_event;
   logic alloc_valid;
   tracker_t alloc_tracker;
   home_op_e alloc_op;
@@ -247,7 +246,6 @@ module tb_mem;
       .slot_wait_o         (slot_wait),
       .rd_last_valid_o     (rd_last_valid),
       .rd_last_tracker_o   (rd_last_tracker),
-      .spec_drop_event_o   (spec_drop_event),
       .wb_free_valid_o     (wb_free_valid),
       .wb_free_entry_o     (wb_free_entry),
       .wb_alloc_valid_i    (wb_alloc_valid),
@@ -796,10 +794,9 @@ module tb_mem;
 
   // In reset and in the first cycle after it, no port offers or accepts a transfer
   function automatic void check_quiet(string when);
-    logic [21:0] outputs;
+    logic [20:0] outputs;
     outputs = {
       io_rd_valid,
-      spec_drop_event,
       spec_ready,
       rd_ready,
       mw_ready,
@@ -1201,16 +1198,7 @@ module tb_mem;
         if (rd_done_error != trackers[t].error)
           fail($sformatf("read error flag of tracker %0d", t));
         if (trackers[t].error) err_exp.push_back(axi_error(ERR_AXI_READ, trackers[t].line));
-        if (spec_drop_event != (trackers[t].speculative && trackers[t].drop_seen)) begin
-          fail($sformatf(
-               "speculative drop event %0d for tracker %0d (speculative %0d, dropped %0d)",
-               spec_drop_event,
-               t,
-               trackers[t].speculative,
-               trackers[t].drop_seen
-               ));
-        end
-        if (spec_drop_event) spec_drops++;
+        if (trackers[t].speculative && trackers[t].drop_seen) spec_drops++;
         if (!version_ok(trackers[t].line, trackers[t].accept, trackers[t].rdata)) begin
           fail($sformatf(
                "tracker %0d read stale data of line %h (accepted %0d, version %0d of %0d)",
@@ -1249,8 +1237,6 @@ module tb_mem;
         last_progress = cycle;
       end
     end
-
-    if (spec_drop_event && !rd_done_valid) fail("speculative drop event without a read done");
 
     if (mw_done_valid) begin
       tracker_t t;

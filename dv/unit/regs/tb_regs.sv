@@ -386,7 +386,7 @@ module tb_regs;
     logic [11:0] offset;
     logic [31:0] merged;
     bit old_arm;
-    logic [31:0] counter_events;
+    int unsigned counter_add[8];
 
     if (!rst_n) return;
 
@@ -507,22 +507,21 @@ module tb_regs;
     model_retired = 16'(saturating_add(32'(model_retired), pending_retire, 16));
     if (model_retired == 16'hFFFF && pending_retire) cover_retired_saturated++;
 
-    counter_events = {
-      24'b0,
-      pending_event.back_inval,
-      pending_event.eviction,
-      pending_event.mem_write,
-      pending_event.spec_dropped,
-      pending_event.mem_read,
-      pending_event.snoop,
-      pending_event.retry,
-      pending_event.request
+    counter_add = '{
+        32'(pending_event.request),
+        32'(pending_event.retry),
+        32'(pending_event.snoop),
+        32'(pending_event.mem_read),
+        32'(pending_event.spec_dropped),
+        32'(pending_event.mem_write),
+        32'(pending_event.eviction),
+        32'(pending_event.back_inval)
     };
     for (int c = 0; c < 8; c++) begin
-      if (model_counter[c] == 32'hFFFF_FFFF && counter_events[c] && !counter_clear) begin
+      if (model_counter[c] == 32'hFFFF_FFFF && counter_add[c] != 0 && !counter_clear) begin
         cover_counter_wrapped++;
       end
-      model_counter[c] = (counter_clear ? 32'd0 : model_counter[c]) + 32'(counter_events[c]);
+      model_counter[c] = (counter_clear ? 32'd0 : model_counter[c]) + counter_add[c];
     end
 
     // Inputs of this cycle
