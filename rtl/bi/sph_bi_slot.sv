@@ -98,7 +98,7 @@ module sph_bi_slot
   snp_op_e other_op_q;
   agent_vec_t other_targets_q;
 
-  // Plan from the victim entry. Count mode broadcasts whatever the count.
+  // Plan from the victim entry
   /* verilator lint_off UNUSEDSIGNAL */
   dir_live_t live;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -120,28 +120,32 @@ module sph_bi_slot
       gone[absorb_agent_i] = 1'b1;
     end
 
+    // An owner whose eviction we absorbed is cleared from the entry
     owner_vec = '0;
-    if (live.owner_valid) begin
+    if (live.owner_valid && !gone[live.owner]) begin
       owner_vec[live.owner] = 1'b1;
     end
 
+    // Kill-all and recover go to every agent the entry kind names, also to one
+    // whose eviction we absorbed, because an agent owes its answer from our
+    // decision on. Count mode broadcasts whatever the count.
     recall_targets = '0;
     other_targets = '0;
     other_op = SNP_KILL;
     if (vic_found_i) begin
       case (live.kind)
         DIR_COUNT: begin
-          recall_targets = owner_vec & ~gone;
-          other_targets = ~owner_vec & ~gone;
+          recall_targets = owner_vec;
+          other_targets = ~owner_vec;
           other_op = SNP_KILL_ALL;
         end
         DIR_SHARED_ALL: begin
-          other_targets = ~gone;
+          other_targets = '1;
           other_op = SNP_RECOVER;
         end
         // Exact entries. Invalid and retired ones decode to no holders.
         default: begin
-          recall_targets = owner_vec & ~gone;
+          recall_targets = owner_vec;
           other_targets  = live.sharers & ~gone;
         end
       endcase

@@ -43,6 +43,13 @@ module tb_bi;
     int post_absorbs;
     int vic_latency;
     int snoop_delay;
+    int drop_agent;
+
+    // Snoops a directed case expects, written out by the case itself
+    bit directed;
+    agent_vec_t want_recall;
+    snp_op_e want_op;
+    agent_vec_t want_other;
 
     bit claimed;
     bit granted;
@@ -80,6 +87,11 @@ module tb_bi;
       arrived = '0;
       answered = '0;
       read_kind = DIR_INVALID;
+      drop_agent = -1;
+      directed = 1'b0;
+      want_recall = '0;
+      want_op = SNP_KILL;
+      want_other = '0;
     endfunction
   endclass
 
@@ -279,6 +291,7 @@ module tb_bi;
   int unsigned n_reset_first_cycle;
   int unsigned n_owed_wrong_op;
   int unsigned n_paired_errors;
+  int unsigned n_directed;
 
   function automatic void fail(string what);
     errors++;
@@ -828,27 +841,29 @@ module tb_bi;
     done_vid = v.id;
   endtask
 
-  // Expected snoops, once this cycle's absorbed evictions are known
+  // Expected snoops, once this cycle's absorbed evictions are known. An
+  // absorbed eviction edits the entry read, as for a tracker before its
+  // decision, but kill-all and recover still reach every agent they name.
   function automatic void plan(victim_c v);
     agent_vec_t owner_vec;
     owner_vec = '0;
-    if (v.live.owner_valid) owner_vec[v.live.owner] = 1'b1;
+    if (v.live.owner_valid && !v.gone[v.live.owner]) owner_vec[v.live.owner] = 1'b1;
     v.recall_targets = '0;
     v.other_targets = '0;
     v.other_op = SNP_KILL;
     if (v.found) begin
       unique case (v.read_kind)
         DIR_EXACT: begin
-          v.recall_targets = owner_vec & ~v.gone;
+          v.recall_targets = owner_vec;
           v.other_targets  = v.live.sharers & ~owner_vec & ~v.gone;
         end
         DIR_COUNT: begin
-          v.recall_targets = owner_vec & ~v.gone;
-          v.other_targets = ~owner_vec & ~v.gone;
+          v.recall_targets = owner_vec;
+          v.other_targets = ~owner_vec;
           v.other_op = SNP_KILL_ALL;
         end
         DIR_SHARED_ALL: begin
-          v.other_targets = ~v.gone;
+          v.other_targets = '1;
           v.other_op = SNP_RECOVER;
         end
         default: ;
@@ -856,6 +871,26 @@ module tb_bi;
       n_form_read[v.form]++;
     end else begin
       n_not_found++;
+    end
+
+    if (v.directed) begin
+      if (v.recall_targets != v.want_recall || v.other_targets != v.want_other ||
+          (v.want_other != '0 && v.other_op != v.want_op)) begin
+        fail($sformatf(
+             "slot %0d directed plan recall %h op %0d %h, testbench plan %h op %0d %h",
+             v.slot,
+             v.want_recall,
+             v.want_op,
+             v.want_other,
+             v.recall_targets,
+             v.other_op,
+             v.other_targets
+             ));
+      end
+      v.recall_targets = v.want_recall;
+      v.other_targets = v.want_other;
+      v.other_op = v.want_op;
+      n_directed++;
     end
     v.recall_expected = (v.recall_targets != '0);
     v.other_expected = (v.other_targets != '0);
@@ -915,6 +950,13 @@ module tb_bi;
       return;
     end
     agent = agents[$urandom_range(agents.size()-1)];
+    if (pre && v.drop_agent >= 0) begin
+      if (!holds(v.st[v.drop_agent])) begin
+        fail($sformatf("directed drop from agent %0d, which holds no copy", v.drop_agent));
+      end
+      agent = agent_t'(v.drop_agent);
+      v.drop_agent = -1;
+    end
     absorb_valid = 1'b1;
     absorb.hid = slot_hid(v.slot);
     absorb.agent = agent;
@@ -1249,6 +1291,99 @@ module tb_bi;
     wait_idle(phase);
   endtask
 
+  // An empty entry for a directed case to fill in
+  function automatic victim_c directed_victim(form_e form, dir_kind_e kind);
+    victim_c v;
+    v = make_victim(form);
+    foreach (v.st[a]) v.st[a] = ST_I;
+    v.live = '0;
+    v.live.kind = kind;
+    v.refuse = 1'b0;
+    v.directed = 1'b1;
+    return v;
+  endfunction
+
+  // One agent drops its copy after the claim and before the victim read
+  task automatic run_drop_before_snoops(victim_c v, agent_t agent, string phase);
+    v.drop_agent  = agent;
+    v.pre_absorbs = 1;
+    v.vic_latency = 12;
+    waiting.push_back(v);
+    wait_idle(phase);
+  endtask
+
+  // Drops absorbed before the snoops. Kill-all goes to every agent but the
+  // owner and recover to every agent, the dropped one included, while an exact
+  // entry loses the dropped agent as a tracker's lookup result would.
+  task automatic run_directed_drops(output int cases);
+    victim_c v;
+    cases = 0;
+
+    if (SF_POINTER_MODE) begin
+      // Count mode, a sharer drops
+      v = directed_victim(FORM_COUNT, DIR_COUNT);
+      v.st[1] = ST_O;
+      for (int a = 2; a <= 7; a++) v.st[a] = ST_S;
+      v.live.owner_valid = 1'b1;
+      v.live.owner = agent_t'(1);
+      v.live.count = agent_cnt_t'(6);
+      v.want_recall = one_agent(agent_t'(1));
+      v.want_op = SNP_KILL_ALL;
+      v.want_other = ~one_agent(agent_t'(1));
+      run_drop_before_snoops(v, agent_t'(4), "count mode, sharer dropped before the snoops");
+      cases++;
+
+      // Count mode, the owner flushes, so nobody is recalled
+      v = directed_victim(FORM_COUNT, DIR_COUNT);
+      v.st[1] = ST_O;
+      for (int a = 2; a <= 7; a++) v.st[a] = ST_S;
+      v.live.owner_valid = 1'b1;
+      v.live.owner = agent_t'(1);
+      v.live.count = agent_cnt_t'(6);
+      v.want_recall = '0;
+      v.want_op = SNP_KILL_ALL;
+      v.want_other = '1;
+      run_drop_before_snoops(v, agent_t'(1), "count mode, owner flushed before the snoops");
+      cases++;
+    end
+
+    // Shared-by-all, a sharer drops
+    v = directed_victim(FORM_SHARED_ALL, DIR_SHARED_ALL);
+    v.st[2] = ST_S;
+    v.st[5] = ST_S;
+    v.want_op = SNP_RECOVER;
+    v.want_other = '1;
+    run_drop_before_snoops(v, agent_t'(2), "shared-by-all, sharer dropped before the snoops");
+    cases++;
+
+    // Exact entry, a sharer drops
+    v = directed_victim(FORM_OWNER_SHARERS, DIR_EXACT);
+    v.st[1] = ST_O;
+    v.st[2] = ST_S;
+    v.st[5] = ST_S;
+    v.live.owner_valid = 1'b1;
+    v.live.owner = agent_t'(1);
+    v.live.sharers = one_agent(agent_t'(2)) | one_agent(agent_t'(5));
+    v.want_recall = one_agent(agent_t'(1));
+    v.want_op = SNP_KILL;
+    v.want_other = one_agent(agent_t'(2));
+    run_drop_before_snoops(v, agent_t'(5), "exact entry, sharer dropped before the snoops");
+    cases++;
+
+    // Exact entry, the owner flushes
+    v = directed_victim(FORM_OWNER_SHARERS, DIR_EXACT);
+    v.st[1] = ST_M;
+    v.st[2] = ST_S;
+    v.live.owner_valid = 1'b1;
+    v.live.owner = agent_t'(1);
+    v.live.sharers = one_agent(agent_t'(2));
+    v.want_recall = '0;
+    v.want_op = SNP_KILL;
+    v.want_other = one_agent(agent_t'(2));
+    run_drop_before_snoops(v, agent_t'(1), "exact entry, owner flushed before the snoops");
+    cases++;
+  endtask
+
   // The main thread moves just after a rising edge, so it never races the model
   task automatic apply_reset(int cycles);
     @(posedge clk);
@@ -1263,6 +1398,7 @@ module tb_bi;
   endtask
 
   initial begin
+    int directed_cases;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("tb_bi: seed %0d, %0d agents, %0d slots, %s", seed, NUM_AGENTS, NUM_BI_SLOTS,
@@ -1297,6 +1433,12 @@ module tb_bi;
       if (!knobs.form_allowed[f] || f == FORM_EMPTIED) continue;
       repeat (2) run_one(form_e'(f), 1, 0, 1'b0, "absorbed before the read");
       repeat (2) run_one(form_e'(f), 0, 1, 1'b0, "absorbed after the read");
+    end
+
+    run_directed_drops(directed_cases);
+    if (n_directed != directed_cases) begin
+      fail($sformatf("%0d of %0d directed drop cases reached their plan", n_directed, directed_cases
+           ));
     end
 
     // Every slot busy with its jobs held back, then a fifth victim
@@ -1360,6 +1502,7 @@ module tb_bi;
              n_four_active, n_all_busy, n_errors_seen, n_injected);
     $display("wrong answers from owing agents %0d, response and data errors in one cycle %0d",
              n_owed_wrong_op, n_paired_errors);
+    $display("directed drops before the snoops %0d", n_directed);
 
     if (n_form_read[FORM_OWNER] == 0 || n_form_read[FORM_SHARERS] == 0 ||
         n_form_read[FORM_OWNER_SHARERS] == 0 || n_form_read[FORM_SHARED_ALL] == 0 ||
