@@ -45,6 +45,7 @@ rtl/data/sph_mem_wb_issue.sv
 rtl/data/sph_mem_axi.sv
 rtl/data/sph_data_buf.sv
 rtl/data/sph_rsp_router.sv
+rtl/io/sph_io_bridge_addr.sv
 rtl/io/sph_io_bridge.sv
 rtl/regs/sph_err_log.sv
 rtl/regs/sph_regs.sv

@@ -177,6 +177,7 @@ module sph_hazard
 
   // Wakes held back for lane R
   tracker_vec_t wake_pending_q, wake_pending_d;
+  logic wake_held_q;
   tracker_vec_t wake_grant;
   logic [TRACKER_W-1:0] wake_grant_index;
   logic wake_grant_valid;
@@ -346,7 +347,7 @@ module sph_hazard
     wake_valid_o = 1'b0;
     wake_hid_o = '0;
     wake_pending_d = wake_pending_q;
-    if (wake_grant_valid) begin
+    if (wake_held_q) begin
       wake_valid_o = 1'b1;
       wake_hid_o = hid_t'(wake_grant_index);
       wake_pending_d = wake_pending_q & ~wake_grant;
@@ -380,6 +381,7 @@ module sph_hazard
       e_match_q <= '0;
       e_bypass_q <= 1'b0;
       wake_pending_q <= '0;
+      wake_held_q <= 1'b0;
     end else begin
       valid_q <= valid_d;
       active_q <= active_d;
@@ -391,6 +393,7 @@ module sph_hazard
       e_match_q <= e_match_d;
       e_bypass_q <= e_bypass_d;
       wake_pending_q <= wake_pending_d;
+      wake_held_q <= wake_pending_d != '0;
     end
   end
 
@@ -546,6 +549,7 @@ module sph_hazard
   `SPH_ASSERT_ONEHOT0(r_tail_onehot_a, r_tail_vec, clk_i, rst_ni)
   `SPH_ASSERT_ONEHOT0(e_active_onehot_a, e_active_vec, clk_i, rst_ni)
   `SPH_ASSERT(e_bypass_alone_a, e_bypass_q |-> (e_active_vec == '0), clk_i, rst_ni)
+  `SPH_ASSERT(wake_held_matches_a, wake_held_q == wake_grant_valid, clk_i, rst_ni)
 
   // The claim waits at most CLAIM_PRIORITY_CYCLES refused cycles, is taken in
   // the next, and is done one cycle later: CLAIM_PRIORITY_CYCLES + 2 cycles in all.
@@ -621,6 +625,7 @@ module sph_hazard
       assert (done_ack_raised == handoff_to_vec);
       assert (claim_wait_q <= (CLAIM_COUNT_W + 1)'(CLAIM_PRIORITY_CYCLES));
       assert (!past_wake_valid || ((decode(past_wake_hid) & valid_q & active_q) != '0));
+      assert (wake_held_q == (wake_pending_q != '0));
     end
   end
 `endif

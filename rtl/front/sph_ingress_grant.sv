@@ -71,6 +71,7 @@ module sph_ingress_grant
   trk_vec_t lane_take;
   trk_vec_t grant_take;
   trk_vec_t available;
+  trk_vec_t res_kept;
 
   count_t refused_q[NUM_AGENTS];
   count_t refused_d[NUM_AGENTS];
@@ -134,7 +135,10 @@ module sph_ingress_grant
   assign available = trk_free_i & ~reserved_d & ~lane_take & ~recent_q[0] & ~recent_q[1] &
       ~recent_q[2];
   assign new_pick_d = lowest(available);
-  assign res_pick_d = lowest(reserved_d);
+
+  // Both reserved picks are ready before lane R decides, which only selects one
+  assign res_kept = reserved_q | grant_take;
+  assign res_pick_d = take_res_i ? lowest(res_kept & ~res_pick_q) : lowest(res_kept);
 
   // Refusal and reservation counts
   always_comb begin

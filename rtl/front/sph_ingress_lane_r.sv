@@ -131,9 +131,15 @@ module sph_ingress_lane_r
 
   // Woken waiters and the requests they carry
   logic [NUM_TRACKERS-1:0] wake_pending_q, wake_pending_d;
+  logic wake_held_q;
   logic [NUM_TRACKERS-1:0] wake_grant;
-  tracker_t wake_index;
-  logic wake_any;
+  tracker_t wake_grant_index;
+  logic wake_grant_valid;
+  logic wake_head_valid_q, wake_head_valid_d;
+  tracker_t wake_head_q, wake_head_d;
+  logic wake_head_free;
+  logic wake_from_pending;
+  logic wake_direct;
   wait_rec_t wait_rec_q[NUM_TRACKERS];
 
   // Cycle 1 decision
@@ -181,19 +187,19 @@ module sph_ingress_lane_r
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .request_i    (wake_pending_q),
-      .update_i     (take_wake),
+      .update_i     (wake_from_pending),
       .grant_o      (wake_grant),
-      .grant_index_o(wake_index),
-      .grant_valid_o(wake_any)
+      .grant_index_o(wake_grant_index),
+      .grant_valid_o(wake_grant_valid)
   );
 
   // Arbitration. A stall only holds back operations that search the hazard
   // unit, since a woken waiter already holds its entry.
   assign io_has_tracker = io_res_held_i || new_avail_i;
   assign search_ready = lane_ready_i && !stall_i;
-  assign take_wake = wake_any && lane_ready_i;
-  assign take_io = !wake_any && io_valid_i && io_has_tracker && search_ready;
-  assign link_turn = !wake_any && !(io_valid_i && io_has_tracker) && head_valid_i;
+  assign take_wake = wake_head_valid_q && lane_ready_i;
+  assign take_io = !wake_head_valid_q && io_valid_i && io_has_tracker && search_ready;
+  assign link_turn = !wake_head_valid_q && !(io_valid_i && io_has_tracker) && head_valid_i;
 
   assign link_bad = !legal_request(head_i.op);
   assign link_reserved = head_i.resend && res_held_i[head_i.src];
@@ -233,8 +239,8 @@ module sph_ingress_lane_r
 
   always_comb begin
     woken_req = '0;
-    woken_req.op = wait_rec_q[wake_index].op;
-    woken_req.line = wait_rec_q[wake_index].line;
+    woken_req.op = wait_rec_q[wake_head_q].op;
+    woken_req.line = wait_rec_q[wake_head_q].line;
   end
 
   assign res_use_valid_o = link_take_res;
@@ -243,14 +249,32 @@ module sph_ingress_lane_r
   assign hz_search_valid_o = take_alloc;
   assign hz_search_line_o = take_req.line;
 
-  // Wait-list bookkeeping
+  // Wake head. The next woken waiter is chosen a cycle ahead so that the
+  // 64-way pick and the record select both end at a flop. A wake that finds
+  // nothing held goes straight to the head and costs no cycle.
+  assign wake_head_free = !wake_head_valid_q || take_wake;
+  assign wake_from_pending = wake_head_free && wake_held_q;
+  assign wake_direct = wake_head_free && !wake_held_q && wake_valid_i;
+
   always_comb begin
     wake_pending_d = wake_pending_q;
-    if (take_wake) begin
+    if (wake_from_pending) begin
       wake_pending_d = wake_pending_d & ~wake_grant;
     end
-    if (wake_valid_i) begin
+    if (wake_valid_i && !wake_direct) begin
       wake_pending_d[tracker_t'(wake_hid_i)] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    wake_head_valid_d = wake_head_valid_q && !take_wake;
+    wake_head_d = wake_head_q;
+    if (wake_from_pending) begin
+      wake_head_valid_d = 1'b1;
+      wake_head_d = wake_grant_index;
+    end else if (wake_direct) begin
+      wake_head_valid_d = 1'b1;
+      wake_head_d = tracker_t'(wake_hid_i);
     end
   end
 
@@ -264,11 +288,17 @@ module sph_ingress_lane_r
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wake_pending_q <= '0;
+      wake_held_q <= 1'b0;
+      wake_head_valid_q <= 1'b0;
+      wake_head_q <= '0;
       s2_alloc_q <= 1'b0;
       s2_wake_q <= 1'b0;
       s2_retry_q <= 1'b0;
     end else begin
       wake_pending_q <= wake_pending_d;
+      wake_held_q <= wake_pending_d != '0;
+      wake_head_valid_q <= wake_head_valid_d;
+      wake_head_q <= wake_head_d;
       s2_alloc_q <= take_alloc;
       s2_wake_q <= take_wake;
       s2_retry_q <= link_retry;
@@ -277,7 +307,7 @@ module sph_ingress_lane_r
 
   always_ff @(posedge clk_i) begin
     if (take_wake) begin
-      s2_tracker_q <= wake_index;
+      s2_tracker_q <= wake_head_q;
       s2_req_q <= woken_req;
     end else if (take_alloc || link_retry) begin
       s2_tracker_q <= take_tracker;
@@ -367,8 +397,12 @@ module sph_ingress_lane_r
   `SPH_ASSERT(one_operation_a, $onehot0({take_wake, take_io, head_pop_o}), clk_i, rst_ni)
   `SPH_ASSERT(wake_is_tracker_a, wake_valid_i |-> (wake_hid_i < hid_t'(NUM_TRACKERS)), clk_i,
               rst_ni)
-  `SPH_ASSERT(wake_not_pending_a, wake_valid_i |-> !wake_pending_q[tracker_t'(wake_hid_i)], clk_i,
+  `SPH_ASSERT(wake_not_pending_a,
+              wake_valid_i |-> !wake_pending_q[tracker_t'(wake_hid_i)] &&
+                  !(wake_head_valid_q && wake_head_q == tracker_t'(wake_hid_i)), clk_i, rst_ni)
+  `SPH_ASSERT(wake_head_not_pending_a, !(wake_head_valid_q && wake_pending_q[wake_head_q]), clk_i,
               rst_ni)
+  `SPH_ASSERT(wake_held_matches_a, wake_held_q == wake_grant_valid, clk_i, rst_ni)
   `SPH_ASSERT(reserved_pick_ready_a, link_take_res |-> res_avail_i, clk_i, rst_ni)
   `SPH_ASSERT(lookup_ready_a, (take_wake || take_alloc) |-> lane_ready_i, clk_i, rst_ni)
   `SPH_ASSERT(stall_no_search_a, stall_i |-> !hz_search_valid_o, clk_i, rst_ni)

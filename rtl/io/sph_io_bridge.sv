@@ -2,7 +2,8 @@
 // transaction on its line, and anything else is answered SLVERR without reaching
 // the home. Accesses live in IO_TXNS entries whose wait vectors, taken at
 // allocation, keep one transaction per line, same-ID writes one at a time and
-// the responses of each ID in order.
+// the responses of each ID in order. The address holding registers are in
+// sph_io_bridge_addr.
 module sph_io_bridge
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -70,32 +71,14 @@ module sph_io_bridge
   // The one-hot grants and FIFO status are not needed here
   /* verilator lint_off PINCONNECTEMPTY */
 
-  localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
-  localparam int unsigned LINE_BYTES = 1 << LINE_OFFSET_W;
-  localparam logic [2:0] MAX_SIZE = 3'($clog2(AXI_STRB_W));
   localparam int unsigned LANE_W = $clog2(AXI_STRB_W);
 
   typedef logic [LINE_OFFSET_W-1:0] offset_t;
   typedef logic [IO_TXN_W-1:0] entry_t;
   typedef logic [IO_TXNS-1:0] entry_vec_t;
   typedef logic [BEATS_PER_LINE-1:0][AXI_STRB_W-1:0] line_strobe_t;
-
-  typedef struct packed {
-    logic [IO_ID_W-1:0]    id;
-    logic [AXI_ADDR_W-1:0] addr;
-    logic [7:0]            len;
-    logic [2:0]            size;
-    logic [1:0]            burst;
-  } access_t;
-
-  typedef struct packed {
-    logic [IO_ID_W-1:0]    id;
-    logic [AXI_ADDR_W-1:0] addr;
-    logic [7:0]            len;
-    logic [2:0]            size;
-  } held_t;
 
   typedef enum logic [2:0] {
     TXN_FREE    = 3'd0,
@@ -123,28 +106,6 @@ module sph_io_bridge
     end
     return lanes;
   endfunction
-
-  // Every byte from the start address to the end of the last beat must lie in
-  // the start address's line
-  function automatic logic access_supported(offset_t start, logic [7:0] len, logic [2:0] size,
-                                            logic [1:0] burst);
-    offset_t aligned;
-    logic [15:0] span_end;
-    aligned  = start & ~size_mask(size);
-    span_end = 16'(aligned) + ((16'(len) + 16'd1) << size);
-    return size <= MAX_SIZE && (len == '0 || burst == BURST_INCR) && span_end <= 16'(LINE_BYTES);
-  endfunction
-
-  // Address holding registers
-  access_t aw_in;
-  access_t ar_in;
-  logic aw_held_q, aw_held_d;
-  logic ar_held_q, ar_held_d;
-  held_t aw_q;
-  held_t ar_q;
-  logic  aw_refused_q;
-  logic  ar_refused_q;
-  logic ar_first_q, ar_first_d;
 
   // Entries
   txn_state_e state_q[IO_TXNS];
@@ -191,9 +152,6 @@ module sph_io_bridge
   logic free_any;
   entry_t alloc_entry;
   logic aw_take;
-  logic ar_take;
-  logic aw_kept;
-  logic ar_kept;
   logic alloc;
   logic [IO_ID_W-1:0] alloc_id;
   offset_t alloc_offset;
@@ -239,75 +197,35 @@ module sph_io_bridge
   logic b_pick_any;
   logic b_step;
 
-  // Address channels. Allocation follows acceptance order, and an AW goes
-  // ahead of an AR accepted in the same cycle.
-  assign aw_take = aw_held_q && free_any && !(ar_held_q && ar_first_q);
-  assign ar_take = ar_held_q && free_any && !aw_take;
-
-  assign s_axi_awready_o = link_up_i && (!aw_held_q || aw_take);
-  assign s_axi_arready_o = link_up_i && (!ar_held_q || ar_take);
-
-  assign aw_kept = aw_held_q && !aw_take;
-  assign ar_kept = ar_held_q && !ar_take;
-
-  always_comb begin
-    aw_held_d  = aw_kept || (s_axi_awvalid_i && s_axi_awready_o);
-    ar_held_d  = ar_kept || (s_axi_arvalid_i && s_axi_arready_o);
-    ar_first_d = ar_first_q;
-    if (ar_kept && !aw_kept) begin
-      ar_first_d = 1'b1;
-    end else if (!ar_kept) begin
-      ar_first_d = 1'b0;
-    end
-  end
-
-  // The support check is made as the address is accepted, so that its adder
-  // stays out of the allocation paths
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_held_q <= 1'b0;
-      ar_held_q <= 1'b0;
-      ar_first_q <= 1'b0;
-      aw_refused_q <= 1'b0;
-      ar_refused_q <= 1'b0;
-    end else begin
-      aw_held_q  <= aw_held_d;
-      ar_held_q  <= ar_held_d;
-      ar_first_q <= ar_first_d;
-      if (s_axi_awvalid_i && s_axi_awready_o) begin
-        aw_refused_q <= !access_supported(s_axi_awaddr_i[LINE_OFFSET_W-1:0], s_axi_awlen_i,
-                                          s_axi_awsize_i, s_axi_awburst_i);
-      end
-      if (s_axi_arvalid_i && s_axi_arready_o) begin
-        ar_refused_q <= !access_supported(s_axi_araddr_i[LINE_OFFSET_W-1:0], s_axi_arlen_i,
-                                          s_axi_arsize_i, s_axi_arburst_i);
-      end
-    end
-  end
-
-  assign aw_in = '{
-          id: s_axi_awid_i,
-          addr: s_axi_awaddr_i,
-          len: s_axi_awlen_i,
-          size: s_axi_awsize_i,
-          burst: s_axi_awburst_i
-      };
-  assign ar_in = '{
-          id: s_axi_arid_i,
-          addr: s_axi_araddr_i,
-          len: s_axi_arlen_i,
-          size: s_axi_arsize_i,
-          burst: s_axi_arburst_i
-      };
-
-  always_ff @(posedge clk_i) begin
-    if (s_axi_awvalid_i && s_axi_awready_o) begin
-      aw_q <= '{id: aw_in.id, addr: aw_in.addr, len: aw_in.len, size: aw_in.size};
-    end
-    if (s_axi_arvalid_i && s_axi_arready_o) begin
-      ar_q <= '{id: ar_in.id, addr: ar_in.addr, len: ar_in.len, size: ar_in.size};
-    end
-  end
+  // Address channels
+  sph_io_bridge_addr u_addr (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .link_up_i      (link_up_i),
+      .s_axi_awid_i   (s_axi_awid_i),
+      .s_axi_awaddr_i (s_axi_awaddr_i),
+      .s_axi_awlen_i  (s_axi_awlen_i),
+      .s_axi_awsize_i (s_axi_awsize_i),
+      .s_axi_awburst_i(s_axi_awburst_i),
+      .s_axi_awvalid_i(s_axi_awvalid_i),
+      .s_axi_awready_o(s_axi_awready_o),
+      .s_axi_arid_i   (s_axi_arid_i),
+      .s_axi_araddr_i (s_axi_araddr_i),
+      .s_axi_arlen_i  (s_axi_arlen_i),
+      .s_axi_arsize_i (s_axi_arsize_i),
+      .s_axi_arburst_i(s_axi_arburst_i),
+      .s_axi_arvalid_i(s_axi_arvalid_i),
+      .s_axi_arready_o(s_axi_arready_o),
+      .free_any_i     (free_any),
+      .alloc_o        (alloc),
+      .alloc_write_o  (aw_take),
+      .alloc_id_o     (alloc_id),
+      .alloc_offset_o (alloc_offset),
+      .alloc_len_o    (alloc_len),
+      .alloc_size_o   (alloc_size),
+      .alloc_refused_o(alloc_refused),
+      .alloc_line_o   (alloc_line)
+  );
 
   // Free entry, lowest first
   always_comb begin
@@ -322,14 +240,6 @@ module sph_io_bridge
   end
 
   assign free_any = free_vec != '0;
-  assign alloc = aw_take || ar_take;
-  assign alloc_id = aw_take ? aw_q.id : ar_q.id;
-  assign alloc_offset = aw_take ? aw_q.addr[LINE_OFFSET_W-1:0] : ar_q.addr[LINE_OFFSET_W-1:0];
-  assign alloc_len = aw_take ? aw_q.len : ar_q.len;
-  assign alloc_size = aw_take ? aw_q.size : ar_q.size;
-  assign alloc_refused = aw_take ? aw_refused_q : ar_refused_q;
-  assign alloc_line =
-      aw_take ? aw_q.addr[AXI_ADDR_W-1:LINE_OFFSET_W] : ar_q.addr[AXI_ADDR_W-1:LINE_OFFSET_W];
 
   // Entry events
   always_comb begin
@@ -685,8 +595,6 @@ module sph_io_bridge
 `endif
 
   // Handshakes
-  `SPH_ASSERT_STABLE(aw_stable_a, s_axi_awvalid_i, s_axi_awready_o, aw_in, clk_i, rst_ni)
-  `SPH_ASSERT_STABLE(ar_stable_a, s_axi_arvalid_i, s_axi_arready_o, ar_in, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(w_stable_a, s_axi_wvalid_i, s_axi_wready_o, w_in, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(b_stable_a, s_axi_bvalid_o, s_axi_bready_i, b_out, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(r_stable_a, s_axi_rvalid_o, s_axi_rready_i, r_out, clk_i, rst_ni)
