@@ -19,26 +19,59 @@ module sph_secded_dec #(
     output logic                  double_o
 );
 
-  function automatic int unsigned data_position(int unsigned index);
-    int unsigned position;
+  localparam int unsigned SYNDROMES = 2 ** CHECK_W;
+
+  typedef logic [DATA_W-1:0][CHECK_W-1:0] position_table_t;
+  typedef logic [CHECK_W-1:0][DATA_W-1:0] cover_table_t;
+
+  // Hamming positions of the data bits: the positions that are not powers of
+  // two, from 3 up. The tables are constants, so no loop is left in the logic.
+  function automatic position_table_t positions();
+    position_table_t table_out;
     int unsigned count;
-    position = 3;
+    table_out = '0;
     count = 0;
-    for (int unsigned p = 3; p < 2 ** CHECK_W; p++) begin
-      if ((p & (p - 1)) != 0) begin
-        if (count == index) begin
-          position = p;
-        end
+    for (int unsigned p = 3; p < SYNDROMES; p++) begin
+      if ((p & (p - 1)) != 0 && count < DATA_W) begin
+        table_out[count] = CHECK_W'(p);
         count++;
       end
     end
-    return position;
+    return table_out;
   endfunction
+
+  localparam position_table_t Position = positions();
+
+  // Data bits covered by each check bit
+  function automatic cover_table_t covers();
+    cover_table_t table_out;
+    for (int unsigned i = 0; i < CHECK_W; i++) begin
+      for (int unsigned d = 0; d < DATA_W; d++) begin
+        table_out[i][d] = Position[d][i];
+      end
+    end
+    return table_out;
+  endfunction
+
+  localparam cover_table_t Cover = covers();
+
+  // Syndromes of a single error: zero, a check bit or a data position
+  function automatic logic [SYNDROMES-1:0] single_syndromes();
+    logic [SYNDROMES-1:0] table_out;
+    for (int unsigned s = 0; s < SYNDROMES; s++) begin
+      table_out[s] = (s & (s - 1)) == 0;
+    end
+    for (int unsigned d = 0; d < DATA_W; d++) begin
+      table_out[Position[d]] = 1'b1;
+    end
+    return table_out;
+  endfunction
+
+  localparam logic [SYNDROMES-1:0] SingleSyndrome = single_syndromes();
 
   logic [DATA_W-1:0] data;
   logic [CHECK_W-1:0] check;
   logic [CHECK_W-1:0] hamming;
-  logic overall;
   logic [CHECK_W-1:0] fix_hamming;
   logic fix_overall;
   logic [DATA_W-1:0] flip;
@@ -48,42 +81,23 @@ module sph_secded_dec #(
   assign check = code_i[DATA_W+:CHECK_W];
 
   // Syndrome
-  always_comb begin
-    hamming = check;
-    for (int unsigned d = 0; d < DATA_W; d++) begin
-      for (int unsigned i = 0; i < CHECK_W; i++) begin
-        if (((data_position(d) >> i) & 1) != 0) begin
-          hamming[i] = hamming[i] ^ data[d];
-        end
-      end
-    end
+  for (genvar i = 0; i < CHECK_W; i++) begin : g_check
+    assign hamming[i] = check[i] ^ (^(data & Cover[i]));
   end
 
-  assign overall = ^code_i;
-  assign syndrome_o = {overall, hamming};
+  assign syndrome_o  = {^code_i, hamming};
 
   // Correction
   assign fix_hamming = fix_syndrome_i[CHECK_W-1:0];
   assign fix_overall = fix_syndrome_i[CHECK_W];
 
-  always_comb begin
-    flip = '0;
-    for (int unsigned d = 0; d < DATA_W; d++) begin
-      flip[d] = fix_overall && (fix_hamming == CHECK_W'(data_position(d)));
-    end
+  for (genvar d = 0; d < DATA_W; d++) begin : g_flip
+    assign flip[d] = fix_overall && fix_hamming == Position[d];
   end
 
-  // A single error may also hit a check bit or the overall parity bit
-  always_comb begin
-    position_valid = (fix_hamming & (fix_hamming - 1'b1)) == '0;
-    for (int unsigned d = 0; d < DATA_W; d++) begin
-      if (fix_hamming == CHECK_W'(data_position(d))) begin
-        position_valid = 1'b1;
-      end
-    end
-  end
+  assign position_valid = SingleSyndrome[fix_hamming];
 
-  assign data_o   = data ^ flip;
+  assign data_o = data ^ flip;
   assign single_o = fix_overall && position_valid;
   assign double_o = (fix_hamming != '0 && !fix_overall) || (fix_overall && !position_valid);
 

@@ -9,35 +9,32 @@ module sph_secded_enc #(
     output logic [CODE_W-1:0] code_o
 );
 
-  // Hamming position of data bit index: the positions that are not powers of two, from 3 up
-  function automatic int unsigned data_position(int unsigned index);
-    int unsigned position;
-    int unsigned count;
-    position = 3;
+  typedef logic [CHECK_W-1:0][DATA_W-1:0] cover_table_t;
+
+  // Check bit i covers every data bit whose Hamming position has bit i set.
+  // The positions are those that are not powers of two, from 3 up.
+  function automatic cover_table_t covers();
+    cover_table_t table_out;
+    int unsigned  count;
+    table_out = '0;
     count = 0;
     for (int unsigned p = 3; p < 2 ** CHECK_W; p++) begin
-      if ((p & (p - 1)) != 0) begin
-        if (count == index) begin
-          position = p;
+      if ((p & (p - 1)) != 0 && count < DATA_W) begin
+        for (int unsigned i = 0; i < CHECK_W; i++) begin
+          table_out[i][count] = ((p >> i) & 1) != 0;
         end
         count++;
       end
     end
-    return position;
+    return table_out;
   endfunction
+
+  localparam cover_table_t Cover = covers();
 
   logic [CHECK_W-1:0] check;
 
-  // Check bit i covers every data bit whose position has bit i set
-  always_comb begin
-    check = '0;
-    for (int unsigned d = 0; d < DATA_W; d++) begin
-      for (int unsigned i = 0; i < CHECK_W; i++) begin
-        if (((data_position(d) >> i) & 1) != 0) begin
-          check[i] = check[i] ^ data_i[d];
-        end
-      end
-    end
+  for (genvar i = 0; i < CHECK_W; i++) begin : g_check
+    assign check[i] = ^(data_i & Cover[i]);
   end
 
   assign code_o = {^{check, data_i}, check, data_i};

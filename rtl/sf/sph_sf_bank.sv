@@ -72,6 +72,7 @@ module sph_sf_bank
 
   localparam int unsigned ERR_COUNT_W = $clog2(ERR_QUEUE_DEPTH + 1);
   localparam int unsigned PUSH_INDEX_W = $clog2(OP_PUSHES);
+  localparam int unsigned LANE_PUSHES = 2;
   localparam int unsigned LANE_LOOKUP_PUSH = 1;
 
   function automatic bank_set_t set_of(line_addr_t line);
@@ -85,7 +86,9 @@ module sph_sf_bank
   logic [PUSH_INDEX_W-1:0] head_push_index;
   logic pop;
 
-  sph_sf_queue u_op_queue (
+  sph_sf_queue #(
+      .BYPASS_PUSHES(LANE_PUSHES)
+  ) u_op_queue (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .push_i           (push_i),
@@ -236,7 +239,10 @@ module sph_sf_bank
 
   assign read_enable = read_issue || replay_issue;
   assign read_set = replay_ready ? set_of(replay_head.line) : head_set;
-  assign query_o = read_enable;
+
+  // The busy masks are sampled for the read candidate in every cycle that can
+  // issue, like s3_op_q, so the result-slot grant stays out of their enables
+  assign query_o = !frozen;
   assign query_set_o = read_set;
 
   // Set evaluation

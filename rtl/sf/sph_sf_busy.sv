@@ -3,7 +3,8 @@
 // A record is set by a lookup result that reserves a way and cleared when its
 // home id's write or release is accepted. A completion write with handoff set
 // moves the record to the done-ack entry instead. Each bank registers the
-// record matches of its set in the cycle of its RAM read, so the masks it uses
+// record matches of its read candidate's set in every cycle that can start a
+// read, and holds them while a replay is in progress, so the masks it uses
 // later are the ones at the read even if a record clears meanwhile.
 module sph_sf_busy
   import sph_cfg_pkg::*;

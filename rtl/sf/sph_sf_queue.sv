@@ -4,6 +4,7 @@ module sph_sf_queue
 #(
     parameter int unsigned DEPTH = OP_QUEUE_DEPTH,
     parameter int unsigned PUSHES = OP_PUSHES,
+    parameter int unsigned BYPASS_PUSHES = PUSHES,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1),
     localparam int unsigned PUSH_INDEX_W = (PUSHES > 1) ? $clog2(PUSHES) : 1
 ) (
@@ -33,11 +34,14 @@ module sph_sf_queue
 
   assign empty = (count_q == '0);
 
-  // First valid push, used as the head while the queue is empty
+  // First valid push, used as the head while the queue is empty. Only the
+  // first BYPASS_PUSHES ports may pass an empty queue in their own cycle. The
+  // others come from late arbiters, so their operations wait one cycle in the
+  // queue to keep those arbiters out of the RAM enables.
   always_comb begin
     first_push = '0;
     head_push_index_o = '0;
-    for (int p = PUSHES - 1; p >= 0; p--) begin
+    for (int p = BYPASS_PUSHES - 1; p >= 0; p--) begin
       if (push_i[p]) begin
         first_push = '0;
         first_push[p] = 1'b1;
@@ -48,11 +52,11 @@ module sph_sf_queue
 
   always_comb begin
     head_bypass_o = empty;
-    head_valid_o = empty ? (push_i != '0) : 1'b1;
+    head_valid_o = empty ? (push_i[BYPASS_PUSHES-1:0] != '0) : 1'b1;
     head_o = mem_q[read_ptr_q];
     if (empty) begin
       head_o = '0;
-      for (int p = 0; p < PUSHES; p++) begin
+      for (int p = 0; p < BYPASS_PUSHES; p++) begin
         if (first_push[p]) begin
           head_o = push_op_i[p];
         end
@@ -102,6 +106,10 @@ module sph_sf_queue
 
   if ((1 << PTR_W) != DEPTH) begin : g_depth_check
     $error("sph_sf_queue depth must be a power of two");
+  end
+
+  if (BYPASS_PUSHES < 1 || BYPASS_PUSHES > PUSHES) begin : g_bypass_check
+    $error("sph_sf_queue needs 1 to PUSHES bypass ports");
   end
 
 endmodule
