@@ -1120,14 +1120,25 @@ module tb_sf;
     count_evicts++;
   endfunction
 
-  task automatic run_cycles(int cycles);
-    repeat (cycles) begin
+  // Cycle driver. A task is inlined at every call, so the per-cycle code runs
+  // in this one process and run_cycles only posts a cycle count.
+  int cycles_left;
+
+  initial begin
+    forever begin
+      wait (cycles_left > 0);
       @(posedge clk);
       cycle++;
       #1;
       after_edge();
       drive_cycle();
+      cycles_left--;
     end
+  end
+
+  task automatic run_cycles(int cycles);
+    cycles_left = cycles;
+    wait (cycles_left == 0);
   endtask
 
   function automatic bit idle();
@@ -1532,7 +1543,7 @@ module tb_sf;
     check_errors();
 
     // Directed error cases on a freshly reset pipeline
-    errors_directed();
+    ErrorCases::errors_directed();
 
     $display("lookups %0d hits %0d victims %0d parks %0d reserved-way hits %0d wake_seen %0d",
              count_lookups, count_hits, count_victims, count_parks, count_reserved_hits,
