@@ -175,7 +175,7 @@ foreach pin [concat [all_registers -output_pins] $macro_outputs [all_inputs -no_
   }
 }
 
-# Ten worst paths by end signal and by start signal
+# Worst paths by end signal and by start signal
 proc rank {table_name} {
   upvar $table_name table
   set ranked {}
@@ -199,7 +199,7 @@ foreach entry [lrange $starts 0 49] {
 close $signals
 
 file delete $out_dir/paths_to.txt $out_dir/paths_from.txt
-foreach entry [lrange $ends 0 9] {
+foreach entry [lrange $ends 0 19] {
   report_checks -to [lindex $entry 2] >> $out_dir/paths_to.txt
 }
 foreach entry [lrange $starts 0 9] {
@@ -210,6 +210,22 @@ foreach entry [lrange $starts 0 9] {
     report_checks -from $pin >> $out_dir/paths_from.txt
   }
 }
+
+# One line per path of paths_to.txt: slack, cells on the path, start and end
+# signal. The launching register or macro is not counted as a level.
+set handle [open $out_dir/paths_to.txt]
+set reports [read $handle]
+close $handle
+set table [open $out_dir/worst_paths.txt w]
+puts $table [format "%10s %7s  %-60s %s" slack levels start end]
+foreach block [lrange [split [string map [list "\nEndpoint " "\x01Endpoint "] "\n$reports"] "\x01"] 1 end] {
+  if {![regexp {^Endpoint (\S+), slack (-?[0-9.]+)\nStartpoint (\S+),} $block -> end_pin path_slack start_pin]} {
+    continue
+  }
+  set levels [expr {[regexp -all -line { -> } $block] - 1}]
+  puts $table [format "%10.1f %7d  %-60s %s" $path_slack $levels [signal_of $start_pin] [signal_of $end_pin]]
+}
+close $table
 
 if {$estimate_slack < 0} {
   puts stderr "sph_top $build: setup not met at the slow corner (worst slack $estimate_slack ps)"

@@ -14,3 +14,7 @@ SIM_RUN = poppy sim
 # $(SYNTH_RUN) BUILD OUTDIR (exits 1 where setup is not met)
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_RUN = gatesyn tools/synth.tcl $(SYNTH_THREADS)
+
+# Property testbench in the simulator, which exits nonzero on a failed assertion:
+# $(call FORMAL_SIM,FILE_LIST,TOP,SEED)
+FORMAL_SIM = poppy sim -f $(1) --top $(2) --seed $(3) +SEED=$(3)
