@@ -37,11 +37,15 @@ mutants:
 test-bugs:
 	MUTANT_JOBS=$(JOBS) dv/bin/mutants bugs
 
-COV_OUT ?= build/cov
+# The whole test list with coverage counters, then the gate. The gate also runs
+# after a failed test, so the figures are printed either way.
+COV_OUT ?= build/coverage
 
 coverage:
-	dv/bin/run_tests --out $(COV_OUT) --jobs $(JOBS) --builds "$(BUILDS)" --coverage
-	dv/bin/coverage_summary $(COV_OUT)
+	@status=0; \
+	dv/bin/run_tests --out $(COV_OUT) --jobs $(JOBS) --builds "$(BUILDS)" --coverage || status=1; \
+	dv/bin/coverage_summary $(COV_OUT) || status=1; \
+	exit $$status
 
 elab:
 	@for b in $(BUILDS); do \
@@ -52,8 +56,14 @@ elab:
 model:
 	$(MAKE) -C model
 
+# Hazard unit properties: the proof, then the same properties as assertions
+# in the simulator
+FORMAL_OUT ?= build/formal
+
 formal:
-	cd formal/hazard && sby -f -d ../../build/formal/hazard hazard.sby prove
+	formal/run prove formal/hazard/hazard.sby $(FORMAL_OUT) prove
+	formal/run sim hazard.sim $(FORMAL_OUT)/hazard.sim.log \
+	  $(call FORMAL_SIM,formal/hazard/sim.f,sph_hazard_sim_tb,1)
 
 SYNTH_OUT ?= build/syn
 

@@ -1,15 +1,12 @@
 [tasks]
 prove
-bmc
 
 [options]
-prove: mode prove
-bmc: mode bmc
-bmc: depth 8
+mode prove
+timeout 180
 
 [engines]
-prove: abc pdr
-bmc: abc bmc3
+abc pdr
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS -I rtl/include formal/hazard/sph_cfg_formal_pkg.sv rtl/pkg/sph_pkg.sv rtl/common/sph_rr_arb.sv rtl/front/sph_hazard.sv formal/hazard/sph_hazard_formal.sv --top sph_hazard_formal

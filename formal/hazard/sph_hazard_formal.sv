@@ -23,9 +23,27 @@ module sph_hazard_formal
     input hid_t       handoff_to_i
 );
 
+  `include "sph_assert.svh"
+
+  // A held wake goes out within this many cycles
+  localparam int unsigned WAKE_BOUND = NUM_TRACKERS;
+  localparam int unsigned WAKE_AGE_W = $clog2(WAKE_BOUND + 2);
+  localparam int unsigned AHEAD_W = $clog2(NUM_HOME_IDS + 1);
+
+  typedef logic [1:0] line_sel_t;
+  typedef logic [AHEAD_W-1:0] ahead_t;
+  typedef logic [WAKE_AGE_W-1:0] wake_age_t;
+
+  typedef enum logic [1:0] {
+    ENTRY_FREE,
+    ENTRY_WAITING,
+    ENTRY_HELD
+  } entry_state_e;
+
+`ifdef FORMAL
   logic reset_done_q = 1'b0;
 
-  // One reset at the start; the rest of the run is out of reset
+  // One reset at the start, and the rest of the run is out of reset
   always_ff @(posedge clk_i) begin
     reset_done_q <= 1'b1;
   end
@@ -33,34 +51,46 @@ module sph_hazard_formal
   always_comb begin
     assume (rst_ni == reset_done_q);
   end
+`endif
 
-  function automatic line_addr_t pick_line(logic [1:0] sel);
+  function automatic line_addr_t pick_line(line_sel_t sel);
     line_addr_t line;
     line = '0;
     line[SLICE_BITS+:2] = sel;
     return line;
   endfunction
 
+  logic r_busy;
+  logic r_stall;
+  logic e_busy;
+  hid_t e_active_hid;
+  logic claim_ready;
+  logic claim_done_valid;
+  logic claim_done_busy;
+  hid_t claim_done_hid;
+  logic wake_valid;
+  hid_t wake_hid;
+
   sph_hazard u_hazard (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .r_search_valid_i    (r_search_valid_i),
       .r_search_line_i     (pick_line(r_search_sel_i)),
-      .r_busy_o            (),
+      .r_busy_o            (r_busy),
       .r_insert_valid_i    (r_insert_valid_i),
       .r_insert_hid_i      (r_insert_hid_i),
-      .r_stall_o           (),
+      .r_stall_o           (r_stall),
       .e_search_valid_i    (e_search_valid_i),
       .e_search_line_i     (pick_line(e_search_sel_i)),
-      .e_busy_o            (),
-      .e_active_hid_o      (),
+      .e_busy_o            (e_busy),
+      .e_active_hid_o      (e_active_hid),
       .claim_valid_i       (claim_valid_i),
-      .claim_ready_o       (),
+      .claim_ready_o       (claim_ready),
       .claim_hid_i         (claim_hid_i),
       .claim_line_i        (pick_line(claim_sel_i)),
-      .claim_done_valid_o  (),
-      .claim_done_busy_o   (),
-      .claim_done_hid_o    (),
+      .claim_done_valid_o  (claim_done_valid),
+      .claim_done_busy_o   (claim_done_busy),
+      .claim_done_hid_o    (claim_done_hid),
       .release_valid_i     (release_valid_i),
       .release_hid_i       (release_hid_i),
       .slot_release_valid_i(slot_release_valid_i),
@@ -68,8 +98,231 @@ module sph_hazard_formal
       .handoff_valid_i     (handoff_valid_i),
       .handoff_hid_i       (handoff_hid_i),
       .handoff_to_i        (handoff_to_i),
-      .wake_valid_o        (),
-      .wake_hid_o          ()
+      .wake_valid_o        (wake_valid),
+      .wake_hid_o          (wake_hid)
   );
+
+  // Port model: every entry is free, waiting with a count of entries ahead of
+  // it on its line, or holding its line. Only the ports feed it.
+  entry_state_e state_q[NUM_HOME_IDS];
+  entry_state_e state_d[NUM_HOME_IDS];
+  line_sel_t sel_q[NUM_HOME_IDS];
+  line_sel_t sel_d[NUM_HOME_IDS];
+  ahead_t ahead_q[NUM_HOME_IDS];
+  ahead_t ahead_d[NUM_HOME_IDS];
+  logic wake_owed_q[NUM_TRACKERS];
+  logic wake_owed_d[NUM_TRACKERS];
+  wake_age_t wake_age_q[NUM_TRACKERS];
+  wake_age_t wake_age_d[NUM_TRACKERS];
+
+  // Searches and claims one cycle back
+  logic r_searched_q;
+  line_sel_t r_sel_q;
+  logic e_searched_q;
+  line_sel_t e_sel_q;
+  logic claimed_q;
+  line_sel_t claim_sel_q;
+  hid_t claim_hid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_searched_q <= 1'b0;
+      e_searched_q <= 1'b0;
+      claimed_q <= 1'b0;
+      for (int e = 0; e < NUM_HOME_IDS; e++) begin
+        state_q[e] <= ENTRY_FREE;
+        sel_q[e]   <= '0;
+        ahead_q[e] <= '0;
+      end
+      for (int t = 0; t < NUM_TRACKERS; t++) begin
+        wake_owed_q[t] <= 1'b0;
+        wake_age_q[t]  <= '0;
+      end
+    end else begin
+      r_searched_q <= r_search_valid_i;
+      e_searched_q <= e_search_valid_i;
+      claimed_q <= claim_valid_i && claim_ready;
+      state_q <= state_d;
+      sel_q <= sel_d;
+      ahead_q <= ahead_d;
+      wake_owed_q <= wake_owed_d;
+      wake_age_q <= wake_age_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    r_sel_q <= r_search_sel_i;
+    e_sel_q <= e_search_sel_i;
+    claim_sel_q <= claim_sel_i;
+    claim_hid_q <= claim_hid_i;
+  end
+
+  // Entries that give up their line in this cycle
+  logic leaving[NUM_HOME_IDS];
+
+  always_comb begin
+    for (int e = 0; e < NUM_HOME_IDS; e++) begin
+      leaving[e] = (release_valid_i && release_hid_i == hid_t'(e)) ||
+                   (slot_release_valid_i && slot_release_hid_i == hid_t'(e));
+    end
+  end
+
+  // Entries on a line that stay in this cycle, a hand-off counted once
+  function automatic ahead_t entries_on(line_sel_t sel);
+    ahead_t count;
+    count = '0;
+    for (int e = 0; e < NUM_HOME_IDS; e++) begin
+      if (state_q[e] != ENTRY_FREE && sel_q[e] == sel && !leaving[e]) begin
+        count = count + 1'b1;
+      end
+    end
+    return count;
+  endfunction
+
+  // Next state
+  ahead_t insert_ahead;
+  ahead_t claim_ahead;
+  logic wake_due[NUM_TRACKERS];
+
+  always_comb begin
+    state_d = state_q;
+    sel_d = sel_q;
+    ahead_d = ahead_q;
+    insert_ahead = entries_on(r_sel_q);
+    claim_ahead = entries_on(claim_sel_q);
+
+    // Releases move every waiter of the line one place up
+    for (int e = 0; e < NUM_HOME_IDS; e++) begin
+      if (leaving[e]) begin
+        state_d[e] = ENTRY_FREE;
+        for (int w = 0; w < NUM_HOME_IDS; w++) begin
+          if (state_q[w] == ENTRY_WAITING && sel_q[w] == sel_q[e]) begin
+            ahead_d[w] = ahead_d[w] - 1'b1;
+          end
+        end
+      end
+    end
+    for (int w = 0; w < NUM_HOME_IDS; w++) begin
+      if (state_q[w] == ENTRY_WAITING && ahead_d[w] == '0) begin
+        state_d[w] = ENTRY_HELD;
+      end
+    end
+
+    // Hand-off keeps the place in the list
+    if (handoff_valid_i) begin
+      for (int e = 0; e < NUM_HOME_IDS; e++) begin
+        if (handoff_hid_i == hid_t'(e)) begin
+          state_d[e] = ENTRY_FREE;
+        end
+        if (handoff_to_i == hid_t'(e)) begin
+          state_d[e] = ENTRY_HELD;
+          sel_d[e]   = sel_q[handoff_hid_i];
+        end
+      end
+    end
+
+    // New trackers and claimed slots
+    for (int e = 0; e < NUM_HOME_IDS; e++) begin
+      if (r_insert_valid_i && r_insert_hid_i == hid_t'(e)) begin
+        state_d[e] = (insert_ahead != '0) ? ENTRY_WAITING : ENTRY_HELD;
+        sel_d[e]   = r_sel_q;
+        ahead_d[e] = insert_ahead;
+      end
+      if (claim_done_valid && !claim_done_busy && claim_hid_q == hid_t'(e)) begin
+        state_d[e] = ENTRY_HELD;
+        sel_d[e]   = claim_sel_q;
+        ahead_d[e] = '0;
+      end
+    end
+
+    // Wakes owed to trackers whose turn has come
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      wake_due[t] = wake_owed_q[t] || (state_q[t] == ENTRY_WAITING && state_d[t] == ENTRY_HELD);
+      wake_owed_d[t] = wake_due[t] && !(wake_valid && wake_hid == hid_t'(t));
+      wake_age_d[t] = wake_owed_d[t] ? wake_age_q[t] + 1'b1 : '0;
+    end
+  end
+
+  // Properties over the port model
+  logic two_holders;
+  logic insert_busy_wrong;
+  logic claim_answer_wrong;
+  logic absorber_wrong;
+  logic wake_out_of_turn;
+  logic wake_late;
+
+  always_comb begin
+    two_holders = 1'b0;
+    for (int i = 0; i < NUM_HOME_IDS; i++) begin
+      for (int j = i + 1; j < NUM_HOME_IDS; j++) begin
+        if (state_q[i] == ENTRY_HELD && state_q[j] == ENTRY_HELD && sel_q[i] == sel_q[j]) begin
+          two_holders = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign insert_busy_wrong = r_insert_valid_i && (r_busy != (insert_ahead != '0));
+  assign claim_answer_wrong = claim_done_valid &&
+      (!claimed_q || claim_done_hid != claim_hid_q || claim_done_busy != (claim_ahead != '0));
+
+  // An eviction is absorbed by the tracker or slot that keeps the line through
+  // this cycle. One that takes or leaves the line in this cycle may go either way.
+  always_comb begin
+    logic steady_holder;
+    logic may_absorb;
+    steady_holder = 1'b0;
+    may_absorb = 1'b0;
+    for (int e = 0; e < DONE_ACK_HID_BASE; e++) begin
+      if (state_q[e] == ENTRY_HELD && state_d[e] == ENTRY_HELD && sel_q[e] == e_sel_q &&
+          !(handoff_valid_i && handoff_hid_i == hid_t'(e))) begin
+        steady_holder = 1'b1;
+      end
+      if (e_active_hid == hid_t'(e) && sel_d[e] == e_sel_q &&
+          (state_q[e] == ENTRY_HELD || state_d[e] == ENTRY_HELD) &&
+          !(handoff_valid_i && handoff_hid_i == hid_t'(e))) begin
+        may_absorb = 1'b1;
+      end
+    end
+    absorber_wrong = e_searched_q && (e_busy ? !may_absorb : steady_holder);
+  end
+
+  always_comb begin
+    wake_out_of_turn = 1'b0;
+    wake_late = 1'b0;
+    if (wake_valid) begin
+      wake_out_of_turn = !hid_is_tracker(wake_hid);
+      for (int t = 0; t < NUM_TRACKERS; t++) begin
+        if (wake_hid == hid_t'(t) && !wake_due[t]) begin
+          wake_out_of_turn = 1'b1;
+        end
+      end
+    end
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      if (wake_age_q[t] > wake_age_t'(WAKE_BOUND)) begin
+        wake_late = 1'b1;
+      end
+    end
+  end
+
+  `SPH_ASSERT(one_holder_per_line_a, !two_holders, clk_i, rst_ni)
+  `SPH_ASSERT(insert_busy_a, !insert_busy_wrong, clk_i, rst_ni)
+  `SPH_ASSERT(claim_answer_a, !claim_answer_wrong, clk_i, rst_ni)
+  `SPH_ASSERT(evict_absorber_a, !absorber_wrong, clk_i, rst_ni)
+  `SPH_ASSERT(wake_in_turn_a, !wake_out_of_turn, clk_i, rst_ni)
+  `SPH_ASSERT(wake_bound_a, !wake_late, clk_i, rst_ni)
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_ni) begin
+      assert (!two_holders);
+      assert (!insert_busy_wrong);
+      assert (!claim_answer_wrong);
+      assert (!absorber_wrong);
+      assert (!wake_out_of_turn);
+      assert (!wake_late);
+    end
+  end
+`endif
 
 endmodule
