@@ -14,3 +14,4 @@ dv/tb/sph_tb_home_check.sv
 dv/tb/sph_tb_io_master.sv
 dv/tb/sph_tb_apb.sv
 dv/tb/sph_tb_top.sv
+dv/tb/sph_tb_cover.sv
