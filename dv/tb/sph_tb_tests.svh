@@ -1801,6 +1801,7 @@ bit   test_known;
 
 `include "sph_tb_tests_err.svh"
 `include "sph_tb_tests_io.svh"
+`include "sph_tb_tests_count.svh"
 
 initial begin
   @(tests_start);
