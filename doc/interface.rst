@@ -1712,7 +1712,9 @@ event in the access phase shows in the next read.
      - ``CNT_SPEC_DROPPED``
      - RO
      - 0x0000_0000
-     - Speculative reads whose data was dropped
+     - Speculative reads whose data was not used (the data came from a
+       forward, a flush, recalled data or a later read), counted when the
+       transaction lets its line go
    * - 0x094
      - ``CNT_MEM_WRITES``
      - RO

@@ -11,6 +11,18 @@ are listed below, each with its reason.
 
    * - Issue
      - Reason
+   * - Under ``make coverage`` the small build's ``io_hammer_one_line``
+       stops on the data buffer's assertion ``no_read_write_collision_a`` at
+       cycle 3695: the router reads beat 0 of tracker 9's data slot for a
+       fill in the cycle that link data (snoop or flush data) for tracker 9
+       is written to that row, while the tracker's memory read is being
+       dropped. The same run passes without the coverage counters (listed in
+       ``dv/known_failures.txt``).
+     - The counters change the random initial values of the simulation, and
+       with them the timing of the run. The likely cause is a fill sent while
+       the tracker's memory read was still out, whose data source then
+       changed when the link data arrived, but it has not been worked out.
+       Until it is, a fill in that window can carry stale data.
    * - ``throughput_uniform`` on the large build reaches 0.477 requests per
        cycle against the 0.5 target, with 58 of 64 trackers in use on
        average and 1.4 of 16 done-ack entries (``make test``, listed in
@@ -28,54 +40,42 @@ are listed below, each with its reason.
        third attempt at the target (0.475, then 0.480 in a reverted trial).
        The next steps are binding the entry when the fill leaves the router
        and shortening write-back entry hold times.
-   * - Synthesis misses 2083 ps before repair by 172.5 ps on the large build
-       and by 180.0 ps on the small one, both on a tracker's ``state_q`` into
-       its own error record and live directory state. The tool's estimate
-       after repair meets it by 45.7 ps and 6.6 ps (``make synth``).
-     - The register block and the I/O bridge were repaired in the RTL and
-       have positive slack. The remaining paths need a pipeline stage in
-       their units, and concrete fixes are worked out but not applied: the
-       tracker's error record taken from registered causes and absorbed
-       evictions applied one cycle late, a registered error output of the
-       engine, the write-back done decode taken out of two arbiter requests
-       in the memory master, the atomic ALU's old-word select in a stage of
-       its own, and a registered wake head in lane R. Place and route has not
-       been run.
-   * - ``sph_tracker`` has about 750 lines that are not comments, past the
-       limit of about 600 lines of logic, and ``sph_sf_bank``,
-       ``sph_sf_pipe`` and ``sph_mem_wb`` are close to it.
+   * - Synthesis misses 2083 ps before repair by 196.9 ps on the large build
+       and by 218.9 ps on the small one. The tool's estimate after repair
+       meets it by 47.5 ps and 14.0 ps (``make synth``).
+     - The worst paths before repair are a tracker's ``state_q`` into its
+       registered absorb error cause and its live directory state (large),
+       and a back-invalidation slot's ``state_q`` into the write-back
+       buffer's entry offers (small). The tracker's error record, the
+       engine's error output, the write-back done decode, the atomic ALU,
+       lane R's wake head, the hazard unit's wake flag and the snoop filter's
+       bank queue were moved behind registers in this revision. Still open:
+       the live directory update of a tracker, a register stage on the read
+       and write requests into the memory master, and a one-entry input
+       buffer for lookups again and victim reads at ``sph_sf_pipe``. Place
+       and route has not been run.
+   * - ``sph_tracker`` has about 770 lines that are not comments, past the
+       limit of about 600 lines of logic, and ``sph_sf_bank`` and
+       ``sph_sf_pipe`` are close to it.
      - Three parts of the tracker were split out (data slot, done-ack name,
-       release stage). Its port list and register declarations make up much
-       of what is left, and a further split has to cut its state machine.
-   * - ``CNT_SPEC_DROPPED`` counts only speculative reads whose beats were
-       discarded because the data slot held or expected other data. A read
-       made useless by a forward lands in the slot unused and is not counted,
-       so ``regs_reset_access`` fails on both builds (listed in
-       ``dv/known_failures.txt``).
-     - The event comes from the memory master's drop flag. Counting every
-       unused read needs the tracker's final data source, and several
-       trackers can settle in one cycle, so the event has to become a count
-       or be queued.
-   * - ``victim_under_load`` at slice 3 on the large build fails with a
-       reference-model error (listed in ``dv/known_failures.txt``).
-     - A back-invalidation slot leaves out of its kill-all broadcast an agent
-       whose drop it absorbed before the snoops went out, because that agent
-       no longer holds the line. The specification sends kill-all to every
-       agent but the owner, and the model waits for the left-out agent's
-       answer. The slot's choice looks safe, but either the specification
-       and the model must allow it or the slot must snoop every agent. The
-       same run passed on the previous revision, where the timing never
-       produced this case.
+       release stage). A further split would move the plan and live entry,
+       answer handling, absorbed evictions and the error record into a module
+       of their own. The write-back buffer and the I/O bridge were split in
+       this revision.
    * - ``io_hammer_one_line`` and ``io_random_mix`` fail on the large build
        on their progress floors (5 I/O accesses finish in the hammering run,
-       and too few in the random mix). Both pass on the small build, and the
-       hammering bound holds on both (at most 32 requests served ahead of an
-       I/O access on the large build).
-     - An I/O access takes about 600 cycles under random traffic on the
-       large build, because the bridge waits behind every agent for the line
-       and for resend grants. Whether that is the expected share for one port
-       among 32 agents or a slow path in the bridge or the ingress has not
-       been worked out.
+       13 writes and 14 reads in the random mix, against floors of 21). Both
+       pass on the small build, and the hammering bound holds on both (at
+       most 32 requests served ahead of an I/O access on the large build).
+     - The bridge gets the same share of a hammered line as each agent.
+       The line passes one transaction about every 36 cycles on the large
+       build, so with 33 requesters an access waits about one round of
+       1,200 cycles, and the 6,000-cycle run fits 5 accesses, the same as
+       each agent's 5 requests. A floor of 21 would need a transaction
+       every 8.7 cycles. In the random mix 64 full trackers share 8 lines
+       and an access takes about 600 cycles, so the bridge's 4 entries fit
+       about 27 accesses. The floors are the tests' own, and the
+       specification gives no I/O throughput figure.
    * - The reference model's home plan leaves out lines written by the I/O
        bridge, so snoops sent for I/O accesses are checked only by the
        directed I/O tests. Their snoop filter entries are still compared with
@@ -87,41 +87,51 @@ are listed below, each with its reason.
      - The replay reads the set again after the queued writes, and by then
        the way holds the new entry. Only a busy way can be written in that
        window, and errors in busy ways are only logged anyway.
-   * - Line coverage is measured (``make coverage``: 99 % of 1,543 points in
-       ``rtl/``) and not yet gated. Verilator counts each branch arm as its
-       own point, and no separate branch figure is reported.
-     - The coverage gate joins CI once every unit runs at the top level.
-   * - Two of the 38 rows of ``dv/mutants.tsv`` survive their unit testbench
-       and are listed in ``dv/known_failures.txt``: M33 (the reset value of a
-       back-invalidation slot's write-back flag) and M40 (the write-back
-       buffer's reset loop running one index past the end). Two more are
-       waived as equivalent in the table with their reasons (M24, M26). Rows
-       M35 to M40 were drawn for the register block, the I/O bridge and the
-       memory master before any run of them, and M35 to M39 are caught
-       (``make mutants``).
-     - Both survivors are most likely equivalent: the flag is loaded before it
-       is read, and a write to index 16 of a 16-entry array has no effect.
-       No proof has been run, and a third waiver is not allowed.
-   * - Two deliberate test bugs of ``dv/test_bugs.tsv`` (B02, a count-mode
-       drop that does not lower the count, and B04, count mode entered at
-       four sharers) are not shown to be caught (``make test-bugs``).
-     - The large random mix and hammering one line never reach those
-       package lines, and the count-mode overflow test they name needs its
-       own check of the stored count.
-   * - CI (``.ci/run`` from a fresh clone) takes 37 minutes against the
-       ten-minute aim: lint 65 s, elab 2 s, the 38 fault copies 1,228 s
-       (34 caught, 2 waived, 2 known survivors) and the tests 902 s (170 runs
-       pass, 6 known failures).
-     - Each fault copy builds its own unit testbench, four at a time. The
-       top-level builds now take a few minutes, since every test runs from its
-       own initial block, and the longest build is the snoop filter's unit
-       testbench. Lint time is mostly Verilator unrolling the loops of
-       ``sph_sf_lookup``.
-   * - The hazard unit's proof (``make formal``) is complete for 2 trackers,
-       the 4 slots and 1 done-ack entry. With 4 trackers and 2 done-ack
-       entries it had not finished after 15 minutes.
-     - The proof covers every kind of entry and the hand-off between them,
-       which the smallest size already exercises.
+   * - ``make coverage`` now gates CI on 90 % of the lines and branches of
+       ``rtl/`` and on the test plan's five cover points. It was run once on
+       this revision before CI (99.5 % of lines, 99.3 % of branches, every
+       cover point hit).
+     - The figures come from a run in which ``io_hammer_one_line`` on the
+       small build failed (next row), so its points are left out.
+   * - One of the 37 rows of ``dv/mutants.tsv`` survives its unit testbench
+       and is listed in ``dv/known_failures.txt``: M33 (the reset value of a
+       back-invalidation slot's write-back flag). Two more are waived as
+       equivalent in the table with their reasons (M24, M26). M40 left the
+       table because the write-back buffer now resets its arrays without a
+       loop, so its line is gone (``make mutants``: 34 caught).
+     - M33 has no effect that a test can see: the flag is cleared when the
+       slot is reserved, before it is read, and only an engine assertion reads
+       it. An equivalence check of the slot with the fault against the
+       original (every output but that flag compared) and a sequential check
+       that also compares the flag while a snoop job is valid both passed on
+       copies outside the project. Those checks are not part of the project,
+       and a third waiver is not allowed, so the row stays a listed survivor.
+   * - CI (``.ci/run`` from a fresh clone) aims at half an hour now that
+       every unit runs at the top level. Its parts took, run one at a time on this
+       revision: ``make lint`` 28 s, ``make formal`` 67 s and ``make mutants``
+       5 minutes (37 rows, 34 caught, 2 waived, 1 known survivor). The
+       time of ``make coverage`` alone was not measured, because it shared
+       the machine with other runs.
+     - The unit testbenches build in about a tenth of their former time, and
+       the fault copies now take about 5 minutes. The longest part is
+       ``make coverage``, whose top-level builds carry the coverage counters.
+       The top-level testbench still inlines its test tasks at every call
+       (``check`` 230 times), about 100 MB of C++ on the large build. Moving
+       them into a class of static methods, as in the unit testbenches, is the
+       next step.
+   * - The hazard proof (``make formal``) runs at 2 trackers, the 4 slots
+       and 1 done-ack entry. At that size lane R cannot search in 8 cycles in
+       a row, so the claim bound and the stall are not reached by the proof
+       or by the property testbench in the simulator.
+     - Four trackers did not finish in 15 minutes. The claim bound is covered
+       by the hazard unit testbench only.
+   * - While a grant is held, ``sph_bi_arb`` moves its round-robin pointer
+       past its own new pick instead of past the held grant, so a slot that
+       raised its request during the stall can be passed over once (found by
+       reading). ``sph_engine_arb`` does not do this and could serve both.
+     - Not changed in this revision. The back-invalidation unit testbench and
+       the victim tests pass, and the claim, read and snoop ports each keep a
+       bounded wait.
    * - The protocol and pipeline models (``make model``) were not re-run
        after the back-invalidation engine and the done-ack table were built,
        and the protocol model has no done-ack entry.

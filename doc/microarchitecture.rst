@@ -235,6 +235,17 @@ tracker before its grant drops the refusal, so no tracker stays kept for a
 bridge that no longer waits. A speculative read goes out for a fetch, an atomic
 and an I/O read, never for an upgrade or an I/O write.
 
+Lane R keeps one registered wake head in front of its pending wakes. The head
+is loaded whenever it is empty or taken, by round robin from the pending wakes
+when some are held, and otherwise straight from the hazard unit's wake. A woken
+waiter still looks up in the cycle after its wake, but the 64-way pick and the
+select of its wait record both end at a flop. Held wakes go first, so a held
+wake waits at most ``NUM_TRACKERS`` cycles. The reserved tracker pick of the
+resend grants is computed both with and without the tracker that lane R may
+take in the same cycle, and lane R's decision only selects between the two,
+which keeps the request link head out of the pick. The hazard unit's own wake
+queue branches on a registered flag that is set while any wake is held.
+
 The atomic fields of a request flit are registered once, in cycle 1, and leave
 on ``alloc_args_o`` with the allocation. They live nowhere else in the front
 end. ``evict_event_o`` pulses in cycle 2 of every drop and flush, whether it
@@ -298,6 +309,15 @@ it. The record of the way stays with the requester throughout. A tag that has
 a double-bit error in the named way can only have been the victim's, so the
 answer then reports the line as shared by all (unless the directory field
 shows an invalid entry) and the slot recovers it by broadcast.
+
+Only the two lane operations can pass an empty bank queue and be read in the
+cycle they arrive. A lookup again or a victim read always spends one cycle in
+the queue, because both come from arbiters late in the cycle and would
+otherwise sit in front of the RAM enables. For example, a parked tracker whose
+lookup again is accepted in cycle N has its bank read in cycle N+1 at the
+earliest and its result on ``lk_rsp_o`` in cycle N+3. The busy masks of a bank
+are sampled for its read candidate in every cycle in which the bank can start
+a read, so the result-slot grant is not in the enables of the match registers.
 
 An eviction for an idle line is a read-modify-write. The bank removes the
 agent from the stored field directly. A pointer list is compacted in place,
@@ -463,16 +483,38 @@ A slot goes through these steps:
    * - Invalid, or ``valid`` clear in the answer
      - none, the slot ends once its entry is reserved and cancels it
 
-Agents whose evictions the slot absorbed before the victim read answered are
-taken out of every target list, because their copies are already gone. An
-eviction absorbed after that point needs no action from the slot. If the agent
-was a target, its own answer still follows (it holds the answer until its
-drop-ack, and then answers with I), and a flush's data reaches memory through
-the flush's own write-back entry. In count mode the holder count does not
-change the end of a slot, since we wait for every target anyway. For example,
-a victim in count mode with owner 3 and agent 9 evicting before the read gets a
-recall to agent 3 and kill-all to the 30 agents other than 3 and 9, and the
-slot ends after those 31 answers.
+Evictions of the victim line that the slot absorbed before the victim read
+answered are applied to the entry it read, in the same way a tracker applies
+them to its lookup result before its decision. An absorbed eviction from the
+owner clears the owner, and one from a listed sharer of an exact entry removes
+that sharer. Kill-all and recover are not trimmed, because an agent owes its
+answer from the decision that makes it a target, and the one that dropped
+answers snoop-ack with I once it has its drop-ack. An owner whose flush was
+absorbed in count mode therefore gets kill-all instead of recall.
+
+.. list-table:: Slot snoops after absorbed evictions
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - Entry read
+     - Recall
+     - Second job
+   * - Exact (pointer or presence)
+     - owner, unless its eviction was absorbed
+     - kill to every listed sharer whose eviction was not absorbed
+   * - Count mode
+     - owner, unless its eviction was absorbed
+     - kill-all to every agent but the recalled owner
+   * - Shared-by-all
+     - none
+     - recover to every agent
+
+For example, with agent 1 owning a count-mode line, a drop from agent 4
+absorbed before the victim read still leaves agent 4 among the 31 kill-all
+targets, and the slot ends only when all 32 answers are in. An eviction
+absorbed after the victim read needs no action from the slot. Its agent's
+answer still follows, and a flush's data reaches memory through the flush's
+own write-back entry.
 
 A snoop-ack, forward-done, done-ack or snoop-data naming a slot that does not
 expect it is dropped and reported as a protocol error (class 3) with the
@@ -692,6 +734,11 @@ offered to an idle master is on AR in the next cycle. R beats of different
 IDs may interleave. They are written into the tracker's slot through a
 two-entry R queue, one beat per cycle, and ``rd_done`` follows the last beat.
 
+The entry numbers of B responses and cancels are decoded into one-hot vectors
+before their registers, and the done vector that the read side sees is the OR
+of the two. A parked read therefore asks the release arbiter in the cycle of
+the done event with no decoder in front of the arbiter's requests.
+
 Write-back buffer
 ~~~~~~~~~~~~~~~~~
 
@@ -701,6 +748,14 @@ reservation. From the cycle after it is taken, the entry's line holds every
 later read of that line, and a later entry of the same line waits for it. So
 the write-backs of a line reach memory in the order in which their entries were
 taken. Within one cycle a flush counts as taken before a copy or reservation.
+
+The buffer is built from two modules. ``sph_mem_wb`` holds the entry table,
+the entry offers, the copy engine and the buffer RAM. ``sph_mem_wb_issue`` is
+the AXI write side. It picks one ready entry a cycle by round robin and queues
+its AW, reads the entry's two rows out of the RAM in AW order into a four-beat
+W queue, registers each B as a one-hot done vector and turns an error response
+into a write error event. An entry is ready (``wb_ready``) from registers and
+the registered done vectors alone, so the issue arbiter sees no decoder.
 An entry is written to memory once both its beats are in and every older entry
 of its line is done, and a read of the line that was already past its check is
 let through to AR first. At most one write per line is open on AXI.
@@ -792,10 +847,6 @@ reservations offered in that first cycle are refused.
      - Read of the bridge's written bytes (``io_line_t``) of one transaction.
        ``io_line_i`` may come straight from the bridge's storage. The index is
        registered and holds for the whole copy.
-   * - ``spec_drop_event_o``
-     - out
-     - Registered pulse, in the cycle of ``rd_done_valid_o``, for a
-       speculative read whose data was dropped.
 
 .. list-table:: New ports of ``sph_rsp_router``
    :header-rows: 1
@@ -834,7 +885,7 @@ with a dirty owner comes with the recalled line in the slot and ``mw.strobe``
 all ones, so memory gets the whole merged line. A write with strobes that are
 not all ones therefore reaches AXI W only for I/O writes.
 
-The stage adds three cycles to every copy, whatever its kind, so beats never
+The stage adds four cycles to every copy, whatever its kind, so beats never
 overtake each other. The bridge must keep a transaction's bytes unchanged
 until its response, which comes after ``mw_done``.
 
@@ -855,21 +906,25 @@ Atomic ALU
 ``sph_atomic_alu`` works on one 256-bit beat. Beat ``atomic_word[3]`` holds
 the operand, at 32-bit word ``atomic_word[2:0]`` of the beat. For 8 bytes the
 low bit of ``atomic_word`` is ignored, so the operand never crosses a beat.
-The ALU has three register stages.
+The ALU has four register stages, and every beat leaves exactly four cycles
+after it enters.
 
-=====  ==========================================================
+=====  ============================================================
 Stage  Work
-=====  ==========================================================
+=====  ============================================================
 1      Input register (beat, arguments, strobes)
-2      Old value selected, low 32-bit add, both 32-bit compares
-3      High 32-bit add with the carry, result chosen and inserted
-=====  ==========================================================
+2      Old value selected from the beat (both 32-bit halves)
+3      Low 32-bit add, high 32-bit add with and without a carry in,
+       both 32-bit compares
+4      High sum picked by the low carry, result chosen and inserted
+=====  ============================================================
 
 An add wraps at the operand size, so a 4-byte add never carries into the
 next word. A 4-byte compare-swap compares only the low half of ``compare``.
-The unused operation code (3) writes the old value back. Both 32-bit adds
-start from registers, which keeps each stage well inside the 2083 ps clock
-at the slow corner.
+The unused operation code (3) writes the old value back. The old-value
+select (an 8-to-1 choice of 32-bit words) has a stage of its own and the high
+half is a carry-select add, because synthesis found both short of 2083 ps
+when they shared stages with the adds.
 
 I/O reads in the router
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -885,11 +940,19 @@ fill.
 Dropped speculative reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The read side records which trackers' reads came in as speculative reads. A
-read counts as dropped when the tracker's ``rd_drop`` flag is high in any
-cycle while the read is out, even if the flag falls again before the beats
-arrive, because the tracker then does not use the data. The event is raised
-with that read's ``rd_done``.
+``CNT_SPEC_DROPPED`` counts in the engine, not here. Each tracker's data slot
+notes whether the tracker issued a speculative read and whether that read's
+data was used. It was used when a completion that carries data (fill, I/O
+read data or atomic-old) is accepted while the slot holds no link data and
+the slot's last read is the speculative one. Any other outcome leaves it
+unused, for example a forward, a flush, recalled or recovered owner data, an
+upgrade grant, or a read that met the drop flag and was read again. The
+tracker reports an unused read when it lets its line go, and the array adds
+the reports of the release and hand-off ports into a registered 2-bit count,
+because both ports can grant in one cycle. For example, a fetch-owned that
+finds the line owned elsewhere issues its speculative read in cycle 3, the
+owner forwards, and the count moves by one when the tracker lets the line go,
+even though the read returns later.
 
 Protocol engine
 ---------------
@@ -1289,23 +1352,28 @@ pointer is carried from agent to agent. The loop form it replaced is kept as
 ``dir_encode_serial`` for simulation, and the engine checks that both agree on
 every snoop filter write it makes.
 
+``sph_secded_enc`` and ``sph_secded_dec`` build their check-bit masks and the
+table of single-error syndromes as constants at elaboration. Each check bit is
+the XOR of the data bits its mask selects, and the correction compares the
+syndrome with the constant position of each data bit. A SAT comparison showed
+the logic equal to the loops it replaced for every data width from 4 to 32
+bits, and Verilator no longer unrolls the loops once per decoder.
+
 Synthesis results
 ~~~~~~~~~~~~~~~~~
 
 ``make synth`` synthesizes both builds at the slow corner. The table gives the
 worst setup slack at 2083 ps as the netlist is written (before repair), the
 synthesis tool's own estimate after layout repair, and the total negative
-slack before repair. Every figure in it comes from ``make synth``, run on the
-tree before the last changes to the engine and the memory master (the atomic
-and I/O paths and the I/O read release), and not repeated since. ``make
-elab`` reads the same sources and finds no latch, combinational loop, undriven
-or multiply driven net in either build.
+slack before repair, all measured on this revision's final RTL. ``make elab``
+reads the same sources and finds no latch, combinational loop, undriven or
+multiply driven net in either build.
 
 =====  ========  ======  ==============  ==============  ===============
 Build  Cells     Macros  Before repair   After estimate  Total negative
 =====  ========  ======  ==============  ==============  ===============
-large  463,682   144     -172.5 ps       +45.7 ps        -53.0 ns
-small  167,675   45      -180.0 ps       +6.6 ps         -38.1 ns
+large  464,728   144     -196.9 ps       +47.5 ps        -83.0 ns
+small  170,336   45      -218.9 ps       +14.0 ps        -32.3 ns
 =====  ========  ======  ==============  ==============  ===============
 
 The worst paths before repair are these. The tracker paths appear in several
@@ -1314,36 +1382,30 @@ copies, one per endpoint register of the same tracker.
 =====  =======  ===============================================  ===============================================
 Build  Slack    Start                                            End
 =====  =======  ===============================================  ===============================================
-large  -172.5   tracker ``state_q``                              the same tracker's ``err_pending_q``
-large  -172.0   tracker ``state_q``                              the same tracker's ``live_q``
-large  -122.8   ``u_bi_engine.go_tracker_q``                     tracker ``err_pending_q``
-large  -110.5   ``u_mem_axi.u_wb.b_entry_q``                     ``u_mem_axi.u_rd.release_line_q``
-large  -84.8    ``u_ingress.u_req_fifo.head_q``                  ``u_ingress.u_grant.res_pick_q``
-small  -180.0   tracker ``state_q``                              the same tracker's ``owner_snooped_q``
-small  -171.7   tracker ``state_q``                              the same tracker's ``live_q``
-small  -109.2   ``u_mem_axi.u_modify.u_alu.word_q``              ``u_mem_axi.u_modify.u_alu.sum_low_q``
-small  -108.6   ``u_tracker_array.u_decide.terms_q``             tracker ``err_pending_q``
+large  -196.9   tracker ``state_q``                              the same tracker's ``err_absorb_q``
+large  -170.3   ``u_tracker_array.u_decide.lookup_q``            tracker ``live_q``
+large  -155.5   tracker slot ``rd_drop_q``                       the router's header RAM
+large  -146.0   tracker ``state_q``                              ``u_tracker_array.u_relk_arb`` mask
+large  -123.3   ``u_mem_axi.u_wb.cancel_done_q``                 ``u_mem_axi.u_rd.release_line_q``
+small  -218.9   back-invalidation slot ``state_q``               ``u_mem_axi.u_wb`` entry offers
+small  -154.1   ``u_tracker_array.u_decide.lookup_q``            tracker ``live_q``
+small  -143.8   ``u_mem_axi.u_modify.u_alu.selected_high_q``     ``u_mem_axi.u_modify.u_alu.sum_high_q``
+small  -130.7   tracker ``state_q``                              ``u_mem_axi.u_wb.ar_wait_q``
 =====  =======  ===============================================  ===============================================
 
-The estimate after repair is limited by a path from a tracker's ``state_q``
-into the snoop filter's bank queue (small) and from ``u_tracker_array.u_relk_arb``
-into the enables of the snoop filter macros (large).
+In this revision the tracker builds its error record from registered causes,
+the engine registers its error output, the write-back done events reach the
+arbiters as registered one-hot vectors, the atomic ALU has a stage of its own
+for the old-word select, lane R has a registered wake head and the snoop
+filter's lookups again and victim reads spend one cycle in the bank queue.
+Those paths left the top of the list. A run earlier in the revision, with only
+the first of these changes missing, gave -236.8 ps and -218.0 ps before repair,
+with the tracker's error record on top in both builds.
 
-Compared with the previous figures (-239.6 ps and -192.3 ps before repair,
-+3.2 ps and +2.4 ps after), the design has gained the register block, the I/O
-bridge and the atomic ALU with its modify stage. That added about 12,000
-flops to each build: the bridge's four line buffers, the three 256-bit stages
-of the ALU, the register block and, in the small build, the operand array. The
-large build keeps its operand array in three register-file macros, hence 144
-macros instead of 141. The tracker's own state update is still the worst
-path, now mostly through the capture of its error record, which depends on the
-live directory state of the same cycle. The write-back buffer's release moved
-from its AW queue to the read side's release arbiter.
-
-The register block and the I/O bridge have positive slack before repair in
-both builds (register block +32.8 ps large and +166.8 ps small, bridge
-+452.7 ps and +330.1 ps). To get there we took logic out of the paths that
-start late:
+The register block and the I/O bridge had positive slack before repair in
+both builds when they were added (register block +32.8 ps large and
++166.8 ps small, bridge +452.7 ps and +330.1 ps), and neither is on the list
+above. To get there we took logic out of the paths that start late:
 
 * The register block registers error events as they arrive and decodes them
   afterwards. Before, the field masking and the corrected-error count sat in
@@ -1365,11 +1427,9 @@ start late:
 Note that the figures before repair depend on more than the RTL of the path
 itself. A second run of the same sources gives the same figures, but any change
 in any unit reshuffles its area recovery, and unrelated paths then move by up
-to about 150 ps. With one intermediate version of the register block the
-large build's estimate after repair was -136.4 ps, on the same path from
-``u_relk_arb`` into the macro enables. An estimate of a few tens of picoseconds is therefore
-no margin, and the tracker paths above need a pipeline stage in their unit
-before the layout can be expected to close.
+to about 150 ps. An estimate of a few tens of picoseconds is therefore no
+margin, and the paths above need a pipeline stage in their units before the
+layout can be expected to close.
 
 I/O bridge
 ----------
@@ -1387,7 +1447,10 @@ holding register in front of the entries. An address is accepted into its
 holding register whenever that register is empty or is being emptied, and it
 moves into the lowest free entry from there. When both registers hold an
 address, the older one goes first, and an AW goes ahead of an AR accepted in
-the same cycle. The entries are therefore allocated in acceptance order.
+the same cycle. The entries are therefore allocated in acceptance order. The
+holding registers, the support check and this choice sit in
+``sph_io_bridge_addr``, which hands the bridge one address a cycle whenever
+an entry is free.
 
 Entries
 ~~~~~~~

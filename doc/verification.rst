@@ -187,6 +187,20 @@ Tracker hand-off
 acknowledged (from the links), and write-back entries in use (allocations at
 the memory master's ``wb_alloc`` and ``mw`` ports, frees at B).
 
+Count mode with five readers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``count_mode_five_readers`` (large build) reads a line with five agents one at
+a time and runs the quiet-point check after each. The entry must hold four
+pointers after the fourth reader and a count of five after the fifth. A sixth
+agent then reads the line while its memory read is slowed by 400 cycles, and
+two of the first readers drop their copies during that read, so the tracker
+absorbs both drops. The read must not complete before the drops, must send no
+kill-all, and the quiet-point check then reads back a count of four. A seventh
+agent writes the line. The write must go out as kill-all to every agent but
+the writer and complete after exactly four holder answers, every other agent
+must end in I, and a following read must snoop only the new owner.
+
 Registers, errors and recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -421,9 +435,9 @@ hold the model's current content of each line.
 Results
 -------
 
-All top-level runs of ``dv/tests.txt`` were run on this revision with
-Verilator (``make test``, top-level part, both builds): 127 of 133 pass. The
-six that fail are in ``dv/known_failures.txt`` and in the known-issues list.
+Every run of ``make test`` was run on this revision with the coverage
+counters (``make coverage``, both builds): 172 of 176 pass. The four that fail
+are in ``dv/known_failures.txt`` and in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -432,27 +446,26 @@ six that fail are in ``dv/known_failures.txt`` and in the known-issues list.
    * - Run
      - Result
    * - ``throughput_uniform`` (large)
-     - 0.477 requests a cycle against 0.5, trackers in use 58.4 on average
-       (64 peak), done-ack entries 1.4 (6 peak of 16), write-back entries
-       13.0 (16 peak of 16). 1028 fills and forwards named a done-ack entry
-       and 2787 their tracker.
-   * - ``regs_reset_access`` (both builds)
-     - Every check passes but one: ``CNT_SPEC_DROPPED`` stays at zero for a
-       speculative read made useless by a forward.
-   * - ``victim_under_load`` at slice 3 (large)
-     - Reference-model error: a slot's kill-all leaves out an agent whose drop
-       the slot had absorbed, and the model waits for that agent's answer.
+     - 0.477 requests a cycle against 0.5, trackers in use 58.3 on average
+       (64 peak), done-ack entries 1.4 (5 peak of 16), write-back entries
+       12.6 (16 peak of 16).
    * - ``io_hammer_one_line`` (large)
      - At most 32 requests served ahead of an I/O access, as allowed, but only
-       5 I/O accesses finish, below the test's floor.
+       5 I/O accesses finish (the bridge's share of the line), below the
+       test's floor.
    * - ``io_random_mix`` (large)
-     - Too few I/O accesses finish for the test's traffic floor.
+     - 13 I/O writes and 14 I/O reads finish, below the test's traffic floor.
+   * - ``io_hammer_one_line`` (small)
+     - Stops on the data buffer's read and write collision assertion at cycle
+       3695 with the coverage counters. Without them the run passes with 23
+       I/O accesses.
 
-On the small build ``atomic_counter`` ran 181 atomics with exact totals,
-``io_hammer_one_line`` 23 I/O accesses with at most 8 requests served ahead
-of any, and ``io_random_mix`` 100 atomics, 30 I/O writes and 48 I/O reads (8 more refused). The longest
-hold of a tracker in the hammering runs was 2267 cycles against a bound of
-23,240 (large) and 716 against 2708 (small).
+On the small build ``atomic_counter`` ran 163 atomics with exact totals,
+``io_hammer_one_line`` (without the counters) 23 I/O accesses with at most 8
+requests served ahead of any, and ``io_random_mix`` 30 I/O writes and 42
+I/O reads (5 more refused). The longest hold of a tracker in the hammering
+runs was 2337 cycles against a bound of 23,240 (large) and 806 against 2708
+(small).
 
 Unit testbenches
 ----------------
@@ -460,6 +473,49 @@ Unit testbenches
 The units that carry most of the new logic have their own testbenches, each
 with a model written from the specification. They run in ``make test`` on
 both builds.
+
+Unit testbench structure
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator inlines a module task or function at every place where it is
+called, so a testbench whose timed helpers are called from many test steps
+grows with every call. The snoop-filter testbench generated 133 MB of C++ on
+the large build for this reason. We keep the unit testbenches small in two
+ways. The per-cycle driver and checker of ``tb_sf`` runs in one process, and a
+test sequence asks for a number of cycles by setting ``cycles_left`` and waits
+until the driver has counted it down. The driver wakes, works and hands
+control back in the same time steps as before, so stimulus and checks are
+unchanged. Sequences and helpers called from many places are static methods
+of a class declared inside the testbench module (``ErrorCases`` in ``tb_sf``
+and ``EngineTests`` in ``tb_engine``), which Verilator compiles once. Note
+that Verilator refuses a variable that a class method assigns blocking while
+an ``always`` block assigns it non-blocking, so such stimulus is assigned
+blocking everywhere.
+
+.. list-table:: Generated C++ in MB (``Built ... into N MB`` of each build log, ``make test``)
+   :header-rows: 1
+
+   * - Testbench
+     - Before
+     - After
+   * - ``unit_sf_large``
+     - 133.0
+     - 14.6
+   * - ``unit_sf_small``
+     - 53.9
+     - 4.5
+   * - ``unit_engine_large``
+     - 51.7
+     - 32.1
+   * - ``unit_engine_small``
+     - 15.5
+     - 8.3
+
+What remains of the engine testbench is almost all the tracker array, which
+is generated once per tracker. The runner also compiles every generated file
+on its own (Verilator otherwise joins them into one translation unit per
+compile job, which needed gigabytes per compiler and defeated the compiler
+cache), and it limits parallel builds by memory as well as by cores.
 
 Memory master unit testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -497,9 +553,8 @@ specification.
      - I/O reads from the slot and cut through from memory reach ``io_rd_*``
        with data-link credits withheld, and no data flit is sent.
    * - drop
-     - Adds reads with a short drop pulse. Every ``rd_done`` is checked
-       against ``spec_drop_event`` (speculative, and the drop flag met the read
-       while it was out).
+     - Adds reads with a short drop pulse, and requires that some speculative
+       reads meet the drop flag while they are out.
    * - random, errors, reset
      - The random mix now includes atomics on memory data and on recalled
        data, I/O writes and I/O reads, with AXI error responses in the error
@@ -650,7 +705,7 @@ assertion macros compiled out, because the snoop-filter bank's encoder
 assertion and the snoop unit's target assertion otherwise stop the run first.
 A row passes when its test fails with a message matching its last column.
 
-.. list-table:: Test bug results (small build)
+.. list-table:: Test bug results
    :header-rows: 1
    :widths: 8 44 28 20
 
@@ -682,14 +737,248 @@ A row passes when its test fails with a message matching its last column.
      - hammer one line
      - home model, at the first completion (a kill to an agent the entry
        does not list)
+   * - B02
+     - A count-mode drop does not lower the count (large build)
+     - count mode with five readers
+     - quiet-point check: count 5 stored for four holders
+   * - B04
+     - Count mode entered at four sharers (large build)
+     - count mode with five readers
+     - quiet-point check: count mode stored with four sharers
 
 The same bug as B01 is missed by the directed tests of an eviction before a
 lookup and of a snoop overtaken by its drop-ack, because in those the drop
 reaches an idle line, whose read-modify-write in the snoop-filter bank does
 not use the package function that B01 changes. B02 (a count-mode drop that
 does not lower the count) and B04 (count mode entered at four sharers) are
-missed by the large random mix and by hammering one line. Both runs were
-identical to the unchanged design, snoop for snoop, so neither test reaches
-those package lines. Their rows name the count-mode overflow test, which fails
-on the tree we tested before any bug is planted (the write completes after no
-holder answers), so they stay unproven until that test passes.
+missed by the large random mix and by hammering one line, and are caught by
+``count_mode_five_readers`` at its quiet points (``make test-bugs``, large
+build): B02 leaves a count of 5 for four holders after the drops, and B04
+stores count mode with four sharers.
+
+Coverage
+--------
+
+We measure code coverage of the design with Verilator's line and branch
+counters and check the test plan's corner cases with SVA cover properties.
+``make coverage`` builds every testbench of ``make test`` with the counters on,
+runs the same list of runs under the same pass rules, and then runs the gate
+(``dv/bin/coverage_summary``). CI calls ``make coverage`` in place of
+``make test``, so the tests run once. The counters grow the large build's
+top-level testbench by about a fifth (99 MB of C++ without them, 119 MB
+with them).
+
+What is counted
+~~~~~~~~~~~~~~~
+
+Every point of a file under ``rtl/`` counts, in both builds, from every run
+that passed. Runs that failed, known failures included, add nothing, because a
+run that broke a check says little about the lines it reached. Verilator gives
+each point a type, and we report the two types separately:
+
+* A branch point is one arm of an ``if`` (the missing ``else`` of an ``if``
+  included) or of a ``?:``.
+* A line point is a block of statements, a ``case`` item, or an ``else if``
+  arm.
+
+A point that is compiled more than once (several instances, both builds, unit
+and top-level testbenches) is one point, keyed by file, line, column and arm,
+and it is hit when any run hit it. The testbench's own lines are not counted.
+
+Cover points
+~~~~~~~~~~~~
+
+Cover properties are compiled with ``--coverage-user``. Every cover property in
+the data must be hit at least once, and every name in the table below must be
+in the data, so a cover point cannot drop out unnoticed. The properties sit in
+the testbench and watch only the slice's ports.
+
+.. list-table:: Cover points of the test plan
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Hit when
+   * - ``sph_tb_cover.spec_read_after_dirty_forward_c``
+     - The last beat of a memory read arrives after its tracker received a
+       forward-done O, so the line was forwarded dirty while the speculative
+       read was out.
+   * - ``sph_tb_cover.atomic_line_modified_elsewhere_c``
+     - An atomic's recall is answered with snoop-data M by an agent other than
+       the requester.
+   * - ``sph_tb_cover.back_invalidation_races_upgrade_c``
+     - A back-invalidation slot snoops an agent that has an upgrade of the
+       line open, or the upgrade arrives while the slot's snoop to that agent
+       is unanswered.
+   * - ``sph_tb_cover.recover_with_pending_writer_c``
+     - A recover snoop leaves while another agent has a fetch-owned, upgrade
+       or atomic of the line open, or such a request arrives while a recover
+       snoop of the line is unanswered.
+   * - ``sph_tb_cover.snoop_credits_exhausted_c``
+     - The snoop link has had no credit for at least 4 cycles, and a snoop
+       leaves in the first cycle that the returned credit allows.
+
+The gate
+~~~~~~~~
+
+``make coverage`` fails when any of these holds:
+
+* a run failed that is not in ``dv/known_failures.txt``, or a run has no
+  verdict
+* a passing run left no coverage file, or one that cannot be parsed
+* line or branch coverage of ``rtl/`` is below 90 %
+* a cover property was never hit, or a listed cover point is missing
+* a row of the exclusion file is malformed, has no reason, or names no point
+
+The gate prints lines and branches per unit and writes every missed point with
+its source line into ``coverage_missed.txt`` of the output folder.
+
+Exclusions
+~~~~~~~~~~
+
+A point that no test can reach goes into ``dv/coverage_waivers.txt``, one row
+per point: the file and line, the kind (``line``, ``branch``, ``both`` or
+``cover``) and the reason. Excluded points leave both the count and the total.
+A row whose point no longer exists fails the gate, so rows follow the code as
+it moves. Two kinds of point are excluded today:
+
+* The constant functions that fill the SECDED encoder's and decoder's tables
+  (13 lines). Verilator evaluates them while it elaborates the design, so they
+  never run in simulation.
+* The ``default`` arm of the tracker's state ``case``, because the state
+  register is reset and only loads named states.
+
+Results
+~~~~~~~
+
+.. list-table:: Coverage of ``rtl/`` (``make coverage``, both builds, every passing run)
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - bi
+     - 32 of 32 (100 %)
+     - 78 of 78 (100 %)
+   * - common
+     - 29 of 29 (100 %)
+     - 40 of 40 (100 %)
+   * - data
+     - 96 of 96 (100 %)
+     - 246 of 246 (100 %)
+   * - engine
+     - 138 of 141 (97.9 %)
+     - 440 of 448 (98.2 %)
+   * - front
+     - 102 of 102 (100 %)
+     - 150 of 150 (100 %)
+   * - io
+     - 46 of 46 (100 %)
+     - 82 of 82 (100 %)
+   * - regs
+     - 63 of 63 (100 %)
+     - 66 of 66 (100 %)
+   * - sf
+     - 102 of 102 (100 %)
+     - 151 of 152 (99.3 %)
+   * - Total
+     - 608 of 611 (99.5 %)
+     - 1253 of 1262 (99.3 %)
+
+All five cover points were hit. The figures come from a run of the whole
+test list in which one run failed (``io_hammer_one_line`` on the small build,
+listed in the known issues), so that run's points are not in them.
+
+Formal properties of the hazard unit
+------------------------------------
+
+The hazard unit is proved with SymbiYosys at a reduced size (2 trackers, the
+4 back-invalidation slots and 1 done-ack entry, lines drawn from 4 addresses).
+``make formal`` runs one property set as a complete proof (abc pdr, no depth
+bound), and then runs the same properties as concurrent assertions in the
+simulator. It prints one line for each with its result and time, and fails on
+anything but a proven result or a passing run. An undecided proof, a time-out
+(180 s), a missing tool, a property selection that matches nothing or a log
+without a result line all fail.
+
+The set holds the unit's own invariants over its entry table and a model of
+the wait lists that the proof top feeds only from the unit's ports. The model
+keeps, for every home id, whether it is free, waiting or holding its line, and
+for a waiter how many entries are ahead of it. The table invariants are
+written in the unit and labelled ``table`` below, the port model in the proof
+top and labelled ``ports``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - Source
+     - Property
+     - What it checks
+   * - table
+     - ``one_active_per_line``
+     - Never two active entries (trackers, slots or done-ack entries) on one
+       line.
+   * - table
+     - list shape
+     - Every waiter is linked from an entry of its line, every line has one
+       tail and an active head, slots and done-ack entries never wait, and no
+       free entry is still flagged or linked.
+   * - table
+     - hand-off and claims
+     - A done-ack entry becomes active only by a hand-off, and a refused claim
+       is taken within 8 refused cycles. Note that with 2 trackers lane R
+       cannot search in 8 cycles in a row, so the claim bound and the stall
+       are not reached at this size.
+   * - ports
+     - ``one_holder_per_line``
+     - In the port model no two entries hold one line.
+   * - ports
+     - ``insert_busy``, ``claim_answer``
+     - A new tracker is told the line is busy exactly when an entry holds or
+       waits for it, and a claim is refused exactly then.
+   * - ports
+     - ``evict_absorber``
+     - An eviction is absorbed only by the tracker or slot that holds its
+       line, and always by one that holds it through the decision cycle.
+   * - ports
+     - ``wake_in_turn``
+     - A wake names a tracker whose turn has come and that was not woken
+       before, so wakes follow arrival order per line and none is repeated.
+   * - ports
+     - ``wake_bound``
+     - A wake that is held back goes out within ``NUM_TRACKERS`` cycles, so no
+       waiter is lost.
+
+Trackers free within a bound only if the engine releases them, so the proof
+shows the part the hazard unit owns: a waiter gets its line once every entry
+ahead of it has released, and hears about it within the bound.
+
+The simulator runs ``sph_hazard_sim_tb`` on the proof top with random legal
+traffic for 20,000 cycles and a reset halfway. The testbench takes its
+decisions from the port model (which entries are free, holding or owed a
+wake), so it keeps to the same rules the proof assumes. Every property above,
+and the unit's other assertions, run as concurrent assertions. The run fails
+if any assertion fails, or if no wait, wake, held wake, taken or refused
+claim, hand-off or absorbed eviction was seen. Stalls are printed but not
+required, because 2 trackers cannot reach them.
+
+.. list-table:: Formal results (``make formal``)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Set
+     - Result
+   * - ``hazard.prove``
+     - Proved, complete (abc pdr), 64 s.
+   * - ``hazard.sim``
+     - Passed, 20,000 cycles with 1,310 waits and wakes (1 held wake), 1,419
+       claims taken and 1,067 refused, 1,320 hand-offs and 2,308 absorbed
+       evictions, no assertion failure.
+
+A copy of the proof top with the wake bound set to zero fails in the
+simulator with ``wake_bound_a`` and in the proof after 9 frames, which shows
+that the properties are live in both. Note that the proof tool then stops with
+an internal error while it writes the trace, so a failing proof gives no
+waveform, and the result is read from the log.

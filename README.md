@@ -78,15 +78,17 @@ Two builds come from one source set:
 make lint     # Verilator -Wall and slang on both builds
 make test     # unit and top-level testbenches of both builds in Verilator
 make elab     # synthesis read: no latch, loop, undriven or multiply driven net
-make model    # protocol and snoop-filter pipeline models (outside CI)
-make formal   # hazard unit proof (outside CI)
-make synth    # synthesis and timing of both builds (outside CI)
+make formal   # hazard unit proof, and its properties in the simulator
 make mutants  # one-line RTL faults of dv/mutants.tsv against their tests
+make coverage # make test with coverage counters, then the coverage gate
+make model    # protocol and snoop-filter pipeline models (outside CI)
+make synth    # synthesis and timing of both builds (outside CI)
 make test-bugs  # deliberate test bugs of dv/test_bugs.tsv (outside CI)
 ```
 
-CI runs `.ci/run`, which calls `make lint`, `make elab`, `make mutants` and
-`make test`. The
+CI runs `.ci/run`, which calls `make lint`, `make elab`, `make formal`,
+`make mutants` and `make coverage`. The coverage target runs every test of
+`make test` under the same rules, so the tests run once. The
 test runner is `dv/bin/run_tests`, the top-level test list is `dv/tests.txt`,
 and tests listed in `dv/known_failures.txt` are reported without failing the
 run. The commands of the synthesis, layout, simulation and equivalence tools
@@ -102,22 +104,25 @@ measured it.
 | Request to speculative memory read, idle slice | 3 cycles | 3 cycles, both builds | `make test` (`latency_idle`) |
 | Request to first snoop or memory read, idle slice | 6 cycles | 6 cycles, both builds | `make test` (`latency_idle`) |
 | Every agent on one line for 20,000 cycles | at most agents - 1 ahead, one retry | 31 ahead (large), 7 (small), no retry, also with fetch-owned only | `make test` (`hammer_one_line`, `hammer_fetch_owned`) |
-| Every agent and the I/O port on one line | at most agents ahead | 8 ahead on the small build; 32 on the large build, where the run misses its progress floor (listed) | `make test` (`io_hammer_one_line`) |
-| Sustained requests, large build, F = 4, 100-cycle memory | 0.5 per cycle | 0.477 per cycle, 58.4 of 64 trackers and 1.4 of 16 done-ack entries in use (missed) | `make test` (`throughput_uniform`) |
+| Every agent and the I/O port on one line | at most agents ahead | 8 ahead on the small build; 32 on the large build, where the run misses its progress floor (listed) | `make coverage` (`io_hammer_one_line`) |
+| Sustained requests, large build, F = 4, 100-cycle memory | 0.5 per cycle | 0.477 per cycle, 58.3 of 64 trackers and 1.4 of 16 done-ack entries in use (missed) | `make coverage` (`throughput_uniform`) |
 | 32 readers, then one writer | exactly the counted answers | 32 holder answers of 32 kill-all snoops | `make test` (`count_mode_overflow`) |
-| Victims under load, both builds | no data lost, write-backs in order | passes, except the large run at slice 3 (a model disagreement, listed) | `make test` (`victim_under_load`) |
-| Atomic counters hit by every agent | exact totals | exact, 181 atomics (small) and 170 (large) | `make test` (`atomic_counter`) |
+| Five readers, two drops, then one writer | count mode past four, exactly the counted answers | count 5, then 4 after the drops, the write after exactly 4 holder answers | `make test` (`count_mode_five_readers`) |
+| Victims under load, both builds | no data lost, write-backs in order | passes, also at slices 1 to 3 | `make coverage` (`victim_under_load`) |
+| Atomic counters hit by every agent | exact totals | exact, 163 atomics (small) and 159 (large) | `make coverage` (`atomic_counter`) |
 | I/O write sequences seen by a polling agent | in order | in order, 40 rounds, both builds | `make test` (`io_ordering`) |
 | Injected errors | each reaches the log | single, directory double and tag double errors logged with their fields, both builds | `make test` (`sf_error_recovery`) |
-| Setup slack at 2083 ps, slow corner, before repair | 0 ps or more | -172.5 ps large, -180.0 ps small (missed) | `make synth` |
-| Setup slack at 2083 ps, synthesis estimate after repair | 0 ps or more | +45.7 ps large, +6.6 ps small | `make synth` |
-| Cells and macros | | 463,682 cells and 144 macros large, 167,675 and 45 small | `make synth` |
+| Line and branch coverage of `rtl/` | 90 % each | 99.5 % of lines, 99.3 % of branches, 5 of 5 cover points | `make coverage` |
+| Hazard unit properties | proved | complete proof at 2 trackers, 4 slots, 1 done-ack entry; 20,000 cycles in the simulator | `make formal` |
+| Setup slack at 2083 ps, slow corner, before repair | 0 ps or more | -196.9 ps large, -218.9 ps small (missed) | `make synth` |
+| Setup slack at 2083 ps, synthesis estimate after repair | 0 ps or more | +47.5 ps large, +14.0 ps small | `make synth` |
+| Cells and macros | | 464,728 cells and 144 macros large, 170,336 and 45 small | `make synth` |
 
-The synthesis figures were measured on the tree before the last changes to
-the engine and the memory master (atomic and I/O paths, the I/O read release)
-and were not repeated. Top-level results: 127 of 133 runs pass, and the six
-that fail are listed in `dv/known_failures.txt` (`make test`, top-level part).
-Line coverage (`make coverage`), the protocol and pipeline models
-(`make model`) and the hazard proof (`make formal`) were not re-run for this
-revision. Place and route is not part of it. Fault and CI results are in
+The simulation figures come from one `make coverage` run of the whole test
+list on this revision, made before the last change to the tracker's error
+capture, and from a later run of the named test. Of its 176 runs 172 pass,
+and the four that fail are listed in `dv/known_failures.txt`. The synthesis
+figures are from the final tree. The protocol and pipeline models
+(`make model`) were not re-run for this revision, and place and route is not
+part of it. Fault and CI results are in
 `doc/known_issues.rst`. Known issues and missed targets are listed there too.
