@@ -88,11 +88,10 @@ are listed below, each with its reason.
        the way holds the new entry. Only a busy way can be written in that
        window, and errors in busy ways are only logged anyway.
    * - ``make coverage`` now gates CI on 90 % of the lines and branches of
-       ``rtl/`` and on the test plan's five cover points. It was run once on
-       this revision before CI (99.5 % of lines, 99.3 % of branches, every
-       cover point hit).
-     - The figures come from a run in which ``io_hammer_one_line`` on the
-       small build failed (next row), so its points are left out.
+       ``rtl/`` and on the test plan's five cover points (CI run: 100 % of
+       579 lines, 99.7 % of 1,146 branches, every cover point hit).
+     - The runs listed in ``dv/known_failures.txt`` add no points, because a
+       run that broke a check says little about the lines it reached.
    * - One of the 37 rows of ``dv/mutants.tsv`` survives its unit testbench
        and is listed in ``dv/known_failures.txt``: M33 (the reset value of a
        back-invalidation slot's write-back flag). Two more are waived as
@@ -106,19 +105,13 @@ are listed below, each with its reason.
        that also compares the flag while a snoop job is valid both passed on
        copies outside the project. Those checks are not part of the project,
        and a third waiver is not allowed, so the row stays a listed survivor.
-   * - CI (``.ci/run`` from a fresh clone) aims at half an hour now that
-       every unit runs at the top level. Its parts took, run one at a time on this
-       revision: ``make lint`` 28 s, ``make formal`` 67 s and ``make mutants``
-       5 minutes (37 rows, 34 caught, 2 waived, 1 known survivor). The
-       time of ``make coverage`` alone was not measured, because it shared
-       the machine with other runs.
-     - The unit testbenches build in about a tenth of their former time, and
-       the fault copies now take about 5 minutes. The longest part is
-       ``make coverage``, whose top-level builds carry the coverage counters.
-       The top-level testbench still inlines its test tasks at every call
-       (``check`` 230 times), about 100 MB of C++ on the large build. Moving
-       them into a class of static methods, as in the unit testbenches, is the
-       next step.
+   * - The top-level testbench still inlines its test tasks at every call
+       (``check`` 230 times), about 100 MB of C++ on the large build.
+     - Moving them into a class of static methods, as in the unit testbenches,
+       is the next step. CI from a fresh clone took 15 minutes for this
+       revision, within its half-hour aim: lint 24 s, elab 1 s, formal 63 s,
+       the 37 fault copies 185 s (34 caught, 2 waived, 1 known survivor) and
+       ``make coverage`` 624 s (173 runs pass, 4 known failures).
    * - The hazard proof (``make formal``) runs at 2 trackers, the 4 slots
        and 1 done-ack entry. At that size lane R cannot search in 8 cycles in
        a row, so the claim bound and the stall are not reached by the proof

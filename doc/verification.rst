@@ -436,8 +436,8 @@ Results
 -------
 
 Every run of ``make test`` was run on this revision with the coverage
-counters (``make coverage``, both builds): 172 of 176 pass. The four that fail
-are in ``dv/known_failures.txt`` and in the known-issues list.
+counters (``make coverage`` in CI, both builds): 173 of 177 pass. The four
+that fail are in ``dv/known_failures.txt`` and in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -840,13 +840,9 @@ A point that no test can reach goes into ``dv/coverage_waivers.txt``, one row
 per point: the file and line, the kind (``line``, ``branch``, ``both`` or
 ``cover``) and the reason. Excluded points leave both the count and the total.
 A row whose point no longer exists fails the gate, so rows follow the code as
-it moves. Two kinds of point are excluded today:
-
-* The constant functions that fill the SECDED encoder's and decoder's tables
-  (13 lines). Verilator evaluates them while it elaborates the design, so they
-  never run in simulation.
-* The ``default`` arm of the tracker's state ``case``, because the state
-  register is reset and only loads named states.
+it moves. Only the constant functions that fill the SECDED encoder's and
+decoder's tables are excluded today (13 lines). Verilator evaluates them while
+it elaborates the design, so they never run in simulation.
 
 Results
 ~~~~~~~
@@ -868,8 +864,8 @@ Results
      - 96 of 96 (100 %)
      - 246 of 246 (100 %)
    * - engine
-     - 138 of 141 (97.9 %)
-     - 440 of 448 (98.2 %)
+     - 109 of 109 (100 %)
+     - 330 of 332 (99.4 %)
    * - front
      - 102 of 102 (100 %)
      - 150 of 150 (100 %)
@@ -883,12 +879,13 @@ Results
      - 102 of 102 (100 %)
      - 151 of 152 (99.3 %)
    * - Total
-     - 608 of 611 (99.5 %)
-     - 1253 of 1262 (99.3 %)
+     - 579 of 579 (100 %)
+     - 1143 of 1146 (99.7 %)
 
-All five cover points were hit. The figures come from a run of the whole
-test list in which one run failed (``io_hammer_one_line`` on the small build,
-listed in the known issues), so that run's points are not in them.
+All five cover points were hit. The figures come from the CI run of this
+revision from a fresh clone, in which the four runs listed in
+``dv/known_failures.txt`` failed, so their points are not in them. The
+thirteen excluded SECDED lines are not counted.
 
 Formal properties of the hazard unit
 ------------------------------------

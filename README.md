@@ -112,17 +112,15 @@ measured it.
 | Atomic counters hit by every agent | exact totals | exact, 163 atomics (small) and 159 (large) | `make coverage` (`atomic_counter`) |
 | I/O write sequences seen by a polling agent | in order | in order, 40 rounds, both builds | `make test` (`io_ordering`) |
 | Injected errors | each reaches the log | single, directory double and tag double errors logged with their fields, both builds | `make test` (`sf_error_recovery`) |
-| Line and branch coverage of `rtl/` | 90 % each | 99.5 % of lines, 99.3 % of branches, 5 of 5 cover points | `make coverage` |
+| Line and branch coverage of `rtl/` | 90 % each | 100 % of 579 lines, 99.7 % of 1,146 branches, 5 of 5 cover points | `make coverage` |
 | Hazard unit properties | proved | complete proof at 2 trackers, 4 slots, 1 done-ack entry; 20,000 cycles in the simulator | `make formal` |
 | Setup slack at 2083 ps, slow corner, before repair | 0 ps or more | -196.9 ps large, -218.9 ps small (missed) | `make synth` |
 | Setup slack at 2083 ps, synthesis estimate after repair | 0 ps or more | +47.5 ps large, +14.0 ps small | `make synth` |
 | Cells and macros | | 464,728 cells and 144 macros large, 170,336 and 45 small | `make synth` |
 
-The simulation figures come from one `make coverage` run of the whole test
-list on this revision, made before the last change to the tracker's error
-capture, and from a later run of the named test. Of its 176 runs 172 pass,
-and the four that fail are listed in `dv/known_failures.txt`. The synthesis
-figures are from the final tree. The protocol and pipeline models
-(`make model`) were not re-run for this revision, and place and route is not
-part of it. Fault and CI results are in
+The simulation figures come from `make coverage` runs of the whole test
+list on this revision. In CI from a fresh clone 173 of 177 runs pass, and the
+four that fail are listed in `dv/known_failures.txt`. The synthesis figures
+are from the final RTL. The protocol and pipeline models (`make model`) were
+not re-run for this revision, and place and route is not part of it. Fault and CI results are in
 `doc/known_issues.rst`. Known issues and missed targets are listed there too.
