@@ -89,7 +89,7 @@ are listed below, each with its reason.
        window, and errors in busy ways are only logged anyway.
    * - ``make coverage`` now gates CI on 90 % of the lines and branches of
        ``rtl/`` and on the test plan's five cover points (CI run: 100 % of
-       579 lines, 99.7 % of 1,146 branches, every cover point hit).
+       580 lines, 99.7 % of 1,146 branches, every cover point hit).
      - The runs listed in ``dv/known_failures.txt`` add no points, because a
        run that broke a check says little about the lines it reached.
    * - One of the 37 rows of ``dv/mutants.tsv`` survives its unit testbench

@@ -864,7 +864,7 @@ Results
      - 96 of 96 (100 %)
      - 246 of 246 (100 %)
    * - engine
-     - 109 of 109 (100 %)
+     - 110 of 110 (100 %)
      - 330 of 332 (99.4 %)
    * - front
      - 102 of 102 (100 %)
@@ -879,12 +879,13 @@ Results
      - 102 of 102 (100 %)
      - 151 of 152 (99.3 %)
    * - Total
-     - 579 of 579 (100 %)
+     - 580 of 580 (100 %)
      - 1143 of 1146 (99.7 %)
 
 All five cover points were hit. The figures come from the CI run of this
-revision from a fresh clone, in which the four runs listed in
-``dv/known_failures.txt`` failed, so their points are not in them. The
+revision from a fresh clone, with the gate run again on its data after the
+tracker's last exclusion was dropped. The four runs listed in
+``dv/known_failures.txt`` failed there, so their points are not in them. The
 thirteen excluded SECDED lines are not counted.
 
 Formal properties of the hazard unit

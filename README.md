@@ -112,7 +112,7 @@ measured it.
 | Atomic counters hit by every agent | exact totals | exact, 163 atomics (small) and 159 (large) | `make coverage` (`atomic_counter`) |
 | I/O write sequences seen by a polling agent | in order | in order, 40 rounds, both builds | `make test` (`io_ordering`) |
 | Injected errors | each reaches the log | single, directory double and tag double errors logged with their fields, both builds | `make test` (`sf_error_recovery`) |
-| Line and branch coverage of `rtl/` | 90 % each | 100 % of 579 lines, 99.7 % of 1,146 branches, 5 of 5 cover points | `make coverage` |
+| Line and branch coverage of `rtl/` | 90 % each | 100 % of 580 lines, 99.7 % of 1,146 branches, 5 of 5 cover points | `make coverage` |
 | Hazard unit properties | proved | complete proof at 2 trackers, 4 slots, 1 done-ack entry; 20,000 cycles in the simulator | `make formal` |
 | Setup slack at 2083 ps, slow corner, before repair | 0 ps or more | -196.9 ps large, -218.9 ps small (missed) | `make synth` |
 | Setup slack at 2083 ps, synthesis estimate after repair | 0 ps or more | +47.5 ps large, +14.0 ps small | `make synth` |
