@@ -56,14 +56,20 @@ elab:
 model:
 	$(MAKE) -C model
 
-# Hazard unit properties: the proof, then the same properties as assertions
-# in the simulator
+# Proofs of the hazard unit and the done-ack table, each followed by the same
+# properties as assertions in the simulator. Every proof step runs at most
+# three sets at once.
 FORMAL_OUT ?= build/formal
 
 formal:
-	formal/run prove formal/hazard/hazard.sby $(FORMAL_OUT) prove
+	@status=0; \
+	formal/run prove formal/hazard/hazard.sby $(FORMAL_OUT) prove || status=1; \
 	formal/run sim hazard.sim $(FORMAL_OUT)/hazard.sim.log \
-	  $(call FORMAL_SIM,formal/hazard/sim.f,sph_hazard_sim_tb,1)
+	  $(call FORMAL_SIM,formal/hazard/sim.f,sph_hazard_sim_tb,1) || status=1; \
+	formal/run prove formal/done_ack/done_ack.sby $(FORMAL_OUT) prove reach || status=1; \
+	formal/run sim done_ack.sim $(FORMAL_OUT)/done_ack.sim.log \
+	  $(call FORMAL_SIM,formal/done_ack/sim.f,sph_done_ack_sim_tb,1) || status=1; \
+	exit $$status
 
 SYNTH_OUT ?= build/syn
 

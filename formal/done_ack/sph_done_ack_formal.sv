@@ -1,0 +1,328 @@
+// Proof top for the done-ack table: one name per message, one release per
+// hand-off, and no release before the hand-off and the done-ack
+module sph_done_ack_formal
+  import sph_cfg_pkg::*;
+  import sph_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic     comp_want_i,
+    input logic     comp_ready_i,
+    input tracker_t comp_tracker_i,
+    input logic     comp_line_i,
+    input logic     job_want_i,
+    input logic     job_ready_i,
+    input tracker_t job_tracker_i,
+    input logic     job_line_i,
+
+    input logic      handoff_valid_i,
+    input done_ack_t handoff_entry_i,
+    input logic      handoff_way_valid_i,
+    input logic      ack_valid_i,
+    input done_ack_t ack_entry_i,
+    input rin_op_e   ack_op_i,
+
+    input logic      wr_ready_i,
+    input logic      wr_done_i,
+    input done_ack_t wr_done_entry_i,
+    input logic      release_ready_i
+);
+
+  `include "sph_assert.svh"
+
+  localparam int unsigned E = NUM_DONE_ACKS;
+
+  // Environment latencies: the snoop filter and the hazard unit refuse for at
+  // most READY_GAP cycles in a row, and a give-back write is done at most
+  // DONE_DELAY cycles after it was accepted
+  localparam int unsigned READY_GAP = 2;
+  localparam int unsigned DONE_DELAY = 3;
+
+  // An entry with both its hand-off and its done-ack releases its line within
+  // this many cycles: a turn at the write port behind every other entry and its
+  // own, the write, a turn at the release port, and one cycle to register. The
+  // other entries' releases overlap our write, so only one release turn counts.
+  localparam int unsigned RELEASE_BOUND = (E + 1) * (READY_GAP + 1) + DONE_DELAY + 1;
+
+  localparam int unsigned AGE_W = $clog2(RELEASE_BOUND + 2);
+
+  typedef logic [AGE_W-1:0] age_t;
+
+`ifdef FORMAL
+  logic reset_done_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    reset_done_q <= 1'b1;
+  end
+
+  always_comb begin
+    assume (rst_ni == reset_done_q);
+  end
+`endif
+
+  function automatic line_addr_t pick_line(logic sel);
+    line_addr_t line;
+    line = '0;
+    line[SLICE_BITS] = sel;
+    return line;
+  endfunction
+
+  logic comp_name_valid;
+  done_ack_t comp_name;
+  logic job_name_valid;
+  done_ack_t job_name;
+  logic comp_take;
+  logic job_take;
+  logic wr_valid;
+  done_ack_t wr_entry;
+  line_addr_t wr_line;
+  way_t wr_way;
+  logic release_valid;
+  done_ack_t release_entry;
+
+  // Port model of every entry: named by a message, handed off, acked, its way
+  // written back, and the line and tracker of the message that named it
+  logic named_q[E];
+  logic handed_q[E];
+  logic acked_q[E];
+  logic has_way_q[E];
+  logic writing_q[E];
+  logic written_q[E];
+  logic line_of[E];
+  tracker_t tracker_of[E];
+  age_t age_q[E];
+  age_t write_age_q[E];
+  logic comp_waiting_q;
+  logic job_waiting_q;
+  logic [1:0] wr_refused_q;
+  logic [1:0] release_refused_q;
+
+  // The tracker array's port logic: a waiting message holds its name, and a
+  // message is bound to its name when its port accepts it
+  assign comp_take = comp_want_i && comp_ready_i && comp_name_valid;
+  assign job_take = job_want_i && job_ready_i && job_name_valid;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  sph_done_ack u_done_ack (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .comp_want_i        (comp_want_i),
+      .comp_name_valid_o  (comp_name_valid),
+      .comp_name_o        (comp_name),
+      .comp_hold_i        (comp_want_i && !comp_ready_i),
+      .comp_take_i        (comp_take),
+      .comp_tracker_i     (comp_tracker_i),
+      .comp_line_i        (pick_line(comp_line_i)),
+      .comp_way_i         (way_t'(comp_line_i)),
+      .job_name_valid_o   (job_name_valid),
+      .job_name_o         (job_name),
+      .job_hold_i         (job_want_i && !job_ready_i),
+      .job_take_i         (job_take),
+      .job_tracker_i      (job_tracker_i),
+      .job_line_i         (pick_line(job_line_i)),
+      .job_way_i          (way_t'(job_line_i)),
+      .handoff_valid_i    (handoff_valid_i),
+      .handoff_entry_i    (handoff_entry_i),
+      .handoff_tracker_i  (tracker_of[handoff_entry_i]),
+      .handoff_way_valid_i(handoff_way_valid_i),
+      .ack_valid_i        (ack_valid_i),
+      .ack_entry_i        (ack_entry_i),
+      .ack_op_i           (ack_op_i),
+      .ack_agent_i        ('0),
+      .wr_valid_o         (wr_valid),
+      .wr_ready_i         (wr_ready_i),
+      .wr_entry_o         (wr_entry),
+      .wr_line_o          (wr_line),
+      .wr_way_o           (wr_way),
+      .wr_done_i          (wr_done_i),
+      .wr_done_entry_i    (wr_done_entry_i),
+      .release_valid_o    (release_valid),
+      .release_ready_i    (release_ready_i),
+      .release_entry_o    (release_entry),
+      .err_valid_o        (),
+      .err_o              (),
+      .busy_o             ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  logic released[E];
+  logic written[E];
+  logic write_done[E];
+
+  always_comb begin
+    for (int e = 0; e < E; e++) begin
+      released[e] = release_valid && release_ready_i && release_entry == done_ack_t'(e);
+      written[e] = wr_valid && wr_ready_i && wr_entry == done_ack_t'(e);
+      write_done[e] = wr_done_i && wr_done_entry_i == done_ack_t'(e);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int e = 0; e < E; e++) begin
+        named_q[e] <= 1'b0;
+        handed_q[e] <= 1'b0;
+        acked_q[e] <= 1'b0;
+        has_way_q[e] <= 1'b0;
+        writing_q[e] <= 1'b0;
+        written_q[e] <= 1'b0;
+        age_q[e] <= '0;
+        write_age_q[e] <= '0;
+      end
+      comp_waiting_q <= 1'b0;
+      job_waiting_q <= 1'b0;
+      wr_refused_q <= '0;
+      release_refused_q <= '0;
+    end else begin
+      for (int e = 0; e < E; e++) begin
+        if (released[e]) begin
+          named_q[e] <= 1'b0;
+          handed_q[e] <= 1'b0;
+          acked_q[e] <= 1'b0;
+          written_q[e] <= 1'b0;
+        end
+        if ((comp_take && comp_name == done_ack_t'(e)) || (job_take && job_name == done_ack_t'(e))) begin
+          named_q[e] <= 1'b1;
+        end
+        if (handoff_valid_i && handoff_entry_i == done_ack_t'(e)) begin
+          handed_q[e] <= 1'b1;
+          has_way_q[e] <= handoff_way_valid_i;
+        end
+        if (ack_valid_i && ack_op_i == RIN_DONE_ACK && ack_entry_i == done_ack_t'(e)) begin
+          acked_q[e] <= 1'b1;
+        end
+        if (written[e]) begin
+          writing_q[e] <= 1'b1;
+        end
+        if (write_done[e]) begin
+          writing_q[e] <= 1'b0;
+          written_q[e] <= 1'b1;
+        end
+        age_q[e] <= (handed_q[e] && acked_q[e] && !released[e] && age_q[e] != '1) ?
+            age_q[e] + 1'b1 : '0;
+        write_age_q[e] <= (writing_q[e] && !write_done[e] && write_age_q[e] != '1) ?
+            write_age_q[e] + 1'b1 : '0;
+      end
+      comp_waiting_q <= comp_want_i && !comp_ready_i;
+      job_waiting_q <= job_want_i && !job_ready_i;
+      wr_refused_q <= (wr_valid && !wr_ready_i) ? wr_refused_q + 1'b1 : '0;
+      release_refused_q <= (release_valid && !release_ready_i) ? release_refused_q + 1'b1 : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < E; e++) begin
+      if (comp_take && comp_name == done_ack_t'(e)) begin
+        line_of[e] <= comp_line_i;
+        tracker_of[e] <= comp_tracker_i;
+      end
+      if (job_take && job_name == done_ack_t'(e)) begin
+        line_of[e] <= job_line_i;
+        tracker_of[e] <= job_tracker_i;
+      end
+    end
+  end
+
+  // Properties
+  logic named_twice;
+  logic release_unowed;
+  logic release_early;
+  logic write_early;
+  logic write_wrong_line;
+  logic release_late;
+
+  always_comb begin
+    named_twice = comp_take && job_take && comp_name == job_name;
+    release_unowed = 1'b0;
+    release_early = 1'b0;
+    write_early = 1'b0;
+    release_late = 1'b0;
+    for (int e = 0; e < E; e++) begin
+      if ((comp_take && comp_name == done_ack_t'(e)) || (job_take && job_name == done_ack_t'(e))) begin
+        named_twice = named_twice || named_q[e];
+      end
+      if (released[e]) begin
+        release_unowed = release_unowed || !named_q[e] || !handed_q[e];
+        release_early = release_early || !acked_q[e] || (has_way_q[e] && !written_q[e]);
+      end
+      if (written[e]) begin
+        write_early = write_early || !named_q[e] || !handed_q[e] || !acked_q[e] || !has_way_q[e] ||
+            writing_q[e] || written_q[e];
+      end
+      if (age_q[e] > age_t'(RELEASE_BOUND)) begin
+        release_late = 1'b1;
+      end
+    end
+    write_wrong_line = wr_valid && (wr_line != pick_line(line_of[wr_entry]) ||
+                                    wr_way != way_t'(line_of[wr_entry]));
+  end
+
+  `SPH_ASSERT(named_once_a, !named_twice, clk_i, rst_ni)
+  `SPH_ASSERT(release_once_per_handoff_a, !release_unowed, clk_i, rst_ni)
+  `SPH_ASSERT(release_after_ack_a, !release_early, clk_i, rst_ni)
+  `SPH_ASSERT(write_after_ack_a, !write_early, clk_i, rst_ni)
+  `SPH_ASSERT(write_named_line_a, !write_wrong_line, clk_i, rst_ni)
+  `SPH_ASSERT(release_bound_a, !release_late, clk_i, rst_ni)
+
+  // Events that the properties need, so that neither run passes vacuously
+  logic early_ack_released;
+  logic both_named;
+
+  always_comb begin
+    early_ack_released = 1'b0;
+    for (int e = 0; e < E; e++) begin
+      if (released[e] && age_q[e] == age_t'(RELEASE_BOUND)) begin
+        early_ack_released = 1'b1;
+      end
+    end
+  end
+
+  assign both_named = comp_take && job_take;
+
+  `SPH_COVER(release_at_bound_c, early_ack_released, clk_i, rst_ni)
+  `SPH_COVER(both_named_c, both_named, clk_i, rst_ni)
+
+  // Environment rules
+  logic message_dropped;
+  logic handoff_illegal;
+  logic ack_illegal;
+  logic done_illegal;
+  logic ports_slow;
+
+  always_comb begin
+    message_dropped = (comp_waiting_q && !comp_want_i) || (job_waiting_q && !job_want_i);
+    handoff_illegal = handoff_valid_i && (!named_q[handoff_entry_i] || handed_q[handoff_entry_i]);
+    ack_illegal = ack_valid_i && ack_op_i == RIN_DONE_ACK &&
+        (!named_q[ack_entry_i] || acked_q[ack_entry_i]);
+    done_illegal = wr_done_i && !writing_q[wr_done_entry_i];
+    ports_slow = (wr_valid && !wr_ready_i && wr_refused_q >= 2'(READY_GAP)) ||
+        (release_valid && !release_ready_i && release_refused_q >= 2'(READY_GAP));
+    for (int e = 0; e < E; e++) begin
+      if (writing_q[e] && !write_done[e] && write_age_q[e] >= age_t'(DONE_DELAY - 1)) begin
+        ports_slow = 1'b1;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_ni) begin
+      assume (!message_dropped);
+      assume (!handoff_illegal);
+      assume (!ack_illegal);
+      assume (!done_illegal);
+      assume (!ports_slow);
+      assert (!named_twice);
+      assert (!release_unowed);
+      assert (!release_early);
+      assert (!write_early);
+      assert (!write_wrong_line);
+      assert (!release_late);
+      cover (early_ack_released);
+      cover (both_named);
+    end
+  end
+`endif
+
+endmodule

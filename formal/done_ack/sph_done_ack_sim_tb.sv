@@ -1,0 +1,202 @@
+// Random legal traffic on the done-ack proof top, so the same properties run
+// as concurrent assertions in the simulator
+module sph_done_ack_sim_tb;
+  import sph_cfg_pkg::*;
+  import sph_pkg::*;
+
+  localparam int unsigned CYCLES = 20000;
+  localparam int unsigned RESET_AT = CYCLES / 2;
+  localparam int unsigned E = NUM_DONE_ACKS;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic comp_want;
+  logic comp_ready;
+  tracker_t comp_tracker;
+  logic comp_line;
+  logic job_want;
+  logic job_ready;
+  tracker_t job_tracker;
+  logic job_line;
+  logic handoff_valid;
+  done_ack_t handoff_entry;
+  logic handoff_way_valid;
+  logic ack_valid;
+  done_ack_t ack_entry;
+  rin_op_e ack_op;
+  logic wr_ready;
+  logic wr_done;
+  done_ack_t wr_done_entry;
+  logic release_ready;
+
+  always #5 clk = ~clk;
+
+  sph_done_ack_formal u_harness (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .comp_want_i        (comp_want),
+      .comp_ready_i       (comp_ready),
+      .comp_tracker_i     (comp_tracker),
+      .comp_line_i        (comp_line),
+      .job_want_i         (job_want),
+      .job_ready_i        (job_ready),
+      .job_tracker_i      (job_tracker),
+      .job_line_i         (job_line),
+      .handoff_valid_i    (handoff_valid),
+      .handoff_entry_i    (handoff_entry),
+      .handoff_way_valid_i(handoff_way_valid),
+      .ack_valid_i        (ack_valid),
+      .ack_entry_i        (ack_entry),
+      .ack_op_i           (ack_op),
+      .wr_ready_i         (wr_ready),
+      .wr_done_i          (wr_done),
+      .wr_done_entry_i    (wr_done_entry),
+      .release_ready_i    (release_ready)
+  );
+
+  // Events seen, so that a quiet run cannot pass
+  int unsigned named = 0;
+  int unsigned unnamed = 0;
+  int unsigned early_acks = 0;
+  int unsigned releases = 0;
+  int unsigned releases_at_bound = 0;
+  int unsigned stray_answers = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_harness.comp_take) named++;
+      if (u_harness.job_take) named++;
+      if (comp_want && comp_ready && !u_harness.comp_name_valid) unnamed++;
+      if (ack_valid && ack_op == RIN_DONE_ACK && !u_harness.handed_q[ack_entry]) early_acks++;
+      if (ack_valid && ack_op != RIN_DONE_ACK) stray_answers++;
+      if (u_harness.release_valid && release_ready) releases++;
+      if (u_harness.early_ack_released) releases_at_bound++;
+    end
+  end
+
+  function automatic logic chance(int unsigned percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  // Stimulus is set on the falling edge from the port model's state
+  int unsigned busy_pct = 50;
+  int unsigned done_wait[E];
+
+  task automatic drive();
+    int candidates[$];
+
+    // Messages wait for their port with the same payload
+    if (!(comp_want && !comp_ready)) begin
+      comp_want = chance(busy_pct);
+      comp_tracker = tracker_t'($urandom_range(NUM_TRACKERS - 1));
+      comp_line = chance(50);
+    end
+    if (!(job_want && !job_ready)) begin
+      job_want = chance(busy_pct / 2);
+      job_tracker = tracker_t'($urandom_range(NUM_TRACKERS - 1));
+      job_line = chance(50);
+    end
+    comp_ready = chance(60);
+    job_ready = chance(60);
+
+    // Hand-offs and done-acks of named entries, in either order
+    handoff_valid = 1'b0;
+    candidates.delete();
+    for (int e = 0; e < E; e++) begin
+      if (u_harness.named_q[e] && !u_harness.handed_q[e]) candidates.push_back(e);
+    end
+    if (candidates.size() != 0 && chance(30)) begin
+      handoff_valid = 1'b1;
+      handoff_entry = done_ack_t'(candidates[$urandom_range(candidates.size() - 1)]);
+      handoff_way_valid = chance(80);
+    end
+
+    ack_valid = 1'b0;
+    candidates.delete();
+    for (int e = 0; e < E; e++) begin
+      if (u_harness.named_q[e] && !u_harness.acked_q[e]) candidates.push_back(e);
+    end
+    if (candidates.size() != 0 && chance(30)) begin
+      ack_valid = 1'b1;
+      ack_op = RIN_DONE_ACK;
+      ack_entry = done_ack_t'(candidates[$urandom_range(candidates.size() - 1)]);
+    end else if (chance(3)) begin
+      ack_valid = 1'b1;
+      ack_op = chance(50) ? RIN_SNOOP_ACK : RIN_FWD_DONE;
+      ack_entry = done_ack_t'($urandom_range(E - 1));
+    end
+
+    // The snoop filter and hazard unit refuse at most two cycles in a row, and a
+    // write is done within three cycles
+    wr_ready = u_harness.wr_refused_q >= 2 || chance(50);
+    release_ready = u_harness.release_refused_q >= 2 || chance(50);
+    wr_done = 1'b0;
+    for (int e = 0; e < E; e++) begin
+      if (u_harness.writing_q[e] && !wr_done && u_harness.write_age_q[e] >= u_harness.DONE_DELAY - 1) begin
+        wr_done = 1'b1;
+        wr_done_entry = done_ack_t'(e);
+      end
+    end
+    for (int e = 0; e < E; e++) begin
+      if (u_harness.writing_q[e] && !wr_done && chance(40)) begin
+        wr_done = 1'b1;
+        wr_done_entry = done_ack_t'(e);
+      end
+    end
+  endtask
+
+  task automatic quiet_inputs();
+    comp_want = 1'b0;
+    comp_ready = 1'b0;
+    comp_tracker = '0;
+    comp_line = 1'b0;
+    job_want = 1'b0;
+    job_ready = 1'b0;
+    job_tracker = '0;
+    job_line = 1'b0;
+    handoff_valid = 1'b0;
+    handoff_entry = '0;
+    handoff_way_valid = 1'b0;
+    ack_valid = 1'b0;
+    ack_entry = '0;
+    ack_op = RIN_DONE_ACK;
+    wr_ready = 1'b0;
+    wr_done = 1'b0;
+    wr_done_entry = '0;
+    release_ready = 1'b0;
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
+    quiet_inputs();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Busy phase, then a reset in mid-traffic and a lighter phase
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+      if (cycle == RESET_AT) begin
+        rst_n = 1'b0;
+        quiet_inputs();
+        @(negedge clk);
+        rst_n = 1'b1;
+        busy_pct = 25;
+      end
+      drive();
+    end
+
+    @(negedge clk);
+    quiet_inputs();
+    $display("done-ack sim: %0d cycles, %0d named, %0d sent without a name, %0d early acks,",
+             CYCLES, named, unnamed, early_acks);
+    $display("done-ack sim: %0d releases (%0d at the bound), %0d stray answers", releases,
+             releases_at_bound, stray_answers);
+    if (named == 0 || unnamed == 0 || early_acks == 0 || releases == 0 || stray_answers == 0) begin
+      $fatal(1, "done-ack sim: some event never happened, so a property went unchecked");
+    end
+    $display("SIM PASSED");
+    $finish;
+  end
+
+endmodule
