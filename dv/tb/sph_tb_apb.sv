@@ -39,7 +39,12 @@ module sph_tb_apb
   phase_e      phase;
   request_t    request;
   request_t    current;
-  bit          request_valid;
+  // The posting task and the bus process count requests in variables of their
+  // own, because the simulator refuses a variable written both blocking and
+  // non-blocking once the task is called from a class.
+  int unsigned requests_posted;
+  int unsigned requests_taken;
+  logic        request_valid;
   bit          result_valid;
   logic [31:0] result_data;
   bit          result_error;
@@ -67,7 +72,8 @@ module sph_tb_apb
 
   initial begin
     phase = PHASE_IDLE;
-    request_valid = 1'b0;
+    requests_posted = 0;
+    requests_taken = 0;
     result_valid = 1'b0;
     probe_active = 1'b0;
     busy = 1'b0;
@@ -94,6 +100,8 @@ module sph_tb_apb
   function automatic bit in_access();
     return phase == PHASE_ACCESS;
   endfunction
+
+  assign request_valid = requests_posted != requests_taken;
 
   always_comb begin
     paddr_o = current.address;
@@ -154,14 +162,14 @@ module sph_tb_apb
     if (!rst_ni) begin
       if (phase == PHASE_ACCESS) deliver('0, 1'b0, 1'b0);
       if (request_valid) deliver('0, 1'b0, 1'b0);
-      request_valid <= 1'b0;
+      requests_taken <= requests_posted;
       phase <= PHASE_IDLE;
     end else begin
       unique case (phase)
         PHASE_IDLE: begin
           if (request_valid) begin
             current <= request;
-            request_valid <= 1'b0;
+            requests_taken <= requests_taken + 1;
             probe_active = 1'b0;
             waits = 0;
             phase <= PHASE_ACCESS;
@@ -207,7 +215,7 @@ module sph_tb_apb
     #1;
     request = '{write: write, address: address, wdata: wdata, strobe: strobe, prot: prot};
     result_valid = 1'b0;
-    request_valid = 1'b1;
+    requests_posted++;
     wait (result_valid);
     rdata = result_data;
     error = result_error;

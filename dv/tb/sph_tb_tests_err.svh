@@ -36,382 +36,6 @@ typedef struct {
   longint line;
 } error_record_t;
 
-// Header access
-
-function automatic int register_offset(string name);
-  int offset = sph_regs_find(name);
-  if (offset < 0) $fatal(1, "%s: register %s is not in the header", test_name, name);
-  return offset;
-endfunction
-
-function automatic logic [31:0] header_value(string name);
-  int known;
-  int value = sph_regs_constant(name, known);
-  if (known == 0) $fatal(1, "%s: %s is not in the header", test_name, name);
-  return 32'(value);
-endfunction
-
-function automatic int field_of(logic [31:0] value, string mask, string shift);
-  return int'((value & header_value(mask)) >> header_value(shift));
-endfunction
-
-function automatic logic [31:0] config0_of_build();
-  return 32'(sph_cfg_pkg::NUM_AGENTS) | (32'(sph_cfg_pkg::NUM_TRACKERS) << 8) | (32'(sph_cfg_pkg::SF_WAYS) << 16) |
-      (32'(sph_cfg_pkg::SF_BANKS) << 24) | (32'(sph_cfg_pkg::BUILD_ID) << 28);
-endfunction
-
-function automatic logic [31:0] config1_of_build();
-  return 32'(SF_SETS) | (32'(sph_cfg_pkg::SLICE_BITS) << 16) | (32'(sph_cfg_pkg::SF_POINTER_MODE) << 20) |
-      (32'(NUM_BI_SLOTS) << 21) | (32'(WB_ENTRIES) << 24);
-endfunction
-
-// The small build has three way bits, so the top bit of the WAY field is not checked there
-function automatic logic [31:0] inject_ctrl_writable();
-  return LARGE_BUILD ? 32'h000F_FFF1 : 32'h0007_FFF1;
-endfunction
-
-function automatic void register_map(output register_t map[$]);
-  map.delete();
-  map.push_back('{"ID", 'h000, ACCESS_RO, 32'h5348_0001, '0});
-  map.push_back('{"CONFIG0", 'h004, ACCESS_RO, config0_of_build(), '0});
-  map.push_back('{"CONFIG1", 'h008, ACCESS_RO, config1_of_build(), '0});
-  map.push_back('{"CTRL", 'h010, ACCESS_RW, 32'h0000_0001, 32'h0000_0001});
-  map.push_back('{"STATUS", 'h014, ACCESS_RO, '0, '0});
-  map.push_back('{"INT_ENABLE", 'h018, ACCESS_RW, 32'h0000_017E, 32'h0000_017F});
-  map.push_back('{"INT_STATUS", 'h01C, ACCESS_W1C, '0, '0});
-  map.push_back('{"ERR_LOG_STATUS", 'h020, ACCESS_RO, '0, '0});
-  map.push_back('{"ERR_LOG_CTRL", 'h024, ACCESS_WO, '0, '0});
-  map.push_back('{"ERR_REC0", 'h028, ACCESS_RO, '0, '0});
-  map.push_back('{"ERR_REC1", 'h02C, ACCESS_RO, '0, '0});
-  map.push_back('{"ERR_REC2", 'h030, ACCESS_RO, '0, '0});
-  map.push_back('{"SF_SINGLE_COUNT", 'h040, ACCESS_RO, '0, '0});
-  map.push_back('{"INJECT_CTRL", 'h050, ACCESS_RW, '0, inject_ctrl_writable()});
-  map.push_back('{"INJECT_TAG_MASK0", 'h054, ACCESS_RW, '0, 32'hFFFF_FFFF});
-  map.push_back('{"INJECT_TAG_MASK1", 'h058, ACCESS_RW, '0, 32'h0000_007F});
-  map.push_back('{"INJECT_DIR_MASK0", 'h05C, ACCESS_RW, '0, 32'hFFFF_FFFF});
-  map.push_back('{"INJECT_DIR_MASK1", 'h060, ACCESS_RW, '0, 32'h0000_007F});
-  map.push_back('{"CNT_REQUESTS", 'h080, ACCESS_RO, '0, '0});
-  map.push_back('{"CNT_RETRIES", 'h084, ACCESS_RO, '0, '0});
-  map.push_back('{"CNT_SNOOPS", 'h088, ACCESS_RO, '0, '0});
-  map.push_back('{"CNT_MEM_READS", 'h08C, ACCESS_RO, '0, '0});
-  map.push_back('{"CNT_SPEC_DROPPED", 'h090, ACCESS_RO, '0, '0});
-  map.push_back('{"CNT_MEM_WRITES", 'h094, ACCESS_RO, '0, '0});
-  map.push_back('{"CNT_EVICTIONS", 'h098, ACCESS_RO, '0, '0});
-  map.push_back('{"CNT_BACK_INVAL", 'h09C, ACCESS_RO, '0, '0});
-endfunction
-
-// Register access
-
-task automatic register_read(string name, output logic [31:0] value);
-  bit error;
-  u_apb.read(APB_ADDR_W'(register_offset(name)), value, error);
-  check(!error, $sformatf("read of %s raised PSLVERR", name));
-endtask
-
-task automatic register_write(string name, logic [31:0] value, logic [3:0] strobe = 4'b1111);
-  bit error;
-  u_apb.write(APB_ADDR_W'(register_offset(name)), value, error, strobe);
-  check(!error, $sformatf("write of %s raised PSLVERR", name));
-endtask
-
-task automatic expect_register(string name, logic [31:0] expected, logic [31:0] mask = '1);
-  logic [31:0] value;
-  register_read(name, value);
-  check((value & mask) == (expected & mask),
-        $sformatf("%s reads 0x%08h, expected 0x%08h under mask 0x%08h", name, value, expected, mask));
-endtask
-
-// Error log
-
-task automatic log_status(output int level, output int overflow);
-  logic [31:0] value;
-  register_read("ERR_LOG_STATUS", value);
-  level = field_of(value, "ERR_LOG_STATUS_LEVEL_MASK", "ERR_LOG_STATUS_LEVEL_SHIFT");
-  overflow = field_of(value, "ERR_LOG_STATUS_OVERFLOW_MASK", "ERR_LOG_STATUS_OVERFLOW_SHIFT");
-endtask
-
-task automatic log_head(output bit valid, output error_record_t record);
-  logic [31:0] first;
-  logic [31:0] low;
-  logic [31:0] high;
-  register_read("ERR_REC0", first);
-  register_read("ERR_REC1", low);
-  register_read("ERR_REC2", high);
-  valid = (first & header_value("ERR_REC0_VALID")) != 0;
-  record.error_class = field_of(first, "ERR_REC0_CLASS_MASK", "ERR_REC0_CLASS_SHIFT");
-  record.set = field_of(first, "ERR_REC0_SET_MASK", "ERR_REC0_SET_SHIFT");
-  record.way = field_of(first, "ERR_REC0_WAY_MASK", "ERR_REC0_WAY_SHIFT");
-  record.agent = field_of(first, "ERR_REC0_AGENT_MASK", "ERR_REC0_AGENT_SHIFT");
-  record.line = (longint'(high & header_value("ERR_REC2_LINE_HI_MASK")) << 32) | longint'(low);
-endtask
-
-task automatic log_pop();
-  register_write("ERR_LOG_CTRL", header_value("ERR_LOG_CTRL_POP"));
-endtask
-
-task automatic wait_log_level(int level, string what, int timeout = 4000);
-  int seen;
-  int overflow;
-  int waited = 0;
-  forever begin
-    log_status(seen, overflow);
-    if (seen >= level) break;
-    repeat (8) @(posedge clk);
-    waited += 11;
-    if (waited > timeout) begin
-      $fatal(1, "%s: %s: the log holds %0d records after %0d cycles, expected %0d", test_name, what, seen,
-             waited, level);
-    end
-  end
-endtask
-
-function automatic string record_text(error_record_t record);
-  return $sformatf("class %0d set 0x%03h way %0d agent %0d line 0x%0h", record.error_class, record.set, record.way,
-                   record.agent, record.line);
-endfunction
-
-function automatic int set_of_line(longint line);
-  return int'(line_index(line_addr_t'(line)));
-endfunction
-
-// Head record must be the expected one; it is then popped
-task automatic expect_record(string what, int error_class, int set, int way, int agent, longint line);
-  bit valid;
-  error_record_t record;
-  error_record_t expected;
-  expected = '{error_class, set, way, agent, line};
-  log_head(valid, record);
-  check(valid, $sformatf("%s: no valid record at the head of the log", what));
-  check(record.error_class == expected.error_class && record.set == expected.set && record.way == expected.way &&
-            record.agent == expected.agent && record.line == expected.line, $sformatf("%s: record %s, expected %s", what, record_text(record), record_text(expected)));
-  log_pop();
-endtask
-
-task automatic expect_log_empty(string what);
-  int level;
-  int overflow;
-  bit valid;
-  error_record_t record;
-  log_status(level, overflow);
-  log_head(valid, record);
-  check(level == 0 && !valid, $sformatf("%s: log holds %0d records, head valid %0d (%s)", what, level, valid,
-                                        record_text(record)));
-endtask
-
-// Interrupt, which is registered, so it is sampled a little after the access that changes it
-task automatic expect_irq(bit expected, string what);
-  repeat (3) @(posedge clk);
-  check(irq === expected, $sformatf("%s: interrupt is %b, expected %b", what, irq, expected));
-endtask
-
-function automatic logic [31:0] class_bit(int error_class);
-  return 32'(1) << error_class;
-endfunction
-
-// Error injection
-
-task automatic arm_injection(int set, int way, code_word_t tag_flip, code_word_t dir_flip);
-  register_write("INJECT_TAG_MASK0", tag_flip[31:0]);
-  register_write("INJECT_TAG_MASK1", 32'(tag_flip[38:32]));
-  register_write("INJECT_DIR_MASK0", dir_flip[31:0]);
-  register_write("INJECT_DIR_MASK1", 32'(dir_flip[38:32]));
-  register_write("INJECT_CTRL", header_value("INJECT_CTRL_ARM") | (32'(set) << header_value("INJECT_CTRL_SET_SHIFT")) |
-                 (32'(way) << header_value("INJECT_CTRL_WAY_SHIFT")));
-endtask
-
-task automatic wait_injected(string what, int timeout = 4000);
-  logic [31:0] value;
-  int waited = 0;
-  forever begin
-    register_read("INJECT_CTRL", value);
-    if ((value & header_value("INJECT_CTRL_ARM")) == 0) break;
-    repeat (5) @(posedge clk);
-    waited += 8;
-    if (waited > timeout) $fatal(1, "%s: %s: ARM still set after %0d cycles", test_name, what, waited);
-  end
-endtask
-
-task automatic way_of(longint line, output int way);
-  u_home_check.find_way(line, way);
-  check(way >= 0, $sformatf("line 0x%0h has no snoop filter entry", line));
-endtask
-
-task automatic expect_kind(int set, int way, dir_kind_e expected, string what);
-  dir_kind_e kind;
-  u_home_check.kind_of(set, way, kind);
-  check(kind == expected, $sformatf("%s: set 0x%03h way %0d holds a %s entry, expected %s", what, set, way, kind.name(),
-                                    expected.name()));
-endtask
-
-// Two flipped bits of a code word: a data bit and a check bit
-function automatic code_word_t double_flip(int data_bit);
-  return (code_word_t'(1) << data_bit) | (code_word_t'(1) << 34);
-endfunction
-
-// Lines of the error tests sit in sets of their own, away from the random pools
-function automatic int error_set(int index);
-  return 'h900 + 16 * index + 3;
-endfunction
-
-// Background traffic that keeps away from the directed lines. A capacity above
-// the pool keeps agents from evicting directed lines to make room.
-task automatic background_traffic(int region, int pool, bit phantom_idle, int outstanding);
-  u_fabric.configure(random_fabric(8));
-  u_mem.configure(random_memory());
-  for (int a = 0; a < NUM_PORTS; a++) begin
-    knobs[a] = random_knobs(region, pool);
-    knobs[a].capacity = 64;
-    knobs[a].think_max = 12;
-    knobs[a].max_outstanding = outstanding;
-    if (phantom_idle && a == PHANTOM) knobs[a].enable = 1'b0;
-    command(a, CMD_CONFIGURE);
-  end
-endtask
-
-// Settles the directed lines: done-acks in and the entries written
-task automatic settle();
-  repeat (120) @(posedge clk);
-endtask
-
-// Registers
-
-task automatic check_probe(int probes_before, string what);
-  int waited = 0;
-  while (u_apb.probes == probes_before && waited < 100) begin
-    @(posedge clk);
-    waited++;
-  end
-  check(u_apb.probes == probes_before + 1, $sformatf("%s: no APB access was offered in the first cycle", what));
-  check(!u_apb.probe_aborted, $sformatf("%s: the first-cycle access did not complete", what));
-  check(!u_apb.probe_error && u_apb.probe_data == 32'h5348_0001,
-        $sformatf("%s: first-cycle read of ID gave 0x%08h, PSLVERR %0d", what, u_apb.probe_data, u_apb.probe_error));
-  check(u_apb.probe_waits <= 3, $sformatf("%s: first-cycle access took %0d wait states", what, u_apb.probe_waits));
-  $display("%s: %s: first-cycle read of ID took %0d wait states", test_name, what, u_apb.probe_waits);
-endtask
-
-task automatic expect_reset_values(string what, bit init_done);
-  register_t map[$];
-  register_map(map);
-  foreach (map[i]) begin
-    logic [31:0] value;
-    bit error;
-    logic [31:0] expected = map[i].reset;
-    if (map[i].access == ACCESS_WO) continue;
-    if (map[i].name == "STATUS" && init_done) expected = header_value("STATUS_INIT_DONE");
-    u_apb.read(APB_ADDR_W'(register_offset(map[i].name)), value, error);
-    check(!error, $sformatf("%s: read of %s raised PSLVERR", what, map[i].name));
-    check(value == expected, $sformatf("%s: %s reads 0x%08h, reset value 0x%08h", what, map[i].name, value, expected));
-  end
-endtask
-
-// Header against the specification's map and the build
-task automatic check_header();
-  register_t map[$];
-  register_map(map);
-  check(sph_regs_count() == map.size(), $sformatf("header lists %0d registers, the specification %0d", sph_regs_count(),
-                                                  map.size()));
-  foreach (map[i]) begin
-    check(register_offset(map[i].name) == map[i].offset,
-          $sformatf("header puts %s at 0x%03h, the specification at 0x%03h", map[i].name, register_offset(map[i].name),
-                    map[i].offset));
-    check(32'(sph_regs_reset(map[i].name, int'(LARGE_BUILD))) == map[i].reset,
-          $sformatf("header resets %s to 0x%08h, the specification to 0x%08h", map[i].name,
-                    sph_regs_reset(map[i].name, int'(LARGE_BUILD)), map[i].reset));
-  end
-endtask
-
-function automatic bit listed_offset(int offset);
-  register_t map[$];
-  register_map(map);
-  foreach (map[i]) if (map[i].offset == offset) return 1'b1;
-  return 1'b0;
-endfunction
-
-task automatic access_rules();
-  register_t map[$];
-  logic [31:0] value;
-  bit error;
-  int unlisted = 0;
-  register_map(map);
-
-  // Read-only registers refuse writes and keep their value
-  foreach (map[i]) begin
-    logic [31:0] prior;
-    if (map[i].access != ACCESS_RO) continue;
-    u_apb.read(APB_ADDR_W'(map[i].offset), prior, error);
-    u_apb.write(APB_ADDR_W'(map[i].offset), ~prior, error);
-    check(error, $sformatf("write to read-only %s gave no PSLVERR", map[i].name));
-    u_apb.read(APB_ADDR_W'(map[i].offset), value, error);
-    check(!error && value == prior, $sformatf("write to read-only %s changed it to 0x%08h", map[i].name, value));
-  end
-
-  // The write-only log control refuses reads and returns zero
-  u_apb.read(APB_ADDR_W'(register_offset("ERR_LOG_CTRL")), value, error);
-  check(error && value == 0, $sformatf("read of ERR_LOG_CTRL gave 0x%08h, PSLVERR %0d", value, error));
-  u_apb.write(APB_ADDR_W'(register_offset("ERR_LOG_CTRL")), '0, error);
-  check(!error, "write of ERR_LOG_CTRL raised PSLVERR");
-
-  // Every unlisted word of the low page, and a spread above it, reads zero with PSLVERR
-  for (int offset = 0; offset < 'h1000; offset += 4) begin
-    if (listed_offset(offset) || (offset >= 'h100 && offset % 'h124 != 0 && offset != 'hFFC)) continue;
-    unlisted++;
-    u_apb.read(APB_ADDR_W'(offset), value, error);
-    check(error && value == 0, $sformatf("read of unlisted offset 0x%03h gave 0x%08h, PSLVERR %0d", offset, value, error));
-    u_apb.write(APB_ADDR_W'(offset), 32'hFFFF_FFFF, error);
-    check(error, $sformatf("write of unlisted offset 0x%03h gave no PSLVERR", offset));
-  end
-
-  // Address bits 1:0 are ignored
-  u_apb.read(APB_ADDR_W'(register_offset("ID") + 3), value, error);
-  check(!error && value == 32'h5348_0001, $sformatf("read of ID at offset 3 gave 0x%08h", value));
-  $display("%s: %0d unlisted offsets refused", test_name, unlisted);
-
-  // Read-write registers keep exactly their fields
-  foreach (map[i]) begin
-    logic [31:0] patterns[4] = '{32'hFFFF_FFFF, 32'hA5A5_A5A4, 32'h5A5A_5A5A & ~32'h1, 32'h0};
-    if (map[i].access != ACCESS_RW) continue;
-    foreach (patterns[p]) begin
-      logic [31:0] data = patterns[p];
-      if (map[i].name == "INJECT_CTRL") data[0] = 1'b0;
-      register_write(map[i].name, data);
-      expect_register(map[i].name, data & map[i].writable, map[i].name == "INJECT_CTRL" ? inject_ctrl_writable() |
-                      ~32'h000F_FFF1 : '1);
-    end
-    register_write(map[i].name, map[i].reset);
-  end
-
-  // Byte strobes
-  register_write("INJECT_TAG_MASK0", 32'hFFFF_FFFF);
-  register_write("INJECT_TAG_MASK0", 32'h0000_0000, 4'b0101);
-  expect_register("INJECT_TAG_MASK0", 32'hFF00_FF00);
-  register_write("INJECT_TAG_MASK0", 32'h1234_5678, 4'b1000);
-  expect_register("INJECT_TAG_MASK0", 32'h1200_FF00);
-  register_write("INJECT_TAG_MASK0", 32'h0000_0000, 4'b0000);
-  expect_register("INJECT_TAG_MASK0", 32'h1200_FF00);
-  register_write("INT_ENABLE", 32'h0000_0000, 4'b0010);
-  expect_register("INT_ENABLE", 32'h0000_007E);
-  register_write("INT_ENABLE", 32'hFFFF_FF00, 4'b0010);
-  expect_register("INT_ENABLE", 32'h0000_017E);
-  register_write("INJECT_TAG_MASK0", 32'h0);
-
-  // Protection types are not checked
-  for (int prot = 0; prot < 8; prot++) begin
-    u_apb.read(APB_ADDR_W'(register_offset("CONFIG0")), value, error, 3'(prot));
-    check(!error && value == config0_of_build(), $sformatf("read with PPROT %0d gave 0x%08h, PSLVERR %0d", prot,
-                                                           value, error));
-    u_apb.write(APB_ADDR_W'(register_offset("INJECT_DIR_MASK0")), 32'(prot + 1), error, 4'b1111, 3'(prot));
-    check(!error, $sformatf("write with PPROT %0d raised PSLVERR", prot));
-    expect_register("INJECT_DIR_MASK0", 32'(prot + 1));
-    u_apb.write(APB_ADDR_W'(register_offset("CONFIG0")), '0, error, 4'b1111, 3'(prot));
-    check(error, $sformatf("write to CONFIG0 with PPROT %0d gave no PSLVERR", prot));
-  end
-  register_write("INJECT_DIR_MASK0", 32'h0);
-
-  // Writes of zero to the causes, and to every cause that is clear, change nothing
-  register_write("INT_STATUS", 32'hFFFF_FFFF);
-  expect_register("INT_STATUS", 32'h0);
-endtask
-
 // Event counters against what the testbench saw at the ports
 typedef struct {
   longint requests;
@@ -421,865 +45,1243 @@ typedef struct {
   longint writes;
 } port_counts_t;
 
-function automatic port_counts_t port_counts();
-  port_counts_t counts;
-  counts.requests = u_monitor.requests_seen;
-  counts.retries = u_monitor.retries_seen;
-  counts.snoops = u_monitor.snoops_seen;
-  counts.reads = u_mem.reads_accepted;
-  counts.writes = u_mem.writes_accepted;
-  return counts;
-endfunction
-
-task automatic read_counters(output logic [31:0] values[8]);
-  string names[8] = '{"CNT_REQUESTS", "CNT_RETRIES", "CNT_SNOOPS", "CNT_MEM_READS", "CNT_SPEC_DROPPED", "CNT_MEM_WRITES",
-                      "CNT_EVICTIONS", "CNT_BACK_INVAL"};
-  foreach (names[i]) register_read(names[i], values[i]);
-endtask
-
-task automatic counter_rules();
-  logic [31:0] prior[8];
-  logic [31:0] later[8];
-  port_counts_t ports_before;
-  port_counts_t ports_after;
-  longint line = line_of(60, 1);
-  longint quiet_line = line_of(60, 2);
-  int a = 0;
-  int b = 1;
-  logic [31:0] spec_dropped;
-
-  // Fetch-shared from memory, fetch-owned served by a forward with its speculative read dropped, a flush
-  read_counters(prior);
-  ports_before = port_counts();
-  agent_op(a, CMD_LOAD, line);
-  settle();
-  agent_op(b, CMD_STORE, line);
-  settle();
-  agent_op(b, CMD_EVICT, line);
-  wait_quiet();
-  read_counters(later);
-  ports_after = port_counts();
-  check(later[0] - prior[0] == ports_after.requests - ports_before.requests,
-        $sformatf("CNT_REQUESTS moved by %0d, %0d requests", later[0] - prior[0], ports_after.requests - ports_before.requests));
-  check(later[1] - prior[1] == ports_after.retries - ports_before.retries, "CNT_RETRIES does not match the retries sent");
-  check(later[2] - prior[2] == ports_after.snoops - ports_before.snoops,
-        $sformatf("CNT_SNOOPS moved by %0d, %0d snoops", later[2] - prior[2], ports_after.snoops - ports_before.snoops));
-  check(later[3] - prior[3] == ports_after.reads - ports_before.reads,
-        $sformatf("CNT_MEM_READS moved by %0d, %0d reads", later[3] - prior[3], ports_after.reads - ports_before.reads));
-  check(later[5] - prior[5] == ports_after.writes - ports_before.writes,
-        $sformatf("CNT_MEM_WRITES moved by %0d, %0d writes", later[5] - prior[5], ports_after.writes - ports_before.writes));
-  check(later[6] - prior[6] == 1, $sformatf("CNT_EVICTIONS moved by %0d, expected 1", later[6] - prior[6]));
-  check(later[7] == prior[7], "CNT_BACK_INVAL moved without a victim");
-  spec_dropped = later[4] - prior[4];
-
-  // Without speculative reads a forwarded fetch reads nothing from memory
-  register_write("CTRL", 32'h0);
-  agent_op(a, CMD_STORE, quiet_line);
-  wait_quiet();
-  ports_before = port_counts();
-  read_counters(prior);
-  agent_op(b, CMD_LOAD, quiet_line);
-  wait_quiet();
-  read_counters(later);
-  ports_after = port_counts();
-  check(ports_after.reads == ports_before.reads, "a forwarded fetch read memory with speculative reads off");
-  check(later[4] == prior[4], "CNT_SPEC_DROPPED moved with speculative reads off");
-  register_write("CTRL", header_value("CTRL_SPEC_READ_EN"));
-
-  // Clear
-  register_write("CTRL", header_value("CTRL_SPEC_READ_EN") | header_value("CTRL_COUNTER_CLEAR"));
-  expect_register("CTRL", header_value("CTRL_SPEC_READ_EN"));
-  read_counters(later);
-  foreach (later[i]) check(later[i] == 0, $sformatf("event counter %0d reads %0d after the clear", i, later[i]));
-  expect_register("SF_SINGLE_COUNT", 32'h0);
-
-  // Checked last, so that a miss here leaves the other counters checked
-  check(spec_dropped == 1, $sformatf("CNT_SPEC_DROPPED moved by %0d for one dropped speculative read", spec_dropped));
-endtask
-
-// A memory read error sets a cause, which the enable gates onto the interrupt
-task automatic cause_rules();
-  longint line = line_of(60, 3);
-  u_mem.error_line(line, 1'b1);
-  agent_op(2, CMD_LOAD, line);
-  u_mem.error_line(line, 1'b0);
-  wait_log_level(1, "read error");
-  expect_register("INT_STATUS", class_bit(4));
-  expect_irq(1'b1, "class 4 cause, enabled");
-  register_write("INT_ENABLE", 32'h0000_016E);
-  expect_irq(1'b0, "class 4 cause, disabled");
-  register_write("INT_STATUS", ~class_bit(4));
-  expect_register("INT_STATUS", class_bit(4));
-  register_write("INT_ENABLE", 32'h0000_017E);
-  expect_irq(1'b1, "class 4 cause, enabled again");
-  register_write("INT_STATUS", class_bit(4));
-  expect_register("INT_STATUS", 32'h0);
-  expect_irq(1'b0, "class 4 cause cleared");
-  expect_record("read error", 4, set_of_line(line), 0, 0, line);
-  expect_log_empty("after the pop");
-endtask
-
-task automatic test_regs_reset_access();
-  int probes;
-  logic [31:0] value;
-  bit error;
-
-  check_header();
-  u_mem.order_check = 1'b0;
-
-  // Reset with a read of ID offered in the first cycle, then the sweep
-  probes = u_apb.probes;
-  reset_all(6, 1'b1);
-  check_probe(probes, "reset");
-  check(link_up !== 1'b1, "link-up rose before the register checks");
-  expect_reset_values("during the sweep", 1'b0);
-  register_write("INT_ENABLE", 32'h0000_0001);
-  expect_register("INT_ENABLE", 32'h0000_0001);
-  check(link_up !== 1'b1, "the sweep ended before the accesses during it");
-  wait_link_up();
-  expect_register("STATUS", header_value("STATUS_INIT_DONE"));
-  repeat (10) @(posedge clk);
-
-  // Reset with a write offered in the first cycle
-  @(posedge clk);
-  rst_n <= 1'b0;
-  repeat (2) @(posedge clk);
-  sph_model_init(NUM_PORTS);
-  repeat (6) @(posedge clk);
-  rst_n <= 1'b1;
-  #1;
-  u_apb.write(APB_ADDR_W'(register_offset("INJECT_DIR_MASK0")), 32'h1357_9BDF, error);
-  check(!error, "write in the first cycle after reset raised PSLVERR");
-  check(u_apb.last_waits <= 3, $sformatf("write in the first cycle took %0d wait states", u_apb.last_waits));
-  expect_register("INJECT_DIR_MASK0", 32'h1357_9BDF);
-  expect_register("INT_ENABLE", 32'h0000_017E);
-  register_write("INJECT_DIR_MASK0", 32'h0);
-  wait_link_up();
-  repeat (10) @(posedge clk);
-
-  expect_reset_values("after link-up", 1'b1);
-  access_rules();
-  cause_rules();
-  counter_rules();
-  u_apb.read(APB_ADDR_W'(register_offset("ID")), value, error);
-  check(value == 32'h5348_0001, "ID changed");
-endtask
-
-// Snoop filter errors
-
-// One error of each kind in a set of its own, under random traffic elsewhere.
-// Each round uses lines 1 to 4 of its set, owned as follows: line 1 in M by
-// agent 0, line 2 in E by agent 1, line 3 in S by agents 2 and 3.
-task automatic sf_error_round(int kind, int set);
-  int a0 = 0;
-  int a1 = 1;
-  int a4 = 4;
-  int a5 = 5;
-  int a6 = 6;
-  int a7 = 7;
-  longint line1 = set_line(set, 1);
-  longint line2 = set_line(set, 2);
-  longint line3 = set_line(set, 3);
-  longint line4 = set_line(set, 4);
-  int way;
-  int level;
-  int overflow;
-  logic [31:0] singles;
-  logic [31:0] status;
-  int retired_before;
-  code_word_t tag_flip = '0;
-  code_word_t dir_flip = '0;
-  string what = kind == 0 ? "single-bit error" : kind == 1 ? "directory double error" : "tag double error";
-
-  agent_op(a0, CMD_STORE, line1);
-  agent_op(a1, CMD_LOAD, line2);
-  agent_op(2, CMD_LOAD, line3);
-  agent_op(3, CMD_LOAD, line3);
-  settle();
-  way_of(line1, way);
-  register_read("SF_SINGLE_COUNT", singles);
-  register_read("STATUS", status);
-  retired_before = field_of(status, "STATUS_RETIRED_WAYS_MASK", "STATUS_RETIRED_WAYS_SHIFT");
-
-  // Arm, then a read of line 1 rewrites its way, which takes the flip
-  unique case (kind)
-    0: tag_flip = code_word_t'(1) << 5;
-    1: begin
-      dir_flip = double_flip(2);
-      sph_home_allow_recover_line(line1);
-    end
-    default: begin
-      tag_flip = double_flip(0);
-      sph_home_allow_recover_set(set);
-    end
-  endcase
-  arm_injection(set, way, tag_flip, dir_flip);
-  agent_op(a4, CMD_LOAD, line1);
-  wait_injected(what);
-  settle();
-
-  // A lookup of another line of the set finds it
-  agent_op(a5, CMD_LOAD, line2);
-  wait_log_level(1, what);
-  expect_record(what, kind, set, way, 0, kind == 2 ? 0 : line1);
-  settle();
-  log_status(level, overflow);
-  check(level == 0, $sformatf("%s: %0d more records after the first", what, level));
-  expect_register("INT_STATUS", class_bit(kind));
-  expect_irq(kind != 0, $sformatf("%s with the default enables", what));
-
-  unique case (kind)
-    0: begin
-      // Corrected and counted, the interrupt needs its enable, and the entry is clean again
-      expect_register("SF_SINGLE_COUNT", singles + 1);
-      register_write("INT_ENABLE", 32'h0000_017F);
-      expect_irq(1'b1, "single-bit cause, enabled");
-      register_write("INT_STATUS", class_bit(0));
-      expect_irq(1'b0, "single-bit cause cleared");
-      register_write("INT_ENABLE", 32'h0000_017E);
-      expect_kind(set, way, DIR_EXACT, what);
-      clear_watch(line1);
-      agent_op(a6, CMD_LOAD, line1);
-      agent_op(a7, CMD_LOAD, line3);
-      settle();
-      check(u_monitor.watch_snoops[SNP_RECOVER] == 0, "recover after a corrected error");
-      expect_register("SF_SINGLE_COUNT", singles + 1);
-      expect_log_empty("after the corrected entry was read again");
-    end
-    1: begin
-      // Shared-by-all until the next transaction on the line recovers it
-      expect_kind(set, way, DIR_SHARED_ALL, what);
-      register_write("INT_ENABLE", 32'h0000_017C);
-      expect_irq(1'b0, "directory cause, disabled");
-      register_write("INT_ENABLE", 32'h0000_017E);
-      expect_irq(1'b1, "directory cause, enabled again");
-      register_write("INT_STATUS", class_bit(1));
-      expect_irq(1'b0, "directory cause cleared");
-      clear_watch(line1);
-      agent_op(a6, CMD_STORE, line1);
-      settle();
-      check(u_monitor.watch_snoops[SNP_RECOVER] == NUM_PORTS,
-            $sformatf("%0d recover snoops for the lost line, %0d agents", u_monitor.watch_snoops[SNP_RECOVER], NUM_PORTS));
-      check(sph_home_recovers(line1) == 1, "lost line not recovered once");
-      expect_state(a0, line1, ST_I);
-      expect_state(a4, line1, ST_I);
-      expect_state(a6, line1, ST_M);
-      way_of(line1, way);
-      expect_kind(set, way, DIR_EXACT, "after the recover");
-      expect_log_empty("after the recover");
-    end
-    default: begin
-      // The way is retired, its line is lost, and every miss in the set recovers
-      expect_kind(set, way, DIR_RETIRED, what);
-      expect_register("STATUS", header_value("STATUS_INIT_DONE") |
-                      (32'(retired_before + 1) << header_value("STATUS_RETIRED_WAYS_SHIFT")));
-      register_write("INT_STATUS", class_bit(2));
-      expect_irq(1'b0, "tag cause cleared");
-      agent_op(a4, CMD_EVICT, line1);
-      clear_watch(line4);
-      agent_op(a6, CMD_LOAD, line4);
-      settle();
-      check(u_monitor.watch_snoops[SNP_RECOVER] == NUM_PORTS,
-            $sformatf("%0d recover snoops for a miss in the set, %0d agents", u_monitor.watch_snoops[SNP_RECOVER],
-                      NUM_PORTS));
-      expect_state(a6, line4, ST_E);
-      clear_watch(line1);
-      agent_op(a7, CMD_STORE, line1);
-      settle();
-      check(u_monitor.watch_snoops[SNP_RECOVER] == NUM_PORTS, "the lost line was not recovered");
-      expect_state(a0, line1, ST_I);
-      expect_state(a7, line1, ST_M);
-      clear_watch(line2);
-      agent_op(a4, CMD_LOAD, line2);
-      check(u_monitor.watch_snoops[SNP_RECOVER] == 0, "a hit in the set recovered");
-      expect_log_empty("after drops and misses in the set");
-    end
-  endcase
-  $display("%s: %s in set 0x%03h way %0d logged and handled", test_name, what, set, way);
-endtask
-
-task automatic test_sf_error_recovery();
-  background_traffic(50, 8, 1'b0, 2);
-  for (int kind = 0; kind < 3; kind++) sf_error_round(kind, error_set(kind));
-  repeat (500) @(posedge clk);
-  traffic_off();
-  wait_quiet();
-  sweep_pool(50, 8);
-  drain_caches();
-endtask
-
-// Loses the directory field of a line's entry: the flip is applied at the
-// write of the request that the caller passes, and a read of a line beside
-// it finds the error.
-task automatic lose_directory(longint line, int set, int agent, command_e op, int reader, longint beside);
-  int way;
-  way_of(line, way);
-  sph_home_allow_recover_line(line);
-  arm_injection(set, way, '0, double_flip(3));
-  agent_op(agent, op, line);
-  wait_injected("directory double error");
-  settle();
-  agent_op(reader, CMD_LOAD, beside);
-  wait_log_level(1, "directory double error");
-  expect_record("directory double error", 1, set, way, 0, line);
-  register_write("INT_STATUS", class_bit(1));
-  settle();
-  expect_kind(set, way, DIR_SHARED_ALL, "lost directory");
-endtask
-
-// A writer's recover is held in the fabric while more writers queue on the line
-task automatic test_recover_pending_writer();
-  int held = 7;
-  for (int round = 0; round < 2; round++) begin
-    int set = error_set(4 + round);
-    longint line = set_line(set, 1);
-    longint beside = set_line(set, 2);
-    int a = 0;
-    int b = 1;
-    int c = 2;
-    int writer = round == 0 ? a : 3;
-    int writers[4] = '{a, b, c, writer};
-    int last;
-
-    // Agents a and b share the line when its entry is damaged
-    agent_op(a, CMD_LOAD, line);
-    agent_op(5, CMD_LOAD, beside);
-    settle();
-    lose_directory(line, set, b, CMD_LOAD, 6, beside);
-    expect_state(a, line, ST_S);
-    expect_state(b, line, ST_S);
-
-    // Round 0: a upgrades; round 1: agent 3 fetches owned. Then b and c store behind it.
-    clear_watch(line);
-    u_fabric.hold(CH_SNP, held);
-    command(writer, CMD_START_STORE, line);
-    wait_pending(CH_SNP, held, line, int'(SNP_RECOVER), "recover held in the fabric");
-    command(b, CMD_START_STORE, line);
-    command(c, CMD_START_STORE, line);
-    repeat (80) @(posedge clk);
-    check(u_monitor.watch_completions.size() == 0, "a writer completed while the recover was outstanding");
-    u_fabric.release_hold(CH_SNP, held);
-    wait_all_idle();
-    settle();
-
-    check(u_monitor.watch_snoops[SNP_RECOVER] == NUM_PORTS,
-          $sformatf("%0d recover snoops, %0d agents", u_monitor.watch_snoops[SNP_RECOVER], NUM_PORTS));
-    check(completions_to(writer) == 1 && completions_to(b) == 1 && completions_to(c) == 1,
-          "each writer completed once");
-    check(u_monitor.watch_completions[0].dst == writer && u_monitor.watch_completions[0].op == int'(DOUT_FILL),
-          "the recovering writer was not served first, by a fill");
-    last = u_monitor.watch_completions[u_monitor.watch_completions.size() - 1].dst;
-    expect_state(last, line, ST_M);
-    foreach (writers[i]) if (writers[i] != last) expect_state(writers[i], line, ST_I);
-    check(sph_home_recovers(line) == 1, "line recovered more than once");
-    agent_op(held, CMD_LOAD, line);
-  end
-  traffic_off();
-  drain_caches();
-endtask
-
-// Dirty data from a recover goes to memory when the request does not end in M
-task automatic test_recover_dirty_to_memory();
-  for (int round = 0; round < 2; round++) begin
-    int set = error_set(6 + round);
-    longint line = set_line(set, 1);
-    longint beside = set_line(set, 2);
-    int owner = 0;
-    int reader = 2;
-    longint version;
-
-    // Round 0 loses an M owner, round 1 an O owner with a sharer
-    agent_op(3, CMD_LOAD, beside);
-    if (round == 0) begin
-      agent_op(1, CMD_LOAD, line);
-      settle();
-      lose_directory(line, set, owner, CMD_STORE, 4, beside);
-      expect_state(owner, line, ST_M);
-      agent_op(owner, CMD_STORE, line);
-    end else begin
-      agent_op(owner, CMD_STORE, line);
-      settle();
-      lose_directory(line, set, 5, CMD_LOAD, 4, beside);
-      expect_state(owner, line, ST_O);
-      expect_state(5, line, ST_S);
-    end
-    get_version(owner, line, version);
-
-    // A fetch-shared recovers the dirty data and ends in E, then drops without data
-    clear_watch(line);
-    agent_op(reader, CMD_LOAD, line);
-    settle();
-    check(u_monitor.watch_snoops[SNP_RECOVER] == NUM_PORTS, "the lost line was not recovered");
-    expect_state(owner, line, ST_I);
-    expect_state(5, line, ST_I);
-    expect_state(reader, line, ST_E);
-    agent_op(reader, CMD_EVICT, line);
-    wait_quiet();
-    expect_memory(line, version);
-    check(sph_model_check_idle() == 0, "memory is stale after the recovered line was dropped clean");
-  end
-endtask
-
-// Error log
-
-task automatic read_error(int agent_id, longint line);
-  u_mem.error_line(line, 1'b1);
-  agent_op(agent_id, CMD_LOAD, line);
-  u_mem.error_line(line, 1'b0);
-endtask
-
-task automatic test_error_log_overflow();
-  int depth = int'(header_value("ERR_LOG_DEPTH"));
-  int level;
-  int overflow;
-  longint lines[12];
-  for (int k = 0; k < 12; k++) lines[k] = line_of(61, k + 1);
-  check(depth == 8, $sformatf("header gives a log depth of %0d, the specification 8", depth));
-
-  // Ten errors into a log of eight
-  for (int k = 0; k < 10; k++) begin
-    read_error(k % NUM_PORTS, lines[k]);
-    repeat (20) @(posedge clk);
-  end
-  log_status(level, overflow);
-  check(level == 8 && overflow == 2, $sformatf("after 10 errors the log holds %0d with %0d lost", level, overflow));
-  expect_register("INT_STATUS", class_bit(4) | header_value("INT_LOG_OVERFLOW"));
-  expect_irq(1'b1, "log overflow");
-  register_write("INT_ENABLE", 32'h0000_006E);
-  expect_irq(1'b0, "read errors and overflow disabled");
-  register_write("INT_ENABLE", 32'h0000_0100);
-  expect_irq(1'b1, "overflow alone enabled");
-  register_write("INT_ENABLE", 32'h0000_017E);
-
-  // Pops come in order, and new errors fill the room they make
-  for (int k = 0; k < 3; k++) expect_record($sformatf("record %0d", k), 4, set_of_line(lines[k]), 0, 0, lines[k]);
-  for (int k = 10; k < 12; k++) begin
-    read_error(k % NUM_PORTS, lines[k]);
-    repeat (20) @(posedge clk);
-  end
-  log_status(level, overflow);
-  check(level == 7 && overflow == 2, $sformatf("after two more errors the log holds %0d with %0d lost", level, overflow));
-
-  // Clearing the count leaves the records and the cause alone
-  register_write("ERR_LOG_CTRL", header_value("ERR_LOG_CTRL_CLEAR_OVERFLOW"));
-  log_status(level, overflow);
-  check(level == 7 && overflow == 0, $sformatf("after the clear the log holds %0d with %0d lost", level, overflow));
-  expect_register("INT_STATUS", class_bit(4) | header_value("INT_LOG_OVERFLOW"));
-  for (int k = 3; k < 8; k++) expect_record($sformatf("record %0d", k), 4, set_of_line(lines[k]), 0, 0, lines[k]);
-  for (int k = 10; k < 12; k++) expect_record($sformatf("record %0d", k), 4, set_of_line(lines[k]), 0, 0, lines[k]);
-  expect_log_empty("after every pop");
-  log_pop();
-  log_status(level, overflow);
-  check(level == 0 && overflow == 0, "a pop of the empty log changed it");
-
-  register_write("INT_STATUS", header_value("INT_LOG_OVERFLOW"));
-  expect_irq(1'b1, "read error cause still set");
-  register_write("INT_STATUS", class_bit(4));
-  expect_irq(1'b0, "every cause cleared");
-  expect_register("INT_STATUS", 32'h0);
-endtask
-
-// Memory error responses
-
 // Records drained while traffic runs, counted by class and line
 int unsigned drained_records[longint];
 int unsigned drained_total;
 int unsigned drained_lost;
 bit          drain_on;
 
-function automatic longint drain_key(int error_class, longint line);
-  return longint'(error_class) * 64'h100_0000_0000 + line;
-endfunction
-
-task automatic drain_log();
-  int level;
-  int overflow;
-  bit valid;
-  error_record_t record;
-  log_status(level, overflow);
-  if (overflow != 0) begin
-    drained_lost += overflow;
-    register_write("ERR_LOG_CTRL", header_value("ERR_LOG_CTRL_CLEAR_OVERFLOW"));
-  end
-  for (int k = 0; k < level; k++) begin
-    log_head(valid, record);
-    check(valid, "log level above zero with no valid head");
-    check(record.way == 0 && record.agent == 0 && record.set == set_of_line(record.line),
-          $sformatf("memory error record %s", record_text(record)));
-    drained_records[drain_key(record.error_class, record.line)]++;
-    drained_total++;
-    log_pop();
-  end
-endtask
-
-task automatic test_axi_error_responses();
-  longint read_line = line_of(62, 1);
-  longint decode_line = line_of(62, 2);
-  longint write_line = line_of(62, 3);
-  longint version;
-  int errors;
-
-  // A read error and a decode error: the data arrives unchanged
-  read_error(0, read_line);
-  wait_log_level(1, "read SLVERR");
-  expect_record("read SLVERR", 4, set_of_line(read_line), 0, 0, read_line);
-  u_mem.decerr_pct = 100;
-  read_error(1, decode_line);
-  wait_log_level(1, "read DECERR");
-  expect_record("read DECERR", 4, set_of_line(decode_line), 0, 0, decode_line);
-
-  // A write error counts as done, and memory keeps the data
-  agent_op(2, CMD_STORE, write_line);
-  get_version(2, write_line, version);
-  u_mem.decerr_pct = 0;
-  u_mem.error_line(write_line, 1'b1);
-  agent_op(2, CMD_EVICT, write_line);
-  wait_quiet();
-  u_mem.error_line(write_line, 1'b0);
-  wait_log_level(1, "write SLVERR");
-  expect_record("write SLVERR", 5, set_of_line(write_line), 0, 0, write_line);
-  expect_memory(write_line, version);
-  agent_op(3, CMD_LOAD, write_line);
-  expect_register("INT_STATUS", class_bit(4) | class_bit(5));
-  register_write("INT_STATUS", class_bit(4) | class_bit(5));
-  expect_irq(1'b0, "memory error causes cleared");
-
-  // Random traffic with random error responses of both kinds
-  drained_records.delete();
-  drained_total = 0;
-  drained_lost = 0;
-  u_mem.clear_error_record();
-  u_mem.decerr_pct = 50;
-  for (int a = 0; a < NUM_PORTS; a++) begin
-    knobs[a] = random_knobs(63, 12);
-    command(a, CMD_CONFIGURE);
-  end
-  begin
-    mem_knobs_t memory = random_memory();
-    memory.read_error_pct = 8;
-    memory.write_error_pct = 8;
-    u_fabric.configure(random_fabric(8));
-    u_mem.configure(memory);
-  end
-  for (int elapsed = 0; elapsed < plusarg_int("CYCLES", 4000); elapsed += 100) begin
-    repeat (100) @(posedge clk);
-    drain_log();
-  end
-  traffic_off();
-  wait_quiet();
-  drain_log();
-
-  errors = u_mem.read_error_lines.size() + u_mem.write_error_lines.size();
-  $display("%s: %0d read and %0d write error responses, %0d records, %0d lost", test_name, u_mem.read_error_lines.size(),
-           u_mem.write_error_lines.size(), drained_total, drained_lost);
-  check(errors > 0, "no error response was sent");
-  check(drained_total + drained_lost == errors,
-        $sformatf("%0d records and %0d lost for %0d error responses", drained_total, drained_lost, errors));
-  if (drained_lost == 0) begin
-    foreach (u_mem.read_error_lines[i]) begin
-      longint key = drain_key(4, u_mem.read_error_lines[i]);
-      check(drained_records.exists(key) && drained_records[key] > 0,
-            $sformatf("read error of line 0x%0h not logged", u_mem.read_error_lines[i]));
-      drained_records[key]--;
-    end
-    foreach (u_mem.write_error_lines[i]) begin
-      longint key = drain_key(5, u_mem.write_error_lines[i]);
-      check(drained_records.exists(key) && drained_records[key] > 0,
-            $sformatf("write error of line 0x%0h not logged", u_mem.write_error_lines[i]));
-      drained_records[key]--;
-    end
-  end
-  u_mem.configure(random_memory());
-  u_mem.decerr_pct = 0;
-  register_write("INT_STATUS", 32'hFFFF_FFFF);
-  sweep_pool(63, 12);
-endtask
-
-// Protocol errors, sent through the fabric by the last agent's port while its
-// own agent stays idle. The monitor's books are kept level by hand for each
-// flit that breaks the protocol on purpose.
-
-task automatic send_request_flit(int agent_id, int op, int txn, bit resend, longint line);
-  packet_t packet;
-  packet = u_fabric.blank(CH_REQ, agent_id, -1, op, line);
-  packet.req.op = req_op_e'(op);
-  packet.req.src = agent_t'(agent_id);
-  packet.req.txn = txn_t'(txn);
-  packet.req.resend = resend;
-  packet.req.line = line_addr_t'(line);
-  u_fabric.push(packet);
-endtask
-
-task automatic send_response_flit(int agent_id, rin_op_e op, int hid, state_e state);
-  packet_t packet;
-  packet = u_fabric.blank(CH_RSP_IN, agent_id, -1, int'(op), -1);
-  packet.rsp_in.op = op;
-  packet.rsp_in.src = agent_t'(agent_id);
-  packet.rsp_in.hid = hid_t'(hid);
-  packet.rsp_in.state = state;
-  u_fabric.push(packet);
-endtask
-
-// Takes a packet for the agent out of the fabric prior it is delivered
-task automatic swallow(channel_e channel, int agent_id, longint line, int op, output packet_t packet, input string what);
-  int waited = 0;
-  forever begin
-    int found = -1;
-    foreach (u_fabric.pool[channel][i]) begin
-      if (found < 0 && u_fabric.pool[channel][i].dst == agent_id && u_fabric.pool[channel][i].line == line &&
-          u_fabric.pool[channel][i].op == op) begin
-        found = i;
-      end
-    end
-    if (found >= 0) begin
-      packet = u_fabric.pool[channel][found];
-      u_fabric.pool[channel].delete(found);
-      return;
-    end
-    @(posedge clk);
-    waited++;
-    if (waited > 3000) $fatal(1, "%s: no %s for agent %0d after %0d cycles", test_name, what, agent_id, waited);
-  end
-endtask
-
-function automatic int held_snoop_hid(int agent_id, longint line);
-  foreach (u_fabric.pool[CH_SNP][i]) begin
-    if (u_fabric.pool[CH_SNP][i].dst == agent_id && u_fabric.pool[CH_SNP][i].line == line) begin
-      return int'(u_fabric.pool[CH_SNP][i].snp.hid);
-    end
-  end
-  return -1;
-endfunction
-
-task automatic wait_link_quiet(int cycles = 40);
-  repeat (cycles) @(posedge clk);
-endtask
-
-task automatic wait_state(int agent_id, longint line, state_e expected, string what, int timeout = 4000);
-  state_e state;
-  int waited = 0;
-  forever begin
-    get_state(agent_id, line, state);
-    if (state == expected) break;
-    repeat (10) @(posedge clk);
-    waited += 10;
-    check(waited < timeout, $sformatf("%s: agent %0d line 0x%0h still in %s", what, agent_id, line, state.name()));
-  end
-endtask
-
-task automatic expect_protocol_record(string what, int agent_id, longint line);
-  wait_log_level(1, what);
-  expect_record(what, 3, set_of_line(line), 0, agent_id, line);
-  expect_register("INT_STATUS", class_bit(3), class_bit(3));
-  expect_irq(1'b1, what);
-  register_write("INT_STATUS", class_bit(3));
-  expect_irq(1'b0, $sformatf("%s, cause cleared", what));
-endtask
-
-// The phantom drops a line it holds and its drop-ack is taken out of the fabric
-task automatic phantom_drop(longint line, int txn);
-  packet_t packet;
-  u_fabric.hold(CH_RSP_OUT, PHANTOM);
-  send_request_flit(PHANTOM, int'(REQ_DROP), txn, 1'b0, line);
-  swallow(CH_RSP_OUT, PHANTOM, line, int'(ROUT_DROP_ACK), packet, "drop-ack");
-  u_fabric.release_hold(CH_RSP_OUT, PHANTOM);
-endtask
-
-task automatic test_protocol_errors();
-  longint idle_line = line_of(64, 1);
-  longint busy_line = line_of(64, 2);
-  longint bad_op_line = line_of(64, 3);
-  longint resend_line = line_of(64, 4);
-  int a = 0;
-  int b = 1;
-  int c = 2;
-  int hid;
-  int key;
-  packet_t fill;
-  packet_t ignored;
-  bit bad;
-  longint unsigned version;
-
-  background_traffic(65, 8, 1'b1, 1);
-
-  // A drop from an agent that holds nothing
-  sph_home_expect_stray(PHANTOM, idle_line);
-  phantom_drop(idle_line, 201);
-  expect_protocol_record("drop from an unlisted agent", PHANTOM, idle_line);
-
-  // An answer and a done-ack to a tracker that asked the phantom for neither,
-  // while the tracker waits for a held kill
-  agent_op(a, CMD_LOAD, busy_line);
-  agent_op(c, CMD_LOAD, busy_line);
-  settle();
-  clear_watch(busy_line);
-  u_fabric.hold(CH_SNP, a);
-  command(b, CMD_START_STORE, busy_line);
-  wait_pending(CH_SNP, a, busy_line, int'(SNP_KILL), "kill held in the fabric");
-  hid = held_snoop_hid(a, busy_line);
-  key = u_monitor.hid_key(PHANTOM, hid);
-  u_monitor.snoops_open[key] = 1;
-  send_response_flit(PHANTOM, RIN_SNOOP_ACK, hid, ST_I);
-  expect_protocol_record("answer no snoop asked for", PHANTOM, busy_line);
-  u_monitor.request_of_hid[key] = u_monitor.request_key(PHANTOM, 250);
-  send_response_flit(PHANTOM, RIN_DONE_ACK, hid, ST_I);
-  expect_protocol_record("done-ack no completion asked for", PHANTOM, busy_line);
-  check(completions_to(b) == 0, "the writer completed before its kill was answered");
-  u_fabric.release_hold(CH_SNP, a);
-  wait_state(b, busy_line, ST_M, "writer after its kill was answered");
-
-  // A request with an unused op code
-  for (int op = 5; op < 8; op++) begin
-    int waited = 0;
-    send_request_flit(PHANTOM, op, 210 + op, 1'b0, bad_op_line + longint'(op) * STRIDE);
-    while (!u_monitor.requests.exists(u_monitor.request_key(PHANTOM, 210 + op))) begin
-      @(posedge clk);
-      waited++;
-      if (waited > 1000) $fatal(1, "%s: request with op code %0d never reached the slice", test_name, op);
-    end
-    u_monitor.requests.delete(u_monitor.request_key(PHANTOM, 210 + op));
-    expect_protocol_record($sformatf("op code %0d", op), PHANTOM, bad_op_line + longint'(op) * STRIDE);
-  end
-
-  // A resend with no grant is served as a new request
-  key = u_monitor.request_key(PHANTOM, 220);
-  u_monitor.requests[key].agent = PHANTOM;
-  u_monitor.requests[key].op = int'(REQ_FETCH_SHARED);
-  u_monitor.requests[key].line = resend_line;
-  u_monitor.requests[key].first_arrival = u_monitor.cycle;
-  u_monitor.requests[key].last_arrival = u_monitor.cycle;
-  u_monitor.requests[key].retries = 1;
-  u_monitor.requests[key].completed = 1'b0;
-  u_monitor.requests[key].hid = -1;
-  u_monitor.requests[key].served_before = 0;
-  u_fabric.hold(CH_DAT_OUT, PHANTOM);
-  send_request_flit(PHANTOM, int'(REQ_FETCH_SHARED), 220, 1'b1, resend_line);
-  swallow(CH_DAT_OUT, PHANTOM, resend_line, int'(DOUT_FILL), fill, "fill of the resent request");
-  u_fabric.release_hold(CH_DAT_OUT, PHANTOM);
-  version = sph_tb_agent_pkg::pattern_decode(resend_line, fill.dat_out[0].data, fill.dat_out[1].data, bad);
-  check(!bad && fill.dat_out[0].state == ST_E, $sformatf("resent request got state %s, pattern bad %0d",
-                                                         fill.dat_out[0].state.name(), bad));
-  sph_model_check_data(PHANTOM, resend_line, longint'(version));
-  sph_model_set_state(PHANTOM, resend_line, int'(ST_E));
-  send_response_flit(PHANTOM, RIN_DONE_ACK, int'(fill.dat_out[0].hid), ST_I);
-  expect_protocol_record("resend without a grant", PHANTOM, resend_line);
-  wait_link_quiet();
-  phantom_drop(resend_line, 221);
-  sph_model_set_state(PHANTOM, resend_line, int'(ST_I));
-  expect_log_empty("after the phantom's own drop");
-
-  // The slice keeps running
-  repeat (1000) @(posedge clk);
-  traffic_off();
-  wait_all_idle();
-  sweep_pool(65, 8);
-  agent_op(c, CMD_LOAD, busy_line);
-  expect_log_empty("at the end");
-endtask
-
-// Reset with APB transfers under way
-
 bit apb_background_on;
 int unsigned apb_background_transfers;
 
-task automatic apb_background();
-  register_t map[$];
-  register_map(map);
-  while (apb_background_on) begin
-    logic [31:0] value;
+class ErrorTests extends TopTests;
+
+  // Header access
+
+  static function int register_offset(string name);
+    int offset = sph_regs_find(name);
+    if (offset < 0) $fatal(1, "%s: register %s is not in the header", test_name, name);
+    return offset;
+  endfunction
+
+  static function logic [31:0] header_value(string name);
+    int known;
+    int value = sph_regs_constant(name, known);
+    if (known == 0) $fatal(1, "%s: %s is not in the header", test_name, name);
+    return 32'(value);
+  endfunction
+
+  static function int field_of(logic [31:0] value, string mask, string shift);
+    return int'((value & header_value(mask)) >> header_value(shift));
+  endfunction
+
+  static function logic [31:0] config0_of_build();
+    return 32'(sph_cfg_pkg::NUM_AGENTS) | (32'(sph_cfg_pkg::NUM_TRACKERS) << 8) | (32'(sph_cfg_pkg::SF_WAYS) << 16) |
+        (32'(sph_cfg_pkg::SF_BANKS) << 24) | (32'(sph_cfg_pkg::BUILD_ID) << 28);
+  endfunction
+
+  static function logic [31:0] config1_of_build();
+    return 32'(SF_SETS) | (32'(sph_cfg_pkg::SLICE_BITS) << 16) | (32'(sph_cfg_pkg::SF_POINTER_MODE) << 20) |
+        (32'(NUM_BI_SLOTS) << 21) | (32'(WB_ENTRIES) << 24);
+  endfunction
+
+  // The small build has three way bits, so the top bit of the WAY field is not checked there
+  static function logic [31:0] inject_ctrl_writable();
+    return LARGE_BUILD ? 32'h000F_FFF1 : 32'h0007_FFF1;
+  endfunction
+
+  static function void register_map(output register_t map[$]);
+    map.delete();
+    map.push_back('{"ID", 'h000, ACCESS_RO, 32'h5348_0001, '0});
+    map.push_back('{"CONFIG0", 'h004, ACCESS_RO, config0_of_build(), '0});
+    map.push_back('{"CONFIG1", 'h008, ACCESS_RO, config1_of_build(), '0});
+    map.push_back('{"CTRL", 'h010, ACCESS_RW, 32'h0000_0001, 32'h0000_0001});
+    map.push_back('{"STATUS", 'h014, ACCESS_RO, '0, '0});
+    map.push_back('{"INT_ENABLE", 'h018, ACCESS_RW, 32'h0000_017E, 32'h0000_017F});
+    map.push_back('{"INT_STATUS", 'h01C, ACCESS_W1C, '0, '0});
+    map.push_back('{"ERR_LOG_STATUS", 'h020, ACCESS_RO, '0, '0});
+    map.push_back('{"ERR_LOG_CTRL", 'h024, ACCESS_WO, '0, '0});
+    map.push_back('{"ERR_REC0", 'h028, ACCESS_RO, '0, '0});
+    map.push_back('{"ERR_REC1", 'h02C, ACCESS_RO, '0, '0});
+    map.push_back('{"ERR_REC2", 'h030, ACCESS_RO, '0, '0});
+    map.push_back('{"SF_SINGLE_COUNT", 'h040, ACCESS_RO, '0, '0});
+    map.push_back('{"INJECT_CTRL", 'h050, ACCESS_RW, '0, inject_ctrl_writable()});
+    map.push_back('{"INJECT_TAG_MASK0", 'h054, ACCESS_RW, '0, 32'hFFFF_FFFF});
+    map.push_back('{"INJECT_TAG_MASK1", 'h058, ACCESS_RW, '0, 32'h0000_007F});
+    map.push_back('{"INJECT_DIR_MASK0", 'h05C, ACCESS_RW, '0, 32'hFFFF_FFFF});
+    map.push_back('{"INJECT_DIR_MASK1", 'h060, ACCESS_RW, '0, 32'h0000_007F});
+    map.push_back('{"CNT_REQUESTS", 'h080, ACCESS_RO, '0, '0});
+    map.push_back('{"CNT_RETRIES", 'h084, ACCESS_RO, '0, '0});
+    map.push_back('{"CNT_SNOOPS", 'h088, ACCESS_RO, '0, '0});
+    map.push_back('{"CNT_MEM_READS", 'h08C, ACCESS_RO, '0, '0});
+    map.push_back('{"CNT_SPEC_DROPPED", 'h090, ACCESS_RO, '0, '0});
+    map.push_back('{"CNT_MEM_WRITES", 'h094, ACCESS_RO, '0, '0});
+    map.push_back('{"CNT_EVICTIONS", 'h098, ACCESS_RO, '0, '0});
+    map.push_back('{"CNT_BACK_INVAL", 'h09C, ACCESS_RO, '0, '0});
+  endfunction
+
+  // Register access
+
+  static task register_read(string name, output logic [31:0] value);
     bit error;
-    int pick = $urandom % map.size();
-    if (map[pick].access == ACCESS_RW && map[pick].name != "INJECT_CTRL" && chance(50)) begin
-      u_apb.write(APB_ADDR_W'(map[pick].offset), $urandom, error);
-    end else begin
-      u_apb.read(APB_ADDR_W'(map[pick].offset), value, error);
+    u_apb.read(APB_ADDR_W'(register_offset(name)), value, error);
+    check(!error, $sformatf("read of %s raised PSLVERR", name));
+  endtask
+
+  static task register_write(string name, logic [31:0] value, logic [3:0] strobe = 4'b1111);
+    bit error;
+    u_apb.write(APB_ADDR_W'(register_offset(name)), value, error, strobe);
+    check(!error, $sformatf("write of %s raised PSLVERR", name));
+  endtask
+
+  static task expect_register(string name, logic [31:0] expected, logic [31:0] mask = '1);
+    logic [31:0] value;
+    register_read(name, value);
+    check((value & mask) == (expected & mask),
+          $sformatf("%s reads 0x%08h, expected 0x%08h under mask 0x%08h", name, value, expected, mask));
+  endtask
+
+  // Error log
+
+  static task log_status(output int level, output int overflow);
+    logic [31:0] value;
+    register_read("ERR_LOG_STATUS", value);
+    level = field_of(value, "ERR_LOG_STATUS_LEVEL_MASK", "ERR_LOG_STATUS_LEVEL_SHIFT");
+    overflow = field_of(value, "ERR_LOG_STATUS_OVERFLOW_MASK", "ERR_LOG_STATUS_OVERFLOW_SHIFT");
+  endtask
+
+  static task log_head(output bit valid, output error_record_t record);
+    logic [31:0] first;
+    logic [31:0] low;
+    logic [31:0] high;
+    register_read("ERR_REC0", first);
+    register_read("ERR_REC1", low);
+    register_read("ERR_REC2", high);
+    valid = (first & header_value("ERR_REC0_VALID")) != 0;
+    record.error_class = field_of(first, "ERR_REC0_CLASS_MASK", "ERR_REC0_CLASS_SHIFT");
+    record.set = field_of(first, "ERR_REC0_SET_MASK", "ERR_REC0_SET_SHIFT");
+    record.way = field_of(first, "ERR_REC0_WAY_MASK", "ERR_REC0_WAY_SHIFT");
+    record.agent = field_of(first, "ERR_REC0_AGENT_MASK", "ERR_REC0_AGENT_SHIFT");
+    record.line = (longint'(high & header_value("ERR_REC2_LINE_HI_MASK")) << 32) | longint'(low);
+  endtask
+
+  static task log_pop();
+    register_write("ERR_LOG_CTRL", header_value("ERR_LOG_CTRL_POP"));
+  endtask
+
+  static task wait_log_level(int level, string what, int timeout = 4000);
+    int seen;
+    int overflow;
+    int waited = 0;
+    forever begin
+      log_status(seen, overflow);
+      if (seen >= level) break;
+      repeat (8) @(posedge clk);
+      waited += 11;
+      if (waited > timeout) begin
+        $fatal(1, "%s: %s: the log holds %0d records after %0d cycles, expected %0d", test_name, what, seen,
+               waited, level);
+      end
     end
-    apb_background_transfers++;
-    repeat ($urandom % 3) @(posedge clk);
-  end
-endtask
+  endtask
 
-task automatic test_reset_mid_traffic_apb();
-  int probes;
-  longint first_line;
-  int aborted;
+  static function string record_text(error_record_t record);
+    return $sformatf("class %0d set 0x%03h way %0d agent %0d line 0x%0h", record.error_class, record.set, record.way,
+                     record.agent, record.line);
+  endfunction
 
-  // The I/O master's first-cycle write after each reset reaches memory with new data
-  u_mem.order_check = 1'b0;
+  static function int set_of_line(longint line);
+    return int'(line_index(line_addr_t'(line)));
+  endfunction
 
-  for (int round = 0; round < 2; round++) begin
-    mem_knobs_t memory = random_memory();
-    memory.read_error_pct = 5;
-    u_fabric.configure(random_fabric(16));
-    u_mem.configure(memory);
+  // Head record must be the expected one; it is then popped
+  static task expect_record(string what, int error_class, int set, int way, int agent, longint line);
+    bit valid;
+    error_record_t record;
+    error_record_t expected;
+    expected = '{error_class, set, way, agent, line};
+    log_head(valid, record);
+    check(valid, $sformatf("%s: no valid record at the head of the log", what));
+    check(record.error_class == expected.error_class && record.set == expected.set && record.way == expected.way &&
+              record.agent == expected.agent && record.line == expected.line, $sformatf("%s: record %s, expected %s", what, record_text(record), record_text(expected)));
+    log_pop();
+  endtask
+
+  static task expect_log_empty(string what);
+    int level;
+    int overflow;
+    bit valid;
+    error_record_t record;
+    log_status(level, overflow);
+    log_head(valid, record);
+    check(level == 0 && !valid, $sformatf("%s: log holds %0d records, head valid %0d (%s)", what, level, valid,
+                                          record_text(record)));
+  endtask
+
+  // Interrupt, which is registered, so it is sampled a little after the access that changes it
+  static task expect_irq(bit expected, string what);
+    repeat (3) @(posedge clk);
+    check(irq === expected, $sformatf("%s: interrupt is %b, expected %b", what, irq, expected));
+  endtask
+
+  static function logic [31:0] class_bit(int error_class);
+    return 32'(1) << error_class;
+  endfunction
+
+  // Error injection
+
+  static task arm_injection(int set, int way, code_word_t tag_flip, code_word_t dir_flip);
+    register_write("INJECT_TAG_MASK0", tag_flip[31:0]);
+    register_write("INJECT_TAG_MASK1", 32'(tag_flip[38:32]));
+    register_write("INJECT_DIR_MASK0", dir_flip[31:0]);
+    register_write("INJECT_DIR_MASK1", 32'(dir_flip[38:32]));
+    register_write("INJECT_CTRL", header_value("INJECT_CTRL_ARM") | (32'(set) << header_value("INJECT_CTRL_SET_SHIFT")) |
+                   (32'(way) << header_value("INJECT_CTRL_WAY_SHIFT")));
+  endtask
+
+  static task wait_injected(string what, int timeout = 4000);
+    logic [31:0] value;
+    int waited = 0;
+    forever begin
+      register_read("INJECT_CTRL", value);
+      if ((value & header_value("INJECT_CTRL_ARM")) == 0) break;
+      repeat (5) @(posedge clk);
+      waited += 8;
+      if (waited > timeout) $fatal(1, "%s: %s: ARM still set after %0d cycles", test_name, what, waited);
+    end
+  endtask
+
+  static task way_of(longint line, output int way);
+    u_home_check.find_way(line, way);
+    check(way >= 0, $sformatf("line 0x%0h has no snoop filter entry", line));
+  endtask
+
+  static task expect_kind(int set, int way, dir_kind_e expected, string what);
+    dir_kind_e kind;
+    u_home_check.kind_of(set, way, kind);
+    check(kind == expected, $sformatf("%s: set 0x%03h way %0d holds a %s entry, expected %s", what, set, way, kind.name(),
+                                      expected.name()));
+  endtask
+
+  // Two flipped bits of a code word: a data bit and a check bit
+  static function code_word_t double_flip(int data_bit);
+    return (code_word_t'(1) << data_bit) | (code_word_t'(1) << 34);
+  endfunction
+
+  // Lines of the error tests sit in sets of their own, away from the random pools
+  static function int error_set(int index);
+    return 'h900 + 16 * index + 3;
+  endfunction
+
+  // Background traffic that keeps away from the directed lines. A capacity above
+  // the pool keeps agents from evicting directed lines to make room.
+  static task background_traffic(int region, int pool, bit phantom_idle, int outstanding);
+    u_fabric.configure(random_fabric(8));
+    u_mem.configure(random_memory());
     for (int a = 0; a < NUM_PORTS; a++) begin
-      knobs[a] = random_knobs(70 + round, 8);
+      knobs[a] = random_knobs(region, pool);
+      knobs[a].capacity = 64;
+      knobs[a].think_max = 12;
+      knobs[a].max_outstanding = outstanding;
+      if (phantom_idle && a == PHANTOM) knobs[a].enable = 1'b0;
       command(a, CMD_CONFIGURE);
     end
-    apb_background_on = 1'b1;
-    fork
-      apb_background();
-    join_none
-    repeat (1200 + $urandom % 800) @(posedge clk);
+  endtask
 
-    // Reset lands on the setup phase in round 0 and on the access phase in round 1
-    do begin
+  // Settles the directed lines: done-acks in and the entries written
+  static task settle();
+    repeat (120) @(posedge clk);
+  endtask
+
+  // Registers
+
+  static task check_probe(int probes_before, string what);
+    int waited = 0;
+    while (u_apb.probes == probes_before && waited < 100) begin
       @(posedge clk);
-      #2;
-    end while (!(round == 0 ? u_apb.in_setup() : u_apb.in_access()));
-    aborted = u_apb.aborted;
-    rst_n <= 1'b0;
-    apb_background_on = 1'b0;
-    repeat (2) @(posedge clk);
-    sph_model_init(NUM_PORTS);
-    while (u_apb.busy) @(posedge clk);
-    check(u_apb.aborted == aborted + 1, "the transfer under way at the reset was not cut off");
-    u_apb.offer_in_reset(APB_ADDR_W'(register_offset("ID")), 4);
-    check(irq === 1'b0, "interrupt high in reset");
+      waited++;
+    end
+    check(u_apb.probes == probes_before + 1, $sformatf("%s: no APB access was offered in the first cycle", what));
+    check(!u_apb.probe_aborted, $sformatf("%s: the first-cycle access did not complete", what));
+    check(!u_apb.probe_error && u_apb.probe_data == 32'h5348_0001,
+          $sformatf("%s: first-cycle read of ID gave 0x%08h, PSLVERR %0d", what, u_apb.probe_data, u_apb.probe_error));
+    check(u_apb.probe_waits <= 3, $sformatf("%s: first-cycle access took %0d wait states", what, u_apb.probe_waits));
+    $display("%s: %s: first-cycle read of ID took %0d wait states", test_name, what, u_apb.probe_waits);
+  endtask
+
+  static task expect_reset_values(string what, bit init_done);
+    register_t map[$];
+    register_map(map);
+    foreach (map[i]) begin
+      logic [31:0] value;
+      bit error;
+      logic [31:0] expected = map[i].reset;
+      if (map[i].access == ACCESS_WO) continue;
+      if (map[i].name == "STATUS" && init_done) expected = header_value("STATUS_INIT_DONE");
+      u_apb.read(APB_ADDR_W'(register_offset(map[i].name)), value, error);
+      check(!error, $sformatf("%s: read of %s raised PSLVERR", what, map[i].name));
+      check(value == expected, $sformatf("%s: %s reads 0x%08h, reset value 0x%08h", what, map[i].name, value, expected));
+    end
+  endtask
+
+  // Header against the specification's map and the build
+  static task check_header();
+    register_t map[$];
+    register_map(map);
+    check(sph_regs_count() == map.size(), $sformatf("header lists %0d registers, the specification %0d", sph_regs_count(),
+                                                    map.size()));
+    foreach (map[i]) begin
+      check(register_offset(map[i].name) == map[i].offset,
+            $sformatf("header puts %s at 0x%03h, the specification at 0x%03h", map[i].name, register_offset(map[i].name),
+                      map[i].offset));
+      check(32'(sph_regs_reset(map[i].name, int'(LARGE_BUILD))) == map[i].reset,
+            $sformatf("header resets %s to 0x%08h, the specification to 0x%08h", map[i].name,
+                      sph_regs_reset(map[i].name, int'(LARGE_BUILD)), map[i].reset));
+    end
+  endtask
+
+  static function bit listed_offset(int offset);
+    register_t map[$];
+    register_map(map);
+    foreach (map[i]) if (map[i].offset == offset) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  static task access_rules();
+    register_t map[$];
+    logic [31:0] value;
+    bit error;
+    int unlisted = 0;
+    register_map(map);
+
+    // Read-only registers refuse writes and keep their value
+    foreach (map[i]) begin
+      logic [31:0] prior;
+      if (map[i].access != ACCESS_RO) continue;
+      u_apb.read(APB_ADDR_W'(map[i].offset), prior, error);
+      u_apb.write(APB_ADDR_W'(map[i].offset), ~prior, error);
+      check(error, $sformatf("write to read-only %s gave no PSLVERR", map[i].name));
+      u_apb.read(APB_ADDR_W'(map[i].offset), value, error);
+      check(!error && value == prior, $sformatf("write to read-only %s changed it to 0x%08h", map[i].name, value));
+    end
+
+    // The write-only log control refuses reads and returns zero
+    u_apb.read(APB_ADDR_W'(register_offset("ERR_LOG_CTRL")), value, error);
+    check(error && value == 0, $sformatf("read of ERR_LOG_CTRL gave 0x%08h, PSLVERR %0d", value, error));
+    u_apb.write(APB_ADDR_W'(register_offset("ERR_LOG_CTRL")), '0, error);
+    check(!error, "write of ERR_LOG_CTRL raised PSLVERR");
+
+    // Every unlisted word of the low page, and a spread above it, reads zero with PSLVERR
+    for (int offset = 0; offset < 'h1000; offset += 4) begin
+      if (listed_offset(offset) || (offset >= 'h100 && offset % 'h124 != 0 && offset != 'hFFC)) continue;
+      unlisted++;
+      u_apb.read(APB_ADDR_W'(offset), value, error);
+      check(error && value == 0, $sformatf("read of unlisted offset 0x%03h gave 0x%08h, PSLVERR %0d", offset, value, error));
+      u_apb.write(APB_ADDR_W'(offset), 32'hFFFF_FFFF, error);
+      check(error, $sformatf("write of unlisted offset 0x%03h gave no PSLVERR", offset));
+    end
+
+    // Address bits 1:0 are ignored
+    u_apb.read(APB_ADDR_W'(register_offset("ID") + 3), value, error);
+    check(!error && value == 32'h5348_0001, $sformatf("read of ID at offset 3 gave 0x%08h", value));
+    $display("%s: %0d unlisted offsets refused", test_name, unlisted);
+
+    // Read-write registers keep exactly their fields
+    foreach (map[i]) begin
+      logic [31:0] patterns[4] = '{32'hFFFF_FFFF, 32'hA5A5_A5A4, 32'h5A5A_5A5A & ~32'h1, 32'h0};
+      if (map[i].access != ACCESS_RW) continue;
+      foreach (patterns[p]) begin
+        logic [31:0] data = patterns[p];
+        if (map[i].name == "INJECT_CTRL") data[0] = 1'b0;
+        register_write(map[i].name, data);
+        expect_register(map[i].name, data & map[i].writable, map[i].name == "INJECT_CTRL" ? inject_ctrl_writable() |
+                        ~32'h000F_FFF1 : '1);
+      end
+      register_write(map[i].name, map[i].reset);
+    end
+
+    // Byte strobes
+    register_write("INJECT_TAG_MASK0", 32'hFFFF_FFFF);
+    register_write("INJECT_TAG_MASK0", 32'h0000_0000, 4'b0101);
+    expect_register("INJECT_TAG_MASK0", 32'hFF00_FF00);
+    register_write("INJECT_TAG_MASK0", 32'h1234_5678, 4'b1000);
+    expect_register("INJECT_TAG_MASK0", 32'h1200_FF00);
+    register_write("INJECT_TAG_MASK0", 32'h0000_0000, 4'b0000);
+    expect_register("INJECT_TAG_MASK0", 32'h1200_FF00);
+    register_write("INT_ENABLE", 32'h0000_0000, 4'b0010);
+    expect_register("INT_ENABLE", 32'h0000_007E);
+    register_write("INT_ENABLE", 32'hFFFF_FF00, 4'b0010);
+    expect_register("INT_ENABLE", 32'h0000_017E);
+    register_write("INJECT_TAG_MASK0", 32'h0);
+
+    // Protection types are not checked
+    for (int prot = 0; prot < 8; prot++) begin
+      u_apb.read(APB_ADDR_W'(register_offset("CONFIG0")), value, error, 3'(prot));
+      check(!error && value == config0_of_build(), $sformatf("read with PPROT %0d gave 0x%08h, PSLVERR %0d", prot,
+                                                             value, error));
+      u_apb.write(APB_ADDR_W'(register_offset("INJECT_DIR_MASK0")), 32'(prot + 1), error, 4'b1111, 3'(prot));
+      check(!error, $sformatf("write with PPROT %0d raised PSLVERR", prot));
+      expect_register("INJECT_DIR_MASK0", 32'(prot + 1));
+      u_apb.write(APB_ADDR_W'(register_offset("CONFIG0")), '0, error, 4'b1111, 3'(prot));
+      check(error, $sformatf("write to CONFIG0 with PPROT %0d gave no PSLVERR", prot));
+    end
+    register_write("INJECT_DIR_MASK0", 32'h0);
+
+    // Writes of zero to the causes, and to every cause that is clear, change nothing
+    register_write("INT_STATUS", 32'hFFFF_FFFF);
+    expect_register("INT_STATUS", 32'h0);
+  endtask
+
+  static function port_counts_t port_counts();
+    port_counts_t counts;
+    counts.requests = u_monitor.requests_seen;
+    counts.retries = u_monitor.retries_seen;
+    counts.snoops = u_monitor.snoops_seen;
+    counts.reads = u_mem.reads_accepted;
+    counts.writes = u_mem.writes_accepted;
+    return counts;
+  endfunction
+
+  static task read_counters(output logic [31:0] values[8]);
+    string names[8] = '{"CNT_REQUESTS", "CNT_RETRIES", "CNT_SNOOPS", "CNT_MEM_READS", "CNT_SPEC_DROPPED", "CNT_MEM_WRITES",
+                        "CNT_EVICTIONS", "CNT_BACK_INVAL"};
+    foreach (names[i]) register_read(names[i], values[i]);
+  endtask
+
+  static task counter_rules();
+    logic [31:0] prior[8];
+    logic [31:0] later[8];
+    port_counts_t ports_before;
+    port_counts_t ports_after;
+    longint line = line_of(60, 1);
+    longint quiet_line = line_of(60, 2);
+    int a = 0;
+    int b = 1;
+    logic [31:0] spec_dropped;
+
+    // Fetch-shared from memory, fetch-owned served by a forward with its speculative read dropped, a flush
+    read_counters(prior);
+    ports_before = port_counts();
+    agent_op(a, CMD_LOAD, line);
+    settle();
+    agent_op(b, CMD_STORE, line);
+    settle();
+    agent_op(b, CMD_EVICT, line);
+    wait_quiet();
+    read_counters(later);
+    ports_after = port_counts();
+    check(later[0] - prior[0] == ports_after.requests - ports_before.requests,
+          $sformatf("CNT_REQUESTS moved by %0d, %0d requests", later[0] - prior[0], ports_after.requests - ports_before.requests));
+    check(later[1] - prior[1] == ports_after.retries - ports_before.retries, "CNT_RETRIES does not match the retries sent");
+    check(later[2] - prior[2] == ports_after.snoops - ports_before.snoops,
+          $sformatf("CNT_SNOOPS moved by %0d, %0d snoops", later[2] - prior[2], ports_after.snoops - ports_before.snoops));
+    check(later[3] - prior[3] == ports_after.reads - ports_before.reads,
+          $sformatf("CNT_MEM_READS moved by %0d, %0d reads", later[3] - prior[3], ports_after.reads - ports_before.reads));
+    check(later[5] - prior[5] == ports_after.writes - ports_before.writes,
+          $sformatf("CNT_MEM_WRITES moved by %0d, %0d writes", later[5] - prior[5], ports_after.writes - ports_before.writes));
+    check(later[6] - prior[6] == 1, $sformatf("CNT_EVICTIONS moved by %0d, expected 1", later[6] - prior[6]));
+    check(later[7] == prior[7], "CNT_BACK_INVAL moved without a victim");
+    spec_dropped = later[4] - prior[4];
+
+    // Without speculative reads a forwarded fetch reads nothing from memory
+    register_write("CTRL", 32'h0);
+    agent_op(a, CMD_STORE, quiet_line);
+    wait_quiet();
+    ports_before = port_counts();
+    read_counters(prior);
+    agent_op(b, CMD_LOAD, quiet_line);
+    wait_quiet();
+    read_counters(later);
+    ports_after = port_counts();
+    check(ports_after.reads == ports_before.reads, "a forwarded fetch read memory with speculative reads off");
+    check(later[4] == prior[4], "CNT_SPEC_DROPPED moved with speculative reads off");
+    register_write("CTRL", header_value("CTRL_SPEC_READ_EN"));
+
+    // Clear
+    register_write("CTRL", header_value("CTRL_SPEC_READ_EN") | header_value("CTRL_COUNTER_CLEAR"));
+    expect_register("CTRL", header_value("CTRL_SPEC_READ_EN"));
+    read_counters(later);
+    foreach (later[i]) check(later[i] == 0, $sformatf("event counter %0d reads %0d after the clear", i, later[i]));
+    expect_register("SF_SINGLE_COUNT", 32'h0);
+
+    // Checked last, so that a miss here leaves the other counters checked
+    check(spec_dropped == 1, $sformatf("CNT_SPEC_DROPPED moved by %0d for one dropped speculative read", spec_dropped));
+  endtask
+
+  // A memory read error sets a cause, which the enable gates onto the interrupt
+  static task cause_rules();
+    longint line = line_of(60, 3);
+    u_mem.error_line(line, 1'b1);
+    agent_op(2, CMD_LOAD, line);
+    u_mem.error_line(line, 1'b0);
+    wait_log_level(1, "read error");
+    expect_register("INT_STATUS", class_bit(4));
+    expect_irq(1'b1, "class 4 cause, enabled");
+    register_write("INT_ENABLE", 32'h0000_016E);
+    expect_irq(1'b0, "class 4 cause, disabled");
+    register_write("INT_STATUS", ~class_bit(4));
+    expect_register("INT_STATUS", class_bit(4));
+    register_write("INT_ENABLE", 32'h0000_017E);
+    expect_irq(1'b1, "class 4 cause, enabled again");
+    register_write("INT_STATUS", class_bit(4));
+    expect_register("INT_STATUS", 32'h0);
+    expect_irq(1'b0, "class 4 cause cleared");
+    expect_record("read error", 4, set_of_line(line), 0, 0, line);
+    expect_log_empty("after the pop");
+  endtask
+
+  static task test_regs_reset_access();
+    int probes;
+    logic [31:0] value;
+    bit error;
+
+    check_header();
+    u_mem.order_check = 1'b0;
+
+    // Reset with a read of ID offered in the first cycle, then the sweep
     probes = u_apb.probes;
-    rst_n <= 1'b1;
-    junk <= 1'b1;
-    @(posedge clk);
-    junk <= 1'b0;
-    traffic_off();
-    u_mem.configure(random_memory());
-
-    // The first access, then every register back at its reset value during the sweep
-    while (u_apb.busy) @(posedge clk);
-    check_probe(probes, $sformatf("reset %0d", round));
-    expect_reset_values($sformatf("after reset %0d", round), 1'b0);
+    reset_all(6, 1'b1);
+    check_probe(probes, "reset");
     check(link_up !== 1'b1, "link-up rose before the register checks");
-    check(irq === 1'b0, "interrupt high after the reset");
-
-    // First agent access later link-up
-    first_line = line_of(72 + round, 1);
-    command(round % NUM_PORTS, CMD_LOAD, first_line);
+    expect_reset_values("during the sweep", 1'b0);
+    register_write("INT_ENABLE", 32'h0000_0001);
+    expect_register("INT_ENABLE", 32'h0000_0001);
+    check(link_up !== 1'b1, "the sweep ended before the accesses during it");
     wait_link_up();
     expect_register("STATUS", header_value("STATUS_INIT_DONE"));
-    wait_agent(round % NUM_PORTS);
-    expect_held(round % NUM_PORTS, first_line);
-    agent_op((round + 1) % NUM_PORTS, CMD_STORE, first_line);
-    expect_state((round + 1) % NUM_PORTS, first_line, ST_M);
-  end
-  $display("%s: %0d background APB transfers, %0d cut off by a reset", test_name, apb_background_transfers,
-           u_apb.aborted);
-  for (int a = 0; a < NUM_PORTS; a++) begin
-    knobs[a] = random_knobs(74, 8);
-    command(a, CMD_CONFIGURE);
-  end
-  repeat (1500) @(posedge clk);
-  traffic_off();
-  wait_all_idle();
-  sweep_pool(74, 8);
-  expect_log_empty("at the end");
-endtask
+    repeat (10) @(posedge clk);
+
+    // Reset with a write offered in the first cycle
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    sph_model_init(NUM_PORTS);
+    repeat (6) @(posedge clk);
+    rst_n <= 1'b1;
+    #1;
+    u_apb.write(APB_ADDR_W'(register_offset("INJECT_DIR_MASK0")), 32'h1357_9BDF, error);
+    check(!error, "write in the first cycle after reset raised PSLVERR");
+    check(u_apb.last_waits <= 3, $sformatf("write in the first cycle took %0d wait states", u_apb.last_waits));
+    expect_register("INJECT_DIR_MASK0", 32'h1357_9BDF);
+    expect_register("INT_ENABLE", 32'h0000_017E);
+    register_write("INJECT_DIR_MASK0", 32'h0);
+    wait_link_up();
+    repeat (10) @(posedge clk);
+
+    expect_reset_values("after link-up", 1'b1);
+    access_rules();
+    cause_rules();
+    counter_rules();
+    u_apb.read(APB_ADDR_W'(register_offset("ID")), value, error);
+    check(value == 32'h5348_0001, "ID changed");
+  endtask
+
+  // Snoop filter errors
+
+  // One error of each kind in a set of its own, under random traffic elsewhere.
+  // Each round uses lines 1 to 4 of its set, owned as follows: line 1 in M by
+  // agent 0, line 2 in E by agent 1, line 3 in S by agents 2 and 3.
+  static task sf_error_round(int kind, int set);
+    int a0 = 0;
+    int a1 = 1;
+    int a4 = 4;
+    int a5 = 5;
+    int a6 = 6;
+    int a7 = 7;
+    longint line1 = set_line(set, 1);
+    longint line2 = set_line(set, 2);
+    longint line3 = set_line(set, 3);
+    longint line4 = set_line(set, 4);
+    int way;
+    int level;
+    int overflow;
+    logic [31:0] singles;
+    logic [31:0] status;
+    int retired_before;
+    code_word_t tag_flip = '0;
+    code_word_t dir_flip = '0;
+    string what = kind == 0 ? "single-bit error" : kind == 1 ? "directory double error" : "tag double error";
+
+    agent_op(a0, CMD_STORE, line1);
+    agent_op(a1, CMD_LOAD, line2);
+    agent_op(2, CMD_LOAD, line3);
+    agent_op(3, CMD_LOAD, line3);
+    settle();
+    way_of(line1, way);
+    register_read("SF_SINGLE_COUNT", singles);
+    register_read("STATUS", status);
+    retired_before = field_of(status, "STATUS_RETIRED_WAYS_MASK", "STATUS_RETIRED_WAYS_SHIFT");
+
+    // Arm, then a read of line 1 rewrites its way, which takes the flip
+    unique case (kind)
+      0: tag_flip = code_word_t'(1) << 5;
+      1: begin
+        dir_flip = double_flip(2);
+        sph_home_allow_recover_line(line1);
+      end
+      default: begin
+        tag_flip = double_flip(0);
+        sph_home_allow_recover_set(set);
+      end
+    endcase
+    arm_injection(set, way, tag_flip, dir_flip);
+    agent_op(a4, CMD_LOAD, line1);
+    wait_injected(what);
+    settle();
+
+    // A lookup of another line of the set finds it
+    agent_op(a5, CMD_LOAD, line2);
+    wait_log_level(1, what);
+    expect_record(what, kind, set, way, 0, kind == 2 ? 0 : line1);
+    settle();
+    log_status(level, overflow);
+    check(level == 0, $sformatf("%s: %0d more records after the first", what, level));
+    expect_register("INT_STATUS", class_bit(kind));
+    expect_irq(kind != 0, $sformatf("%s with the default enables", what));
+
+    unique case (kind)
+      0: begin
+        // Corrected and counted, the interrupt needs its enable, and the entry is clean again
+        expect_register("SF_SINGLE_COUNT", singles + 1);
+        register_write("INT_ENABLE", 32'h0000_017F);
+        expect_irq(1'b1, "single-bit cause, enabled");
+        register_write("INT_STATUS", class_bit(0));
+        expect_irq(1'b0, "single-bit cause cleared");
+        register_write("INT_ENABLE", 32'h0000_017E);
+        expect_kind(set, way, DIR_EXACT, what);
+        clear_watch(line1);
+        agent_op(a6, CMD_LOAD, line1);
+        agent_op(a7, CMD_LOAD, line3);
+        settle();
+        check(u_monitor.watch_snoops[SNP_RECOVER] == 0, "recover after a corrected error");
+        expect_register("SF_SINGLE_COUNT", singles + 1);
+        expect_log_empty("after the corrected entry was read again");
+      end
+      1: begin
+        // Shared-by-all until the next transaction on the line recovers it
+        expect_kind(set, way, DIR_SHARED_ALL, what);
+        register_write("INT_ENABLE", 32'h0000_017C);
+        expect_irq(1'b0, "directory cause, disabled");
+        register_write("INT_ENABLE", 32'h0000_017E);
+        expect_irq(1'b1, "directory cause, enabled again");
+        register_write("INT_STATUS", class_bit(1));
+        expect_irq(1'b0, "directory cause cleared");
+        clear_watch(line1);
+        agent_op(a6, CMD_STORE, line1);
+        settle();
+        check(u_monitor.watch_snoops[SNP_RECOVER] == NUM_PORTS,
+              $sformatf("%0d recover snoops for the lost line, %0d agents", u_monitor.watch_snoops[SNP_RECOVER], NUM_PORTS));
+        check(sph_home_recovers(line1) == 1, "lost line not recovered once");
+        expect_state(a0, line1, ST_I);
+        expect_state(a4, line1, ST_I);
+        expect_state(a6, line1, ST_M);
+        way_of(line1, way);
+        expect_kind(set, way, DIR_EXACT, "after the recover");
+        expect_log_empty("after the recover");
+      end
+      default: begin
+        // The way is retired, its line is lost, and every miss in the set recovers
+        expect_kind(set, way, DIR_RETIRED, what);
+        expect_register("STATUS", header_value("STATUS_INIT_DONE") |
+                        (32'(retired_before + 1) << header_value("STATUS_RETIRED_WAYS_SHIFT")));
+        register_write("INT_STATUS", class_bit(2));
+        expect_irq(1'b0, "tag cause cleared");
+        agent_op(a4, CMD_EVICT, line1);
+        clear_watch(line4);
+        agent_op(a6, CMD_LOAD, line4);
+        settle();
+        check(u_monitor.watch_snoops[SNP_RECOVER] == NUM_PORTS,
+              $sformatf("%0d recover snoops for a miss in the set, %0d agents", u_monitor.watch_snoops[SNP_RECOVER],
+                        NUM_PORTS));
+        expect_state(a6, line4, ST_E);
+        clear_watch(line1);
+        agent_op(a7, CMD_STORE, line1);
+        settle();
+        check(u_monitor.watch_snoops[SNP_RECOVER] == NUM_PORTS, "the lost line was not recovered");
+        expect_state(a0, line1, ST_I);
+        expect_state(a7, line1, ST_M);
+        clear_watch(line2);
+        agent_op(a4, CMD_LOAD, line2);
+        check(u_monitor.watch_snoops[SNP_RECOVER] == 0, "a hit in the set recovered");
+        expect_log_empty("after drops and misses in the set");
+      end
+    endcase
+    $display("%s: %s in set 0x%03h way %0d logged and handled", test_name, what, set, way);
+  endtask
+
+  static task test_sf_error_recovery();
+    background_traffic(50, 8, 1'b0, 2);
+    for (int kind = 0; kind < 3; kind++) sf_error_round(kind, error_set(kind));
+    repeat (500) @(posedge clk);
+    traffic_off();
+    wait_quiet();
+    sweep_pool(50, 8);
+    drain_caches();
+  endtask
+
+  // Loses the directory field of a line's entry: the flip is applied at the
+  // write of the request that the caller passes, and a read of a line beside
+  // it finds the error.
+  static task lose_directory(longint line, int set, int agent, command_e op, int reader, longint beside);
+    int way;
+    way_of(line, way);
+    sph_home_allow_recover_line(line);
+    arm_injection(set, way, '0, double_flip(3));
+    agent_op(agent, op, line);
+    wait_injected("directory double error");
+    settle();
+    agent_op(reader, CMD_LOAD, beside);
+    wait_log_level(1, "directory double error");
+    expect_record("directory double error", 1, set, way, 0, line);
+    register_write("INT_STATUS", class_bit(1));
+    settle();
+    expect_kind(set, way, DIR_SHARED_ALL, "lost directory");
+  endtask
+
+  // A writer's recover is held in the fabric while more writers queue on the line
+  static task test_recover_pending_writer();
+    int held = 7;
+    for (int round = 0; round < 2; round++) begin
+      int set = error_set(4 + round);
+      longint line = set_line(set, 1);
+      longint beside = set_line(set, 2);
+      int a = 0;
+      int b = 1;
+      int c = 2;
+      int writer = round == 0 ? a : 3;
+      int writers[4] = '{a, b, c, writer};
+      int last;
+
+      // Agents a and b share the line when its entry is damaged
+      agent_op(a, CMD_LOAD, line);
+      agent_op(5, CMD_LOAD, beside);
+      settle();
+      lose_directory(line, set, b, CMD_LOAD, 6, beside);
+      expect_state(a, line, ST_S);
+      expect_state(b, line, ST_S);
+
+      // Round 0: a upgrades; round 1: agent 3 fetches owned. Then b and c store behind it.
+      clear_watch(line);
+      u_fabric.hold(CH_SNP, held);
+      command(writer, CMD_START_STORE, line);
+      wait_pending(CH_SNP, held, line, int'(SNP_RECOVER), "recover held in the fabric");
+      command(b, CMD_START_STORE, line);
+      command(c, CMD_START_STORE, line);
+      repeat (80) @(posedge clk);
+      check(u_monitor.watch_completions.size() == 0, "a writer completed while the recover was outstanding");
+      u_fabric.release_hold(CH_SNP, held);
+      wait_all_idle();
+      settle();
+
+      check(u_monitor.watch_snoops[SNP_RECOVER] == NUM_PORTS,
+            $sformatf("%0d recover snoops, %0d agents", u_monitor.watch_snoops[SNP_RECOVER], NUM_PORTS));
+      check(completions_to(writer) == 1 && completions_to(b) == 1 && completions_to(c) == 1,
+            "each writer completed once");
+      check(u_monitor.watch_completions[0].dst == writer && u_monitor.watch_completions[0].op == int'(DOUT_FILL),
+            "the recovering writer was not served first, by a fill");
+      last = u_monitor.watch_completions[u_monitor.watch_completions.size() - 1].dst;
+      expect_state(last, line, ST_M);
+      foreach (writers[i]) if (writers[i] != last) expect_state(writers[i], line, ST_I);
+      check(sph_home_recovers(line) == 1, "line recovered more than once");
+      agent_op(held, CMD_LOAD, line);
+    end
+    traffic_off();
+    drain_caches();
+  endtask
+
+  // Dirty data from a recover goes to memory when the request does not end in M
+  static task test_recover_dirty_to_memory();
+    for (int round = 0; round < 2; round++) begin
+      int set = error_set(6 + round);
+      longint line = set_line(set, 1);
+      longint beside = set_line(set, 2);
+      int owner = 0;
+      int reader = 2;
+      longint version;
+
+      // Round 0 loses an M owner, round 1 an O owner with a sharer
+      agent_op(3, CMD_LOAD, beside);
+      if (round == 0) begin
+        agent_op(1, CMD_LOAD, line);
+        settle();
+        lose_directory(line, set, owner, CMD_STORE, 4, beside);
+        expect_state(owner, line, ST_M);
+        agent_op(owner, CMD_STORE, line);
+      end else begin
+        agent_op(owner, CMD_STORE, line);
+        settle();
+        lose_directory(line, set, 5, CMD_LOAD, 4, beside);
+        expect_state(owner, line, ST_O);
+        expect_state(5, line, ST_S);
+      end
+      get_version(owner, line, version);
+
+      // A fetch-shared recovers the dirty data and ends in E, then drops without data
+      clear_watch(line);
+      agent_op(reader, CMD_LOAD, line);
+      settle();
+      check(u_monitor.watch_snoops[SNP_RECOVER] == NUM_PORTS, "the lost line was not recovered");
+      expect_state(owner, line, ST_I);
+      expect_state(5, line, ST_I);
+      expect_state(reader, line, ST_E);
+      agent_op(reader, CMD_EVICT, line);
+      wait_quiet();
+      expect_memory(line, version);
+      check(sph_model_check_idle() == 0, "memory is stale after the recovered line was dropped clean");
+    end
+  endtask
+
+  // Error log
+
+  static task read_error(int agent_id, longint line);
+    u_mem.error_line(line, 1'b1);
+    agent_op(agent_id, CMD_LOAD, line);
+    u_mem.error_line(line, 1'b0);
+  endtask
+
+  static task test_error_log_overflow();
+    int depth = int'(header_value("ERR_LOG_DEPTH"));
+    int level;
+    int overflow;
+    longint lines[12];
+    for (int k = 0; k < 12; k++) lines[k] = line_of(61, k + 1);
+    check(depth == 8, $sformatf("header gives a log depth of %0d, the specification 8", depth));
+
+    // Ten errors into a log of eight
+    for (int k = 0; k < 10; k++) begin
+      read_error(k % NUM_PORTS, lines[k]);
+      repeat (20) @(posedge clk);
+    end
+    log_status(level, overflow);
+    check(level == 8 && overflow == 2, $sformatf("after 10 errors the log holds %0d with %0d lost", level, overflow));
+    expect_register("INT_STATUS", class_bit(4) | header_value("INT_LOG_OVERFLOW"));
+    expect_irq(1'b1, "log overflow");
+    register_write("INT_ENABLE", 32'h0000_006E);
+    expect_irq(1'b0, "read errors and overflow disabled");
+    register_write("INT_ENABLE", 32'h0000_0100);
+    expect_irq(1'b1, "overflow alone enabled");
+    register_write("INT_ENABLE", 32'h0000_017E);
+
+    // Pops come in order, and new errors fill the room they make
+    for (int k = 0; k < 3; k++) expect_record($sformatf("record %0d", k), 4, set_of_line(lines[k]), 0, 0, lines[k]);
+    for (int k = 10; k < 12; k++) begin
+      read_error(k % NUM_PORTS, lines[k]);
+      repeat (20) @(posedge clk);
+    end
+    log_status(level, overflow);
+    check(level == 7 && overflow == 2, $sformatf("after two more errors the log holds %0d with %0d lost", level, overflow));
+
+    // Clearing the count leaves the records and the cause alone
+    register_write("ERR_LOG_CTRL", header_value("ERR_LOG_CTRL_CLEAR_OVERFLOW"));
+    log_status(level, overflow);
+    check(level == 7 && overflow == 0, $sformatf("after the clear the log holds %0d with %0d lost", level, overflow));
+    expect_register("INT_STATUS", class_bit(4) | header_value("INT_LOG_OVERFLOW"));
+    for (int k = 3; k < 8; k++) expect_record($sformatf("record %0d", k), 4, set_of_line(lines[k]), 0, 0, lines[k]);
+    for (int k = 10; k < 12; k++) expect_record($sformatf("record %0d", k), 4, set_of_line(lines[k]), 0, 0, lines[k]);
+    expect_log_empty("after every pop");
+    log_pop();
+    log_status(level, overflow);
+    check(level == 0 && overflow == 0, "a pop of the empty log changed it");
+
+    register_write("INT_STATUS", header_value("INT_LOG_OVERFLOW"));
+    expect_irq(1'b1, "read error cause still set");
+    register_write("INT_STATUS", class_bit(4));
+    expect_irq(1'b0, "every cause cleared");
+    expect_register("INT_STATUS", 32'h0);
+  endtask
+
+  // Memory error responses
+  static function longint drain_key(int error_class, longint line);
+    return longint'(error_class) * 64'h100_0000_0000 + line;
+  endfunction
+
+  static task drain_log();
+    int level;
+    int overflow;
+    bit valid;
+    error_record_t record;
+    log_status(level, overflow);
+    if (overflow != 0) begin
+      drained_lost += overflow;
+      register_write("ERR_LOG_CTRL", header_value("ERR_LOG_CTRL_CLEAR_OVERFLOW"));
+    end
+    for (int k = 0; k < level; k++) begin
+      log_head(valid, record);
+      check(valid, "log level above zero with no valid head");
+      check(record.way == 0 && record.agent == 0 && record.set == set_of_line(record.line),
+            $sformatf("memory error record %s", record_text(record)));
+      drained_records[drain_key(record.error_class, record.line)]++;
+      drained_total++;
+      log_pop();
+    end
+  endtask
+
+  static task test_axi_error_responses();
+    longint read_line = line_of(62, 1);
+    longint decode_line = line_of(62, 2);
+    longint write_line = line_of(62, 3);
+    longint version;
+    int errors;
+
+    // A read error and a decode error: the data arrives unchanged
+    read_error(0, read_line);
+    wait_log_level(1, "read SLVERR");
+    expect_record("read SLVERR", 4, set_of_line(read_line), 0, 0, read_line);
+    u_mem.decerr_pct = 100;
+    read_error(1, decode_line);
+    wait_log_level(1, "read DECERR");
+    expect_record("read DECERR", 4, set_of_line(decode_line), 0, 0, decode_line);
+
+    // A write error counts as done, and memory keeps the data
+    agent_op(2, CMD_STORE, write_line);
+    get_version(2, write_line, version);
+    u_mem.decerr_pct = 0;
+    u_mem.error_line(write_line, 1'b1);
+    agent_op(2, CMD_EVICT, write_line);
+    wait_quiet();
+    u_mem.error_line(write_line, 1'b0);
+    wait_log_level(1, "write SLVERR");
+    expect_record("write SLVERR", 5, set_of_line(write_line), 0, 0, write_line);
+    expect_memory(write_line, version);
+    agent_op(3, CMD_LOAD, write_line);
+    expect_register("INT_STATUS", class_bit(4) | class_bit(5));
+    register_write("INT_STATUS", class_bit(4) | class_bit(5));
+    expect_irq(1'b0, "memory error causes cleared");
+
+    // Random traffic with random error responses of both kinds
+    drained_records.delete();
+    drained_total = 0;
+    drained_lost = 0;
+    u_mem.clear_error_record();
+    u_mem.decerr_pct = 50;
+    for (int a = 0; a < NUM_PORTS; a++) begin
+      knobs[a] = random_knobs(63, 12);
+      command(a, CMD_CONFIGURE);
+    end
+    begin
+      mem_knobs_t memory = random_memory();
+      memory.read_error_pct = 8;
+      memory.write_error_pct = 8;
+      u_fabric.configure(random_fabric(8));
+      u_mem.configure(memory);
+    end
+    for (int elapsed = 0; elapsed < plusarg_int("CYCLES", 4000); elapsed += 100) begin
+      repeat (100) @(posedge clk);
+      drain_log();
+    end
+    traffic_off();
+    wait_quiet();
+    drain_log();
+
+    errors = u_mem.read_error_lines.size() + u_mem.write_error_lines.size();
+    $display("%s: %0d read and %0d write error responses, %0d records, %0d lost", test_name, u_mem.read_error_lines.size(),
+             u_mem.write_error_lines.size(), drained_total, drained_lost);
+    check(errors > 0, "no error response was sent");
+    check(drained_total + drained_lost == errors,
+          $sformatf("%0d records and %0d lost for %0d error responses", drained_total, drained_lost, errors));
+    if (drained_lost == 0) begin
+      foreach (u_mem.read_error_lines[i]) begin
+        longint key = drain_key(4, u_mem.read_error_lines[i]);
+        check(drained_records.exists(key) && drained_records[key] > 0,
+              $sformatf("read error of line 0x%0h not logged", u_mem.read_error_lines[i]));
+        drained_records[key]--;
+      end
+      foreach (u_mem.write_error_lines[i]) begin
+        longint key = drain_key(5, u_mem.write_error_lines[i]);
+        check(drained_records.exists(key) && drained_records[key] > 0,
+              $sformatf("write error of line 0x%0h not logged", u_mem.write_error_lines[i]));
+        drained_records[key]--;
+      end
+    end
+    u_mem.configure(random_memory());
+    u_mem.decerr_pct = 0;
+    register_write("INT_STATUS", 32'hFFFF_FFFF);
+    sweep_pool(63, 12);
+  endtask
+
+  // Protocol errors, sent through the fabric by the last agent's port while its
+  // own agent stays idle. The monitor's books are kept level by hand for each
+  // flit that breaks the protocol on purpose.
+
+  static task send_request_flit(int agent_id, int op, int txn, bit resend, longint line);
+    packet_t packet;
+    packet = u_fabric.blank(CH_REQ, agent_id, -1, op, line);
+    packet.req.op = req_op_e'(op);
+    packet.req.src = agent_t'(agent_id);
+    packet.req.txn = txn_t'(txn);
+    packet.req.resend = resend;
+    packet.req.line = line_addr_t'(line);
+    u_fabric.push(packet);
+  endtask
+
+  static task send_response_flit(int agent_id, rin_op_e op, int hid, state_e state);
+    packet_t packet;
+    packet = u_fabric.blank(CH_RSP_IN, agent_id, -1, int'(op), -1);
+    packet.rsp_in.op = op;
+    packet.rsp_in.src = agent_t'(agent_id);
+    packet.rsp_in.hid = hid_t'(hid);
+    packet.rsp_in.state = state;
+    u_fabric.push(packet);
+  endtask
+
+  // Takes a packet for the agent out of the fabric prior it is delivered
+  static task swallow(channel_e channel, int agent_id, longint line, int op, output packet_t packet, input string what);
+    int waited = 0;
+    forever begin
+      int found = -1;
+      foreach (u_fabric.pool[channel][i]) begin
+        if (found < 0 && u_fabric.pool[channel][i].dst == agent_id && u_fabric.pool[channel][i].line == line &&
+            u_fabric.pool[channel][i].op == op) begin
+          found = i;
+        end
+      end
+      if (found >= 0) begin
+        packet = u_fabric.pool[channel][found];
+        u_fabric.pool[channel].delete(found);
+        return;
+      end
+      @(posedge clk);
+      waited++;
+      if (waited > 3000) $fatal(1, "%s: no %s for agent %0d after %0d cycles", test_name, what, agent_id, waited);
+    end
+  endtask
+
+  static function int held_snoop_hid(int agent_id, longint line);
+    foreach (u_fabric.pool[CH_SNP][i]) begin
+      if (u_fabric.pool[CH_SNP][i].dst == agent_id && u_fabric.pool[CH_SNP][i].line == line) begin
+        return int'(u_fabric.pool[CH_SNP][i].snp.hid);
+      end
+    end
+    return -1;
+  endfunction
+
+  static task wait_link_quiet(int cycles = 40);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  static task wait_state(int agent_id, longint line, state_e expected, string what, int timeout = 4000);
+    state_e state;
+    int waited = 0;
+    forever begin
+      get_state(agent_id, line, state);
+      if (state == expected) break;
+      repeat (10) @(posedge clk);
+      waited += 10;
+      check(waited < timeout, $sformatf("%s: agent %0d line 0x%0h still in %s", what, agent_id, line, state.name()));
+    end
+  endtask
+
+  static task expect_protocol_record(string what, int agent_id, longint line);
+    wait_log_level(1, what);
+    expect_record(what, 3, set_of_line(line), 0, agent_id, line);
+    expect_register("INT_STATUS", class_bit(3), class_bit(3));
+    expect_irq(1'b1, what);
+    register_write("INT_STATUS", class_bit(3));
+    expect_irq(1'b0, $sformatf("%s, cause cleared", what));
+  endtask
+
+  // The phantom drops a line it holds and its drop-ack is taken out of the fabric
+  static task phantom_drop(longint line, int txn);
+    packet_t packet;
+    u_fabric.hold(CH_RSP_OUT, PHANTOM);
+    send_request_flit(PHANTOM, int'(REQ_DROP), txn, 1'b0, line);
+    swallow(CH_RSP_OUT, PHANTOM, line, int'(ROUT_DROP_ACK), packet, "drop-ack");
+    u_fabric.release_hold(CH_RSP_OUT, PHANTOM);
+  endtask
+
+  static task test_protocol_errors();
+    longint idle_line = line_of(64, 1);
+    longint busy_line = line_of(64, 2);
+    longint bad_op_line = line_of(64, 3);
+    longint resend_line = line_of(64, 4);
+    int a = 0;
+    int b = 1;
+    int c = 2;
+    int hid;
+    int key;
+    packet_t fill;
+    packet_t ignored;
+    bit bad;
+    longint unsigned version;
+
+    background_traffic(65, 8, 1'b1, 1);
+
+    // A drop from an agent that holds nothing
+    sph_home_expect_stray(PHANTOM, idle_line);
+    phantom_drop(idle_line, 201);
+    expect_protocol_record("drop from an unlisted agent", PHANTOM, idle_line);
+
+    // An answer and a done-ack to a tracker that asked the phantom for neither,
+    // while the tracker waits for a held kill
+    agent_op(a, CMD_LOAD, busy_line);
+    agent_op(c, CMD_LOAD, busy_line);
+    settle();
+    clear_watch(busy_line);
+    u_fabric.hold(CH_SNP, a);
+    command(b, CMD_START_STORE, busy_line);
+    wait_pending(CH_SNP, a, busy_line, int'(SNP_KILL), "kill held in the fabric");
+    hid = held_snoop_hid(a, busy_line);
+    key = u_monitor.hid_key(PHANTOM, hid);
+    u_monitor.snoops_open[key] = 1;
+    send_response_flit(PHANTOM, RIN_SNOOP_ACK, hid, ST_I);
+    expect_protocol_record("answer no snoop asked for", PHANTOM, busy_line);
+    u_monitor.request_of_hid[key] = u_monitor.request_key(PHANTOM, 250);
+    send_response_flit(PHANTOM, RIN_DONE_ACK, hid, ST_I);
+    expect_protocol_record("done-ack no completion asked for", PHANTOM, busy_line);
+    check(completions_to(b) == 0, "the writer completed before its kill was answered");
+    u_fabric.release_hold(CH_SNP, a);
+    wait_state(b, busy_line, ST_M, "writer after its kill was answered");
+
+    // A request with an unused op code
+    for (int op = 5; op < 8; op++) begin
+      int waited = 0;
+      send_request_flit(PHANTOM, op, 210 + op, 1'b0, bad_op_line + longint'(op) * STRIDE);
+      while (!u_monitor.requests.exists(u_monitor.request_key(PHANTOM, 210 + op))) begin
+        @(posedge clk);
+        waited++;
+        if (waited > 1000) $fatal(1, "%s: request with op code %0d never reached the slice", test_name, op);
+      end
+      u_monitor.requests.delete(u_monitor.request_key(PHANTOM, 210 + op));
+      expect_protocol_record($sformatf("op code %0d", op), PHANTOM, bad_op_line + longint'(op) * STRIDE);
+    end
+
+    // A resend with no grant is served as a new request
+    key = u_monitor.request_key(PHANTOM, 220);
+    u_monitor.requests[key].agent = PHANTOM;
+    u_monitor.requests[key].op = int'(REQ_FETCH_SHARED);
+    u_monitor.requests[key].line = resend_line;
+    u_monitor.requests[key].first_arrival = u_monitor.cycle;
+    u_monitor.requests[key].last_arrival = u_monitor.cycle;
+    u_monitor.requests[key].retries = 1;
+    u_monitor.requests[key].completed = 1'b0;
+    u_monitor.requests[key].hid = -1;
+    u_monitor.requests[key].served_before = 0;
+    u_fabric.hold(CH_DAT_OUT, PHANTOM);
+    send_request_flit(PHANTOM, int'(REQ_FETCH_SHARED), 220, 1'b1, resend_line);
+    swallow(CH_DAT_OUT, PHANTOM, resend_line, int'(DOUT_FILL), fill, "fill of the resent request");
+    u_fabric.release_hold(CH_DAT_OUT, PHANTOM);
+    version = sph_tb_agent_pkg::pattern_decode(resend_line, fill.dat_out[0].data, fill.dat_out[1].data, bad);
+    check(!bad && fill.dat_out[0].state == ST_E, $sformatf("resent request got state %s, pattern bad %0d",
+                                                           fill.dat_out[0].state.name(), bad));
+    sph_model_check_data(PHANTOM, resend_line, longint'(version));
+    sph_model_set_state(PHANTOM, resend_line, int'(ST_E));
+    send_response_flit(PHANTOM, RIN_DONE_ACK, int'(fill.dat_out[0].hid), ST_I);
+    expect_protocol_record("resend without a grant", PHANTOM, resend_line);
+    wait_link_quiet();
+    phantom_drop(resend_line, 221);
+    sph_model_set_state(PHANTOM, resend_line, int'(ST_I));
+    expect_log_empty("after the phantom's own drop");
+
+    // The slice keeps running
+    repeat (1000) @(posedge clk);
+    traffic_off();
+    wait_all_idle();
+    sweep_pool(65, 8);
+    agent_op(c, CMD_LOAD, busy_line);
+    expect_log_empty("at the end");
+  endtask
+
+  // Reset with APB transfers under way
+  static task apb_background();
+    register_t map[$];
+    register_map(map);
+    while (apb_background_on) begin
+      logic [31:0] value;
+      bit error;
+      int pick = $urandom % map.size();
+      if (map[pick].access == ACCESS_RW && map[pick].name != "INJECT_CTRL" && chance(50)) begin
+        u_apb.write(APB_ADDR_W'(map[pick].offset), $urandom, error);
+      end else begin
+        u_apb.read(APB_ADDR_W'(map[pick].offset), value, error);
+      end
+      apb_background_transfers++;
+      repeat ($urandom % 3) @(posedge clk);
+    end
+  endtask
+
+  static task test_reset_mid_traffic_apb();
+    int probes;
+    longint first_line;
+    int aborted;
+
+    // The I/O master's first-cycle write after each reset reaches memory with new data
+    u_mem.order_check = 1'b0;
+
+    for (int round = 0; round < 2; round++) begin
+      mem_knobs_t memory = random_memory();
+      memory.read_error_pct = 5;
+      u_fabric.configure(random_fabric(16));
+      u_mem.configure(memory);
+      for (int a = 0; a < NUM_PORTS; a++) begin
+        knobs[a] = random_knobs(70 + round, 8);
+        command(a, CMD_CONFIGURE);
+      end
+      apb_background_on = 1'b1;
+      fork
+        apb_background();
+      join_none
+      repeat (1200 + $urandom % 800) @(posedge clk);
+
+      // Reset lands on the setup phase in round 0 and on the access phase in round 1
+      do begin
+        @(posedge clk);
+        #2;
+      end while (!(round == 0 ? u_apb.in_setup() : u_apb.in_access()));
+      aborted = u_apb.aborted;
+      rst_n <= 1'b0;
+      apb_background_on = 1'b0;
+      repeat (2) @(posedge clk);
+      sph_model_init(NUM_PORTS);
+      while (u_apb.busy) @(posedge clk);
+      check(u_apb.aborted == aborted + 1, "the transfer under way at the reset was not cut off");
+      u_apb.offer_in_reset(APB_ADDR_W'(register_offset("ID")), 4);
+      check(irq === 1'b0, "interrupt high in reset");
+      probes = u_apb.probes;
+      rst_n <= 1'b1;
+      junk <= 1'b1;
+      @(posedge clk);
+      junk <= 1'b0;
+      traffic_off();
+      u_mem.configure(random_memory());
+
+      // The first access, then every register back at its reset value during the sweep
+      while (u_apb.busy) @(posedge clk);
+      check_probe(probes, $sformatf("reset %0d", round));
+      expect_reset_values($sformatf("after reset %0d", round), 1'b0);
+      check(link_up !== 1'b1, "link-up rose before the register checks");
+      check(irq === 1'b0, "interrupt high after the reset");
+
+      // First agent access later link-up
+      first_line = line_of(72 + round, 1);
+      command(round % NUM_PORTS, CMD_LOAD, first_line);
+      wait_link_up();
+      expect_register("STATUS", header_value("STATUS_INIT_DONE"));
+      wait_agent(round % NUM_PORTS);
+      expect_held(round % NUM_PORTS, first_line);
+      agent_op((round + 1) % NUM_PORTS, CMD_STORE, first_line);
+      expect_state((round + 1) % NUM_PORTS, first_line, ST_M);
+    end
+    $display("%s: %0d background APB transfers, %0d cut off by a reset", test_name, apb_background_transfers,
+             u_apb.aborted);
+    for (int a = 0; a < NUM_PORTS; a++) begin
+      knobs[a] = random_knobs(74, 8);
+      command(a, CMD_CONFIGURE);
+    end
+    repeat (1500) @(posedge clk);
+    traffic_off();
+    wait_all_idle();
+    sweep_pool(74, 8);
+    expect_log_empty("at the end");
+  endtask
+
+endclass
 
 // Test selection
-`SPH_TB_TEST("regs_reset_access", test_regs_reset_access())
-`SPH_TB_TEST("sf_error_recovery", test_sf_error_recovery())
-`SPH_TB_TEST("recover_pending_writer", test_recover_pending_writer())
-`SPH_TB_TEST("recover_dirty_to_memory", test_recover_dirty_to_memory())
-`SPH_TB_TEST("error_log_overflow", test_error_log_overflow())
-`SPH_TB_TEST("axi_error_responses", test_axi_error_responses())
-`SPH_TB_TEST("protocol_errors", test_protocol_errors())
-`SPH_TB_TEST("reset_mid_traffic_apb", test_reset_mid_traffic_apb())
+`SPH_TB_TEST("regs_reset_access", ErrorTests::test_regs_reset_access())
+`SPH_TB_TEST("sf_error_recovery", ErrorTests::test_sf_error_recovery())
+`SPH_TB_TEST("recover_pending_writer", ErrorTests::test_recover_pending_writer())
+`SPH_TB_TEST("recover_dirty_to_memory", ErrorTests::test_recover_dirty_to_memory())
+`SPH_TB_TEST("error_log_overflow", ErrorTests::test_error_log_overflow())
+`SPH_TB_TEST("axi_error_responses", ErrorTests::test_axi_error_responses())
+`SPH_TB_TEST("protocol_errors", ErrorTests::test_protocol_errors())
+`SPH_TB_TEST("reset_mid_traffic_apb", ErrorTests::test_reset_mid_traffic_apb())
