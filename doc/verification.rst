@@ -510,9 +510,27 @@ blocking everywhere.
    * - ``unit_engine_small``
      - 15.5
      - 8.3
+   * - ``top_large``
+     - 100.1
+     - 59.4
+   * - ``top_small``
+     - 51.2
+     - 24.2
+
+The top-level tests follow the same rule. Each test file holds one class of
+static methods. ``ErrorTests`` and ``CountTests`` extend ``TopTests``, and
+``IoTests`` extends ``ErrorTests``, so a test calls the helpers of the files
+before it without naming their class. Before
+this, ``check`` alone was expanded about 1,250 times in the large build's C++,
+and it is now compiled once. Only the selection of a test by name, the
+testbench's own state and the port counters stay at module level. The APB
+driver keeps its request count in two variables, one written by the posting
+task and one by the bus process, because the simulator refuses a variable
+written both blocking and non-blocking once the task is called from a class.
 
 What remains of the engine testbench is almost all the tracker array, which
-is generated once per tracker. The runner also compiles every generated file
+is generated once per tracker, and what remains of the top-level testbench is
+almost all the slice itself. The runner also compiles every generated file
 on its own (Verilator otherwise joins them into one translation unit per
 compile job, which needed gigabytes per compiler and defeated the compiler
 cache), and it limits parallel builds by memory as well as by cores.
@@ -765,8 +783,8 @@ counters and check the test plan's corner cases with SVA cover properties.
 runs the same list of runs under the same pass rules, and then runs the gate
 (``dv/bin/coverage_summary``). CI calls ``make coverage`` in place of
 ``make test``, so the tests run once. The counters grow the large build's
-top-level testbench by about a fifth (99 MB of C++ without them, 119 MB
-with them).
+top-level testbench by about 30 % (59 MB of C++ without them, 77 MB with
+them).
 
 What is counted
 ~~~~~~~~~~~~~~~
