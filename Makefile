@@ -6,7 +6,7 @@ JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
-.PHONY: all lint test test-unit test-top elab mutants test-bugs model formal synth coverage clean
+.PHONY: all lint test test-unit test-top elab mutants test-bugs model formal synth coverage soak clean
 
 all: lint test elab
 
@@ -46,6 +46,18 @@ coverage:
 	dv/bin/run_tests --out $(COV_OUT) --jobs $(JOBS) --builds "$(BUILDS)" --coverage || status=1; \
 	dv/bin/coverage_summary $(COV_OUT) || status=1; \
 	exit $$status
+
+# Soak (outside CI): each top-level test whose stimulus is random, on both
+# builds, from its first run in dv/tests.txt with eight more stimulus seeds and
+# eight more initial-state seeds
+SOAK_OUT ?= build/soak
+SOAK_TESTS ?= random_mix hammer_one_line hammer_fetch_owned credit_exhaustion_snoop retry_resend \
+  resend_before_retry reset_mid_traffic throughput_uniform victim_under_load fills_stalled_on_credits \
+  atomic_counter io_random_mix io_hammer_one_line io_backpressure io_reset_mid_traffic \
+  sf_error_recovery axi_error_responses protocol_errors reset_mid_traffic_apb
+
+soak:
+	dv/bin/run_tests --out $(SOAK_OUT) --jobs $(JOBS) --builds "$(BUILDS)" --soak "$(SOAK_TESTS)"
 
 elab:
 	@for b in $(BUILDS); do \
