@@ -779,7 +779,9 @@ Data buffer
 ~~~~~~~~~~~
 
 Each tracker owns two rows of the buffer, one per beat. Link writes (flush and
-snoop data) always get the write port, and memory beats wait for it. The read
+snoop data) always get the write port, and memory beats wait for it. A link
+packet for a slot that the router has locked (``slot_locked_i``) is dropped
+whole, and then it does not take the write port. The read
 port serves the router and the memory master's slot copies, alternating when
 both wait, and a line read takes two cycles with beat 0 first.
 
@@ -817,6 +819,11 @@ The tracker side must keep three rules, because the router trusts
   go with the slot as it stands.
 * A fill from link data, while a read of the tracker is still out, is issued
   with ``rd_drop`` high, so it does not wait for that read.
+
+The router locks a slot from the cycle after it takes the fill until
+``fill_done``. While it is locked, the data buffer drops every link packet for
+the slot, and the tracker leaves ``rd_drop`` where it was when the fill was
+taken.
 
 At most one fill or atomic-old per tracker waits in the router, and the
 tracker issues its next one only after ``fill_done``.
@@ -1056,6 +1063,21 @@ The router waits in the slot for the beats. A read that met ``rd_drop_o`` at
 any time may have lost a beat, so the tracker waits for it to return and
 issues a new read before the fill. From such a fill until its ``fill_done``,
 ``rd_drop_o`` of the tracker stays low.
+
+The data source is settled in the cycle the router takes the fill, and
+nothing changes it afterwards. We learned this from a failing run. An I/O read
+of a line owned in M sent a copy snoop, the owner's data reached the slot and
+the fill was taken while the speculative read was still out, and then the
+owner wrote the line again and flushed it. The flush was absorbed by the
+tracker and written into the slot in the cycle the router read beat 0, so the
+bridge could get beat 0 of one version and beat 1 of the other. The same flush
+behind a fill from memory would have raised ``rd_drop_o`` and let the fill go
+with neither the memory beats nor the flush in the slot. A flush or snoop data
+that arrives after the fill was taken is therefore dropped at the data buffer
+(the flush still reaches memory through its write-back entry), and the tracker
+ignores it for ``rd_drop_o``. Such a flush is always newer than the data that
+the requester was promised, because the owner's copy or no-copy answer came
+first.
 
 Victim hold
 ~~~~~~~~~~~

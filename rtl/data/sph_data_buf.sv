@@ -10,11 +10,12 @@ module sph_data_buf
     input logic clk_i,
     input logic rst_ni,
 
-    // Link writes
-    input logic     link_wr_valid_i,
-    input tracker_t link_wr_slot_i,
-    input logic     link_wr_beat_i,
-    input data_t    link_wr_data_i,
+    // Link writes, and slots whose fill is settled
+    input logic                        link_wr_valid_i,
+    input tracker_t                    link_wr_slot_i,
+    input logic                        link_wr_beat_i,
+    input data_t                       link_wr_data_i,
+    input logic     [NUM_TRACKERS-1:0] slot_locked_i,
 
     // Memory writes, where a beat with drop set is taken without a write
     input  logic     mem_wr_valid_i,
@@ -48,6 +49,10 @@ module sph_data_buf
 
   typedef logic [ROW_W-1:0] row_t;
 
+  logic link_skip;
+  logic link_skip_q;
+  logic link_wr;
+
   logic wr_en;
   row_t wr_row;
   data_t wr_data;
@@ -70,11 +75,14 @@ module sph_data_buf
   logic fill_grant;
   logic mw_grant;
 
-  // Write port
-  assign mem_wr_ready_o = !link_wr_valid_i;
+  // Write port. A link packet into a locked slot is dropped whole, with beat 1
+  // following the choice made for beat 0.
+  assign link_skip = link_wr_beat_i ? link_skip_q : slot_locked_i[link_wr_slot_i];
+  assign link_wr = link_wr_valid_i && !link_skip;
+  assign mem_wr_ready_o = !link_wr;
 
   always_comb begin
-    if (link_wr_valid_i) begin
+    if (link_wr) begin
       wr_en   = 1'b1;
       wr_row  = {link_wr_slot_i, link_wr_beat_i};
       wr_data = link_wr_data_i;
@@ -124,7 +132,11 @@ module sph_data_buf
       out_mw_q <= 1'b0;
       out_beat_q <= 1'b0;
       fill_prio_q <= 1'b1;
+      link_skip_q <= 1'b0;
     end else begin
+      if (link_wr_valid_i && !link_wr_beat_i) begin
+        link_skip_q <= link_skip;
+      end
       second_q <= fill_grant || mw_grant;
       if (fill_grant || mw_grant) begin
         second_mw_q   <= mw_grant;
@@ -167,6 +179,9 @@ module sph_data_buf
   `SPH_ASSERT(mem_wr_stable_a,
               (mem_wr_valid_i && !mem_wr_ready_o && !mem_wr_drop_i) |=> (mem_wr_valid_i && $stable
               ({mem_wr_slot_i, mem_wr_beat_i, mem_wr_data_i})), clk_i, rst_ni)
+  `SPH_ASSERT(link_beats_paired_a,
+              (link_wr_valid_i && !link_wr_beat_i) |=> (link_wr_valid_i && link_wr_beat_i && $stable
+              (link_wr_slot_i)), clk_i, rst_ni)
   `SPH_ASSERT(read_grant_onehot_a, !(fill_grant && mw_grant), clk_i, rst_ni)
   `SPH_ASSERT(no_read_write_collision_a, !(wr_en && rd_en && wr_row == rd_row), clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(link_wr_valid_known_a, link_wr_valid_i, clk_i, rst_ni)

@@ -30,9 +30,10 @@ module sph_rsp_router
     input logic                        rd_last_valid_i,
     input tracker_t                    rd_last_tracker_i,
 
-    // Last beat of a fill read out of its slot
-    output logic     fill_done_valid_o,
-    output tracker_t fill_done_tracker_o,
+    // Last beat of a fill read out of its slot, and slots whose fill is taken
+    output logic                        fill_done_valid_o,
+    output tracker_t                    fill_done_tracker_o,
+    output logic     [NUM_TRACKERS-1:0] slot_locked_o,
 
     // Data buffer, fill read port
     output logic     fill_rd_valid_o,
@@ -104,6 +105,7 @@ module sph_rsp_router
   rsp_out_flit_t rsp_flit_q;
 
   // Waiting fills and the next one picked
+  tracker_vec_t locked_q;
   tracker_vec_t waiting_q;
   tracker_vec_t waiting_d;
   tracker_vec_t io_read_q;
@@ -307,6 +309,24 @@ module sph_rsp_router
     end
   end
 
+  // A taken fill's slot takes no link data until its last beat is out, so a
+  // flush or snoop answer that arrives after the fill was settled can neither
+  // tear the line nor meet the fill's read of the same row
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      locked_q <= '0;
+    end else begin
+      if (fill_done_valid_q) begin
+        locked_q[fill_done_tracker_q] <= 1'b0;
+      end
+      if (fill_take) begin
+        locked_q[comp_i.tracker] <= 1'b1;
+      end
+    end
+  end
+
+  assign slot_locked_o = locked_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       waiting_q <= '0;
@@ -426,6 +446,7 @@ module sph_rsp_router
       fill_take |-> !(waiting_q[comp_i.tracker] || (pick_valid_q && pick_q == comp_i.tracker)),
       clk_i, rst_ni)
   `SPH_ASSERT(pick_slot_full_a, pick_valid_q |-> !slot_wait_i[pick_q], clk_i, rst_ni)
+  `SPH_ASSERT(start_locked_a, dat_start |-> locked_q[fill_rd_slot_o], clk_i, rst_ni)
   `SPH_ASSERT(rsp_credit_overflow_a,
               !(rsp_out_credit_i && !rsp_send && rsp_credit_q == CREDIT_MAX), clk_i, rst_ni)
   `SPH_ASSERT(dat_credit_overflow_a,

@@ -34,6 +34,7 @@ module sph_tracker_slot (
 
   logic flush_seen_q, flush_seen_d;
   logic [1:0] flush_delay_q, flush_delay_d;
+  logic [1:0] flush_kept_q, flush_kept_d;
   logic link_data_q, link_data_d;
   logic read_outstanding_q, read_outstanding_d;
   logic read_tainted_q, read_tainted_d;
@@ -43,6 +44,8 @@ module sph_tracker_slot (
   logic spec_q, spec_d;
   logic read_is_spec_q, read_is_spec_d;
   logic spec_used_q, spec_used_d;
+  logic taken_q;
+  logic settled;
   logic fresh_memory;
   logic usable_read;
   logic read_wanted;
@@ -58,10 +61,16 @@ module sph_tracker_slot (
   assign read_wanted = read_wanted_i && memory_source_i && !flush_seen_q && !link_data_q &&
       !mem_valid_q && !read_outstanding_q;
 
+  // Once the router has taken the completion, the slot's source is settled.
+  // The router then discards link data for the slot, so a late flush or snoop
+  // answer must not drop the memory read that the fill is waiting for.
+  assign settled = taken_q || data_taken_i;
+
   always_comb begin
-    flush_seen_d = flush_seen_q || flush_i;
+    flush_seen_d = flush_seen_q || (flush_i && !settled);
     flush_delay_d = {flush_delay_q[0], flush_i};
-    link_data_d = link_data_q || flush_delay_q[1] || snoop_data_i;
+    flush_kept_d = {flush_kept_q[0], flush_i && !settled};
+    link_data_d = link_data_q || flush_kept_q[1] || (snoop_data_i && !taken_q);
     read_outstanding_d = read_outstanding_q;
     read_tainted_d = read_tainted_q || (read_outstanding_q && rd_drop_q);
     mem_valid_d = mem_valid_q;
@@ -86,11 +95,12 @@ module sph_tracker_slot (
 
     // Memory beats are dropped while the slot holds or expects link data, so a
     // late read never overwrites a flush or recalled data
-    rd_drop_d = flush_seen_d || link_data_d || recall_i;
+    rd_drop_d = settled ? rd_drop_q : (flush_seen_d || link_data_d || recall_i);
 
     if (clear_i) begin
       flush_seen_d = 1'b0;
       flush_delay_d = '0;
+      flush_kept_d = '0;
       link_data_d = 1'b0;
       read_tainted_d = 1'b0;
       mem_valid_d = 1'b0;
@@ -105,24 +115,28 @@ module sph_tracker_slot (
     if (!rst_ni) begin
       flush_seen_q <= 1'b0;
       flush_delay_q <= '0;
+      flush_kept_q <= '0;
       link_data_q <= 1'b0;
       read_outstanding_q <= 1'b0;
       read_tainted_q <= 1'b0;
       mem_valid_q <= 1'b0;
       rd_pending_q <= 1'b0;
       rd_drop_q <= 1'b0;
+      taken_q <= 1'b0;
       spec_q <= 1'b0;
       read_is_spec_q <= 1'b0;
       spec_used_q <= 1'b0;
     end else begin
       flush_seen_q <= flush_seen_d;
       flush_delay_q <= flush_delay_d;
+      flush_kept_q <= flush_kept_d;
       link_data_q <= link_data_d;
       read_outstanding_q <= read_outstanding_d;
       read_tainted_q <= read_tainted_d;
       mem_valid_q <= mem_valid_d;
       rd_pending_q <= rd_pending_d;
       rd_drop_q <= rd_drop_d;
+      taken_q <= (taken_q || data_taken_i) && !clear_i;
       spec_q <= spec_d;
       read_is_spec_q <= read_is_spec_d;
       spec_used_q <= spec_used_d;

@@ -267,6 +267,7 @@ module sph_top
   comp_req_t comp;
   logic fill_done_valid;
   tracker_t fill_done_tracker;
+  logic [NUM_TRACKERS-1:0] slot_locked;
 
   // Atomics and the I/O bridge
   atomic_args_t alloc_args;
@@ -664,6 +665,7 @@ module sph_top
       .link_wr_slot_i   (link_wr_slot),
       .link_wr_beat_i   (link_wr_beat),
       .link_wr_data_i   (link_wr_data),
+      .slot_locked_i    (slot_locked),
       .mem_wr_valid_i   (dbuf_wr_valid),
       .mem_wr_drop_i    (dbuf_wr_drop),
       .mem_wr_ready_o   (dbuf_wr_ready),
@@ -700,6 +702,7 @@ module sph_top
       .rd_last_tracker_i(rd_last_tracker),
       .fill_done_valid_o(fill_done_valid),
       .fill_done_tracker_o(fill_done_tracker),
+      .slot_locked_o    (slot_locked),
       .fill_rd_valid_o  (fill_rd_valid),
       .fill_rd_ready_i  (fill_rd_ready),
       .fill_rd_slot_o   (fill_rd_slot),

@@ -172,6 +172,7 @@ module tb_mem;
   data_t dbuf_rd_data;
 
   logic link_wr_valid;
+  logic [NUM_TRACKERS-1:0] slot_locked;
   tracker_t link_wr_slot;
   logic link_wr_beat;
   data_t link_wr_data;
@@ -327,6 +328,7 @@ module tb_mem;
       .link_wr_slot_i   (link_wr_slot),
       .link_wr_beat_i   (link_wr_beat),
       .link_wr_data_i   (link_wr_data),
+      .slot_locked_i    (slot_locked),
       .mem_wr_valid_i   (dbuf_wr_valid),
       .mem_wr_drop_i    (dbuf_wr_drop),
       .mem_wr_ready_o   (dbuf_wr_ready),
@@ -362,6 +364,7 @@ module tb_mem;
       .rd_last_tracker_i  (rd_last_tracker),
       .fill_done_valid_o  (fill_done_valid),
       .fill_done_tracker_o(fill_done_tracker),
+      .slot_locked_o      (slot_locked),
       .fill_rd_valid_o    (fill_rd_valid),
       .fill_rd_ready_i    (fill_rd_ready),
       .fill_rd_slot_o     (fill_rd_slot),
