@@ -68,13 +68,18 @@ elab:
 model:
 	$(MAKE) -C model
 
-# Proofs of the hazard unit and the done-ack table, each followed by the same
-# properties as assertions in the simulator. Every proof step runs at most
-# three sets at once.
+# Proofs of the ingress, the hazard unit and the done-ack table, each followed
+# by the same properties as assertions in the simulator. Every proof step runs
+# at most three sets at once.
 FORMAL_OUT ?= build/formal
 
 formal:
 	@status=0; \
+	formal/run prove formal/ingress/ingress.sby $(FORMAL_OUT) credits grants resend || status=1; \
+	formal/run sim ingress.sim $(FORMAL_OUT)/ingress.sim.log \
+	  $(call FORMAL_SIM,formal/ingress/sim.f,sph_ingress_sim_tb,1) || status=1; \
+	formal/run sim resend.sim $(FORMAL_OUT)/resend.sim.log \
+	  $(call FORMAL_SIM,formal/ingress/sim_resend.f,sph_resend_sim_tb,1) || status=1; \
 	formal/run prove formal/hazard/hazard.sby $(FORMAL_OUT) prove || status=1; \
 	formal/run sim hazard.sim $(FORMAL_OUT)/hazard.sim.log \
 	  $(call FORMAL_SIM,formal/hazard/sim.f,sph_hazard_sim_tb,1) || status=1; \

@@ -1,0 +1,14 @@
+// Reduced build for the ingress proof: two agents and the I/O bridge compete
+// for two trackers, so refusals and grants happen within a few cycles.
+package sph_cfg_pkg;
+
+  localparam int unsigned BUILD_ID = 2;
+  localparam int unsigned NUM_AGENTS = 2;
+  localparam int unsigned NUM_TRACKERS = 2;
+  localparam int unsigned SF_WAYS = 2;
+  localparam int unsigned NUM_DONE_ACKS = 2;
+  localparam int unsigned SF_BANKS = 2;
+  localparam bit SF_POINTER_MODE = 1'b0;
+  localparam int unsigned SLICE_BITS = 1;
+
+endpackage

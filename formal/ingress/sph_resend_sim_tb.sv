@@ -1,0 +1,155 @@
+// Random legal traffic on the resend proof top, so the same properties run as
+// concurrent assertions in the simulator
+module sph_resend_sim_tb;
+  import sph_cfg_pkg::*;
+  import sph_pkg::*;
+
+  localparam int unsigned CYCLES = 20000;
+  localparam int unsigned RESET_AT = CYCLES / 2;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic send_valid;
+  req_op_e send_op;
+  agent_t send_src;
+  logic send_resend;
+  logic spec_enable;
+  logic lane_ready;
+  logic stall;
+  logic err_hold;
+  logic hz_busy;
+  logic spec_ready;
+  logic [NUM_TRACKERS-1:0] trk_release;
+  logic io_valid;
+  logic io_write;
+  logic retry_pop;
+  logic resend_pop;
+
+  always #5 clk = ~clk;
+
+  sph_resend_formal u_harness (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .send_valid_i (send_valid),
+      .send_op_i    (send_op),
+      .send_src_i   (send_src),
+      .send_resend_i(send_resend),
+      .spec_enable_i(spec_enable),
+      .lane_ready_i (lane_ready),
+      .stall_i      (stall),
+      .err_hold_i   (err_hold),
+      .hz_busy_i    (hz_busy),
+      .spec_ready_i (spec_ready),
+      .trk_release_i(trk_release),
+      .io_valid_i   (io_valid),
+      .io_write_i   (io_write),
+      .retry_pop_i  (retry_pop),
+      .resend_pop_i (resend_pop)
+  );
+
+  // Events seen, so that a quiet run cannot pass
+  int unsigned retries = 0;
+  int unsigned resends = 0;
+  int unsigned reserved_taken = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_harness.retry_out) retries++;
+      if (u_harness.resend_out) resends++;
+      if (u_harness.res_use_valid) reserved_taken++;
+    end
+  end
+
+  function automatic logic chance(int unsigned percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  // Stimulus is set on the falling edge from the agent model's state
+  int unsigned load_pct = 60;
+
+  task automatic drive();
+    agent_t src;
+
+    send_valid = 1'b0;
+    send_resend = 1'b0;
+    src = agent_t'($urandom_range(NUM_AGENTS - 1));
+    send_src = src;
+    send_op = REQ_FETCH_SHARED;
+    if (!u_harness.head_valid_q && chance(load_pct)) begin
+      if (u_harness.grants_q[src] != '0 && chance(60)) begin
+        send_valid = 1'b1;
+        send_resend = 1'b1;
+        send_op = chance(50) ? REQ_FETCH_OWNED : REQ_UPGRADE;
+      end else if (u_harness.refusals_q[src] < u_harness.MAX_OPEN_REFUSALS) begin
+        send_valid = 1'b1;
+        send_op = chance(3) ? req_op_e'(3'd6) : req_op_e'($urandom_range(2));
+      end
+    end
+
+    spec_enable = chance(80);
+    lane_ready = chance(90);
+    stall = chance(3);
+    err_hold = chance(20);
+    hz_busy = chance(30);
+    spec_ready = chance(70);
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      trk_release[t] = u_harness.busy_q[t] && chance(8);
+    end
+    if (!u_harness.io_waiting_q) begin
+      io_valid = chance(10);
+      io_write = chance(50);
+    end
+    retry_pop = chance(60);
+    resend_pop = chance(60);
+  endtask
+
+  task automatic quiet_inputs();
+    send_valid = 1'b0;
+    send_op = REQ_FETCH_SHARED;
+    send_src = '0;
+    send_resend = 1'b0;
+    spec_enable = 1'b0;
+    lane_ready = 1'b0;
+    stall = 1'b0;
+    err_hold = 1'b0;
+    hz_busy = 1'b0;
+    spec_ready = 1'b0;
+    trk_release = '0;
+    io_valid = 1'b0;
+    io_write = 1'b0;
+    retry_pop = 1'b0;
+    resend_pop = 1'b0;
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
+    quiet_inputs();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Busy phase, then a reset in mid-traffic and a lighter phase
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+      if (cycle == RESET_AT) begin
+        rst_n = 1'b0;
+        quiet_inputs();
+        @(negedge clk);
+        rst_n = 1'b1;
+        load_pct = 30;
+      end
+      drive();
+    end
+
+    @(negedge clk);
+    quiet_inputs();
+    $display("resend sim: %0d cycles, %0d retries, %0d resend grants, %0d resends taken", CYCLES,
+             retries, resends, reserved_taken);
+    if (retries == 0 || resends == 0 || reserved_taken == 0) begin
+      $fatal(1, "resend sim: some event never happened, so a property went unchecked");
+    end
+    $display("SIM PASSED");
+    $finish;
+  end
+
+endmodule
