@@ -80,9 +80,12 @@ formal:
 	  $(call FORMAL_SIM,formal/ingress/sim.f,sph_ingress_sim_tb,1) || status=1; \
 	formal/run sim resend.sim $(FORMAL_OUT)/resend.sim.log \
 	  $(call FORMAL_SIM,formal/ingress/sim_resend.f,sph_resend_sim_tb,1) || status=1; \
-	formal/run prove formal/hazard/hazard.sby $(FORMAL_OUT) prove || status=1; \
+	formal/run prove formal/hazard/hazard.sby $(FORMAL_OUT) prove bounded4 reach4 || status=1; \
+	formal/run prove formal/hazard/hazard.sby $(FORMAL_OUT) reach || status=1; \
 	formal/run sim hazard.sim $(FORMAL_OUT)/hazard.sim.log \
 	  $(call FORMAL_SIM,formal/hazard/sim.f,sph_hazard_sim_tb,1) || status=1; \
+	formal/run sim hazard4.sim $(FORMAL_OUT)/hazard4.sim.log \
+	  $(call FORMAL_SIM,formal/hazard/sim4.f,sph_hazard_sim_tb,1) || status=1; \
 	formal/run prove formal/done_ack/done_ack.sby $(FORMAL_OUT) prove reach || status=1; \
 	formal/run sim done_ack.sim $(FORMAL_OUT)/done_ack.sim.log \
 	  $(call FORMAL_SIM,formal/done_ack/sim.f,sph_done_ack_sim_tb,1) || status=1; \

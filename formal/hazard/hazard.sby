@@ -1,15 +1,28 @@
 [tasks]
 prove
+reach
+bounded4
+reach4
 
 [options]
-mode prove
-timeout 180
+prove: mode prove
+reach: mode cover
+reach: depth 12
+bounded4: mode bmc
+bounded4: depth 7
+reach4: mode cover
+reach4: depth 12
+timeout 240
 
 [engines]
-abc pdr
+prove: abc pdr
+~prove: smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -I rtl/include formal/hazard/sph_cfg_formal_pkg.sv rtl/pkg/sph_pkg.sv rtl/common/sph_rr_arb.sv rtl/front/sph_hazard.sv formal/hazard/sph_hazard_formal.sv --top sph_hazard_formal
+prove: read_slang -DFORMAL -DSYNTHESIS -I rtl/include formal/hazard/sph_cfg_formal_pkg.sv rtl/pkg/sph_pkg.sv rtl/common/sph_rr_arb.sv rtl/front/sph_hazard.sv formal/hazard/sph_hazard_formal.sv --top sph_hazard_formal
+reach: read_slang -DFORMAL -DSYNTHESIS -I rtl/include formal/hazard/sph_cfg_formal_pkg.sv rtl/pkg/sph_pkg.sv rtl/common/sph_rr_arb.sv rtl/front/sph_hazard.sv formal/hazard/sph_hazard_formal.sv --top sph_hazard_formal
+bounded4: read_slang -DFORMAL -DSYNTHESIS -I rtl/include formal/hazard/sph_cfg_formal4_pkg.sv rtl/pkg/sph_pkg.sv rtl/common/sph_rr_arb.sv rtl/front/sph_hazard.sv formal/hazard/sph_hazard_formal.sv --top sph_hazard_formal
+reach4: read_slang -DFORMAL -DSYNTHESIS -I rtl/include formal/hazard/sph_cfg_formal4_pkg.sv rtl/pkg/sph_pkg.sv rtl/common/sph_rr_arb.sv rtl/front/sph_hazard.sv formal/hazard/sph_hazard_formal.sv --top sph_hazard_formal
 prep -top sph_hazard_formal
 
 [files]
@@ -18,4 +31,5 @@ rtl/pkg/sph_pkg.sv ../../rtl/pkg/sph_pkg.sv
 rtl/common/sph_rr_arb.sv ../../rtl/common/sph_rr_arb.sv
 rtl/front/sph_hazard.sv ../../rtl/front/sph_hazard.sv
 formal/hazard/sph_cfg_formal_pkg.sv sph_cfg_formal_pkg.sv
+formal/hazard/sph_cfg_formal4_pkg.sv sph_cfg_formal4_pkg.sv
 formal/hazard/sph_hazard_formal.sv sph_hazard_formal.sv

@@ -305,6 +305,26 @@ module sph_hazard_formal
     end
   end
 
+  // Claim refused in a row, to show that the claim bound and the stall are reached
+  logic [3:0] claim_refused_run_q;
+  logic claim_bound_reached;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_refused_run_q <= '0;
+    end else if (claim_valid_i && !claim_ready && claim_refused_run_q != '1) begin
+      claim_refused_run_q <= claim_refused_run_q + 1'b1;
+    end else if (!claim_valid_i || claim_ready) begin
+      claim_refused_run_q <= '0;
+    end
+  end
+
+  assign claim_bound_reached = claim_valid_i && claim_ready &&
+      claim_refused_run_q == 4'(CLAIM_PRIORITY_CYCLES);
+
+  `SPH_COVER(claim_bound_reached_c, claim_bound_reached, clk_i, rst_ni)
+  `SPH_COVER(stall_reached_c, r_stall, clk_i, rst_ni)
+
   `SPH_ASSERT(one_holder_per_line_a, !two_holders, clk_i, rst_ni)
   `SPH_ASSERT(insert_busy_a, !insert_busy_wrong, clk_i, rst_ni)
   `SPH_ASSERT(claim_answer_a, !claim_answer_wrong, clk_i, rst_ni)
@@ -321,6 +341,8 @@ module sph_hazard_formal
       assert (!absorber_wrong);
       assert (!wake_out_of_turn);
       assert (!wake_late);
+      cover (claim_bound_reached);
+      cover (r_stall);
     end
   end
 `endif

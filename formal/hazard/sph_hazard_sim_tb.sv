@@ -58,6 +58,7 @@ module sph_hazard_sim_tb;
   int unsigned handoffs = 0;
   int unsigned absorbed = 0;
   int unsigned stalls = 0;
+  int unsigned claims_at_bound = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -69,6 +70,7 @@ module sph_hazard_sim_tb;
       if (handoff_valid) handoffs++;
       if (u_harness.e_searched_q && u_harness.e_busy) absorbed++;
       if (u_harness.r_stall) stalls++;
+      if (u_harness.claim_bound_reached) claims_at_bound++;
     end
   end
 
@@ -93,6 +95,7 @@ module sph_hazard_sim_tb;
   logic claim_waiting = 1'b0;
   logic claim_done_due = 1'b0;
   int   busy_pct = 60;
+  int   release_pct = 25;
 
   task automatic drive();
     int candidates[$];
@@ -118,12 +121,24 @@ module sph_hazard_sim_tb;
       r_insert_hid   = hid_t'(candidates[pick(candidates.size())]);
     end
 
-    // Search only with a tracker left for it
+    // Tracker or done-ack release
+    candidates.delete();
+    for (int e = 0; e < NUM_HOME_IDS; e++) begin
+      if (!hid_is_slot(hid_t'(e)) && held(e) && !wake_pending(e)) candidates.push_back(e);
+    end
+    if (candidates.size() != 0 && $urandom_range(99) < release_pct) begin
+      release_valid = 1'b1;
+      release_hid   = hid_t'(candidates[pick(candidates.size())]);
+      released_sel  = int'(u_harness.sel_q[release_hid]);
+    end
+
+    // Search only with a tracker left for it, counting one released now
     free_trackers = 0;
     for (int t = 0; t < NUM_TRACKERS; t++) begin
       if (u_harness.state_q[t] == u_harness.ENTRY_FREE) free_trackers++;
     end
     if (r_insert_valid) free_trackers--;
+    if (release_valid && hid_is_tracker(release_hid)) free_trackers++;
     if (!u_harness.r_stall && free_trackers > 0 && $urandom_range(99) < busy_pct) begin
       r_search_valid = 1'b1;
       r_search_sel   = pick_sel();
@@ -132,17 +147,6 @@ module sph_hazard_sim_tb;
     if ($urandom_range(99) < 40) begin
       e_search_valid = 1'b1;
       e_search_sel   = pick_sel();
-    end
-
-    // Tracker or done-ack release
-    candidates.delete();
-    for (int e = 0; e < NUM_HOME_IDS; e++) begin
-      if (!hid_is_slot(hid_t'(e)) && held(e) && !wake_pending(e)) candidates.push_back(e);
-    end
-    if (candidates.size() != 0 && $urandom_range(99) < 25) begin
-      release_valid = 1'b1;
-      release_hid   = hid_t'(candidates[pick(candidates.size())]);
-      released_sel  = int'(u_harness.sel_q[release_hid]);
     end
 
     // Slot release on another line
@@ -236,6 +240,12 @@ module sph_hazard_sim_tb;
         rst_n = 1'b1;
         busy_pct = 30;
       end
+      // Short bursts of a search in every cycle, so that claims reach their bound
+      if (cycle % 1000 == 500) begin
+        {busy_pct, release_pct} = {32'd100, 32'd100};
+      end else if (cycle % 1000 == 560) begin
+        {busy_pct, release_pct} = {(cycle < RESET_AT) ? 32'd60 : 32'd30, 32'd25};
+      end
       drive();
     end
 
@@ -244,12 +254,11 @@ module sph_hazard_sim_tb;
     $display(
         "hazard sim: %0d cycles, %0d waits, %0d wakes (%0d held), %0d claims taken, %0d refused,",
         CYCLES, inserts_waiting, wakes, held_wakes, claims_taken, claims_refused);
-    $display("hazard sim: %0d hand-offs, %0d evictions absorbed, %0d stalls", handoffs, absorbed,
-             stalls);
-    // Stalls are not required: with two trackers lane R cannot search in
-    // enough cycles in a row to hold a claim off that long
+    $display("hazard sim: %0d hand-offs, %0d evictions absorbed, %0d stalls, %0d claims at the bound",
+             handoffs, absorbed, stalls, claims_at_bound);
     if (inserts_waiting == 0 || wakes == 0 || held_wakes == 0 || claims_taken == 0 ||
-        claims_refused == 0 || handoffs == 0 || absorbed == 0) begin
+        claims_refused == 0 || handoffs == 0 || absorbed == 0 || stalls == 0 ||
+        claims_at_bound == 0) begin
       $fatal(1, "hazard sim: some event never happened, so a property went unchecked");
     end
     $display("SIM PASSED");
