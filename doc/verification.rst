@@ -906,24 +906,117 @@ tracker's last exclusion was dropped. The four runs listed in
 ``dv/known_failures.txt`` failed there, so their points are not in them. The
 thirteen excluded SECDED lines are not counted.
 
-Formal properties of the hazard unit
-------------------------------------
+Formal properties
+-----------------
 
-The hazard unit is proved with SymbiYosys at a reduced size (2 trackers, the
-4 back-invalidation slots and 1 done-ack entry, lines drawn from 4 addresses).
-``make formal`` runs one property set as a complete proof (abc pdr, no depth
-bound), and then runs the same properties as concurrent assertions in the
-simulator. It prints one line for each with its result and time, and fails on
-anything but a proven result or a passing run. An undecided proof, a time-out
-(180 s), a missing tool, a property selection that matches nothing or a log
-without a result line all fail.
+We prove three units with SymbiYosys at reduced sizes: the ingress, the hazard
+unit and the done-ack table. Each proof top wraps the unit, drives it from free
+inputs that only the environment rules below restrict, and keeps a small model
+of what its ports have seen. The properties are written twice in the proof
+top, as immediate assertions for the proof and as concurrent assertions for
+the simulator. For every unit a testbench drives the same proof top with
+random legal traffic for 20,000 cycles with a reset halfway, and fails if an
+assertion fires or if an event that a property needs never happened.
 
-The set holds the unit's own invariants over its entry table and a model of
-the wait lists that the proof top feeds only from the unit's ports. The model
-keeps, for every home id, whether it is free, waiting or holding its line, and
-for a waiter how many entries are ahead of it. The table invariants are
-written in the unit and labelled ``table`` below, the port model in the proof
-top and labelled ``ports``.
+``make formal`` runs every set and every testbench and prints one line for
+each with its result and time. A set is a complete proof unless it is marked
+as a cover or a bounded check. Most complete proofs use abc pdr, and the
+resend set uses k-induction (smtbmc, yices) with the helper properties below.
+A cover set passes only if every cover statement is reached, which shows that
+the corner a property is about is not shut out by an assumption. The target
+fails on anything but a proven result, a reached cover or a passing run: an
+undecided proof, a time-out (240 s), a missing tool, a property selection that
+matches nothing or a log without a result line all fail. At most three sets
+run at once.
+
+Ingress
+~~~~~~~
+
+The credits and grants sets prove the whole ``sph_ingress`` with 2 agents and
+2 trackers, so the two agents and the I/O bridge compete for trackers and
+refusals come quickly. Payload that no property reads (lines, data, operands)
+is tied to zero. Wakes from the hazard unit are tied off, because they only
+take lane R cycles ahead of the link head. A resent request carries txn 1 and
+a new one txn 0, so a retry flit shows which kind of request it refuses.
+
+The resend set proves lane R and the grant logic (``sph_resend_formal``) with
+the request link reduced to its head flit and the control stream to free pops.
+The link buffer only delays flits and lane R reads only its head, so the head
+shows lane R every order the buffer can. The whole ingress did not finish in
+10 minutes for this set, because the proof has to count resent requests over
+every buffer slot. The same properties also run on the whole ingress in the
+simulator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - Set
+     - Property
+     - What it checks
+   * - credits
+     - ``req_credits_kept``, ``rsp_credits_kept``, ``dat_credits_kept``
+     - On each inbound link the credits held by the partner, the flits in the
+       link buffer and the credits the slice still owes add up to the buffer
+       depth of 8 at all times. No credit is lost or duplicated.
+   * - resend
+     - ``resend_never_refused``
+     - No retry flit answers a resent request, so no request is refused
+       twice.
+   * - resend
+     - ``grants_balanced``
+     - Each agent's reservations equal its resend flits queued (or on the
+       control output), plus grants it holds, plus a resent request waiting
+       at the head (or in the link buffer).
+   * - resend
+     - ``refusals_balanced``, ``refusals_in_range``, ``head_as_sent``,
+       ``retries_for_new_requests``, ``queues_consistent``,
+       ``resend_head_current``
+     - Helpers that make the set 2-inductive: each agent's refusals equal
+       those the grant logic still counts plus its reservations, refusals and
+       requests that may still be refused stay within 7 per agent, the head
+       and the queued retries hold flits as they were sent, and the queues'
+       pointers, counts and heads agree.
+   * - grants
+     - ``grant_fair``
+     - While a requester waits for a grant, at most ``NUM_AGENTS`` grants go
+       to the others.
+   * - grants
+     - ``grant_prompt``
+     - While a refusal is pending and the resend queue has room, a grant goes
+       out within 2 cycles of a tracker being free and unreserved. The second
+       cycle covers a tracker freed while lane R's own take of it is still
+       masked.
+   * - grants
+     - ``alloc_free_tracker``, ``reservation_backed``
+     - Lane R never allocates a tracker in use, and every reservation is
+       backed by exactly one free reserved tracker.
+
+Together ``grant_fair`` and ``grant_prompt`` give the bound on a refused
+requester: its grant is at the latest the (``NUM_AGENTS`` + 1)-th grant after
+its refusal, and each grant follows an unreserved free tracker by at most 2
+cycles. If an unreserved tracker turns free at least every *T* cycles and the
+response router keeps the resend queue (4 flits) from filling, a refused
+requester is granted within (``NUM_AGENTS`` + 1)(*T* + 2) cycles.
+
+The environment rules are these. Partners send only with a credit in hand and
+nothing while the link is down, and link-up rises once. An agent resends only
+after a resend grant and only a fetch, upgrade or atomic. An agent with 2
+refusals not yet answered by a resend sends no new request, which keeps the
+refusal counters in range. The I/O bridge holds its request until it is
+taken. The engine frees only trackers in use, and a tracker's free flag falls
+in the cycle after its allocation, as the tracker array's registered flag
+does.
+
+Hazard unit
+~~~~~~~~~~~
+
+The hazard unit is proved at 2 trackers, the 4 back-invalidation slots and 1
+done-ack entry, with lines drawn from 4 addresses. The set holds the unit's own
+invariants over its entry table, labelled ``table`` below, and a model of the
+wait lists that the proof top feeds only from the unit's ports, labelled
+``ports``. The model keeps, for every home id, whether it is free, waiting or
+holding its line, and for a waiter how many entries are ahead of it.
 
 .. list-table::
    :header-rows: 1
@@ -944,9 +1037,7 @@ top and labelled ``ports``.
    * - table
      - hand-off and claims
      - A done-ack entry becomes active only by a hand-off, and a refused claim
-       is taken within 8 refused cycles. Note that with 2 trackers lane R
-       cannot search in 8 cycles in a row, so the claim bound and the stall
-       are not reached at this size.
+       is taken within 8 refused cycles.
    * - ports
      - ``one_holder_per_line``
      - In the port model no two entries hold one line.
@@ -967,18 +1058,79 @@ top and labelled ``ports``.
      - A wake that is held back goes out within ``NUM_TRACKERS`` cycles, so no
        waiter is lost.
 
+Two trackers are enough to reach the claim bound and the stall of lane R. A
+tracker can be inserted and released on alternate cycles, so with two of them
+lane R searches in every cycle. The cover sets ``reach`` (2 trackers) and
+``reach4`` (4 trackers) reach a claim taken after exactly 8 refused cycles, and
+the stall, at step 9, so the complete proof covers both.
+
+At 4 trackers the complete proof did not finish in 15 minutes, and a bounded
+check grows about threefold with every step. ``bounded4`` checks every property
+at 4 trackers to depth 7, which is what fits the time of ``make formal``. That
+depth lets up to 6 requests meet on one line with claims, hand-offs, releases
+and evictions in between, but it does not reach the claim bound, which needs
+10 cycles. At 4 trackers the claim bound is reached only by the simulator run
+below and by the hazard unit testbench.
+
 Trackers free within a bound only if the engine releases them, so the proof
 shows the part the hazard unit owns: a waiter gets its line once every entry
 ahead of it has released, and hears about it within the bound.
 
-The simulator runs ``sph_hazard_sim_tb`` on the proof top with random legal
-traffic for 20,000 cycles and a reset halfway. The testbench takes its
+The simulator runs ``sph_hazard_sim_tb`` at 2 and at 4 trackers. It takes its
 decisions from the port model (which entries are free, holding or owed a
-wake), so it keeps to the same rules the proof assumes. Every property above,
-and the unit's other assertions, run as concurrent assertions. The run fails
-if any assertion fails, or if no wait, wake, held wake, taken or refused
-claim, hand-off or absorbed eviction was seen. Stalls are printed but not
-required, because 2 trackers cannot reach them.
+wake), so it keeps to the same rules the proof assumes, and it adds short
+bursts with a search and a release in every cycle. Each run fails if no wait,
+wake, held wake, taken or refused claim, hand-off, absorbed eviction or stall
+was seen.
+
+Done-ack table
+~~~~~~~~~~~~~~
+
+The proof top is ``sph_done_ack`` with 2 entries, so a completion and a
+forward can be named in one cycle and one entry can wait for the other at the
+snoop filter and at the hazard unit. The top drives the naming ports as the
+tracker array does: a waiting message keeps its name, and a message is bound
+to its name when its port accepts it. The port model keeps, for every entry,
+whether a message has named it, whether the tracker has handed off and the
+requester has acked, the give-back write, and the line of the naming message.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - What it checks
+   * - ``named_once``
+     - A message names only an entry that no other message names, also when
+       the completion and the forward are accepted in one cycle.
+   * - ``release_once_per_handoff``
+     - An entry releases its line only after a hand-off and at most once for
+       it.
+   * - ``release_after_ack``
+     - A line is released only after both the hand-off and the done-ack, and
+       for an entry with a way, after its give-back write is done. An early
+       ack never releases a line whose tracker has not handed off.
+   * - ``write_after_ack``, ``write_named_line``
+     - The give-back write goes out once, only after both the hand-off and
+       the done-ack, with the line and way of the message that named the
+       entry.
+   * - ``release_bound``
+     - Once both are in, the line is released within (*E* + 1)(*G* + 1) +
+       *D* + 1 cycles, 13 at this size.
+
+The bound uses the environment's latencies: the snoop filter and the hazard
+unit refuse for at most *G* = 2 cycles in a row, and a give-back write is
+done at most *D* = 3 cycles after it was accepted. An entry waits for a turn
+at the write port behind every other entry and then its own, for its write,
+and for one turn at the release port, because the other entries' releases
+overlap its write. The cover set reaches a release after exactly 13 cycles,
+so the bound is tight. The other rules are that a message waits for its port
+once it has shown its name, a hand-off and a done-ack come only for a named
+entry and once each, and a write is done only for a write in flight. Answers
+other than done-acks may name any entry, and must change nothing.
+
+Results
+~~~~~~~
 
 .. list-table:: Formal results (``make formal``)
    :header-rows: 1
@@ -986,15 +1138,40 @@ required, because 2 trackers cannot reach them.
 
    * - Set
      - Result
+   * - ``ingress.credits``
+     - Proved, complete (abc pdr), 47 s.
+   * - ``ingress.grants``
+     - Proved, complete (abc pdr), 47 s.
+   * - ``ingress.resend``
+     - Proved, complete (k-induction, depth 3), 16 s.
+   * - ``ingress.sim``, ``resend.sim``
+     - Passed, 20,000 cycles each, with about 1,100 retries, resend grants
+       and resent requests taken in each, 513 I/O grants and 1,200 grants
+       after the longest wait on the whole ingress.
    * - ``hazard.prove``
-     - Proved, complete (abc pdr), 64 s.
-   * - ``hazard.sim``
-     - Passed, 20,000 cycles with 1,310 waits and wakes (1 held wake), 1,419
-       claims taken and 1,067 refused, 1,320 hand-offs and 2,308 absorbed
-       evictions, no assertion failure.
+     - Proved, complete (abc pdr), 86 s.
+   * - ``hazard.bounded4``
+     - No failure to depth 7 at 4 trackers, 75 s.
+   * - ``hazard.reach``, ``hazard.reach4``
+     - Claim bound and stall reached at step 9 at both sizes, 6 s and 17 s.
+   * - ``hazard.sim``, ``hazard4.sim``
+     - Passed at 2 and 4 trackers, 20,000 cycles each, with 56 and 67 stalls,
+       each followed by a claim taken at the bound.
+   * - ``done_ack.prove``
+     - Proved, complete (abc pdr), 3 s.
+   * - ``done_ack.reach``
+     - Both covers reached, the release at the bound at step 17, 8 s.
+   * - ``done_ack.sim``
+     - Passed, 20,000 cycles with 2,786 names taken, 3,979 messages sent
+       without a name, 1,607 done-acks ahead of their hand-off and 512 stray
+       answers.
 
-A copy of the proof top with the wake bound set to zero fails in the
-simulator with ``wake_bound_a`` and in the proof after 9 frames, which shows
-that the properties are live in both. Note that the proof tool then stops with
-an internal error while it writes the trace, so a failing proof gives no
-waveform, and the result is read from the log.
+The whole target took 2 min 28 s on a shared machine. We checked that the
+properties can fail. A copy of the hazard proof top with the wake bound set
+to zero fails in the simulator with ``wake_bound_a`` and in the proof after 9
+frames. A done-ack table that releases a line without waiting for the
+done-ack fails ``release_after_ack`` in the proof and in the simulator, and an
+ingress property that flags every retry fails ``resend_never_refused_a`` in
+the simulator. Note that the proof tool stops with an internal error while it
+writes a trace, so a failing proof gives no waveform, and the result is read
+from the log.
