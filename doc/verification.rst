@@ -1166,7 +1166,7 @@ Results
        without a name, 1,607 done-acks ahead of their hand-off and 512 stray
        answers.
 
-The whole target took 2 min 28 s on a shared machine. We checked that the
+The whole target took 2.5 to 4 minutes on a shared machine. We checked that the
 properties can fail. A copy of the hazard proof top with the wake bound set
 to zero fails in the simulator with ``wake_bound_a`` and in the proof after 9
 frames. A done-ack table that releases a line without waiting for the

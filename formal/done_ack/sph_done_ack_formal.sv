@@ -30,6 +30,7 @@ module sph_done_ack_formal
 );
 
   `include "sph_assert.svh"
+  `include "sph_formal.svh"
 
   localparam int unsigned E = NUM_DONE_ACKS;
 
@@ -49,17 +50,7 @@ module sph_done_ack_formal
 
   typedef logic [AGE_W-1:0] age_t;
 
-`ifdef FORMAL
-  logic reset_done_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    reset_done_q <= 1'b1;
-  end
-
-  always_comb begin
-    assume (rst_ni == reset_done_q);
-  end
-`endif
+  `SPH_FORMAL_RESET_ONCE(clk_i, rst_ni)
 
   function automatic line_addr_t pick_line(logic sel);
     line_addr_t line;

@@ -5,7 +5,6 @@ module sph_done_ack_sim_tb;
   import sph_pkg::*;
 
   localparam int unsigned CYCLES = 20000;
-  localparam int unsigned RESET_AT = CYCLES / 2;
   localparam int unsigned E = NUM_DONE_ACKS;
 
   logic clk = 1'b0;
@@ -82,7 +81,7 @@ module sph_done_ack_sim_tb;
   int unsigned busy_pct = 50;
   int unsigned done_wait[E];
 
-  task automatic drive();
+  task automatic drive(int cycle);
     int candidates[$];
 
     // Messages wait for their port with the same payload
@@ -166,37 +165,21 @@ module sph_done_ack_sim_tb;
     release_ready = 1'b0;
   endtask
 
-  initial begin
-    int unsigned seed;
-    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
-    quiet_inputs();
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+  task automatic lighten();
+    busy_pct = 25;
+  endtask
 
-    // Busy phase, then a reset in mid-traffic and a lighter phase
-    for (int cycle = 0; cycle < CYCLES; cycle++) begin
-      @(negedge clk);
-      if (cycle == RESET_AT) begin
-        rst_n = 1'b0;
-        quiet_inputs();
-        @(negedge clk);
-        rst_n = 1'b1;
-        busy_pct = 25;
-      end
-      drive();
-    end
-
-    @(negedge clk);
-    quiet_inputs();
+  task automatic report();
     $display("done-ack sim: %0d cycles, %0d named, %0d sent without a name, %0d early acks,",
              CYCLES, named, unnamed, early_acks);
     $display("done-ack sim: %0d releases (%0d at the bound), %0d stray answers", releases,
              releases_at_bound, stray_answers);
-    if (named == 0 || unnamed == 0 || early_acks == 0 || releases == 0 || stray_answers == 0) begin
-      $fatal(1, "done-ack sim: some event never happened, so a property went unchecked");
-    end
-    $display("SIM PASSED");
-    $finish;
-  end
+  endtask
+
+  function automatic logic events_seen();
+    return named != 0 && unnamed != 0 && early_acks != 0 && releases != 0 && stray_answers != 0;
+  endfunction
+
+`include "sph_formal_sim_run.svh"
 
 endmodule

@@ -19,14 +19,15 @@ prove: abc pdr
 ~prove: smtbmc bitwuzla
 
 [script]
-prove: read_slang -DFORMAL -DSYNTHESIS -I rtl/include formal/hazard/sph_cfg_formal_pkg.sv rtl/pkg/sph_pkg.sv rtl/common/sph_rr_arb.sv rtl/front/sph_hazard.sv formal/hazard/sph_hazard_formal.sv --top sph_hazard_formal
-reach: read_slang -DFORMAL -DSYNTHESIS -I rtl/include formal/hazard/sph_cfg_formal_pkg.sv rtl/pkg/sph_pkg.sv rtl/common/sph_rr_arb.sv rtl/front/sph_hazard.sv formal/hazard/sph_hazard_formal.sv --top sph_hazard_formal
-bounded4: read_slang -DFORMAL -DSYNTHESIS -I rtl/include formal/hazard/sph_cfg_formal4_pkg.sv rtl/pkg/sph_pkg.sv rtl/common/sph_rr_arb.sv rtl/front/sph_hazard.sv formal/hazard/sph_hazard_formal.sv --top sph_hazard_formal
-reach4: read_slang -DFORMAL -DSYNTHESIS -I rtl/include formal/hazard/sph_cfg_formal4_pkg.sv rtl/pkg/sph_pkg.sv rtl/common/sph_rr_arb.sv rtl/front/sph_hazard.sv formal/hazard/sph_hazard_formal.sv --top sph_hazard_formal
+prove: read_slang -DFORMAL -DSYNTHESIS -I rtl/include -I formal/include formal/hazard/sph_cfg_formal_pkg.sv rtl/pkg/sph_pkg.sv rtl/common/sph_rr_arb.sv rtl/front/sph_hazard.sv formal/hazard/sph_hazard_formal.sv --top sph_hazard_formal
+reach: read_slang -DFORMAL -DSYNTHESIS -I rtl/include -I formal/include formal/hazard/sph_cfg_formal_pkg.sv rtl/pkg/sph_pkg.sv rtl/common/sph_rr_arb.sv rtl/front/sph_hazard.sv formal/hazard/sph_hazard_formal.sv --top sph_hazard_formal
+bounded4: read_slang -DFORMAL -DSYNTHESIS -I rtl/include -I formal/include formal/hazard/sph_cfg_formal4_pkg.sv rtl/pkg/sph_pkg.sv rtl/common/sph_rr_arb.sv rtl/front/sph_hazard.sv formal/hazard/sph_hazard_formal.sv --top sph_hazard_formal
+reach4: read_slang -DFORMAL -DSYNTHESIS -I rtl/include -I formal/include formal/hazard/sph_cfg_formal4_pkg.sv rtl/pkg/sph_pkg.sv rtl/common/sph_rr_arb.sv rtl/front/sph_hazard.sv formal/hazard/sph_hazard_formal.sv --top sph_hazard_formal
 prep -top sph_hazard_formal
 
 [files]
 rtl/include/sph_assert.svh ../../rtl/include/sph_assert.svh
+formal/include/sph_formal.svh ../include/sph_formal.svh
 rtl/pkg/sph_pkg.sv ../../rtl/pkg/sph_pkg.sv
 rtl/common/sph_rr_arb.sv ../../rtl/common/sph_rr_arb.sv
 rtl/front/sph_hazard.sv ../../rtl/front/sph_hazard.sv

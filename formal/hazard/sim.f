@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+formal/include
 formal/hazard/sph_cfg_formal_pkg.sv
 rtl/pkg/sph_pkg.sv
 rtl/common/sph_rr_arb.sv

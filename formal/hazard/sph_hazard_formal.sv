@@ -24,6 +24,7 @@ module sph_hazard_formal
 );
 
   `include "sph_assert.svh"
+  `include "sph_formal.svh"
 
   // A held wake goes out within this many cycles
   localparam int unsigned WAKE_BOUND = NUM_TRACKERS;
@@ -40,18 +41,7 @@ module sph_hazard_formal
     ENTRY_HELD
   } entry_state_e;
 
-`ifdef FORMAL
-  logic reset_done_q = 1'b0;
-
-  // One reset at the start, and the rest of the run is out of reset
-  always_ff @(posedge clk_i) begin
-    reset_done_q <= 1'b1;
-  end
-
-  always_comb begin
-    assume (rst_ni == reset_done_q);
-  end
-`endif
+  `SPH_FORMAL_RESET_ONCE(clk_i, rst_ni)
 
   function automatic line_addr_t pick_line(line_sel_t sel);
     line_addr_t line;

@@ -5,7 +5,6 @@ module sph_hazard_sim_tb;
   import sph_pkg::*;
 
   localparam int unsigned CYCLES = 20000;
-  localparam int unsigned RESET_AT = CYCLES / 2;
 
   logic       clk = 1'b0;
   logic       rst_n = 1'b0;
@@ -94,13 +93,23 @@ module sph_hazard_sim_tb;
   // Stimulus is set on the falling edge from the port model's state
   logic claim_waiting = 1'b0;
   logic claim_done_due = 1'b0;
+  int   base_pct = 60;
   int   busy_pct = 60;
   int   release_pct = 25;
 
-  task automatic drive();
+  task automatic drive(int cycle);
     int candidates[$];
     int free_trackers;
     int released_sel;
+
+    // Short bursts of a search in every cycle, so that claims reach their bound
+    if (cycle % 1000 == 500) begin
+      busy_pct = 100;
+      release_pct = 100;
+    end else if (cycle % 1000 == 560) begin
+      busy_pct = base_pct;
+      release_pct = 25;
+    end
 
     r_search_valid = 1'b0;
     r_insert_valid = 1'b0;
@@ -223,46 +232,25 @@ module sph_hazard_sim_tb;
     claim_waiting = 1'b0;
   endtask
 
-  initial begin
-    int unsigned seed;
-    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
-    quiet_inputs();
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+  task automatic lighten();
+    base_pct = 30;
+    busy_pct = base_pct;
+  endtask
 
-    // Busy phase, then a reset in mid-traffic and a lighter phase
-    for (int cycle = 0; cycle < CYCLES; cycle++) begin
-      @(negedge clk);
-      if (cycle == RESET_AT) begin
-        rst_n = 1'b0;
-        quiet_inputs();
-        @(negedge clk);
-        rst_n = 1'b1;
-        busy_pct = 30;
-      end
-      // Short bursts of a search in every cycle, so that claims reach their bound
-      if (cycle % 1000 == 500) begin
-        {busy_pct, release_pct} = {32'd100, 32'd100};
-      end else if (cycle % 1000 == 560) begin
-        {busy_pct, release_pct} = {(cycle < RESET_AT) ? 32'd60 : 32'd30, 32'd25};
-      end
-      drive();
-    end
-
-    @(negedge clk);
-    quiet_inputs();
+  task automatic report();
     $display(
         "hazard sim: %0d cycles, %0d waits, %0d wakes (%0d held), %0d claims taken, %0d refused,",
         CYCLES, inserts_waiting, wakes, held_wakes, claims_taken, claims_refused);
     $display("hazard sim: %0d hand-offs, %0d evictions absorbed, %0d stalls, %0d claims at the bound",
              handoffs, absorbed, stalls, claims_at_bound);
-    if (inserts_waiting == 0 || wakes == 0 || held_wakes == 0 || claims_taken == 0 ||
-        claims_refused == 0 || handoffs == 0 || absorbed == 0 || stalls == 0 ||
-        claims_at_bound == 0) begin
-      $fatal(1, "hazard sim: some event never happened, so a property went unchecked");
-    end
-    $display("SIM PASSED");
-    $finish;
-  end
+  endtask
+
+  function automatic logic events_seen();
+    return inserts_waiting != 0 && wakes != 0 && held_wakes != 0 && claims_taken != 0 &&
+        claims_refused != 0 && handoffs != 0 && absorbed != 0 && stalls != 0 &&
+        claims_at_bound != 0;
+  endfunction
+
+`include "sph_formal_sim_run.svh"
 
 endmodule

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+formal/include
 formal/ingress/sph_cfg_formal_pkg.sv
 rtl/pkg/sph_pkg.sv
 rtl/common/sph_rr_arb.sv
@@ -8,5 +9,6 @@ rtl/front/sph_ingress_grant.sv
 rtl/front/sph_ingress_lane_r.sv
 rtl/front/sph_ingress_lane_e.sv
 rtl/front/sph_ingress.sv
+formal/ingress/sph_formal_requesters.sv
 formal/ingress/sph_ingress_formal.sv
 formal/ingress/sph_ingress_sim_tb.sv

@@ -39,6 +39,7 @@ module sph_ingress_formal
 );
 
   `include "sph_assert.svh"
+  `include "sph_formal.svh"
 
   localparam int unsigned CREDIT_COUNT_W = 5;
   localparam int unsigned OPEN_W = 4;
@@ -55,17 +56,7 @@ module sph_ingress_formal
   typedef logic [CREDIT_COUNT_W-1:0] credit_count_t;
   typedef logic [OPEN_W-1:0] open_t;
 
-`ifdef FORMAL
-  logic reset_done_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    reset_done_q <= 1'b1;
-  end
-
-  always_comb begin
-    assume (rst_ni == reset_done_q);
-  end
-`endif
+  `SPH_FORMAL_RESET_ONCE(clk_i, rst_ni)
 
   // Flits built from the free fields. The txn field marks a resent request, so
   // that a retry flit shows which kind of request it refuses.
@@ -180,12 +171,12 @@ module sph_ingress_formal
   credit_count_t req_credits_q;
   credit_count_t rsp_credits_q;
   credit_count_t dat_credits_q;
-  open_t grants_q[NUM_AGENTS];
-  open_t refusals_q[NUM_AGENTS];
+  open_t [NUM_AGENTS-1:0] grants_q;
+  open_t [NUM_AGENTS-1:0] refusals_q;
   logic link_up_q;
   logic [NUM_TRACKERS-1:0] busy_q;
   logic io_waiting_q;
-  logic io_write_q;
+  logic io_dropped;
 
   logic ctl_taken;
   logic retry_out;
@@ -204,38 +195,38 @@ module sph_ingress_formal
       req_credits_q <= '0;
       rsp_credits_q <= '0;
       dat_credits_q <= '0;
-      grants_q <= '{default: '0};
-      refusals_q <= '{default: '0};
       link_up_q <= 1'b0;
-      busy_q <= '0;
-      io_waiting_q <= 1'b0;
     end else begin
       req_credits_q <= next_credits(req_credits_q, req_credit, req_valid_i);
       rsp_credits_q <= next_credits(rsp_credits_q, rsp_in_credit, rsp_in_valid_i);
       dat_credits_q <= next_credits(dat_credits_q, dat_in_credit, dat_in_valid_i);
       link_up_q <= link_up_i;
-      io_waiting_q <= io_valid_i && !io_ready;
-      for (int a = 0; a < NUM_AGENTS; a++) begin
-        logic resent;
-        resent = req_valid_i && req_resend_i && req_src_i == agent_t'(a);
-        grants_q[a] <= grants_q[a] + open_t'(resend_out && ctl_flit.dst == agent_t'(a)) -
-            open_t'(resent);
-        refusals_q[a] <= refusals_q[a] + open_t'(retry_out && ctl_flit.dst == agent_t'(a)) -
-            open_t'(resent);
-      end
-      for (int t = 0; t < NUM_TRACKERS; t++) begin
-        if (alloc_valid && alloc_tracker == tracker_t'(t)) begin
-          busy_q[t] <= 1'b1;
-        end else if (trk_release_i[t]) begin
-          busy_q[t] <= 1'b0;
-        end
-      end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    io_write_q <= io_write_i;
-  end
+  sph_formal_requesters #(
+      .OPEN_W(OPEN_W)
+  ) u_requesters (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .grant_valid_i  (resend_out),
+      .grant_agent_i  (ctl_flit.dst),
+      .refusal_valid_i(retry_out),
+      .refusal_agent_i(ctl_flit.dst),
+      .resend_valid_i (req_valid_i && req_resend_i),
+      .resend_agent_i (req_src_i),
+      .alloc_valid_i  (alloc_valid),
+      .alloc_tracker_i(alloc_tracker),
+      .release_i      (trk_release_i),
+      .io_valid_i     (io_valid_i),
+      .io_ready_i     (io_ready),
+      .io_write_i     (io_write_i),
+      .grants_o       (grants_q),
+      .refusals_o     (refusals_q),
+      .busy_o         (busy_q),
+      .io_waiting_o   (io_waiting_q),
+      .io_dropped_o   (io_dropped)
+  );
 
   assign trk_free = ~busy_q;
 
@@ -418,7 +409,6 @@ module sph_ingress_formal
   logic dat_illegal;
   logic resend_unowed;
   logic refusals_open;
-  logic io_dropped;
   logic release_idle;
 
   assign req_illegal = req_valid_i && (!link_up_i || req_credits_q == '0);
@@ -429,7 +419,6 @@ module sph_ingress_formal
        !(req_op_i inside {REQ_FETCH_SHARED, REQ_FETCH_OWNED, REQ_UPGRADE, REQ_ATOMIC}));
   assign refusals_open = req_valid_i && !req_resend_i && req_op_i != REQ_DROP &&
       refusals_q[req_src_i] >= open_t'(MAX_OPEN_REFUSALS);
-  assign io_dropped = io_waiting_q && (!io_valid_i || io_write_i != io_write_q);
   assign release_idle = (trk_release_i & ~busy_q) != '0;
 
 `ifdef FORMAL

@@ -5,7 +5,6 @@ module sph_ingress_sim_tb;
   import sph_pkg::*;
 
   localparam int unsigned CYCLES = 20000;
-  localparam int unsigned RESET_AT = CYCLES / 2;
   localparam int unsigned LINK_DOWN_CYCLES = 12;
 
   logic clk = 1'b0;
@@ -96,7 +95,7 @@ module sph_ingress_sim_tb;
   logic data_beat1_due = 1'b0;
   int unsigned load_pct = 50;
 
-  task automatic drive();
+  task automatic drive(int cycle);
     agent_t src;
 
     link_up = link_up || (link_delay == 0);
@@ -193,38 +192,22 @@ module sph_ingress_sim_tb;
     link_delay = LINK_DOWN_CYCLES;
   endtask
 
-  initial begin
-    int unsigned seed;
-    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
-    quiet_inputs();
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+  task automatic lighten();
+    load_pct = 25;
+  endtask
 
-    // Busy phase, then a reset in mid-traffic and a lighter phase
-    for (int cycle = 0; cycle < CYCLES; cycle++) begin
-      @(negedge clk);
-      if (cycle == RESET_AT) begin
-        rst_n = 1'b0;
-        quiet_inputs();
-        @(negedge clk);
-        rst_n = 1'b1;
-        load_pct = 25;
-      end
-      drive();
-    end
-
-    @(negedge clk);
-    quiet_inputs();
+  task automatic report();
     $display("ingress sim: %0d cycles, %0d retries, %0d resend grants, %0d resends taken,", CYCLES,
              retries, resends, reserved_taken);
     $display("ingress sim: %0d I/O grants, %0d grants after the longest wait, %0d request credits",
              io_grants, longest_waits, credits_returned);
-    if (retries == 0 || resends == 0 || reserved_taken == 0 || io_grants == 0 ||
-        longest_waits == 0 || credits_returned == 0) begin
-      $fatal(1, "ingress sim: some event never happened, so a property went unchecked");
-    end
-    $display("SIM PASSED");
-    $finish;
-  end
+  endtask
+
+  function automatic logic events_seen();
+    return retries != 0 && resends != 0 && reserved_taken != 0 && io_grants != 0 &&
+        longest_waits != 0 && credits_returned != 0;
+  endfunction
+
+`include "sph_formal_sim_run.svh"
 
 endmodule

@@ -26,6 +26,7 @@ module sph_resend_formal
 );
 
   `include "sph_assert.svh"
+  `include "sph_formal.svh"
 
   localparam int unsigned OPEN_W = 4;
   localparam int unsigned MAX_OPEN_REFUSALS = 2;
@@ -33,17 +34,7 @@ module sph_resend_formal
 
   typedef logic [OPEN_W-1:0] open_t;
 
-`ifdef FORMAL
-  logic reset_done_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    reset_done_q <= 1'b1;
-  end
-
-  always_comb begin
-    assume (rst_ni == reset_done_q);
-  end
-`endif
+  `SPH_FORMAL_RESET_ONCE(clk_i, rst_ni)
 
   // Head of the request link. The link buffer only delays flits, so one flit
   // waiting at the head shows lane R every order the buffer can.
@@ -166,37 +157,41 @@ module sph_resend_formal
 
   // Agents: grants received and not yet used, refusals not yet answered by a
   // resend, and the trackers in use
-  open_t grants_q[NUM_AGENTS];
-  open_t refusals_q[NUM_AGENTS];
+  open_t [NUM_AGENTS-1:0] grants_q;
+  open_t [NUM_AGENTS-1:0] refusals_q;
   logic [NUM_TRACKERS-1:0] busy_q;
   logic io_waiting_q;
-  logic io_write_q;
+  logic io_dropped;
+
+  sph_formal_requesters #(
+      .OPEN_W(OPEN_W)
+  ) u_requesters (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .grant_valid_i  (resend_out),
+      .grant_agent_i  (resend_agent),
+      .refusal_valid_i(retry_out),
+      .refusal_agent_i(retry_flit.dst),
+      .resend_valid_i (send_valid_i && send_resend_i),
+      .resend_agent_i (send_src_i),
+      .alloc_valid_i  (alloc_valid),
+      .alloc_tracker_i(alloc_tracker),
+      .release_i      (trk_release_i),
+      .io_valid_i     (io_valid_i),
+      .io_ready_i     (io_ready),
+      .io_write_i     (io_write_i),
+      .grants_o       (grants_q),
+      .refusals_o     (refusals_q),
+      .busy_o         (busy_q),
+      .io_waiting_o   (io_waiting_q),
+      .io_dropped_o   (io_dropped)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_valid_q <= 1'b0;
-      grants_q <= '{default: '0};
-      refusals_q <= '{default: '0};
-      busy_q <= '0;
-      io_waiting_q <= 1'b0;
     end else begin
       head_valid_q <= (head_valid_q && !head_pop) || send_valid_i;
-      io_waiting_q <= io_valid_i && !io_ready;
-      for (int a = 0; a < NUM_AGENTS; a++) begin
-        logic resent;
-        resent = send_valid_i && send_resend_i && send_src_i == agent_t'(a);
-        grants_q[a] <= grants_q[a] + open_t'(resend_out && resend_agent == agent_t'(a)) -
-            open_t'(resent);
-        refusals_q[a] <= refusals_q[a] + open_t'(retry_out && retry_flit.dst == agent_t'(a)) -
-            open_t'(resent);
-      end
-      for (int t = 0; t < NUM_TRACKERS; t++) begin
-        if (alloc_valid && alloc_tracker == tracker_t'(t)) begin
-          busy_q[t] <= 1'b1;
-        end else if (trk_release_i[t]) begin
-          busy_q[t] <= 1'b0;
-        end
-      end
     end
   end
 
@@ -204,7 +199,6 @@ module sph_resend_formal
     if (send_valid_i) begin
       head_q <= send_flit;
     end
-    io_write_q <= io_write_i;
   end
 
   assign trk_free = ~busy_q;
@@ -327,7 +321,6 @@ module sph_resend_formal
 
   // Environment rules
   logic send_illegal;
-  logic io_dropped;
   logic release_idle;
 
   always_comb begin
@@ -343,7 +336,6 @@ module sph_resend_formal
     end
   end
 
-  assign io_dropped = io_waiting_q && (!io_valid_i || io_write_i != io_write_q);
   assign release_idle = (trk_release_i & ~busy_q) != '0;
 
 `ifdef FORMAL

@@ -5,7 +5,6 @@ module sph_resend_sim_tb;
   import sph_pkg::*;
 
   localparam int unsigned CYCLES = 20000;
-  localparam int unsigned RESET_AT = CYCLES / 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -67,7 +66,7 @@ module sph_resend_sim_tb;
   // Stimulus is set on the falling edge from the agent model's state
   int unsigned load_pct = 60;
 
-  task automatic drive();
+  task automatic drive(int cycle);
     agent_t src;
 
     send_valid = 1'b0;
@@ -121,35 +120,19 @@ module sph_resend_sim_tb;
     resend_pop = 1'b0;
   endtask
 
-  initial begin
-    int unsigned seed;
-    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
-    quiet_inputs();
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+  task automatic lighten();
+    load_pct = 30;
+  endtask
 
-    // Busy phase, then a reset in mid-traffic and a lighter phase
-    for (int cycle = 0; cycle < CYCLES; cycle++) begin
-      @(negedge clk);
-      if (cycle == RESET_AT) begin
-        rst_n = 1'b0;
-        quiet_inputs();
-        @(negedge clk);
-        rst_n = 1'b1;
-        load_pct = 30;
-      end
-      drive();
-    end
-
-    @(negedge clk);
-    quiet_inputs();
+  task automatic report();
     $display("resend sim: %0d cycles, %0d retries, %0d resend grants, %0d resends taken", CYCLES,
              retries, resends, reserved_taken);
-    if (retries == 0 || resends == 0 || reserved_taken == 0) begin
-      $fatal(1, "resend sim: some event never happened, so a property went unchecked");
-    end
-    $display("SIM PASSED");
-    $finish;
-  end
+  endtask
+
+  function automatic logic events_seen();
+    return retries != 0 && resends != 0 && reserved_taken != 0;
+  endfunction
+
+`include "sph_formal_sim_run.svh"
 
 endmodule
