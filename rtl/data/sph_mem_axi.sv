@@ -135,6 +135,7 @@ module sph_mem_axi
 
   // Write side of the buffer
   logic [WB_ENTRIES-1:0] wb_ready;
+  logic [WB_ENTRIES-1:0] wb_fill;
   logic wb_issue;
   logic [WB_ENTRIES-1:0] wb_issue_grant;
   logic wb_ram_rd_en;
@@ -257,6 +258,7 @@ module sph_mem_axi
       .wb_pending_o         (wb_pending),
       .wb_done_o            (wb_done),
       .wb_ready_o           (wb_ready),
+      .wb_fill_o            (wb_fill),
       .issue_i              (wb_issue),
       .issue_grant_i        (wb_issue_grant),
       .ram_rd_en_i          (wb_ram_rd_en),
@@ -271,6 +273,7 @@ module sph_mem_axi
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .ready_i        (wb_ready),
+      .fill_i         (wb_fill),
       .line_i         (wb_line),
       .issue_o        (wb_issue),
       .issue_grant_o  (wb_issue_grant),

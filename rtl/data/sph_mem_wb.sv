@@ -67,8 +67,10 @@ module sph_mem_wb
     output logic       [WB_ENTRIES-1:0] wb_pending_o,
     output logic       [WB_ENTRIES-1:0] wb_done_o,
 
-    // Entries ready to write, and the one the write side takes
+    // Entries ready to write, entries whose data completes now, and the one
+    // the write side takes
     output logic [WB_ENTRIES-1:0] wb_ready_o,
+    output logic [WB_ENTRIES-1:0] wb_fill_o,
     input  logic                  issue_i,
     input  logic [WB_ENTRIES-1:0] issue_grant_i,
 
@@ -146,7 +148,7 @@ module sph_mem_wb
   logic side_take;
   line_addr_t side_line;
 
-  wb_vec_t cancel_done_q;
+  wb_vec_t cancel_done;
 
   // Copy engine
   logic copy_full;
@@ -206,8 +208,18 @@ module sph_mem_wb
     end
   end
 
-  // An entry is done at its B response or, for a reservation, at its cancel
-  assign done = b_done_i | cancel_done_q;
+  // An entry is done at its B response or, for a reservation, at its cancel.
+  // The cancel takes effect in its own cycle, the one in which the slot lets
+  // its line go at the hazard unit, so a read of the victim line never waits
+  // on an entry that will get no data.
+  always_comb begin
+    cancel_done = '0;
+    if (wb_cancel_valid_i) begin
+      cancel_done[wb_cancel_entry_i] = 1'b1;
+    end
+  end
+
+  assign done = b_done_i | cancel_done;
 
   // A read already past its check must reach AR before this write's AW, or
   // the two would be open on AXI together. The entry waits for as many AR
@@ -301,6 +313,16 @@ module sph_mem_wb
     end
     if (side_take) begin
       line_q[side_entry_q] <= side_line;
+    end
+  end
+
+  always_comb begin
+    wb_fill_o = '0;
+    if (wb_data_valid_i && wb_data_beat_i) begin
+      wb_fill_o[wb_data_entry_i] = 1'b1;
+    end
+    if (copy_finish) begin
+      wb_fill_o[copy_entry_q] = 1'b1;
     end
   end
 
@@ -466,19 +488,6 @@ module sph_mem_wb
     end
   end
 
-  // Cancels free their entry one cycle later, like a B response, and are
-  // decoded before the register for the same reason
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cancel_done_q <= '0;
-    end else begin
-      cancel_done_q <= '0;
-      if (wb_cancel_valid_i) begin
-        cancel_done_q[wb_cancel_entry_i] <= 1'b1;
-      end
-    end
-  end
-
   // Assertions
 `ifndef SYNTHESIS
   logic same_line_issued;
@@ -502,8 +511,8 @@ module sph_mem_wb
   end
 
   assign cancel_entry_open = pending_q[wb_cancel_entry_i] && reserved_q[wb_cancel_entry_i] &&
-      !done[wb_cancel_entry_i] && !complete_q[wb_cancel_entry_i] &&
-      !issued_q[wb_cancel_entry_i] && !cancel_done_q[wb_cancel_entry_i];
+      !b_done_i[wb_cancel_entry_i] && !complete_q[wb_cancel_entry_i] &&
+      !issued_q[wb_cancel_entry_i];
 
   // Beat 0 of a flush may come with its allocation
   assign data_entry_open = (pending_q[wb_data_entry_i] ||

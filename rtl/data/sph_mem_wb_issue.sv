@@ -1,8 +1,8 @@
-// AXI write side of the write-back buffer. A round-robin arbiter picks one
-// ready entry a cycle and queues its AW, and the W engine reads the entry's
-// two rows out of the buffer RAM in AW order into a small W queue. B is
-// registered and reported back to the entry table, and an error response
-// becomes a write error event.
+// AXI write side of the write-back buffer. Ready entries go to AW oldest
+// fill first, and an entry that is not ready (its line has a write on AXI)
+// lets younger ones pass. At most WB_AXI_WRITES writes are out between AW
+// and B. The W engine reads each entry's two rows out of the buffer RAM in AW
+// order into a small W queue, and B is reported back to the entry table.
 module sph_mem_wb_issue
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -10,8 +10,9 @@ module sph_mem_wb_issue
     input logic clk_i,
     input logic rst_ni,
 
-    // Entries ready to write, and the one taken
+    // Entries ready to write, entries filled now, and the one taken
     input  logic       [WB_ENTRIES-1:0] ready_i,
+    input  logic       [WB_ENTRIES-1:0] fill_i,
     input  line_addr_t                  line_i       [WB_ENTRIES],
     output logic                        issue_o,
     output logic       [WB_ENTRIES-1:0] issue_grant_o,
@@ -72,11 +73,21 @@ module sph_mem_wb_issue
     data_t                 data;
   } w_entry_t;
 
+  localparam int unsigned FLIGHT_W = $clog2(WB_AXI_WRITES + 1);
+
+  typedef logic [WB_ENTRIES-1:0] wb_vec_t;
+
   logic active_q;
 
   // Issue
+  wb_vec_t filled_before_q[WB_ENTRIES];
+  wb_vec_t waiting_q;
+  wb_vec_t oldest;
   wb_t issue_index;
   logic issue_any;
+  logic [FLIGHT_W-1:0] flight_q;
+  logic flight_room;
+  logic b_take;
   logic aw_full;
   logic aw_empty;
   aw_entry_t aw_head;
@@ -116,20 +127,49 @@ module sph_mem_wb_issue
     end
   end
 
-  // Issue arbiter
-  assign issue_o = issue_any && !aw_full && !order_full;
+  // Fill order. Row e holds the entries that were filled before e and still
+  // wait for AW. Two fills in one cycle are ordered by entry number.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filled_before_q <= '{default: '0};
+      waiting_q <= '0;
+    end else begin
+      for (int e = 0; e < WB_ENTRIES; e++) begin
+        filled_before_q[e] <= filled_before_q[e] & ~fill_i;
+        if (fill_i[e]) begin
+          filled_before_q[e] <= (waiting_q & ~issue_grant_o) | (fill_i & wb_vec_t'((1 << e) - 1));
+        end
+      end
+      waiting_q <= (waiting_q & ~issue_grant_o) | fill_i;
+    end
+  end
 
-  sph_rr_arb #(
-      .N(WB_ENTRIES)
-  ) u_issue_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .request_i    (ready_i),
-      .update_i     (issue_o),
-      .grant_o      (issue_grant_o),
-      .grant_index_o(issue_index),
-      .grant_valid_o(issue_any)
-  );
+  // Oldest ready entry
+  always_comb begin
+    for (int e = 0; e < WB_ENTRIES; e++) begin
+      oldest[e] = ready_i[e] && (filled_before_q[e] & ready_i) == '0;
+    end
+    issue_index = '0;
+    for (int e = 0; e < WB_ENTRIES; e++) begin
+      issue_index = issue_index | (oldest[e] ? wb_t'(e) : '0);
+    end
+  end
+
+  assign issue_any = (ready_i != '0);
+  assign flight_room = flight_q < FLIGHT_W'(WB_AXI_WRITES);
+  assign issue_o = issue_any && flight_room && !aw_full && !order_full;
+  assign issue_grant_o = issue_o ? oldest : '0;
+
+  // Writes between AW issue and B
+  assign b_take = m_axi_bvalid_i && m_axi_bready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+    end else begin
+      flight_q <= flight_q + FLIGHT_W'(issue_o) - FLIGHT_W'(b_take);
+    end
+  end
 
   // AW queue
   sph_fifo #(
@@ -259,6 +299,11 @@ module sph_mem_wb_issue
               (m_axi_bvalid_i && m_axi_bready_o) |-> (32'(m_axi_bid_i) < WB_ENTRIES), clk_i, rst_ni)
   `SPH_ASSERT(no_w_overflow_a, w_read_q |-> !w_full, clk_i, rst_ni)
   `SPH_ASSERT(issue_ready_a, issue_o |-> (issue_grant_o & ~ready_i) == '0, clk_i, rst_ni)
+  `SPH_ASSERT_ONEHOT0(issue_one_a, issue_grant_o, clk_i, rst_ni)
+  `SPH_ASSERT(issue_oldest_a, issue_any |-> oldest != '0, clk_i, rst_ni)
+  `SPH_ASSERT(ready_filled_a, (ready_i & ~waiting_q) == '0, clk_i, rst_ni)
+  `SPH_ASSERT(flight_limit_a, flight_q <= FLIGHT_W'(WB_AXI_WRITES), clk_i, rst_ni)
+  `SPH_ASSERT(b_in_flight_a, b_take |-> flight_q != '0, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(aw_stable_a, m_axi_awvalid_o, m_axi_awready_i, {m_axi_awid_o, m_axi_awaddr_o},
                      clk_i, rst_ni)
   `SPH_ASSERT_STABLE(w_stable_a, m_axi_wvalid_o, m_axi_wready_i, {m_axi_wdata_o, m_axi_wstrb_o,

@@ -5,6 +5,7 @@ package sph_cfg_pkg;
   localparam int unsigned NUM_AGENTS = 8;
   localparam int unsigned NUM_TRACKERS = 16;
   localparam int unsigned SF_WAYS = 8;
+  localparam int unsigned WB_ENTRIES = 16;
   localparam int unsigned NUM_DONE_ACKS = 4;
   localparam int unsigned SF_BANKS = 2;
   localparam bit SF_POINTER_MODE = 1'b0;

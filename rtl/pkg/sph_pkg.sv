@@ -35,8 +35,8 @@ package sph_pkg;
   localparam int unsigned SF_BANK_SETS = SF_SETS / SF_BANKS;
   localparam int unsigned BANK_SET_W = $clog2(SF_BANK_SETS);
 
-  localparam int unsigned WB_ENTRIES = 16;
   localparam int unsigned WB_W = $clog2(WB_ENTRIES);
+  localparam int unsigned WB_AXI_WRITES = 16;
 
   localparam int unsigned AXI_ID_W = 6;
   localparam int unsigned AXI_ADDR_W = ADDR_W;

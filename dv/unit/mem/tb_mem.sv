@@ -493,6 +493,7 @@ module tb_mem;
   logic [NUM_TRACKERS-1:0] drop_bits;
   longint dat_first;
   longint dat_last;
+  line_addr_t aw_lines[$];
 
   err_event_t err_exp[$];
   err_event_t err_seen[$];
@@ -1123,6 +1124,16 @@ module tb_mem;
     end
 
 
+    // At most WB_AXI_WRITES writes between AW and B
+    begin
+      int open_writes;
+      open_writes = 0;
+      foreach (writes[i]) if (writes[i].issued) open_writes++;
+      if (open_writes > int'(WB_AXI_WRITES)) begin
+        fail($sformatf("%0d writes open on AXI", open_writes));
+      end
+    end
+
     // Writes of one line go out one at a time, in allocation order
     if (awvalid && awready) begin
       line_addr_t line;
@@ -1143,6 +1154,7 @@ module tb_mem;
         end
         writes[index].issued = 1'b1;
         aw_order.push_back(int'(awid));
+        aw_lines.push_back(line);
       end
     end
 
@@ -1920,6 +1932,7 @@ module tb_mem;
     u_slave.beat_gap_min = 0;
     u_slave.beat_gap_max = 0;
     u_slave.hold_aw = 1'b0;
+    u_slave.hold_b = 1'b0;
   endfunction
 
   function automatic bit all_idle();
@@ -2080,6 +2093,88 @@ module tb_mem;
     u_slave.hold_aw = 1'b0;
     drain("buffer full");
     check_phase("buffer full");
+  endtask
+
+  // A slot reserves an entry while the buffer is full of queued flushes, and
+  // gets the first entry that frees
+  task automatic test_reserve_when_full();
+    default_knobs();
+    set_pool(8);
+    cut_pct = 0;
+    rsv_cancel_pct = 0;
+    u_slave.hold_aw = 1'b1;
+    for (int i = 0; i < WB_ENTRIES + 2; i++) queue_flush(pool[i%8]);
+    while (flush_line_q.size() != 2) @(negedge clk);
+    queue_reservation(pool[7], 1'b0);
+    repeat (100) @(negedge clk);
+    if (rsv_open.size() != 0 || wb_rsv_ready) fail("entry reserved in a full buffer");
+    u_slave.hold_aw = 1'b0;
+    wait_reserved(1);
+    drain("reserve when full");
+    check_phase("reserve when full");
+  endtask
+
+  // With B held, WB_AXI_WRITES writes go out and the rest stay queued
+  task automatic test_axi_write_limit();
+    int open_writes;
+    int expected;
+    default_knobs();
+    set_pool(POOL_MAX);
+    cut_pct = 0;
+    u_slave.hold_b = 1'b1;
+    for (int i = 0; i < WB_ENTRIES; i++) queue_flush(random_line());
+    repeat (300) @(negedge clk);
+    open_writes = 0;
+    foreach (writes[i]) if (writes[i].issued) open_writes++;
+    expected = (WB_ENTRIES < WB_AXI_WRITES) ? WB_ENTRIES : WB_AXI_WRITES;
+    if (open_writes != expected || writes.size() != WB_ENTRIES) begin
+      fail($sformatf("%0d of %0d writes open with B held, expected %0d", open_writes,
+                     writes.size(), expected));
+    end
+    u_slave.hold_b = 1'b0;
+    drain("AXI write limit");
+    check_phase("AXI write limit");
+  endtask
+
+  // A second write-back of a line waits for the first one's B, and the
+  // write-backs filled after it go out past it in fill order
+  task automatic fill_one(line_addr_t line);
+    queue_flush(line);
+    while (flush_line_q.size() != 0 || wb_beat_q.size() != 0) @(negedge clk);
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic test_fill_order();
+    int first;
+    int order[3];
+    default_knobs();
+    set_pool(4);
+    cut_pct = 0;
+    u_slave.hold_b = 1'b1;
+    u_slave.aw_ready_pct = 100;
+    queue_flush(pool[0]);
+    while (find_write(pool[0], 1'b0) < 0 || !writes[find_write(pool[0], 1'b0)].issued) begin
+      @(negedge clk);
+    end
+    first = aw_lines.size();
+    u_slave.hold_aw = 1'b1;
+    repeat (2) @(negedge clk);
+    fill_one(pool[0]);
+    order = '{3, 1, 2};
+    foreach (order[i]) fill_one(pool[order[i]]);
+    u_slave.hold_aw = 1'b0;
+    repeat (100) @(negedge clk);
+    if (aw_lines.size() != first + 3) begin
+      fail($sformatf("%0d write-backs on AW behind a waiting one, expected 3",
+                     aw_lines.size() - first));
+    end else begin
+      foreach (order[i]) begin
+        if (aw_lines[first+i] != pool[order[i]]) fail($sformatf("write-back %0d out of fill order", i));
+      end
+    end
+    u_slave.hold_b = 1'b0;
+    drain("fill order");
+    check_phase("fill order");
   endtask
 
   // Back-to-back fills must fill the data link
@@ -2465,6 +2560,9 @@ module tb_mem;
     test_write_after_write();
     test_drop();
     test_buffer_full();
+    test_reserve_when_full();
+    test_axi_write_limit();
+    test_fill_order();
     test_fill_rate();
     test_read_rate();
     test_reservation();

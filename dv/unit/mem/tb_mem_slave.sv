@@ -75,6 +75,7 @@ module tb_mem_slave
   int unsigned beat_gap_min = 0;
   int unsigned beat_gap_max = 0;
   bit hold_aw = 1'b0;
+  bit hold_b = 1'b0;
 
   line_data_t mem[line_addr_t];
   read_t reads[$];
@@ -240,7 +241,7 @@ module tb_mem_slave
         for (int i = 0; i < bresps.size(); i++) begin
           if (bresps[i].due <= cycle) candidates.push_back(i);
         end
-        if (candidates.size() != 0 && chance(b_valid_pct)) begin
+        if (candidates.size() != 0 && !hold_b && chance(b_valid_pct)) begin
           automatic int pick;
           pick = candidates[$urandom_range(candidates.size()-1)];
           bvalid_o <= 1'b1;
