@@ -34,7 +34,6 @@ rtl/engine/sph_tracker.sv
 rtl/engine/sph_done_ack.sv
 rtl/engine/sph_engine_release.sv
 rtl/engine/sph_tracker_array.sv
-rtl/bi/sph_bi_arb.sv
 rtl/bi/sph_bi_slot.sv
 rtl/bi/sph_bi_engine.sv
 rtl/data/sph_atomic_alu.sv

@@ -188,16 +188,18 @@ module sph_bi_engine
   // Claims
   slot_t claim_index;
 
-  sph_bi_arb #(
+  sph_engine_arb #(
       .N(N)
   ) u_claim_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(claim_req),
-      .ready_i  (claim_ready_i),
-      .valid_o  (claim_valid_o),
-      .index_o  (claim_index),
-      .take_o   (claim_take)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .request_i       (claim_req),
+      .priority_valid_i(1'b0),
+      .priority_index_i('0),
+      .ready_i         (claim_ready_i),
+      .valid_o         (claim_valid_o),
+      .index_o         (claim_index),
+      .accept_o        (claim_take)
   );
 
   assign claim_hid_o  = slot_hid(claim_index);
@@ -206,16 +208,18 @@ module sph_bi_engine
   // Victim reads
   slot_t vic_index;
 
-  sph_bi_arb #(
+  sph_engine_arb #(
       .N(N)
   ) u_vic_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(vic_req),
-      .ready_i  (vic_ready_i),
-      .valid_o  (vic_valid_o),
-      .index_o  (vic_index),
-      .take_o   (vic_take)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .request_i       (vic_req),
+      .priority_valid_i(1'b0),
+      .priority_index_i('0),
+      .ready_i         (vic_ready_i),
+      .valid_o         (vic_valid_o),
+      .index_o         (vic_index),
+      .accept_o        (vic_take)
   );
 
   assign vic_o = '{hid: slot_hid(vic_index), line: line[vic_index], way: way[vic_index]};
@@ -223,16 +227,18 @@ module sph_bi_engine
   // Write-back entry reservations
   slot_t wb_index;
 
-  sph_bi_arb #(
+  sph_engine_arb #(
       .N(N)
   ) u_wb_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(wb_req),
-      .ready_i  (wb_rsv_ready_i),
-      .valid_o  (wb_rsv_valid_o),
-      .index_o  (wb_index),
-      .take_o   (wb_take)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .request_i       (wb_req),
+      .priority_valid_i(1'b0),
+      .priority_index_i('0),
+      .ready_i         (wb_rsv_ready_i),
+      .valid_o         (wb_rsv_valid_o),
+      .index_o         (wb_index),
+      .accept_o        (wb_take)
   );
 
   assign wb_rsv_line_o = line[wb_index];
@@ -240,16 +246,18 @@ module sph_bi_engine
   // Snoop jobs
   slot_t job_index;
 
-  sph_bi_arb #(
+  sph_engine_arb #(
       .N(N)
   ) u_job_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(job_req),
-      .ready_i  (snp_job_ready_i),
-      .valid_o  (snp_job_valid_o),
-      .index_o  (job_index),
-      .take_o   (job_take)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .request_i       (job_req),
+      .priority_valid_i(1'b0),
+      .priority_index_i('0),
+      .ready_i         (snp_job_ready_i),
+      .valid_o         (snp_job_valid_o),
+      .index_o         (job_index),
+      .accept_o        (job_take)
   );
 
   assign snp_job_o = job[job_index];
@@ -258,16 +266,18 @@ module sph_bi_engine
   slot_t end_index;
   logic  end_valid;
 
-  sph_bi_arb #(
+  sph_engine_arb #(
       .N(N)
   ) u_end_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(end_req),
-      .ready_i  (1'b1),
-      .valid_o  (end_valid),
-      .index_o  (end_index),
-      .take_o   (end_take)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .request_i       (end_req),
+      .priority_valid_i(1'b0),
+      .priority_index_i('0),
+      .ready_i         (1'b1),
+      .valid_o         (end_valid),
+      .index_o         (end_index),
+      .accept_o        (end_take)
   );
 
   // Registered outputs
