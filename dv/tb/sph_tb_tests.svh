@@ -517,7 +517,7 @@ class TopTests;
     $display("%s: done-ack entries named and not yet acknowledged %0.1f mean, %0d peak of %0d", test_name,
              real'(done_ack_sum) / real'(occupancy_samples), done_ack_peak, DONE_ACKS);
     $display("%s: write-back entries in use %0.1f mean, %0d peak of %0d", test_name,
-             real'(wb_sum) / real'(occupancy_samples), wb_peak, WB_ENTRIES);
+             real'(wb_sum) / real'(occupancy_samples), wb_peak, sph_cfg_pkg::WB_ENTRIES);
     $display("%s: %0d fills and forwards named a done-ack entry, %0d their tracker", test_name,
              completions_to_done_ack, completions_to_tracker);
     $display("%s: %0.1f cycles from request to completion without retry, %0d retries in %0d cycles",

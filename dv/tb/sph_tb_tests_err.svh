@@ -82,7 +82,7 @@ class ErrorTests extends TopTests;
 
   static function logic [31:0] config1_of_build();
     return 32'(SF_SETS) | (32'(sph_cfg_pkg::SLICE_BITS) << 16) | (32'(sph_cfg_pkg::SF_POINTER_MODE) << 20) |
-        (32'(NUM_BI_SLOTS) << 21) | (32'(WB_ENTRIES) << 24);
+        (32'(NUM_BI_SLOTS) << 21) | (32'(sph_cfg_pkg::WB_ENTRIES) << 24);
   endfunction
 
   // The small build has three way bits, so the top bit of the WAY field is not checked there

@@ -445,7 +445,7 @@ module sph_tb_top;
       if (arvalid && (arcache != 4'b0011 || arprot != 3'b000 || 32'(arid) >= sph_cfg_pkg::NUM_TRACKERS)) begin
         $error("read with ARID %0d, ARCACHE %b, ARPROT %b", arid, arcache, arprot);
       end
-      if (awvalid && (awcache != 4'b0011 || awprot != 3'b000 || 32'(awid) >= WB_ENTRIES)) begin
+      if (awvalid && (awcache != 4'b0011 || awprot != 3'b000 || 32'(awid) >= sph_cfg_pkg::WB_ENTRIES)) begin
         $error("write with AWID %0d, AWCACHE %b, AWPROT %b", awid, awcache, awprot);
       end
     end
