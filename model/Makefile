@@ -2,9 +2,13 @@
 
 BUILD ?= ../build/model
 RUMUR ?= rumur
+# Two checker threads; unpacked states run about twice as fast in 0.5 GB
+RUMUR_FLAGS ?= --threads 2 --pack-state off
 CC ?= cc
 MODEL_CFLAGS := -O2 -mcx16
-MODELS := protocol sf_pipe
+MODELS := protocol protocol_table_full sf_pipe
+# A checker that runs longer than this fails, and its model must be cut down
+MODEL_LIMIT ?= 300
 
 .PHONY: all clean rumur $(MODELS:%=run-%)
 .SECONDARY: $(MODELS:%=$(BUILD)/%.c)
@@ -18,7 +22,15 @@ $(BUILD):
 	mkdir -p $@
 
 $(BUILD)/%.c: %.m | rumur $(BUILD)
-	$(RUMUR) --output $@ $<
+	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
+
+# The message model again, with the other line holding the done-ack table
+$(BUILD)/protocol_table_full.m: protocol.m | $(BUILD)
+	sed 's/^  OTHER_LINE_HOLDS_ENTRIES: false;/  OTHER_LINE_HOLDS_ENTRIES: true;/' $< > $@
+	grep -q '^  OTHER_LINE_HOLDS_ENTRIES: true;' $@
+
+$(BUILD)/%.c: $(BUILD)/%.m | rumur
+	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
 
 $(BUILD)/%: $(BUILD)/%.c
 	$(CC) $(MODEL_CFLAGS) -o $@ $< -lpthread
@@ -28,10 +40,14 @@ $(BUILD)/%: $(BUILD)/%.c
 $(MODELS:%=run-%): run-%: $(BUILD)/%
 	@echo "checking $*"
 	@start=$$(date +%s); \
-	$(BUILD)/$* > $(BUILD)/$*.log 2>&1; status=$$?; \
+	timeout $(MODEL_LIMIT) $(BUILD)/$* > $(BUILD)/$*.log 2>&1; status=$$?; \
 	end=$$(date +%s); \
 	grep -E "^\s+[0-9]+ states" $(BUILD)/$*.log | tail -n 1; \
 	echo "$*: $$((end - start)) s"; \
+	if [ $$status -eq 124 ]; then \
+	  echo "$*: FAILED, past $(MODEL_LIMIT) s"; \
+	  exit 1; \
+	fi; \
 	if [ $$status -ne 0 ] || ! grep -q "No error found" $(BUILD)/$*.log; then \
 	  grep -A 2 "error trace for" $(BUILD)/$*.log; \
 	  echo "$*: FAILED, trace in $(BUILD)/$*.log"; \
@@ -40,4 +56,4 @@ $(MODELS:%=run-%): run-%: $(BUILD)/%
 	echo "$*: passed"
 
 clean:
-	rm -f $(MODELS:%=$(BUILD)/%) $(MODELS:%=$(BUILD)/%.c) $(MODELS:%=$(BUILD)/%.log)
+	rm -f $(MODELS:%=$(BUILD)/%) $(MODELS:%=$(BUILD)/%.c) $(MODELS:%=$(BUILD)/%.log) $(BUILD)/protocol_table_full.m

@@ -2,15 +2,19 @@
 
 const
   NUM_AGENTS: 3;
-  -- two lines did not finish within ten minutes
+  -- the second line is kept only as its hold on the done-ack entries
   NUM_LINES: 1;
   MAX_POINTERS: 1;
   -- fewer trackers than agents, so that requests get refused
   NUM_TRACKERS: 2;
+  NUM_ENTRIES: 1;
+  -- true: the other line holds every entry, so completions name their tracker
+  OTHER_LINE_HOLDS_ENTRIES: false;
 
 type
   Agent: scalarset(NUM_AGENTS);
   Line: scalarset(NUM_LINES);
+  Entry: scalarset(NUM_ENTRIES);
   AgentCount: 0 .. NUM_AGENTS;
   TrackerCount: 0 .. NUM_TRACKERS;
   QueueIndex: 0 .. NUM_AGENTS - 1;
@@ -25,6 +29,13 @@ type
     UPGRADED, DROP_ACK, RETRY, FILL, FORWARD
   };
 
+  -- The done-ack name chosen when the completion or forward is sent
+  NameKind: enum { NAME_TRACKER, NAME_ENTRY };
+  Name: record
+    kind: NameKind;
+    entry: Entry;
+  end;
+
   -- The links are unordered, and no agent ever has two messages of one kind
   -- in flight for one line, so a slot per agent, line and kind is a multiset.
   Message: record
@@ -33,6 +44,7 @@ type
     fresh: boolean;
     requester: Agent;
     resent: boolean;
+    name: Name;
   end;
 
   CacheLine: record
@@ -74,8 +86,22 @@ type
     source_fresh: boolean;
     spec: Speculation;
     spec_fresh: boolean;
+    -- completion taken by the router, and started on its link
     completed: boolean;
+    started: boolean;
+    completion: Message;
+    name: Name;
+    written: boolean;
     done: boolean;
+  end;
+
+  DoneEntry: record
+    busy: boolean;
+    other: boolean;
+    line: Line;
+    requester: Agent;
+    acked: boolean;
+    handed: boolean;
   end;
 
   Waiter: record
@@ -87,6 +113,8 @@ type
     dir: Directory;
     memory_fresh: boolean;
     busy: boolean;
+    -- the tracker has handed the line to its done-ack entry
+    handed: boolean;
     tracker: Tracker;
     queue: array [QueueIndex] of Waiter;
     queue_length: 0 .. NUM_AGENTS;
@@ -97,7 +125,7 @@ var
   home: array [Line] of HomeLine;
   request_link: array [Agent] of array [Line] of Message;
   answer_link: array [Agent] of array [Line] of Message;
-  done_link: array [Agent] of array [Line] of boolean;
+  done_link: array [Agent] of array [Line] of Name;
   snoop_link: array [Agent] of array [Line] of Message;
   response_link: array [Agent] of array [Line] of Message;
   grants_in_flight: array [Agent] of TrackerCount;
@@ -105,6 +133,9 @@ var
   retries_owed: array [Agent] of 0 .. NUM_LINES;
   reserved: array [Agent] of TrackerCount;
   trackers_used: TrackerCount;
+  entries: array [Entry] of DoneEntry;
+  -- trackers freed from their line with a speculative read still out
+  orphan_reads: TrackerCount;
 
 -- Directory helpers
 
@@ -233,9 +264,19 @@ begin
   return request_link[a][l].op = DROP | request_link[a][l].op = FLUSH;
 end;
 
+-- A data completion still on its way counts as a copy too, because a line
+-- is handed off before its requester has the data.
+function DataInFlight(a: Agent; l: Line): boolean;
+begin
+  if isundefined(response_link[a][l].op) then
+    return false;
+  end;
+  return response_link[a][l].op = FILL | response_link[a][l].op = FORWARD;
+end;
+
 function Holds(a: Agent; l: Line): boolean;
 begin
-  return cache[a][l].state != I | EvictionInFlight(a, l);
+  return cache[a][l].state != I | EvictionInFlight(a, l) | DataInFlight(a, l);
 end;
 
 function DirMatches(d: Directory; l: Line): boolean;
@@ -287,10 +328,10 @@ begin
   answer_link[a][l].state := state;
 end;
 
-procedure SendDone(a: Agent; l: Line);
+procedure SendDone(a: Agent; l: Line; name: Name);
 begin
-  assert !done_link[a][l] "done-ack slot taken";
-  done_link[a][l] := true;
+  assert isundefined(done_link[a][l].kind) "done-ack slot taken";
+  done_link[a][l] := name;
 end;
 
 procedure Respond(a: Agent; l: Line; op: Op);
@@ -314,8 +355,41 @@ begin
   snoop_link[a][l].op := op;
   if op = FORWARD_SHARED | op = FORWARD_OWNED then
     snoop_link[a][l].requester := home[l].tracker.requester;
+    snoop_link[a][l].name := home[l].tracker.name;
   end;
   home[l].tracker.snoop[a] := op;
+end;
+
+-- Done-ack naming
+
+-- A free entry if there is one, else the tracker itself
+procedure NameCompletion(l: Line);
+var
+  found: boolean;
+begin
+  alias t: home[l].tracker do
+    assert isundefined(t.name.kind) "second name for one transaction";
+    -- each run reaches only one of the two names
+    cover "completion names an entry" OTHER_LINE_HOLDS_ENTRIES | exists e: Entry do !entries[e].busy end;
+    cover "completion names its tracker" !OTHER_LINE_HOLDS_ENTRIES | forall e: Entry do entries[e].busy end;
+    found := false;
+    for e: Entry do
+      if !found & !entries[e].busy then
+        found := true;
+        entries[e].busy := true;
+        entries[e].other := false;
+        entries[e].line := l;
+        entries[e].requester := t.requester;
+        entries[e].acked := false;
+        entries[e].handed := false;
+        t.name.kind := NAME_ENTRY;
+        t.name.entry := e;
+      end;
+    end;
+    if !found then
+      t.name.kind := NAME_TRACKER;
+    end;
+  end;
 end;
 
 -- Home
@@ -354,6 +428,7 @@ end;
 procedure Activate(l: Line; op: Op; a: Agent);
 begin
   home[l].busy := true;
+  home[l].handed := false;
   undefine home[l].tracker;
   alias t: home[l].tracker do
     t.phase := LOOKUP;
@@ -366,6 +441,8 @@ begin
     t.counting := false;
     t.source := SOURCE_MEMORY;
     t.completed := false;
+    t.started := false;
+    t.written := false;
     t.done := false;
     if op = FETCH_SHARED | op = FETCH_OWNED then
       t.spec := SPEC_PENDING;
@@ -376,12 +453,22 @@ begin
   end;
 end;
 
-procedure Release(l: Line);
+-- A tracker whose speculative read is still out stays in use until it returns
+procedure FreeTracker(l: Line);
 begin
-  home[l].dir := Encode(home[l].tracker.live);
-  cover "count mode entered" home[l].dir.kind = DIR_COUNT;
+  if home[l].tracker.spec = SPEC_PENDING then
+    cover "speculative read outlives its line" true;
+    orphan_reads := orphan_reads + 1;
+  else
+    trackers_used := trackers_used - 1;
+  end;
   undefine home[l].tracker;
-  trackers_used := trackers_used - 1;
+end;
+
+-- The line is let go and its oldest waiter becomes active
+procedure ReleaseLine(l: Line);
+begin
+  home[l].handed := false;
   if home[l].queue_length > 0 then
     Activate(l, home[l].queue[0].op, home[l].queue[0].agent);
     for i := 0 to NUM_AGENTS - 2 do
@@ -391,6 +478,32 @@ begin
     home[l].queue_length := home[l].queue_length - 1;
   else
     home[l].busy := false;
+  end;
+end;
+
+procedure ReleaseEntry(e: Entry);
+var
+  l: Line;
+begin
+  l := entries[e].line;
+  assert home[l].busy & home[l].handed "entry releases a line it does not hold";
+  undefine entries[e];
+  entries[e].busy := false;
+  ReleaseLine(l);
+end;
+
+procedure HandOff(l: Line);
+var
+  e: Entry;
+begin
+  e := home[l].tracker.name.entry;
+  assert entries[e].busy & !entries[e].other "hand-off to an entry it does not own";
+  assert entries[e].line = l "hand-off to another line's entry";
+  entries[e].handed := true;
+  FreeTracker(l);
+  home[l].handed := true;
+  if entries[e].acked then
+    ReleaseEntry(e);
   end;
 end;
 
@@ -426,7 +539,7 @@ begin
     end;
     if !t.completed & AnswersIn(l) then
       if t.plan = PLAN_UPGRADE then
-        Respond(t.requester, l, UPGRADED);
+        t.completion.op := UPGRADED;
         MakeExclusive(t.live, t.requester);
         t.completed := true;
       elsif t.plan = PLAN_FILL & !(t.source = SOURCE_MEMORY & t.spec = SPEC_PENDING) then
@@ -449,12 +562,29 @@ begin
           grant := M;
           MakeExclusive(t.live, t.requester);
         end;
-        Deliver(t.requester, l, FILL, grant, fresh);
+        t.completion.op := FILL;
+        t.completion.state := grant;
+        t.completion.fresh := fresh;
         t.completed := true;
       end;
     end;
-    if t.completed & t.done & NoneOwed(l) & t.spec != SPEC_PENDING then
-      Release(l);
+
+    -- the entry is written once the outcome is final
+    if t.completed & !t.written & NoneOwed(l) then
+      home[l].dir := Encode(t.live);
+      cover "count mode entered" home[l].dir.kind = DIR_COUNT;
+      cover "entry written before the completion starts" !t.started;
+      t.written := true;
+    end;
+
+    -- hand-off only after the completion has started and so has its name
+    if t.written & t.started then
+      if t.name.kind = NAME_ENTRY then
+        HandOff(l);
+      elsif t.done then
+        FreeTracker(l);
+        ReleaseLine(l);
+      end;
     end;
   end;
 end;
@@ -484,6 +614,8 @@ begin
         assert t.live.owner != r "fetch-shared from the owner";
         t.plan := PLAN_FORWARD;
         t.completed := true;
+        t.started := true;
+        NameCompletion(l);
         SendSnoop(t.live.owner, l, FORWARD_SHARED);
         AddSharer(t.live, r);
       else
@@ -523,6 +655,8 @@ begin
       assert t.live.owner != r "full miss from the owner";
       t.plan := PLAN_FORWARD;
       t.completed := true;
+      t.started := true;
+      NameCompletion(l);
       SendSnoop(t.live.owner, l, FORWARD_OWNED);
       MakeExclusive(t.live, r);
 
@@ -565,7 +699,14 @@ begin
     home[l].memory_fresh := m.fresh;
   end;
 
-  if !home[l].busy then
+  -- a line held by its done-ack entry is final, so it is treated as idle
+  if !home[l].busy | home[l].handed then
+    cover "eviction meets a handed-off line" OTHER_LINE_HOLDS_ENTRIES | home[l].busy;
+    cover "requester evicts after its hand-off"
+      OTHER_LINE_HOLDS_ENTRIES | exists e: Entry do
+        entries[e].busy & !entries[e].other & entries[e].line = l
+        & entries[e].requester = a & !entries[e].acked
+      end;
     assert Listed(home[l].dir, a) "eviction from an unlisted agent";
     live := Decode(home[l].dir);
     RemoveAgent(live, a);
@@ -591,6 +732,11 @@ begin
         cover "requester evicts before its done-ack" a = t.requester & !t.done;
         assert Listed(t.live, a) "absorbed eviction from an unlisted agent";
         RemoveAgent(t.live, a);
+        -- after the entry write the tracker writes it again
+        if t.written then
+          cover "eviction rewrites a written entry" true;
+          home[l].dir := Encode(t.live);
+        end;
       end;
       TryFinish(l);
     end;
@@ -620,25 +766,31 @@ begin
       end;
     end;
   end;
-  if home[l].busy then
+  if home[l].busy & !home[l].handed then
     if home[l].tracker.spec != SPEC_NONE then
       home[l].tracker.spec_fresh := false;
     end;
     if home[l].tracker.source != SOURCE_MEMORY then
       home[l].tracker.source_fresh := false;
     end;
+    if home[l].tracker.completed & !home[l].tracker.started then
+      if home[l].tracker.completion.op = FILL then
+        home[l].tracker.completion.fresh := false;
+      end;
+    end;
   end;
 end;
 
 -- Agents
 
-procedure AnswerSnoop(a: Agent; l: Line; op: Op; requester: Agent);
+procedure AnswerSnoop(a: Agent; l: Line; op: Op; requester: Agent; name: Name);
 begin
   alias c: cache[a][l] do
     switch op
     case FORWARD_SHARED:
       if c.state = M | c.state = O | c.state = E then
         Deliver(requester, l, FORWARD, S, c.fresh);
+        response_link[requester][l].name := name;
         c.state := (c.state = E) ? S : O;
         SendAnswer(a, l, FORWARD_DONE, c.state);
       else
@@ -647,6 +799,7 @@ begin
     case FORWARD_OWNED:
       if c.state = M | c.state = O | c.state = E then
         Deliver(requester, l, FORWARD, M, c.fresh);
+        response_link[requester][l].name := name;
         c.state := I;
         undefine c.fresh;
         SendAnswer(a, l, FORWARD_DONE, I);
@@ -689,13 +842,14 @@ begin
   undefine answer_link;
   undefine snoop_link;
   undefine response_link;
+  undefine done_link;
+  undefine entries;
   for a: Agent do
     for l: Line do
       cache[a][l].state := I;
       cache[a][l].pending := NOTHING;
       cache[a][l].held := false;
       cache[a][l].refused := false;
-      done_link[a][l] := false;
     end;
     grants_in_flight[a] := 0;
     grants_held[a] := 0;
@@ -710,9 +864,17 @@ begin
     end;
     home[l].memory_fresh := true;
     home[l].busy := false;
+    home[l].handed := false;
     home[l].queue_length := 0;
   end;
+  for e: Entry do
+    entries[e].busy := OTHER_LINE_HOLDS_ENTRIES;
+    if OTHER_LINE_HOLDS_ENTRIES then
+      entries[e].other := true;
+    end;
+  end;
   trackers_used := 0;
+  orphan_reads := 0;
 end;
 
 ruleset a: Agent; l: Line do
@@ -795,14 +957,14 @@ ruleset a: Agent; l: Line do
       m := snoop_link[a][l];
       undefine snoop_link[a][l];
       cover "snoop overtaken by its drop-ack"
-        c.pending != EVICTING & home[l].busy & home[l].tracker.evicted_owing[a];
+        c.pending != EVICTING & home[l].busy & !home[l].handed & home[l].tracker.evicted_owing[a];
       cover "snoop meets a pending upgrade" c.pending = UPGRADING & c.state = S;
       if c.pending = EVICTING then
         cover "snoop answer held for a drop-ack" true;
         assert !c.held "second held snoop";
         c.held := true;
       else
-        AnswerSnoop(a, l, m.op, m.requester);
+        AnswerSnoop(a, l, m.op, m.requester, m.name);
       end;
     end;
 
@@ -827,7 +989,7 @@ ruleset a: Agent; l: Line do
         assert c.state = S | c.state = O "upgraded without a copy";
         c.state := M;
         c.pending := NOTHING;
-        SendDone(a, l);
+        SendDone(a, l, m.name);
       case FILL, FORWARD:
         assert c.pending = FETCHING_SHARED | c.pending = FETCHING_OWNED
                | c.pending = UPGRADING "data without a request";
@@ -841,7 +1003,7 @@ ruleset a: Agent; l: Line do
         c.state := m.state;
         c.fresh := m.fresh;
         c.pending := NOTHING;
-        SendDone(a, l);
+        SendDone(a, l, m.name);
       case RETRY:
         assert (c.pending = FETCHING_SHARED | c.pending = FETCHING_OWNED
                 | c.pending = UPGRADING) & !c.refused "retry without a request";
@@ -892,7 +1054,7 @@ ruleset a: Agent; l: Line do
     begin
       m := answer_link[a][l];
       undefine answer_link[a][l];
-      assert home[l].busy "answer to an idle line";
+      assert home[l].busy & !home[l].handed "answer to a line without its tracker";
       assert Owed(l, a) "answer nobody waits for";
       alias t: home[l].tracker do
         op := t.snoop[a];
@@ -909,10 +1071,13 @@ ruleset a: Agent; l: Line do
             assert t.evicted_owing[a] "owner lost its copy without an eviction";
             RemoveAgent(t.live, a);
           end;
+          -- the home fill that replaces the forward keeps its name
           if op = FORWARD_SHARED | op = FORWARD_OWNED then
+            cover "home fill replaces a forward" true;
             RemoveAgent(t.live, t.requester);
             t.plan := PLAN_FILL;
             t.completed := false;
+            t.started := false;
           end;
         case FORWARD_DONE:
           if op = FORWARD_SHARED then
@@ -942,16 +1107,32 @@ ruleset a: Agent; l: Line do
     end;
 
     rule "done-ack arrives"
-      done_link[a][l]
+      !isundefined(done_link[a][l].kind)
     ==>
+    var
+      n: Name;
     begin
-      done_link[a][l] := false;
-      assert home[l].busy "done-ack to an idle line";
-      alias t: home[l].tracker do
-        assert t.phase = ACTIVE & t.requester = a & !t.done "unexpected done-ack";
-        t.done := true;
+      n := done_link[a][l];
+      undefine done_link[a][l];
+      cover "early done-ack recorded" OTHER_LINE_HOLDS_ENTRIES | (n.kind = NAME_ENTRY & !home[l].handed);
+      if n.kind = NAME_ENTRY then
+        alias d: entries[n.entry] do
+          assert d.busy & !d.other "done-ack for an entry it does not own";
+          assert d.line = l & d.requester = a & !d.acked "done-ack for another transaction";
+          d.acked := true;
+          if d.handed then
+            ReleaseEntry(n.entry);
+          end;
+        end;
+      else
+        assert home[l].busy & !home[l].handed "done-ack names a tracker that left its line";
+        alias t: home[l].tracker do
+          assert t.phase = ACTIVE & t.requester = a & !t.done "unexpected done-ack";
+          assert t.name.kind = NAME_TRACKER "done-ack names the tracker, not its entry";
+          t.done := true;
+        end;
+        TryFinish(l);
       end;
-      TryFinish(l);
     end;
 
   end;
@@ -982,14 +1163,32 @@ end;
 
 ruleset l: Line do
   rule "lookup and decide"
-    home[l].busy & home[l].tracker.phase = LOOKUP
+    home[l].busy & !home[l].handed & home[l].tracker.phase = LOOKUP
   ==>
   begin
     Decide(l);
   end;
 
+  rule "completion starts on its link"
+    home[l].busy & !home[l].handed & home[l].tracker.phase = ACTIVE
+    & home[l].tracker.completed & !home[l].tracker.started
+  ==>
+  begin
+    alias t: home[l].tracker do
+      if isundefined(t.name.kind) then
+        NameCompletion(l);
+      end;
+      assert isundefined(response_link[t.requester][l].op) "response slot taken";
+      response_link[t.requester][l] := t.completion;
+      response_link[t.requester][l].name := t.name;
+      undefine t.completion;
+      t.started := true;
+    end;
+    TryFinish(l);
+  end;
+
   rule "speculative read returns"
-    home[l].busy & home[l].tracker.spec = SPEC_PENDING
+    home[l].busy & !home[l].handed & home[l].tracker.spec = SPEC_PENDING
   ==>
   begin
     home[l].tracker.spec := SPEC_RETURNED;
@@ -998,6 +1197,14 @@ ruleset l: Line do
       & (home[l].tracker.source != SOURCE_MEMORY | home[l].tracker.plan = PLAN_FORWARD);
     TryFinish(l);
   end;
+end;
+
+rule "speculative read returns to a freed tracker"
+  orphan_reads > 0
+==>
+begin
+  orphan_reads := orphan_reads - 1;
+  trackers_used := trackers_used - 1;
 end;
 
 -- Properties
@@ -1020,9 +1227,9 @@ invariant "every copy holds the last write"
     end
   end;
 
-invariant "idle directory matches the caches"
+invariant "idle or handed-off directory matches the caches"
   forall l: Line do
-    !home[l].busy -> DirMatches(home[l].dir, l)
+    (!home[l].busy | home[l].handed) -> DirMatches(home[l].dir, l)
   end;
 
 invariant "pointer limit"
@@ -1036,4 +1243,5 @@ liveness "every transaction can complete"
     & forall a: Agent do
         cache[a][l].pending = NOTHING & !cache[a][l].refused
       end
-  end;
+  end
+  & forall e: Entry do !entries[e].busy | entries[e].other end;
