@@ -80,7 +80,12 @@ set_thread_count $threads
 set sph_pre_layout 1
 read_sdc syn/sph_top.sdc
 
-synthesize -effort medium
+# Stages for the equivalence proof of the layout
+set stage_args {}
+if {[info exists ::env(SPH_SYNTH_STAGES)] && $::env(SPH_SYNTH_STAGES) ne ""} {
+  set stage_args [list -stages $::env(SPH_SYNTH_STAGES)]
+}
+synthesize -effort medium {*}$stage_args
 
 # Netlist and reports
 write_netlist $out_dir/sph_top.v

@@ -18,3 +18,6 @@ SYNTH_RUN = gatesyn tools/synth.tcl $(SYNTH_THREADS)
 # Property testbench in the simulator, which exits nonzero on a failed assertion:
 # $(call FORMAL_SIM,FILE_LIST,TOP,SEED)
 FORMAL_SIM = poppy sim -f $(1) --top $(2) --seed $(3) +SEED=$(3)
+
+# Layout, equivalence and gate-level simulation for make pnr
+include tools/pnr.mk
