@@ -130,6 +130,7 @@ module sph_tb_home_check
   endfunction
 
   // Every way reports its whole RAM once per snapshot request
+`ifndef SPH_NETLIST
   for (genvar b = 0; b < SF_BANKS; b++) begin : g_bank
     for (genvar w = 0; w < SF_WAYS; w++) begin : g_way
       int unsigned served = 0;
@@ -144,6 +145,7 @@ module sph_tb_home_check
       end
     end
   end
+`endif
 
   // Words of one set, copied out of the RAM models on request
   word_t set_words[SF_WAYS];
@@ -154,6 +156,7 @@ module sph_tb_home_check
     set_words[way] = word;
   endfunction
 
+`ifndef SPH_NETLIST
   for (genvar b = 0; b < SF_BANKS; b++) begin : g_set_bank
     for (genvar w = 0; w < SF_WAYS; w++) begin : g_set_way
       int served = 0;
@@ -168,6 +171,7 @@ module sph_tb_home_check
       end
     end
   end
+`endif
 
   task automatic read_set(input int set, output word_t words[SF_WAYS]);
     set_index = set;
@@ -211,6 +215,12 @@ module sph_tb_home_check
   task automatic check_snoop_filter(string who);
     int errors;
     int unsigned decode_before = decode_errors;
+`ifdef SPH_NETLIST
+    // A netlist has no RAM model to read. Loads are still checked by the
+    // reference model.
+    $display("%s: snoop filter contents not compared on a netlist", who);
+    return;
+`endif
     sph_home_sf_begin();
     snapshot_id++;
     repeat (2) @(posedge clk_i);
@@ -338,6 +348,7 @@ module sph_tb_home_check
       update_terms();
       held = fabric_held();
 
+`ifndef SPH_NETLIST
       // Trackers: busy while their free flag is low
       if (sph_tb_top.u_dut.u_ingress.alloc_valid_o) begin
         tracker = int'(sph_tb_top.u_dut.u_ingress.alloc_tracker_o);
@@ -399,6 +410,7 @@ module sph_tb_home_check
         if (done_acks[d].busy && done_acks[d].age > max_done_ack_age) max_done_ack_age = done_acks[d].age;
         if (over_bound(done_acks[d], done_ack_bound(), "done-ack entry", d)) done_acks[d].reported = 1'b1;
       end
+`endif
     end
   end
 

@@ -236,6 +236,7 @@ class TopTests;
     $display("%s: %0d requests, %0d retries, %0d grants, %0d snoops, %0d checks, %0d cycles",
              test_name, u_monitor.requests_seen, u_monitor.retries_seen, u_monitor.grants_seen,
              u_monitor.snoops_seen, checks_done, cycle);
+    $display("%s: control outputs known on %0d cycles out of reset", test_name, control_checks);
     $display("TEST PASSED");
     $finish;
   endtask

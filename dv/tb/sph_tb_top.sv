@@ -451,6 +451,26 @@ module sph_tb_top;
     end
   end
 
+  // Control outputs known out of reset
+  // A gate netlist starts from X, so every valid, ready and credit, link-up,
+  // the interrupt and the APB ready must be known once reset ends. In a
+  // two-state simulator this check cannot fire.
+  logic [18:0] control_outputs;
+  longint unsigned control_checks = 0;
+
+  assign control_outputs = {link_up, req_credit, snp_valid, rsp_in_credit, rsp_out_valid, dat_in_credit,
+                            dat_out_valid, irq, awvalid, wvalid, bready, arvalid, rready, io_awready, io_wready,
+                            io_bvalid, io_arready, io_rvalid, apb_pready};
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      control_checks <= control_checks + 1;
+      if ($isunknown(control_outputs)) begin
+        $error("control output unknown out of reset: %b", control_outputs);
+      end
+    end
+  end
+
   // Memory writes have every strobe set, except an I/O write to a line that
   // no cache owned, which writes exactly the bytes the I/O master wrote
   longint unsigned               mem_write_lines[$];
@@ -633,13 +653,15 @@ module sph_tb_top;
     end else begin
       int unsigned busy;
       busy = 0;
+`ifndef SPH_NETLIST
       for (int t = 0; t < int'(sph_cfg_pkg::NUM_TRACKERS); t++) begin
         if (u_dut.u_tracker_array.trk_free_o[t] !== 1'b1) busy++;
       end
-      trackers_busy = busy;
       wb_busy <= wb_busy + int'(u_dut.u_mem_axi.wb_alloc_valid_i === 1'b1) +
           int'(u_dut.u_mem_axi.mw_valid_i === 1'b1 && u_dut.u_mem_axi.mw_ready_o === 1'b1) -
           int'(bvalid === 1'b1 && bready === 1'b1);
+`endif
+      trackers_busy = busy;
       if (snp_valid && snp_flit.op inside {SNP_FWD_SHARED, SNP_FWD_OWNED} && hid_is_done_ack(snp_flit.ack_hid)) begin
         done_ack_named[int'(snp_flit.ack_hid)] = 1'b1;
       end
