@@ -6,7 +6,7 @@ JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
-.PHONY: all lint test test-unit test-top elab mutants test-bugs model formal synth coverage soak clean
+.PHONY: all lint test test-unit test-top elab mutants test-bugs model formal synth coverage soak clean pnr
 
 all: lint test elab
 
@@ -100,6 +100,39 @@ synth:
 	  $(SYNTH_RUN) $$b $(SYNTH_OUT)/$$b > $(SYNTH_OUT)/$$b/synth.log 2>&1 || status=1; \
 	  cat $(SYNTH_OUT)/$$b/summary.txt 2>/dev/null || tail -n 5 $(SYNTH_OUT)/$$b/synth.log; \
 	done; exit $$status
+
+# The small build through synthesis, layout, the layout report check,
+# equivalence of the routed netlist, and two top-level tests of the
+# synthesized netlist from unknown state (outside CI). Every step runs, and
+# the target fails if any of them fails.
+PNR_OUT ?= build/pnr
+PNR_RESULTS = $(PNR_OUT)/flow/results/asap7/sph_small/base
+PNR_TESTS ?= smoke:1 random_mix:7:+CYCLES=3000
+
+pnr:
+	@status=0; rm -rf $(PNR_OUT); mkdir -p $(PNR_OUT)/syn $(PNR_OUT)/sim; \
+	echo "pnr: synthesis"; \
+	$(call PNR_SYNTH,small,$(PNR_OUT)/syn) > $(PNR_OUT)/syn/synth.log 2>&1 || status=1; \
+	cat $(PNR_OUT)/syn/summary.txt 2>/dev/null || tail -n 5 $(PNR_OUT)/syn/synth.log; \
+	echo "pnr: layout"; \
+	$(call LAYOUT_RUN,$(PNR_OUT)/syn/sph_top.v,$(PNR_OUT)/flow) > $(PNR_OUT)/layout.log 2>&1 || \
+	  { status=1; tail -n 20 $(PNR_OUT)/layout.log; }; \
+	syn/layout_report $(PNR_OUT)/flow > $(PNR_OUT)/layout_summary.txt 2>&1 || status=1; \
+	cat $(PNR_OUT)/layout_summary.txt; \
+	echo "pnr: equivalence"; \
+	$(call EQUIV_RUN,small,$(PNR_RESULTS)/6_final.v,$(PNR_OUT)/syn/stages,$(PNR_OUT)/equiv) || status=1; \
+	for run in $(PNR_TESTS); do \
+	  test=$${run%%:*}; rest=$${run#*:}; seed=$${rest%%:*}; args=$${rest#$$seed}; args=$${args#:}; \
+	  log=$(PNR_OUT)/sim/$$test.$$seed.log; \
+	  $(call GATE_SIM,$(PNR_OUT)/syn/sph_top.v,$$test,$$seed,$$args) > $$log 2>&1; sim_status=$$?; \
+	  if [ $$sim_status -eq 0 ] && grep -q "TEST PASSED" $$log && \
+	     grep -q "control outputs known on [1-9][0-9]* cycles" $$log; then \
+	    echo "PASS gate-level $$test seed $$seed: $$(grep 'control outputs known' $$log)"; \
+	  else \
+	    echo "FAIL gate-level $$test seed $$seed (see $$log)"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
 
 clean:
 	rm -rf build

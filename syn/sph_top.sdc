@@ -1,30 +1,47 @@
 # Sandpoint-HN home slice, one clock near 480 MHz (times in ps, loads in fF)
 
+# Clock
+# 480 MHz is the target clock of the slice.
 set clk_period 2083.0
 
-# Clock
 create_clock -name clk -period $clk_period [get_ports clk_i]
+
+# Jitter and the skew that the clock tree leaves between launch and capture
 set_clock_uncertainty -setup 50.0 [get_clocks clk]
+
+# Skew between neighbouring flops after the tree, and no jitter within one edge
 set_clock_uncertainty -hold 20.0 [get_clocks clk]
 
-# Port budgets
-# Every port meets a flop of the same clock in the neighbouring block. The
-# neighbour takes 30% of the period at the slow corner and, at the fast
-# corner, at least 40 ps of clock-to-output and wire on our inputs and a
-# 20 ps hold on our outputs.
-set io_max [expr {0.30 * $clk_period}]
-set in_min 40.0
-set out_min -20.0
+# Port clock
+# The neighbouring blocks run on the same clock tree, so their flops see the
+# same insertion delay as ours. Port delays are given against a virtual copy
+# of clk, which the layout gives the latency of our own tree.
+create_clock -name clk_ports -period $clk_period
+set_clock_uncertainty -setup 50.0 [get_clocks clk_ports]
+set_clock_uncertainty -hold 20.0 [get_clocks clk_ports]
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -max $io_max -clock clk $data_inputs
-set_input_delay -min $in_min -clock clk $data_inputs
-set_output_delay -max $io_max -clock clk [all_outputs]
-set_output_delay -min $out_min -clock clk [all_outputs]
+# Port budgets
+# The neighbour takes 30 % of the period on its side of the wire at the slow
+# corner, so we keep 70 % (1458 ps) from our own flops to the port.
+set io_max [expr {0.30 * $clk_period}]
 
-# Port drive and load
+# The neighbour's fastest clock-to-output and wire at the fast corner
+set in_min 40.0
+
+# The neighbour's capture flop needs 20 ps of hold
+set out_min -20.0
+
+set_input_delay -max $io_max -clock clk_ports $data_inputs
+set_input_delay -min $in_min -clock clk_ports $data_inputs
+set_output_delay -max $io_max -clock clk_ports [all_outputs]
+set_output_delay -min $out_min -clock clk_ports [all_outputs]
+
+# A small buffer drives every input, as a neighbour's output flop would
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+
+# About ten gate inputs and a short wire on every output
 set_load 4.0 [all_outputs]
 
 # Reset input

@@ -1,0 +1,34 @@
+# Layout of the small build of sph_top on ASAP7
+
+export SPH_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = sph_top
+export DESIGN_NICKNAME = sph_small
+
+# Gate netlist from synthesis of the small build
+export SYNTH_NETLIST_FILES ?= $(SPH_ROOT)/build/pnr/syn/sph_top.v
+export SDC_FILE = $(SPH_ROOT)/syn/sph_top.sdc
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros
+SPH_MACROS = fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(SPH_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(SPH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Floorplan and placement
+export CORE_UTILIZATION = 65
+export PLACE_DENSITY = 0.60
+export TNS_END_PERCENT = 100
+
+export NUM_CORES = 4
+
+# Slack per corner and unrouted nets for the layout report check
+export POST_FINAL_REPORT_TCL = $(SPH_ROOT)/syn/signoff_report.tcl
