@@ -28,6 +28,10 @@ export CORE_UTILIZATION = 65
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
 
+# Hold is repaired to 20 ps above zero, because the first layout lost up to
+# 20 ps of hold at the slow corner between repair and the routed extraction
+export HOLD_SLACK_MARGIN = 20
+
 export NUM_CORES = 4
 
 # Slack per corner and unrouted nets for the layout report check
