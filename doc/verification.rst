@@ -1086,9 +1086,9 @@ was seen.
 Done-ack table
 ~~~~~~~~~~~~~~
 
-The proof top is ``sph_done_ack`` with 2 entries, so a completion and a
-forward can be named in one cycle and one entry can wait for the other at the
-snoop filter and at the hazard unit. The top drives the naming ports as the
+The proof top is ``sph_done_ack`` with 3 entries, so a completion and a
+forward can be named in one cycle while an entry waits behind two others at
+the snoop filter and at the hazard unit. The top drives the naming ports as the
 tracker array does: a waiting message keeps its name, and a message is bound
 to its name when its port accepts it. The port model keeps, for every entry,
 whether a message has named it, whether the tracker has handed off and the
@@ -1115,16 +1115,16 @@ requester has acked, the give-back write, and the line of the naming message.
        the done-ack, with the line and way of the message that named the
        entry.
    * - ``release_bound``
-     - Once both are in, the line is released within (*E* + 1)(*G* + 1) +
-       *D* + 1 cycles, 13 at this size.
+     - Once both are in, the line is released within (2\ *E* - 1)(*G* + 1)
+       + *D* + 1 cycles, 19 at this size (*E* entries).
 
 The bound uses the environment's latencies: the snoop filter and the hazard
 unit refuse for at most *G* = 2 cycles in a row, and a give-back write is
 done at most *D* = 3 cycles after it was accepted. An entry waits for a turn
-at the write port behind every other entry and then its own, for its write,
-and for one turn at the release port, because the other entries' releases
-overlap its write. The cover set reaches a release after exactly 13 cycles,
-so the bound is tight. The other rules are that a message waits for its port
+behind every other entry at each of the two ports, for its own turn and its
+write, and one cycle to register. The cover set reaches a release after
+exactly 19 cycles, and the proof fails with a bound of 18, so the bound is
+tight. With 2 entries the same formula gives 13, which is also tight. The other rules are that a message waits for its port
 once it has shown its name, a hand-off and a done-ack come only for a named
 entry and once each, and a write is done only for a write in flight. Answers
 other than done-acks may name any entry, and must change nothing.
@@ -1158,12 +1158,12 @@ Results
      - Passed at 2 and 4 trackers, 20,000 cycles each, with 56 and 67 stalls,
        each followed by a claim taken at the bound.
    * - ``done_ack.prove``
-     - Proved, complete (abc pdr), 3 s.
+     - Proved, complete (abc pdr), 26 s.
    * - ``done_ack.reach``
-     - Both covers reached, the release at the bound at step 17, 8 s.
+     - Both covers reached, the release at the bound at step 23, 43 s.
    * - ``done_ack.sim``
-     - Passed, 20,000 cycles with 2,786 names taken, 3,979 messages sent
-       without a name, 1,607 done-acks ahead of their hand-off and 512 stray
+     - Passed, 20,000 cycles with 3,704 names taken, 3,259 messages sent
+       without a name, 2,087 done-acks ahead of their hand-off and 500 stray
        answers.
 
 The whole target took 2.5 to 4 minutes on a shared machine. We checked that the

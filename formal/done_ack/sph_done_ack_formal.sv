@@ -41,10 +41,9 @@ module sph_done_ack_formal
   localparam int unsigned DONE_DELAY = 3;
 
   // An entry with both its hand-off and its done-ack releases its line within
-  // this many cycles: a turn at the write port behind every other entry and its
-  // own, the write, a turn at the release port, and one cycle to register. The
-  // other entries' releases overlap our write, so only one release turn counts.
-  localparam int unsigned RELEASE_BOUND = (E + 1) * (READY_GAP + 1) + DONE_DELAY + 1;
+  // this many cycles: a turn behind every other entry at each of the two
+  // ports, its own turn, the write, and one cycle to register
+  localparam int unsigned RELEASE_BOUND = (2 * E - 1) * (READY_GAP + 1) + DONE_DELAY + 1;
 
   localparam int unsigned AGE_W = $clog2(RELEASE_BOUND + 2);
 
