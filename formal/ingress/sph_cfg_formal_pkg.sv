@@ -6,6 +6,7 @@ package sph_cfg_pkg;
   localparam int unsigned NUM_AGENTS = 2;
   localparam int unsigned NUM_TRACKERS = 2;
   localparam int unsigned SF_WAYS = 2;
+  localparam int unsigned WB_ENTRIES = 16;
   localparam int unsigned NUM_DONE_ACKS = 2;
   localparam int unsigned SF_BANKS = 2;
   localparam bit SF_POINTER_MODE = 1'b0;
