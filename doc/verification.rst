@@ -1166,8 +1166,8 @@ Results
        without a name, 2,087 done-acks ahead of their hand-off and 500 stray
        answers.
 
-The whole target took 2.5 to 4 minutes on a shared machine. We checked that the
-properties can fail. A copy of the hazard proof top with the wake bound set
+The times above are from one run. The whole target took 2.5 to 4.5 minutes
+in our runs on a shared machine. We checked that the properties can fail. A copy of the hazard proof top with the wake bound set
 to zero fails in the simulator with ``wake_bound_a`` and in the proof after 9
 frames. A done-ack table that releases a line without waiting for the
 done-ack fails ``release_after_ack`` in the proof and in the simulator, and an
