@@ -1067,10 +1067,11 @@ the stall, at step 9, so the complete proof covers both.
 At 4 trackers the complete proof did not finish in 15 minutes, and a bounded
 check grows about threefold with every step. ``bounded4`` checks every property
 at 4 trackers to depth 7, which is what fits the time of ``make formal``. That
-depth lets up to 6 requests meet on one line with claims, hand-offs, releases
+depth lets several requests meet on one line with claims, hand-offs, releases
 and evictions in between, but it does not reach the claim bound, which needs
-10 cycles. At 4 trackers the claim bound is reached only by the simulator run
-below and by the hazard unit testbench.
+10 cycles. At 4 trackers the claim bound is therefore checked only by the
+simulator run below and by the hazard unit testbench, while ``reach4`` shows
+that the proof top reaches it.
 
 Trackers free within a bound only if the engine releases them, so the proof
 shows the part the hazard unit owns: a waiter gets its line once every entry
