@@ -710,6 +710,48 @@ and flushes with a foreign second beat back to back, and every one must be
 logged with its agent and line. At the end as many requests as trackers must
 all get a tracker.
 
+One-line faults
+---------------
+
+``dv/mutants.tsv`` holds the one-line RTL faults of ``make mutants``, one row
+each with the old and new text of the line and the test that must fail on
+it. ``dv/bin/mutants draw`` picks the lines with ``shuf`` over the units and
+the fault from a fixed list of operators. A row leaves the table only when
+its copy does not build or its line is gone, and a line whose text was
+rewritten counts as gone. Its replacement is drawn in the same unit under a
+new number, and numbers are never reused.
+
+A fault that no test can see is proved equivalent instead, and its row names
+the proof in its last column. ``miter sph_bi_engine`` means that the
+original and the faulty copy of that module, read from the small build's
+file list, are joined into a miter and proved equal at every output by
+SymbiYosys (``abc pdr``), from reset and with every input free. Storage
+without reset starts at zero in both copies. ``miter sph_engine_arb in
+sph_tracker_array`` does the same for every instance of the module under
+that top, each with its own parameters. A proof that fails, times out after
+600 s or cannot run fails ``make mutants``. A proved row is not a waiver.
+
+.. list-table:: Faults proved equivalent
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - Row
+     - Proof
+     - Why no test can see it
+   * - M24
+     - every arbiter under ``sph_tracker_array``
+     - ``N > 1`` and ``N >= 1`` differ only at one requester, and every
+       instance has two or more.
+   * - M26
+     - ``sph_tracker``
+     - ``forward_shared_q`` is read only while ``owner_snooped_q`` is set,
+       and the decision that sets it loads both. The proof uses the
+       module's default ``ID``, which only sets constant output fields.
+   * - M33
+     - ``sph_bi_engine``
+     - ``wb_held_q`` is cleared when a slot is reserved and read only while
+       the slot is busy. Its port is read only by an assertion.
+
 Deliberate test bugs
 --------------------
 
