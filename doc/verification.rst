@@ -751,6 +751,10 @@ that top, each with its own parameters. A proof that fails, times out after
      - ``sph_bi_engine``
      - ``wb_held_q`` is cleared when a slot is reserved and read only while
        the slot is busy. Its port is read only by an assertion.
+   * - M41
+     - ``sph_tracker``
+     - The lookup result sets ``wake_latched_q`` again before any state that
+       reads it, so its value at the tracker's release is never seen.
 
 Deliberate test bugs
 --------------------
