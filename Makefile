@@ -68,9 +68,9 @@ elab:
 model:
 	$(MAKE) -C model
 
-# Proofs of the ingress, the hazard unit and the done-ack table, each followed
-# by the same properties as assertions in the simulator. Every proof step runs
-# at most three sets at once.
+# Proofs of the ingress, the hazard unit, the done-ack table and the release
+# stage, each followed by the same properties as assertions in the simulator.
+# Every proof step runs at most three sets at once.
 FORMAL_OUT ?= build/formal
 
 formal:
@@ -89,6 +89,9 @@ formal:
 	formal/run prove formal/done_ack/done_ack.sby $(FORMAL_OUT) prove reach || status=1; \
 	formal/run sim done_ack.sim $(FORMAL_OUT)/done_ack.sim.log \
 	  $(call FORMAL_SIM,formal/done_ack/sim.f,sph_done_ack_sim_tb,1) || status=1; \
+	formal/run prove formal/release/release.sby $(FORMAL_OUT) prove || status=1; \
+	formal/run sim release.sim $(FORMAL_OUT)/release.sim.log \
+	  $(call FORMAL_SIM,formal/release/sim.f,sph_release_sim_tb,1) || status=1; \
 	exit $$status
 
 SYNTH_OUT ?= build/syn

@@ -955,8 +955,8 @@ thirteen excluded SECDED lines are not counted.
 Formal properties
 -----------------
 
-We prove three units with SymbiYosys at reduced sizes: the ingress, the hazard
-unit and the done-ack table. Each proof top wraps the unit, drives it from free
+We prove four units with SymbiYosys at reduced sizes: the ingress, the hazard
+unit, the done-ack table and the release stage. Each proof top wraps the unit, drives it from free
 inputs that only the environment rules below restrict, and keeps a small model
 of what its ports have seen. The properties are written twice in the proof
 top, as immediate assertions for the proof and as concurrent assertions for
@@ -1176,6 +1176,35 @@ once it has shown its name, a hand-off and a done-ack come only for a named
 entry and once each, and a write is done only for a write in flight. Answers
 other than done-acks may name any entry, and must change nothing.
 
+Release stage
+~~~~~~~~~~~~~
+
+The trackers and the done-ack table share the snoop filter write port and the
+release port in ``sph_engine_release``. The proof top drives it with 2
+trackers and the table, with requests that stay up until they are taken and a
+snoop filter that refuses a write for at most *G* = 2 cycles in a row. Line,
+way and directory payloads are tied to zero, because no property reads them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - What it checks
+   * - ``write_bound``
+     - A waiting write of a tracker or of the table is taken within
+       (2\ *N* - 1)(*G* + 1) + 2 cycles, 11 at this size (*N* trackers).
+       The table and the trackers take turns, so at most 2\ *N* - 1 writes
+       are ahead of it, and 2 cycles cover the write pipeline.
+   * - ``release_bound``
+     - A waiting release is taken within 2\ *N* - 1 cycles, 3 at this size.
+
+Both bounds are tight: the proof fails with either one cycle lower, and the
+simulator run reaches both. This is the part of a tracker's hold time that
+the release stage owns. The whole tracker bound of the interface
+specification (Hold-time bounds) is not proved, and the top-level tests check
+it per test.
+
 Results
 ~~~~~~~
 
@@ -1212,6 +1241,11 @@ Results
      - Passed, 20,000 cycles with 3,704 names taken, 3,259 messages sent
        without a name, 2,087 done-acks ahead of their hand-off and 500 stray
        answers.
+   * - ``release.prove``
+     - Proved, complete (abc pdr), 1 s.
+   * - ``release.sim``
+     - Passed, 20,000 cycles, longest write wait 11 and longest release wait
+       3, both at their bounds.
 
 The times above are from one run. The whole target took 2.5 to 4.5 minutes
 in our runs on a shared machine. We checked that the properties can fail. A copy of the hazard proof top with the wake bound set
