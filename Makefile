@@ -66,7 +66,7 @@ elab:
 	done
 
 model:
-	$(MAKE) -C model
+	$(MAKE) -k -C model
 
 # Proofs of the ingress, the hazard unit, the done-ack table and the release
 # stage, each followed by the same properties as assertions in the simulator.

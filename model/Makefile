@@ -6,7 +6,7 @@ RUMUR ?= rumur
 RUMUR_FLAGS ?= --threads 2 --pack-state off
 CC ?= cc
 MODEL_CFLAGS := -O2 -mcx16
-MODELS := protocol protocol_table_full sf_pipe
+MODELS := protocol protocol_table_full sf_pipe sf_pipe_done_ack sf_pipe_memory
 # A checker that runs longer than this fails, and its model must be cut down
 MODEL_LIMIT ?= 300
 
@@ -28,6 +28,16 @@ $(BUILD)/%.c: %.m | rumur $(BUILD)
 $(BUILD)/protocol_table_full.m: protocol.m | $(BUILD)
 	sed 's/^  OTHER_LINE_HOLDS_ENTRIES: false;/  OTHER_LINE_HOLDS_ENTRIES: true;/' $< > $@
 	grep -q '^  OTHER_LINE_HOLDS_ENTRIES: true;' $@
+
+# The pipeline model again, once with completions held for their done-ack
+# and once with write-backs and speculative reads, both without errors
+$(BUILD)/sf_pipe_done_ack.m: sf_pipe.m | $(BUILD)
+	sed 's/^  ERRORS: true;/  ERRORS: false;/; s/^  DONE_ACK_HOLD: false;/  DONE_ACK_HOLD: true;/' $< > $@
+	grep -q '^  DONE_ACK_HOLD: true;' $@ && grep -q '^  ERRORS: false;' $@
+
+$(BUILD)/sf_pipe_memory.m: sf_pipe.m | $(BUILD)
+	sed 's/^  ERRORS: true;/  ERRORS: false;/; s/^  MEMORY_SIDE: 0;/  MEMORY_SIDE: 1;/' $< > $@
+	grep -q '^  MEMORY_SIDE: 1;' $@ && grep -q '^  ERRORS: false;' $@
 
 $(BUILD)/%.c: $(BUILD)/%.m | rumur
 	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
@@ -56,4 +66,5 @@ $(MODELS:%=run-%): run-%: $(BUILD)/%
 	echo "$*: passed"
 
 clean:
-	rm -f $(MODELS:%=$(BUILD)/%) $(MODELS:%=$(BUILD)/%.c) $(MODELS:%=$(BUILD)/%.log) $(BUILD)/protocol_table_full.m
+	rm -f $(MODELS:%=$(BUILD)/%) $(MODELS:%=$(BUILD)/%.c) $(MODELS:%=$(BUILD)/%.log) \
+	  $(BUILD)/protocol_table_full.m $(BUILD)/sf_pipe_done_ack.m $(BUILD)/sf_pipe_memory.m

@@ -7,10 +7,26 @@ const
   NUM_TRACKERS: 2;
   NUM_LINES: 3;
   QUEUE_DEPTH: 3;
+  -- one done-ack entry, so that a tracker also keeps its line for its ack
+  NUM_ENTRIES: 1;
+  WB_ENTRIES: 1;
   -- A way given back without a write wakes the bank like a completion write.
   -- Without it a requester parked after a failed victim claim can wait for
   -- ever when the victim line's owner ends without writing.
   WAKE_ON_RELEASE: true;
+  -- A done-ack entry or tracker letting its line go wakes the bank too.
+  -- Without it a lookup parked on a set held by done-ack ways waits for ever.
+  WAKE_ON_DONE_ACK: true;
+  -- The model runs three times: with correctable errors and scrubs, with
+  -- completions holding their way for the done-ack, and with write-backs and
+  -- speculative reads. Together the three did not fit in the run time.
+  ERRORS: true;
+  DONE_ACK_HOLD: false;
+  MEMORY_SIDE: 0;
+  -- A read is compared with the write-back buffer when it goes to memory,
+  -- so a write-back that passed lane E in the cycle of the read's request
+  -- holds it too. Set false to compare at the request instead.
+  COMPARE_AT_ISSUE: true;
 
 type
   BankId: 0 .. NUM_BANKS - 1;
@@ -18,6 +34,8 @@ type
   WayId: 0 .. NUM_WAYS - 1;
   LineId: 0 .. NUM_LINES - 1;
   TrackerId: 0 .. NUM_TRACKERS - 1;
+  EntryId: 0 .. NUM_ENTRIES - 1;
+  WbId: 0 .. WB_ENTRIES - 1;
   HomeId: 0 .. NUM_TRACKERS;
   Parity: 0 .. 1;
   QueueIndex: 0 .. QUEUE_DEPTH - 1;
@@ -76,7 +94,8 @@ type
     result: Result;
   end;
 
-  TrackerPhase: enum { IDLE, WAITING, ACTIVE, PARKED, RELOOK };
+  -- HELD: entry written, line and way kept for the done-ack
+  TrackerPhase: enum { IDLE, WAITING, ACTIVE, PARKED, RELOOK, HELD };
 
   Tracker: record
     phase: TrackerPhase;
@@ -86,6 +105,15 @@ type
     expect: Value;
     victim: boolean;
     cleared: boolean;
+    -- speculative read not yet on AXI
+    reading: boolean;
+    read_clear: boolean;
+  end;
+
+  DoneEntry: record
+    busy: boolean;
+    line: LineId;
+    way: WayId;
   end;
 
   SlotPhase: enum { SLOT_IDLE, SLOT_CLAIM, SLOT_RELOOK, SLOT_LOOKUP, SLOT_INVALIDATE, SLOT_RECALL };
@@ -105,6 +133,9 @@ var
   truth: array [LineId] of Value;
   wake: array [BankId] of boolean;
   draining: boolean;
+  entry: array [EntryId] of DoneEntry;
+  wb: array [WbId] of LineId;
+  wb_valid: array [WbId] of boolean;
 
 -- All three lines sit in bank 0 set 0, so the set overflows and needs a
 -- victim. A line anywhere else did not fit in the run time.
@@ -124,7 +155,8 @@ begin
   return NUM_TRACKERS;
 end;
 
-function LineBusy(l: LineId): boolean;
+-- A line with a tracker or slot on it absorbs its evictions
+function LineActive(l: LineId): boolean;
 begin
   if slot.phase != SLOT_IDLE & slot.phase != SLOT_CLAIM & slot.victim = l then
     return true;
@@ -132,14 +164,38 @@ begin
   return exists t: TrackerId do tracker[t].phase != IDLE & tracker[t].line = l end;
 end;
 
+-- A line held by a done-ack entry is final, so only requests wait for it
+function LineBusy(l: LineId): boolean;
+begin
+  return LineActive(l) | exists e: EntryId do entry[e].busy & entry[e].line = l end;
+end;
+
+function WriteBackPending(l: LineId): boolean;
+begin
+  return exists i: WbId do wb_valid[i] & wb[i] = l end;
+end;
+
+function WriteBackFree(): boolean;
+begin
+  return exists i: WbId do !wb_valid[i] end;
+end;
+
 -- A way stays busy until its completion write has reached the RAM, not
 -- only until the write port took it, because a lookup that read the set
--- just before the write would otherwise see the way free.
-function WayBusy(b: BankId; s: SetId; w: WayId): boolean;
+-- just before the write would otherwise see the way free. Ways held for a
+-- done-ack are final, so scrubs may repair them.
+function WayBusy(b: BankId; s: SetId; w: WayId; scrub: boolean): boolean;
 begin
   if exists t: TrackerId do
-       tracker[t].phase != IDLE & tracker[t].reserved & tracker[t].way = w
+       tracker[t].phase != IDLE & !(scrub & tracker[t].phase = HELD)
+       & tracker[t].reserved & tracker[t].way = w
        & LineBank(tracker[t].line) = b & LineSet(tracker[t].line) = s
+     end then
+    return true;
+  end;
+  if !scrub & exists e: EntryId do
+       entry[e].busy & entry[e].way = w
+       & LineBank(entry[e].line) = b & LineSet(entry[e].line) = s
      end then
     return true;
   end;
@@ -367,11 +423,11 @@ begin
           assert !hit_found "two entries for one line";
           hit_found := true;
           hit := w;
-        elsif !WayBusy(b, s, w) & !victim_found then
+        elsif !WayBusy(b, s, w, false) & !victim_found then
           victim_found := true;
           victim := w;
         end;
-      elsif !WayBusy(b, s, w) & !free_found then
+      elsif !WayBusy(b, s, w, false) & !free_found then
         free_found := true;
         free := w;
       end;
@@ -379,7 +435,7 @@ begin
 
     -- corrected entries go back only to ways that are not busy
     for w: WayId do
-      if c.data[w].valid & c.data[w].corrupt & !WayBusy(b, s, w) & !c.written[w]
+      if c.data[w].valid & c.data[w].corrupt & !WayBusy(b, s, w, true) & !c.written[w]
          & !(hit_found & hit = w & c.op.kind = RMW) then
         undefine scrub;
         scrub.kind := SCRUB;
@@ -530,9 +586,30 @@ begin
   return bank[b].lookup_count + 2 <= QUEUE_DEPTH;
 end;
 
-function FinishReady(t: TrackerId): boolean;
+-- A tracker hands its line and way to a free done-ack entry, or keeps them
+procedure HandOff(t: TrackerId);
+var
+  found: boolean;
 begin
-  return tracker[t].phase = ACTIVE & !(tracker[t].victim & !tracker[t].cleared);
+  found := false;
+  for e: EntryId do
+    if !found & !entry[e].busy then
+      found := true;
+      entry[e].busy := true;
+      entry[e].line := tracker[t].line;
+      entry[e].way := tracker[t].way;
+    end;
+  end;
+  if found then
+    undefine tracker[t];
+    tracker[t].phase := IDLE;
+    tracker[t].reserved := false;
+    tracker[t].victim := false;
+    tracker[t].reading := false;
+  else
+    tracker[t].phase := HELD;
+    undefine tracker[t].expect;
+  end;
 end;
 
 function LowestIdle(): HomeId;
@@ -565,32 +642,81 @@ begin
     tracker[t].phase := IDLE;
     tracker[t].reserved := false;
     tracker[t].victim := false;
+    tracker[t].reading := false;
   end;
   slot.phase := SLOT_IDLE;
   for l: LineId do
     truth[l].present := false;
   end;
   draining := false;
+  undefine entry;
+  for e: EntryId do
+    entry[e].busy := false;
+  end;
+  undefine wb;
+  for i: WbId do
+    wb_valid[i] := false;
+  end;
+end;
+
+-- Events of a cycle besides the lanes and the write port: the end of the
+-- slot's recall, and a write-back's response in the run with the memory side
+const
+  EVENT_RECALLED: 1;
+  EVENT_WRITTEN: 2;
+  EVENT_LAST: 1 + MEMORY_SIDE;
+
+function EventReady(event: 0 .. EVENT_LAST): boolean;
+begin
+  if event = 0 then
+    return true;
+  elsif event = EVENT_RECALLED then
+    return slot.phase = SLOT_RECALL;
+  else
+    return wb_valid[0];
+  end;
+end;
+
+-- The write port's number: a tracker's completion (odd for a new version)
+-- or, for a tracker that keeps its line, its done-ack, and past the
+-- trackers a done-ack entry's done-ack.
+function FinishReady(finish: 0 .. 2 * NUM_TRACKERS + NUM_ENTRIES): boolean;
+var
+  t: TrackerId;
+begin
+  if finish = 0 then
+    return true;
+  elsif finish > 2 * NUM_TRACKERS then
+    return entry[finish - 2 * NUM_TRACKERS - 1].busy;
+  end;
+  t := (finish - 1) / 2;
+  if tracker[t].phase = HELD then
+    return finish % 2 = 1;
+  end;
+  return tracker[t].phase = ACTIVE & !(tracker[t].victim & !tracker[t].cleared)
+         & !tracker[t].reading;
 end;
 
 -- One clock cycle. request is a new lookup on lane R (NUM_LINES for none),
--- eviction a read-modify-write on lane E (0 for none), finish a tracker
--- completion on the write port (0 for none) and recalled the end of the
--- slot's recall. A pending victim claim takes lane R in its cycle, because
--- it passes the hazard unit like a request.
+-- eviction a read-modify-write on lane E (0 for none, even numbers are
+-- write-backs with data), finish a completion on the write port or a
+-- done-ack as above (0 for none) and event one of the events above. A pending victim claim
+-- takes lane R in its cycle, because it passes the hazard unit like a
+-- request.
 ruleset request: 0 .. NUM_LINES;
         eviction: 0 .. 2 * NUM_LINES;
-        finish: 0 .. 2 * NUM_TRACKERS;
-        recalled: boolean do
+        finish: 0 .. 2 * NUM_TRACKERS + NUM_ENTRIES;
+        event: 0 .. EVENT_LAST do
   rule "cycle"
     (request = NUM_LINES
      | (!draining & LowestIdle() != SLOT_HID() & !LineBusy(request) & Room(LineBank(request))
         & slot.phase != SLOT_CLAIM))
     & (eviction = 0
-       | (!draining & !LineBusy((eviction - 1) / 2) & truth[(eviction - 1) / 2].present
-          & Room(LineBank((eviction - 1) / 2))))
-    & (finish = 0 | FinishReady((finish - 1) / 2))
-    & (!recalled | slot.phase = SLOT_RECALL)
+       | (!draining & !LineActive((eviction - 1) / 2) & truth[(eviction - 1) / 2].present
+          & Room(LineBank((eviction - 1) / 2))
+          & (eviction % 2 = 1 | MEMORY_SIDE = 0 | WriteBackFree())))
+    & FinishReady(finish)
+    & EventReady(event)
   ==>
   var
     op: Operation;
@@ -601,9 +727,26 @@ ruleset request: 0 .. NUM_LINES;
     relook_port_free: boolean;
     comparing: boolean;
     compared_set: SetId;
+    found: boolean;
+    pending_before: boolean;
   begin
     for i: BankId do
       wake[i] := false;
+    end;
+
+    -- speculative reads registered in earlier cycles go to memory
+    for i: TrackerId do
+      if tracker[i].reading then
+        if !WriteBackPending(tracker[i].line) | (!COMPARE_AT_ISSUE & tracker[i].read_clear) then
+          assert !WriteBackPending(tracker[i].line)
+            "read reaches memory ahead of an earlier write-back of its line";
+          tracker[i].reading := false;
+          undefine tracker[i].read_clear;
+        end;
+      end;
+    end;
+    if request != NUM_LINES then
+      pending_before := WriteBackPending(request);
     end;
 
     -- claim registered last cycle
@@ -635,7 +778,26 @@ ruleset request: 0 .. NUM_LINES;
       slot.phase := SLOT_RECALL;
       write_port_free := false;
     end;
-    if finish != 0 then
+    -- done-acks let their lines go and wake the bank
+    if finish > 2 * NUM_TRACKERS then
+      alias d: entry[finish - 2 * NUM_TRACKERS - 1] do
+        if WAKE_ON_DONE_ACK then
+          wake[LineBank(d.line)] := true;
+        end;
+        undefine d;
+        d.busy := false;
+      end;
+    elsif finish != 0 & tracker[(finish - 1) / 2].phase = HELD then
+      t := (finish - 1) / 2;
+      if WAKE_ON_DONE_ACK then
+        wake[LineBank(tracker[t].line)] := true;
+      end;
+      undefine tracker[t];
+      tracker[t].phase := IDLE;
+      tracker[t].reserved := false;
+      tracker[t].victim := false;
+      tracker[t].reading := false;
+    elsif finish != 0 then
       t := (finish - 1) / 2;
       if write_port_free then
         alias tr: tracker[t] do
@@ -666,21 +828,30 @@ ruleset request: 0 .. NUM_LINES;
           elsif WAKE_ON_RELEASE then
             wake[b] := true;
           end;
-          undefine tr;
-          tr.phase := IDLE;
-          tr.reserved := false;
-          tr.victim := false;
+          -- a new version keeps its line and way until the done-ack
+          if DONE_ACK_HOLD & finish % 2 = 1 then
+            HandOff(t);
+          else
+            undefine tr;
+            tr.phase := IDLE;
+            tr.reserved := false;
+            tr.victim := false;
+            tr.reading := false;
+          end;
         end;
       end;
     end;
 
-    -- slot end
-    if recalled then
+    -- slot end, write-back response
+    if event = EVENT_RECALLED then
       undefine slot;
       slot.phase := SLOT_IDLE;
       for i: BankId do
         wake[i] := true;
       end;
+    elsif event = EVENT_WRITTEN then
+      wb_valid[0] := false;
+      undefine wb[0];
     end;
 
     -- lane E ahead of lane R
@@ -694,6 +865,17 @@ ruleset request: 0 .. NUM_LINES;
       op.value := (eviction % 2 = 1) ? NextValue(truth[l]) : Absent();
       PushLookup(b, op);
       truth[l] := op.value;
+      -- a write-back takes its buffer entry as it passes
+      if MEMORY_SIDE = 1 & eviction % 2 = 0 then
+        found := false;
+        for i: WbId do
+          if !found & !wb_valid[i] then
+            found := true;
+            wb_valid[i] := true;
+            wb[i] := l;
+          end;
+        end;
+      end;
     end;
 
     -- lane R
@@ -704,6 +886,10 @@ ruleset request: 0 .. NUM_LINES;
       tracker[t].line := l;
       tracker[t].reserved := false;
       tracker[t].victim := false;
+      tracker[t].reading := MEMORY_SIDE = 1;
+      if MEMORY_SIDE = 1 & !COMPARE_AT_ISSUE then
+        tracker[t].read_clear := !pending_before;
+      end;
       PushLookup(LineBank(l), NewLookup(t, l, true));
     end;
 
@@ -750,7 +936,7 @@ end;
 -- A single-bit error appears in a valid entry, one at a time
 ruleset b: BankId; s: SetId; w: WayId do
   rule "single-bit error"
-    !draining & ram[b][s][w].valid & !ram[b][s][w].corrupt
+    ERRORS & !draining & ram[b][s][w].valid & !ram[b][s][w].corrupt
     & !(exists i: BankId do exists j: SetId do exists k: WayId do ram[i][j][k].valid & ram[i][j][k].corrupt end end end)
   ==>
   begin
@@ -761,6 +947,7 @@ end;
 function Quiet(): boolean;
 begin
   return (forall t: TrackerId do tracker[t].phase = IDLE end)
+         & (forall e: EntryId do !entry[e].busy end)
          & slot.phase = SLOT_IDLE
          & (forall b: BankId do
               bank[b].write_count = 0 & bank[b].lookup_count = 0
