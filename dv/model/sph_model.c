@@ -48,6 +48,11 @@ typedef struct {
   int recovers;
   uint64_t stray_expected;
 
+  /* Coverage: last owner state of each agent, open requests, active slot */
+  uint8_t held_state[MAX_AGENTS];
+  int open_requests;
+  int slot_active;
+
   /* Contents that differ from the store pattern, and I/O writes not yet seen to land */
   struct special_version *special;
   struct io_write *pending;
@@ -584,6 +589,7 @@ void sph_model_set_state(int agent, long long line, int state) {
   }
   entry = lookup((uint64_t)line);
   entry->state[agent] = (uint8_t)state;
+  if (state >= STATE_E) entry->held_state[agent] = (uint8_t)state;
   state_changes++;
   check_owners(agent, entry);
 }
@@ -748,12 +754,27 @@ typedef struct home_txn {
   int granted_exclusive;
   int failed;
   int recover;
+
+  /* Coverage */
+  uint8_t owner_state[MAX_AGENTS];
+  int8_t answer_state[MAX_AGENTS];
+  uint64_t data_answers;
+  dir_t decision;
+  int decision_mode;
+  int slot_counted;
+  int victim;
+  int slot_wait;
+  int ways_busy;
 } home_txn_t;
 
 typedef struct {
   int line_valid;
   uint64_t line;
   int op;
+  int64_t arrival;
+  int victim;
+  int slot_wait;
+  int ways_busy;
 } request_t;
 
 static int home_trackers = 64;
@@ -778,6 +799,15 @@ static long sf_entries;
 static long sf_count_entries;
 
 static int popcount64(uint64_t value) { return __builtin_popcountll(value); }
+
+static dir_t matched_dir;
+static int matched_mode;
+static void cover_request_open(line_entry_t *entry, request_t *request, int resend);
+static void cover_request_close(line_entry_t *entry, request_t *request);
+static void cover_txn_start(line_entry_t *entry, home_txn_t *txn);
+static void cover_txn_end(line_entry_t *entry, home_txn_t *txn, int complete);
+static void cover_recover(line_entry_t *entry);
+static void cover_reset(void);
 
 /* Snoop filter geometry and the sets and lines whose entries were lost */
 #define SF_SETS 4096
@@ -974,6 +1004,8 @@ static int home_consistent(const home_txn_t *txn, int final) {
           if (!ok) continue;
         }
       }
+      matched_dir = dir;
+      matched_mode = mode;
       return 1;
     }
   }
@@ -1058,6 +1090,7 @@ static void txn_update(line_entry_t *entry) {
     entry->base_cycle = now;
     entry->mode = mode_after(txn, entry);
     entry->base_mode = entry->mode;
+    cover_txn_end(entry, txn, 1);
   }
   txn->endable = endable;
 }
@@ -1066,6 +1099,7 @@ static void txn_close(line_entry_t *entry, const char *reason) {
   home_txn_t *txn = entry->txn;
   char text[1024];
   if (!txn) return;
+  if (!txn->endable) cover_txn_end(entry, txn, 0);
   if (txn->endable) {
     txn_check(entry, txn, 1, "transaction ended without its planned snoops or completion");
   } else {
@@ -1104,6 +1138,7 @@ static home_txn_t *txn_start(line_entry_t *entry, int kind, int hid) {
   txn->mode_before = entry->base_mode;
   txn->modes = entry->base_mode;
   for (int a = 0; a < MAX_AGENTS; a++) txn->snoop_op[a] = -1;
+  cover_txn_start(entry, txn);
   if (log) {
     int kept = 0;
     for (int e = 0; e < log->count; e++) {
@@ -1148,6 +1183,7 @@ static void home_reset(void) {
   memset(requests, 0, sizeof(requests));
   memset(snoop_open, 0, sizeof(snoop_open));
   memset(recover_sets, 0, sizeof(recover_sets));
+  cover_reset();
 }
 
 void sph_home_config(int num_trackers, int slot_base, int done_base, int num_ids, int pointer_mode,
@@ -1163,11 +1199,16 @@ void sph_home_config(int num_trackers, int slot_base, int done_base, int num_ids
 void sph_home_tick(long long cycle) { now = cycle; }
 
 void sph_home_request(int agent, int txn, int op, long long line) {
+  request_t *request;
+  int resend;
   if (agent < 0 || agent >= agents) return;
-  requests[agent][txn & 255].line_valid = 1;
-  requests[agent][txn & 255].line = (uint64_t)line;
-  requests[agent][txn & 255].op = op;
-  (void)lookup((uint64_t)line);
+  request = &requests[agent][txn & 255];
+  resend = request->line_valid && request->line == (uint64_t)line;
+  if (request->line_valid && !resend) cover_request_close(lookup(request->line), request);
+  request->line_valid = 1;
+  request->line = (uint64_t)line;
+  request->op = op;
+  cover_request_open(lookup((uint64_t)line), request, resend);
 }
 
 void sph_home_evict(int agent, long long line) {
@@ -1221,6 +1262,7 @@ static void recover_begin(line_entry_t *entry, home_txn_t *txn) {
   char detail[64];
   txn->recover = 1;
   entry->recovers++;
+  cover_recover(entry);
   if (recover_sets[set_of(entry->line)]) return;
   if (entry->recover_allowed > 0) {
     entry->recover_allowed--;
@@ -1274,6 +1316,8 @@ void sph_home_answer(int agent, int hid, int kind, int state) {
   if (!txn || txn->hid != hid || !(txn->snooped & BIT(agent))) return;
   op = txn->snoop_op[agent];
   txn->answered |= BIT(agent);
+  txn->answer_state[agent] = (int8_t)state;
+  if (kind == ANS_SNOOP_DATA && state != STATE_I) txn->data_answers |= BIT(agent);
 
   /* The target's state after answering. One that dropped its copy while it
      owed the answer ends unlisted, whatever the answer says. */
@@ -1343,8 +1387,12 @@ void sph_home_done_ack(int agent, int txn_tag) {
   if (!request->line_valid) return;
   entry = lookup(request->line);
   request->line_valid = 0;
+  cover_request_close(entry, request);
   if (entry->txn && entry->txn->identified && entry->txn->agent == agent &&
       entry->txn->txn == (txn_tag & 255)) {
+    entry->txn->victim = request->victim;
+    entry->txn->slot_wait = request->slot_wait;
+    entry->txn->ways_busy = request->ways_busy;
     entry->txn->done_ack = 1;
     txn_update(entry);
   }
@@ -1480,6 +1528,219 @@ void sph_home_report(void) {
            recover_unexpected);
   }
   fflush(stdout);
+}
+
+
+/* ------------------------------------------------------------------------ */
+/* Coverage hooks. Each request transaction that ends is classified by the
+   request kind, the directory its decision saw and its outcome, and a few
+   corner cases are flagged as events. The testbench pops both each cycle. */
+
+enum { FOUND_INVALID = 0, FOUND_OWNER_M = 1, FOUND_OWNER_O = 2, FOUND_OWNER_E = 3, FOUND_POINTERS = 4,
+       FOUND_COUNT = 5, FOUND_PRESENCE = 6, FOUND_SHARED_ALL = 7 };
+enum { OUT_MEMORY = 0, OUT_RECALLED = 1, OUT_FORWARD = 2, OUT_UPGRADE = 3, OUT_VICTIM = 4, OUT_PARKED = 5 };
+enum { EV_UPGRADE_LOST = 0, EV_UPGRADE_FROM_OWNER = 1, EV_ATOMIC_MODIFIED_ELSEWHERE = 2,
+       EV_ATOMIC_MODIFIED_HOLDER = 3, EV_RECOVER_UPGRADER = 4, EV_RECOVER_DIRTY_FILL = 5,
+       EV_RECOVER_RETIRED_SET = 6, EV_MISS_IN_BUSY_SET = 7, EV_PARKED_FOR_SLOT = 8 };
+
+#define COVER_QUEUE 256
+
+static int cover_ways = 16;
+static int cover_slots = 4;
+static int slots_active;
+static int64_t slots_full_end = -1;
+static int set_busy_lines[SF_SETS];
+static unsigned cover_events;
+static int cover_queue[COVER_QUEUE][3];
+static int cover_head;
+static int cover_count;
+static long cover_dropped;
+
+void sph_home_cover_config(int ways, int slots) {
+  cover_ways = ways;
+  cover_slots = slots;
+}
+
+static void cover_push(int op, int found, int outcome) {
+  int tail;
+  if (cover_count == COVER_QUEUE) {
+    cover_dropped++;
+    return;
+  }
+  tail = (cover_head + cover_count) % COVER_QUEUE;
+  cover_queue[tail][0] = op;
+  cover_queue[tail][1] = found;
+  cover_queue[tail][2] = outcome;
+  cover_count++;
+}
+
+int sph_home_cover_sample(int *op, int *found, int *outcome) {
+  if (!cover_count) return 0;
+  *op = cover_queue[cover_head][0];
+  *found = cover_queue[cover_head][1];
+  *outcome = cover_queue[cover_head][2];
+  cover_head = (cover_head + 1) % COVER_QUEUE;
+  cover_count--;
+  return 1;
+}
+
+int sph_home_cover_events(void) {
+  unsigned events = cover_events;
+  cover_events = 0;
+  return (int)events;
+}
+
+/* A line is busy for its set while a request on it is open (arrival to
+   done-ack) or a back-invalidation slot works on it */
+static int line_busy(const line_entry_t *entry) { return entry->open_requests > 0 || entry->slot_active; }
+
+static void busy_change(line_entry_t *entry, int requests_delta, int slot_active) {
+  int before = line_busy(entry);
+  entry->open_requests += requests_delta;
+  if (entry->open_requests < 0) entry->open_requests = 0;
+  if (slot_active >= 0) entry->slot_active = slot_active;
+  set_busy_lines[set_of(entry->line)] += line_busy(entry) - before;
+}
+
+/* Every other way of the set may be held when as many other lines of the set
+   are busy, so a miss then has to park until one is released */
+static void cover_request_open(line_entry_t *entry, request_t *request, int resend) {
+  int others = set_busy_lines[set_of(entry->line)] - line_busy(entry);
+  request->arrival = now;
+  request->ways_busy = others >= cover_ways;
+  if (!resend) {
+    request->victim = 0;
+    request->slot_wait = 0;
+    busy_change(entry, 1, -1);
+  }
+}
+
+static void cover_request_close(line_entry_t *entry, request_t *request) { busy_change(entry, -1, -1); (void)request; }
+
+/* A slot's victim is charged to the latest open request of the victim's set
+   that has none yet. Only fetches and upgrades install a line, so only they
+   can need a victim. The request waited for a slot if every slot was busy
+   after it arrived. */
+static void cover_victim(const line_entry_t *entry) {
+  request_t *chosen = NULL;
+  int set = set_of(entry->line);
+  for (int a = 0; a < agents; a++) {
+    for (int t = 0; t < 256; t++) {
+      request_t *request = &requests[a][t];
+      if (!request->line_valid || request->victim || request->line == entry->line) continue;
+      if (request->op != OP_FETCH_SHARED && request->op != OP_FETCH_OWNED && request->op != OP_UPGRADE) continue;
+      if (set_of(request->line) != set) continue;
+      if (!chosen || request->arrival > chosen->arrival) chosen = request;
+    }
+  }
+  if (!chosen) return;
+  chosen->victim = 1;
+  chosen->slot_wait = slots_full_end >= chosen->arrival;
+}
+
+static void cover_txn_start(line_entry_t *entry, home_txn_t *txn) {
+  memcpy(txn->owner_state, entry->held_state, sizeof(txn->owner_state));
+  for (int a = 0; a < MAX_AGENTS; a++) txn->answer_state[a] = -1;
+  if (txn->kind == TXN_SLOT) {
+    cover_victim(entry);
+    txn->slot_counted = 1;
+    slots_active++;
+    busy_change(entry, 0, 1);
+  }
+}
+
+static int found_class(const home_txn_t *txn) {
+  int owner = matched_dir.owner;
+  if (txn->recover) return FOUND_SHARED_ALL;
+  if (matched_mode == MODE_COUNT && home_pointer_mode && matched_dir.sharers) return FOUND_COUNT;
+  if (owner >= 0) {
+    if (txn->owner_state[owner] == STATE_M) return FOUND_OWNER_M;
+    if (txn->owner_state[owner] == STATE_O) return FOUND_OWNER_O;
+    return FOUND_OWNER_E;
+  }
+  if (matched_dir.sharers) return home_pointer_mode ? FOUND_POINTERS : FOUND_PRESENCE;
+  return FOUND_INVALID;
+}
+
+static void cover_request_end(home_txn_t *txn) {
+  int found;
+  int outcome;
+  int requester = txn->agent;
+  uint64_t others = txn->data_answers & ~BIT(requester);
+
+  if (txn->recover) {
+    if (!recover_consistent(txn, 1)) return;
+  } else if (!home_consistent(txn, 1)) {
+    return;
+  }
+  found = found_class(txn);
+  if (txn->completion & (C_FWD_S | C_FWD_M)) outcome = OUT_FORWARD;
+  else if (txn->completion & C_UPGRADED) outcome = OUT_UPGRADE;
+  else outcome = txn->data_answers ? OUT_RECALLED : OUT_MEMORY;
+  cover_push(txn->op, found, outcome);
+  if (txn->victim) cover_push(txn->op, found, OUT_VICTIM);
+  if (txn->victim && txn->slot_wait) {
+    cover_push(txn->op, found, OUT_PARKED);
+    cover_events |= 1u << EV_PARKED_FOR_SLOT;
+  }
+  if (txn->ways_busy && found == FOUND_INVALID && txn->op != OP_ATOMIC) {
+    cover_push(txn->op, found, OUT_PARKED);
+    cover_events |= 1u << EV_MISS_IN_BUSY_SET;
+  }
+
+  if (txn->op == OP_UPGRADE) {
+    if (!txn->recover && (txn->completion & (C_FILL_M | C_FWD_M))) cover_events |= 1u << EV_UPGRADE_LOST;
+    if (!txn->recover && txn->completion == C_UPGRADED && matched_dir.owner == requester) {
+      cover_events |= 1u << EV_UPGRADE_FROM_OWNER;
+    }
+    if (txn->recover && txn->completion == C_FILL_M && txn->answer_state[requester] > STATE_I) {
+      cover_events |= 1u << EV_RECOVER_UPGRADER;
+    }
+  }
+  if (txn->op == OP_ATOMIC) {
+    for (int a = 0; a < agents; a++) {
+      if (!(txn->data_answers & BIT(a)) || txn->answer_state[a] != STATE_M) continue;
+      cover_events |= 1u << (a == requester ? EV_ATOMIC_MODIFIED_HOLDER : EV_ATOMIC_MODIFIED_ELSEWHERE);
+    }
+  }
+  if (txn->op == OP_FETCH_SHARED && txn->recover && txn->completion == C_FILL_E) {
+    for (int a = 0; a < agents; a++) {
+      if ((others & BIT(a)) && (txn->answer_state[a] == STATE_M || txn->answer_state[a] == STATE_O)) {
+        cover_events |= 1u << EV_RECOVER_DIRTY_FILL;
+      }
+    }
+  }
+}
+
+/* complete is 0 for a transaction cut off by a reset, a quiet point or a
+   model error, which only gives its slot back */
+static void cover_txn_end(line_entry_t *entry, home_txn_t *txn, int complete) {
+  if (txn->kind == TXN_SLOT && txn->slot_counted) {
+    txn->slot_counted = 0;
+    if (slots_active == cover_slots) slots_full_end = now;
+    if (slots_active > 0) slots_active--;
+    busy_change(entry, 0, 0);
+  }
+  if (complete && txn->kind == TXN_REQUEST && txn->identified && !entry->unmodelled && !txn->failed &&
+      txn->ev_count <= MAX_POSSIBLE_EVICTIONS) {
+    cover_request_end(txn);
+  }
+}
+
+static void cover_recover(line_entry_t *entry) {
+  if (recover_sets[set_of(entry->line)]) cover_events |= 1u << EV_RECOVER_RETIRED_SET;
+}
+
+static void cover_reset(void) {
+  for (size_t i = 0; i < table_size; i++) {
+    table[i].open_requests = 0;
+    table[i].slot_active = 0;
+  }
+  memset(set_busy_lines, 0, sizeof(set_busy_lines));
+  slots_active = 0;
+  slots_full_end = -1;
+  cover_count = 0;
+  cover_events = 0;
 }
 
 #ifdef __cplusplus

@@ -48,3 +48,6 @@ import "DPI-C" function void sph_home_allow_recover_line(input longint line);
 import "DPI-C" function void sph_home_allow_recover_set(input int set);
 import "DPI-C" function int sph_home_recovers(input longint line);
 import "DPI-C" function void sph_home_expect_stray(input int agent, input longint line);
+import "DPI-C" function void sph_home_cover_config(input int ways, input int slots);
+import "DPI-C" function int sph_home_cover_sample(output int op, output int found, output int outcome);
+import "DPI-C" function int sph_home_cover_events();
