@@ -561,6 +561,11 @@ class IoTests extends ErrorTests;
   static task test_io_random_mix();
     int pool = plusarg_int("POOL", 8);
     int cycles = plusarg_int("CYCLES", NUM_PORTS > 8 ? 4000 : 6000);
+    longint served_before[] = new[pool];
+    longint least_served = -1;
+    int unsigned io_before;
+    int unsigned io_done;
+    longint floor;
     io_setup();
     u_fabric.configure(random_fabric(plusarg_int("DELAY", 12)));
     u_mem.configure(random_memory());
@@ -575,6 +580,8 @@ class IoTests extends ErrorTests;
       knobs[a].pct_atomic = 10;
       command(a, CMD_CONFIGURE);
     end
+    for (int k = 0; k < pool; k++) served_before[k] = u_monitor.served_on(line_of(39, k));
+    io_before = u_io.writes_done + u_io.reads_done;
     io_traffic_on = 1'b1;
     fork
       io_random_traffic(39, pool, 6, 50, 8, 8);
@@ -583,12 +590,28 @@ class IoTests extends ErrorTests;
         io_traffic_on = 1'b0;
       end
     join
+    for (int k = 0; k < pool; k++) begin
+      longint served = u_monitor.served_on(line_of(39, k)) - served_before[k];
+      if (least_served < 0 || served < least_served) least_served = served;
+    end
     traffic_off();
     u_io.wait_idle();
     wait_all_idle();
-    $display("%s: %0d I/O writes, %0d I/O reads, %0d refused", test_name, u_io.writes_done, u_io.reads_done,
-             u_io.refused_done);
-    check(u_io.writes_done > 20 && u_io.reads_done > 20, "too little I/O traffic");
+    io_done = u_io.writes_done + u_io.reads_done - io_before;
+
+    // Progress floor. Up to 8 accesses are posted, so the bridge is never
+    // without one, and the oldest access it holds has nothing ahead of it in
+    // the bridge (one transaction per line, same-ID writes in order). At the
+    // slice that access waits behind at most NUM_AGENTS agent transactions on
+    // its line. The I/O lines are drawn from the same pool as the agents'
+    // lines, so the line of the oldest access serves at least as many
+    // transactions as the least busy line of the pool, and for every
+    // NUM_AGENTS + 1 of those at least one access ends.
+    floor = least_served / (NUM_PORTS + 1);
+    $display("%s: %0d I/O writes, %0d I/O reads, %0d refused, %0d served on the least busy line, floor %0d",
+             test_name, u_io.writes_done, u_io.reads_done, u_io.refused_done, least_served, floor);
+    check(io_done >= floor, $sformatf("%0d I/O accesses ended, the floor is %0d", io_done, floor));
+    check(u_io.writes_done > 0 && u_io.reads_done > 0, "no I/O write or no I/O read ended");
     sweep_pool(39, pool);
     drain_caches();
     for (int k = 0; k < pool; k++) expect_memory_current(line_of(39, k));
@@ -678,6 +701,9 @@ class IoTests extends ErrorTests;
     longint line = line_of(4, 0);
     longint worst = 0;
     int unsigned accesses = 0;
+    longint served_before;
+    longint served;
+    longint floor;
     io_setup();
     u_fabric.configure(random_fabric(8));
     u_mem.configure(random_memory());
@@ -692,6 +718,7 @@ class IoTests extends ErrorTests;
       knobs[a].pct_evict = 10;
       command(a, CMD_CONFIGURE);
     end
+    served_before = u_monitor.served_on(line);
     io_hammer_on = 1'b1;
     fork
       begin
@@ -715,13 +742,23 @@ class IoTests extends ErrorTests;
         accesses++;
       end
     join
+    served = u_monitor.served_on(line) - served_before;
     u_io.wait_idle();
     traffic_off();
     wait_all_idle();
     $display("%s: %0d I/O accesses, at most %0d served ahead of one, %0d agent requests, at most %0d ahead, %0d retries",
              test_name, accesses, worst, u_monitor.requests_seen, u_monitor.max_served_ahead, u_monitor.max_retries);
     check(u_monitor.max_retries <= 1, "a request was retried twice");
-    check(accesses > 20, "the I/O port made too little progress");
+
+    // Progress floor. The port posts its next access in the cycle the last one
+    // ends, so it has exactly one access at the slice for the whole run, and
+    // each waits behind at most NUM_AGENTS others on the line (the I/O port is
+    // one more requester in the line's wait list). Of every NUM_AGENTS + 1
+    // transactions served on the line while the port runs, its own included,
+    // at least one is therefore an I/O access.
+    floor = (served + NUM_PORTS) / (NUM_PORTS + 1);
+    $display("%s: %0d transactions served on the line, floor %0d I/O accesses", test_name, served, floor);
+    check(accesses >= floor, $sformatf("%0d I/O accesses, the floor is %0d", accesses, floor));
     for (int a = 0; a < NUM_PORTS; a++) begin
       check(agent_loads[a] + agent_stores[a] > 0, $sformatf("agent %0d made no progress", a));
     end
