@@ -789,6 +789,46 @@ class ErrorTests extends TopTests;
     drain_caches();
   endtask
 
+  // An eviction that crosses a recover broadcast is absorbed and acknowledged
+  // at once, and the agent answers its held recover from I afterwards
+  static task test_recover_crosses_eviction();
+    for (int round = 0; round < 2; round++) begin
+      int set = error_set(8 + round);
+      longint line = set_line(set, 1);
+      longint beside = set_line(set, 2);
+      int evicter = 0;
+      int sharer = 1;
+      int writer = 2;
+
+      // Round 0: the evicter shares the line and drops it; round 1: it owns it in O and flushes
+      agent_op(3, CMD_LOAD, beside);
+      agent_op(evicter, round == 0 ? CMD_LOAD : CMD_STORE, line);
+      settle();
+      lose_directory(line, set, sharer, CMD_LOAD, 4, beside);
+      expect_state(evicter, line, round == 0 ? ST_S : ST_O);
+      expect_state(sharer, line, ST_S);
+
+      clear_watch(line);
+      u_fabric.hold(CH_SNP, evicter);
+      command(writer, CMD_START_STORE, line);
+      wait_pending(CH_SNP, evicter, line, int'(SNP_RECOVER), "recover to the evicting agent held in the fabric");
+      agent_op(evicter, CMD_EVICT, line);
+      u_fabric.release_hold(CH_SNP, evicter);
+      wait_all_idle();
+      settle();
+
+      check(u_monitor.watch_snoops[SNP_RECOVER] == NUM_PORTS,
+            $sformatf("%0d recover snoops, %0d agents", u_monitor.watch_snoops[SNP_RECOVER], NUM_PORTS));
+      check(completions_to(writer) == 1, "the writer did not complete once");
+      check(sph_home_recovers(line) == 1, "line recovered more than once");
+      expect_state(writer, line, ST_M);
+      expect_state(evicter, line, ST_I);
+      expect_state(sharer, line, ST_I);
+      agent_op(5, CMD_LOAD, line);
+    end
+    drain_caches();
+  endtask
+
   // Dirty data from a recover goes to memory when the request does not end in M
   static task test_recover_dirty_to_memory();
     for (int round = 0; round < 2; round++) begin
@@ -1285,3 +1325,4 @@ endclass
 `SPH_TB_TEST("axi_error_responses", ErrorTests::test_axi_error_responses())
 `SPH_TB_TEST("protocol_errors", ErrorTests::test_protocol_errors())
 `SPH_TB_TEST("reset_mid_traffic_apb", ErrorTests::test_reset_mid_traffic_apb())
+`SPH_TB_TEST("recover_crosses_eviction", ErrorTests::test_recover_crosses_eviction())

@@ -246,6 +246,38 @@ class IoTests extends ErrorTests;
   endtask
 
   // Shared counters hit by every agent while the lines are also loaded and stored
+  // An atomic to a line whose directory field was lost recovers the line first
+  static task test_atomic_on_lost_directory();
+    atomic_args_t args = make_args(ATOMIC_ADD, 1'b1, 2, 64'h1_0000_0001);
+    io_setup();
+    for (int round = 0; round < 2; round++) begin
+      int set = error_set(10 + round);
+      longint line = set_line(set, 1);
+      longint beside = set_line(set, 2);
+      int holder = 0;
+      int sharer = 1;
+      int requester = 2;
+      longint unsigned old;
+      longint unsigned earlier;
+
+      // Round 0: two sharers; round 1: an O owner with a sharer
+      agent_op(3, CMD_LOAD, beside);
+      agent_op(holder, round == 0 ? CMD_LOAD : CMD_STORE, line);
+      settle();
+      lose_directory(line, set, sharer, CMD_LOAD, 4, beside);
+      earlier = current_field(line, 2, 1'b1);
+      clear_snoop_log();
+      run_atomic(requester, line, args, old);
+      check(old == earlier, $sformatf("atomic-old 0x%0h, the line held 0x%0h", old, earlier));
+      check(snoops_on(line, SNP_RECOVER) == NUM_PORTS,
+            $sformatf("%0d recover snoops, %0d agents", snoops_on(line, SNP_RECOVER), NUM_PORTS));
+      check(sph_home_recovers(line) == 1, "line recovered more than once");
+      expect_uncached(line);
+      check(current_field(line, 2, 1'b1) == earlier + 64'h1_0000_0001, "sum after the add");
+    end
+    drain_caches();
+  endtask
+
   static task test_atomic_counter();
     int lines = plusarg_int("LINES", 4);
     int cycles = plusarg_int("CYCLES", NUM_PORTS > 8 ? 3000 : 5000);
@@ -833,6 +865,7 @@ endclass
 `SPH_TB_TEST("atomic_by_holder", begin IoTests::test_atomic_by_holder(); u_io.wait_idle(); u_io.forget_done(); end)
 `SPH_TB_TEST("atomic_cas", begin IoTests::test_atomic_cas(); u_io.wait_idle(); u_io.forget_done(); end)
 `SPH_TB_TEST("atomic_count_mode", begin IoTests::test_atomic_count_mode(); u_io.wait_idle(); u_io.forget_done(); end)
+`SPH_TB_TEST("atomic_on_lost_directory", begin IoTests::test_atomic_on_lost_directory(); u_io.wait_idle(); u_io.forget_done(); end)
 `SPH_TB_TEST("io_ordering", begin IoTests::test_io_ordering(); u_io.wait_idle(); u_io.forget_done(); end)
 `SPH_TB_TEST("io_read_owned", begin IoTests::test_io_read_owned(); u_io.wait_idle(); u_io.forget_done(); end)
 `SPH_TB_TEST("io_partial_write", begin IoTests::test_io_partial_write(); u_io.wait_idle(); u_io.forget_done(); end)
