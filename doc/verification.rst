@@ -270,6 +270,12 @@ level for each flit that breaks the protocol on purpose.
        directory field. A fetch-shared recovers the dirty data and gets a fill
        in E, then drops the line without data. Memory must hold the owner's
        version.
+   * - ``recover_crosses_eviction``
+     - A line shared by two agents (then owned in O with a sharer) loses its
+       directory field. A writer's recover is held in the fabric on its way to
+       one holder, which then drops (then flushes) the line. The eviction is
+       acknowledged while the recover is out, the line is recovered once, the
+       writer ends in M and both holders in I.
    * - ``error_log_overflow``
      - Ten memory read errors into the eight-record log. ``LEVEL`` is 8,
        ``OVERFLOW`` is 2 and ``INT_STATUS.LOG_OVERFLOW`` is set. Records pop in
@@ -373,6 +379,11 @@ where the counters live, so that totals can be compared at the end.
        one kill-all, the requester included, whether it is a sharer or not.
        With an O owner the owner is recalled and every other agent gets
        kill-all.
+   * - ``atomic_on_lost_directory``
+     - An atomic to a line whose directory field was lost, shared by two
+       agents and then owned in O with a sharer. Every agent gets one recover,
+       the old value is the line's last version, and nobody holds the line
+       afterwards.
 
 I/O master and tests
 ^^^^^^^^^^^^^^^^^^^^
@@ -419,11 +430,14 @@ exactly the bytes of an I/O write to that line.
        channels held at random.
    * - ``io_random_mix``
      - Random I/O reads and writes (8 % refused, six IDs) mixed into random
-       agent traffic with atomics on a pool of 8 lines.
+       agent traffic with atomics on a pool of 8 lines. The I/O accesses that
+       end must number at least the transactions served on the least busy
+       pool line divided by ``NUM_AGENTS`` + 1.
    * - ``io_hammer_one_line``
      - Every agent and the I/O port on one line. The I/O port counts as one
        more requester, so each request may find at most ``NUM_AGENTS`` others
-       served ahead of it.
+       served ahead of it, and the port's accesses must number at least the
+       transactions served on the line divided by ``NUM_AGENTS`` + 1.
    * - ``io_reset_mid_traffic``
      - Three resets with I/O accesses open. The probe transfers are not taken
        before link-up and complete after it, and the first I/O and agent
@@ -466,6 +480,32 @@ requests served ahead of any, and ``io_random_mix`` 30 I/O writes and 42
 I/O reads (5 more refused). The longest hold of a tracker in the hammering
 runs was 2337 cycles against a bound of 23,240 (large) and 806 against 2708
 (small).
+
+Soak runs
+---------
+
+``make soak`` runs outside CI. It takes every top-level test whose stimulus is
+random, on both builds, from that test's first run in ``dv/tests.txt`` (same
+plusargs), and runs it on eight more stimulus seeds and eight more
+initial-state seeds, so each test and build gets 16 more runs. The tests are
+``SOAK_TESTS`` in the Makefile: ``random_mix``, ``hammer_one_line``,
+``hammer_fetch_owned``, ``credit_exhaustion_snoop``, ``retry_resend``,
+``resend_before_retry``, ``reset_mid_traffic``, ``throughput_uniform`` (large
+build only, as in the test list), ``victim_under_load``,
+``fills_stalled_on_credits``, ``atomic_counter``, ``io_random_mix``,
+``io_hammer_one_line``, ``io_backpressure``, ``io_reset_mid_traffic``,
+``sf_error_recovery``, ``axi_error_responses``, ``protocol_errors`` and
+``reset_mid_traffic_apb``. Each of them runs random agent or I/O traffic for
+most of its length.
+
+A stimulus seed changes ``+SEED`` and is named after the listed seed, for
+example ``pool_4_short_delay_stimulus_3`` with seed 3003 for the run whose seed
+is 3. An initial-state seed keeps the listed ``+SEED`` and changes only the
+simulator's random initial values, which the runner passes as
+``+INIT_SEED=n`` (``pool_4_short_delay_initial_3`` uses 3503). The runner goes
+round by round, so a soak that is stopped early has run every test about
+equally often. The known-failure list names only the listed runs, so every
+failed soak run fails the target.
 
 Unit testbenches
 ----------------
@@ -853,34 +893,291 @@ Cover points
 ~~~~~~~~~~~~
 
 Cover properties are compiled with ``--coverage-user``. Every cover property in
-the data must be hit at least once, and every name in the table below must be
+the data must be hit at least once, and every name in the tables below must be
 in the data, so a cover point cannot drop out unnoticed. The properties sit in
-the testbench and watch only the slice's ports.
+``sph_tb_cover``, which is bound into ``sph_top`` and sees only its ports. Most
+points are worked out there from the flits and AXI handshakes. A few need to
+know which transaction an answer belongs to or what directory its decision
+saw, and those come from the reference model: when a transaction ends, the
+model raises an event that the cover module turns into a one-cycle pulse
+(marked "model" below). No point looks inside the design.
 
-.. list-table:: Cover points of the test plan
+The first table has a point for each race and corner case that the
+requirements name. The second has one for each row of the design review whose
+case can be seen at the slice's ports, and the test that we expect to hit it.
+A point is hit when any passing run of either build hits it.
+
+.. list-table:: Cover points for the races and corner cases of the requirements
    :header-rows: 1
-   :widths: 40 60
+   :widths: 34 46 20
 
    * - Cover point
      - Hit when
+     - Test
+   * - ``sph_tb_cover.evict_crosses_forward_c``
+     - A forward snoop leaves for an agent whose drop or flush of the line has
+       not been acknowledged, or the eviction arrives while the forward is
+       unanswered.
+     - ``race_evict_vs_forward_shared``, ``race_evict_vs_forward_owned``
+   * - ``sph_tb_cover.upgrade_lost_becomes_miss_c``
+     - An upgrade ends with a fill or a forward in M (model), so it lost its
+       copy to another writer and was served as a fetch-owned.
+     - ``race_upgrade_loses``
+   * - ``sph_tb_cover.flush_crosses_snoop_c``
+     - A snoop leaves for an agent whose flush of the line is open, or the
+       flush arrives while a snoop of the line to that agent is unanswered.
+     - ``race_flush_vs_snoop``
+   * - ``sph_tb_cover.snoop_meets_pending_request_c``
+     - A snoop leaves for an agent that has its own request for the line open
+       at the slice.
+     - ``race_snoop_with_pending_request``
    * - ``sph_tb_cover.spec_read_after_dirty_forward_c``
      - The last beat of a memory read arrives after its tracker received a
        forward-done O, so the line was forwarded dirty while the speculative
        read was out.
+     - ``race_spec_read_after_forward``
    * - ``sph_tb_cover.atomic_line_modified_elsewhere_c``
-     - An atomic's recall is answered with snoop-data M by an agent other than
-       the requester.
+     - An atomic ends after an agent other than the requester answered with
+       snoop-data M (model).
+     - ``atomic_owned_elsewhere``
    * - ``sph_tb_cover.back_invalidation_races_upgrade_c``
      - A back-invalidation slot snoops an agent that has an upgrade of the
        line open, or the upgrade arrives while the slot's snoop to that agent
        is unanswered.
+     - ``victim_races_upgrade``
    * - ``sph_tb_cover.recover_with_pending_writer_c``
-     - A recover snoop leaves while another agent has a fetch-owned, upgrade
-       or atomic of the line open, or such a request arrives while a recover
-       snoop of the line is unanswered.
+     - A fetch-owned, upgrade or atomic arrives while recover snoops of the
+       line are unanswered, or a recovered line is completed while another
+       agent has such a request open.
+     - ``recover_pending_writer``
    * - ``sph_tb_cover.snoop_credits_exhausted_c``
      - The snoop link has had no credit for at least 4 cycles, and a snoop
        leaves in the first cycle that the returned credit allows.
+     - ``credit_exhaustion_snoop``
+
+.. list-table:: Cover points for the rows of the design review
+   :header-rows: 1
+   :widths: 30 8 44 18
+
+   * - Cover point
+     - Row
+     - Hit when
+     - Test
+   * - ``sph_tb_cover.request_meets_victim_c``
+     - 1
+     - A request or eviction for a line arrives while a back-invalidation
+       slot's snoop of that line is unanswered.
+     - ``victim_dirty_waiting_request``
+   * - ``sph_tb_cover.flush_after_spec_read_c``
+     - 2
+     - A flush arrives while a memory read of its line is out and a request
+       for the line is open.
+     - ``hammer_one_line``, ``atomic_counter``
+   * - ``sph_tb_cover.answer_held_until_drop_ack_c``
+     - 3
+     - A drop-ack leaves for an agent that has a snoop of the same line
+       unanswered, so the agent is holding its answer.
+     - ``race_snoop_overtaken_by_drop_ack``
+   * - ``sph_tb_cover.broadcast_outlives_completion_c``
+     - 3
+     - A completion leaves while kill-all snoops of its line are unanswered.
+     - ``atomic_count_mode``
+   * - ``sph_tb_cover.unsnooped_evict_during_forward_c``
+     - 4
+     - A drop or flush arrives from an agent with no snoop of the line open
+       while another agent's forward of the line is unanswered.
+     - ``race_unsnooped_sharer_drop``
+   * - ``sph_tb_cover.atomic_by_modified_holder_c``
+     - 5
+     - An atomic ends after its own requester answered with snoop-data M
+       (model).
+     - ``atomic_by_holder``
+   * - ``sph_tb_cover.lookup_parked_for_slot_c``
+     - 6
+     - A request that was open while all four slots had snoops out takes a
+       victim after one of them ended (model).
+     - ``victim_under_load``
+   * - ``sph_tb_cover.miss_in_busy_set_c``
+     - 6, 35
+     - A request arrives while as many other lines of its set as there are
+       ways are busy (a request open or a slot working on them), and it ends
+       as a miss (model).
+     - ``victim_all_ways_busy``, ``done_ack_ways_then_miss``
+   * - ``sph_tb_cover.single_error_logged_c``
+     - 7
+     - An APB read of ``ERR_REC0`` returns a valid record of class 0.
+     - ``sf_error_recovery``
+   * - ``sph_tb_cover.reset_under_traffic_c``
+     - 8
+     - Reset is asserted while a request, eviction or snoop is open.
+     - ``reset_mid_traffic``
+   * - ``sph_tb_cover.request_refused_c``
+     - 9
+     - A retry leaves, so every tracker was busy.
+     - ``retry_resend``
+   * - ``sph_tb_cover.spec_read_within_3_c``
+     - 10
+     - A request reaches an idle slice and ARVALID for its line is high at
+       most 3 cycles later.
+     - ``latency_idle``
+   * - ``sph_tb_cover.first_snoop_within_6_c``
+     - 11
+     - A request reaches an idle slice and a snoop of its line leaves at most
+       6 cycles later.
+     - ``latency_idle``
+   * - ``sph_tb_cover.memory_writes_loaded_c``
+     - 12
+     - Eight or more memory writes are outstanding on AXI at once.
+     - ``victim_dirty_waiting_request``
+   * - ``sph_tb_cover.read_data_interleaved_c``
+     - 13
+     - A read data beat of one ID arrives between the two beats of another.
+     - ``random_mix``
+   * - ``sph_tb_cover.data_link_back_to_back_c``
+     - 13
+     - A data packet starts on the outbound data link in the cycle after the
+       last beat of the one before.
+     - ``fills_stalled_on_credits``
+   * - ``sph_tb_cover.forward_done_after_exclusive_c``
+     - 14
+     - A forward-done with state S arrives, from an owner that held E.
+     - ``random_mix``
+   * - ``sph_tb_cover.request_waited_on_busy_line_c``
+     - 15
+     - A request that arrived while another agent's request for its line was
+       open is completed.
+     - ``hammer_one_line``
+   * - ``sph_tb_cover.recover_in_retired_set_c``
+     - 17
+     - A recover broadcast is sent for a line in a set with a retired way
+       (model).
+     - ``sf_error_recovery``
+   * - ``sph_tb_cover.eviction_during_recover_c``
+     - 18
+     - A drop-ack leaves while recover snoops of its line are unanswered.
+     - ``recover_crosses_eviction``
+   * - ``sph_tb_cover.recover_upgrader_filled_c``
+     - 19
+     - An upgrade that was recovered ends with a fill in M after its own
+       requester answered the recover with a copy (model).
+     - ``recover_pending_writer``
+   * - ``sph_tb_cover.io_served_while_grants_owed_c``
+     - 20
+     - An I/O response leaves while resend grants are owed to agents.
+     - ``io_random_mix``
+   * - ``sph_tb_cover.error_log_overflow_c``
+     - 22
+     - An APB read of ``ERR_LOG_STATUS`` returns a nonzero ``OVERFLOW``.
+     - ``error_log_overflow``
+   * - ``sph_tb_cover.kill_all_to_every_agent_c``
+     - 24
+     - One home id sends kill-all for one line to ``NUM_AGENTS`` - 1 agents.
+     - ``count_mode_overflow``
+   * - ``sph_tb_cover.io_accesses_share_line_c``
+     - 25
+     - Two accepted I/O accesses to one line are open at once.
+     - ``io_backpressure``, ``io_random_mix``
+   * - ``sph_tb_cover.back_invalidation_races_upgrade_c``
+     - 27
+     - As in the first table.
+     - ``victim_races_upgrade``
+   * - ``sph_tb_cover.evict_before_forward_done_c``
+     - 28
+     - A forward-done arrives from an owner whose drop or flush of the line
+       arrived while that forward was unanswered.
+     - ``race_flush_overtakes_forward_done``
+   * - ``sph_tb_cover.evict_before_lookup_c``
+     - 29
+     - A drop or flush arrives 1 to 3 cycles after a request for an idle line.
+     - ``race_evict_before_lookup``
+   * - ``sph_tb_cover.upgrade_from_owner_c``
+     - 30
+     - An upgrade whose decision found its requester as owner ends with
+       upgraded (model).
+     - ``upgrade_from_owner``
+   * - ``sph_tb_cover.recover_dirty_written_c``
+     - 31
+     - A recovered fetch-shared ends with a fill in E after another agent
+       answered with snoop-data M or O (model).
+     - ``recover_dirty_to_memory``
+   * - ``sph_tb_cover.grant_soon_after_retry_c``
+     - 32
+     - A resend grant leaves at most 16 cycles after a retry to the same
+       agent, so the fabric can deliver it first.
+     - ``resend_before_retry``
+   * - ``sph_tb_cover.forward_names_tracker_c``
+     - 33
+     - A forward snoop names its own tracker for the done-ack.
+     - ``forward_done_ack_table_full``
+   * - ``sph_tb_cover.forward_names_done_ack_c``
+     - 33
+     - A forward snoop names a done-ack entry for the done-ack.
+     - ``hammer_fetch_owned``
+   * - ``sph_tb_cover.done_ack_while_write_open_c``
+     - 34
+     - A done-ack arrives while a memory write of its line is outstanding.
+     - ``writeback_crosses_forward_slow_bresp``
+   * - ``sph_tb_cover.fill_after_data_credit_stall_c``
+     - 36
+     - The outbound data link has had fewer than two credits for at least 4
+       cycles, and a data packet starts within 4 cycles of the credit that
+       makes two.
+     - ``fills_stalled_on_credits``
+
+The remaining rows have no point at the ports. Rows 16, 23 and 26 are not
+cases that a run can reach (a documented limit, the macro map and the code
+structure). The scrub race of row 7 and the busy-way error of row 21 happen
+inside the snoop filter pipeline, and the snoop filter unit testbench checks
+them directly.
+
+Request covergroup
+~~~~~~~~~~~~~~~~~~
+
+``request_outcomes_cg`` in ``sph_tb_cover`` counts every request transaction
+that the reference model has checked to its end, by three coverpoints:
+
+* ``kind``: fetch-shared, fetch-owned, upgrade or atomic. I/O accesses are
+  left out, because the model does not follow them (see the reference model
+  above).
+* ``found``: the directory that the decision saw, as the model reconstructs
+  it. ``invalid`` is a miss or an empty entry, ``owner_m``, ``owner_o`` and
+  ``owner_e`` name the owner's state when the transaction started (an owner
+  with sharers counts here too), ``pointers`` and ``presence`` are sharers
+  with no owner in the large and the small build, ``count`` is count mode
+  (with or without an owner), and ``shared_all`` is a transaction resolved by
+  recover, after a lost directory field or in a set with a retired way.
+* ``outcome``: ``memory`` for a fill or atomic-old with no snoop-data answer
+  (memory data, or the data of an absorbed flush), ``recalled`` for one after
+  a snoop-data answer, ``forward`` and ``upgrade``, and two that come on top of
+  the first: ``victim`` when a back-invalidation slot started on a victim in
+  the request's set while it was open, and ``parked`` when it took a victim
+  after waiting through a time when every slot was busy, or missed while
+  every way of its set could be held.
+
+The victim of a slot is charged to the youngest open fetch or upgrade of the
+victim's set, since the ports do not say which lookup took it. The
+covergroup is sampled once for the main outcome and once more for each of
+``victim`` and ``parked``.
+
+Two crosses, ``kind_x_found`` and ``kind_x_outcome``, are gated per build.
+Verilator reports 0 from ``get_coverage()`` and ignores ``binsof``, so the
+gate reads each cross bin's count from the coverage data files instead and
+adds them up over the passing runs of each build. Every bin must be hit,
+except those in ``dv/coverage_bin_exclusions.txt``, which lists each bin that
+the specification rules out with its reason. An excluded bin that is hit
+fails the gate as well, because it shows either a design fault or a wrong
+exclusion. The exclusions are:
+
+* ``presence`` in the large build, and ``pointers`` and ``count`` in the
+  small build, for every kind.
+* ``upgrade`` as the outcome of a fetch-shared, a fetch-owned or an atomic,
+  because upgraded answers only an upgrade.
+* ``forward`` for an atomic, which recalls the owner and ends with atomic-old.
+* ``victim`` and ``parked`` for an atomic, which leaves its line uncached and
+  so never needs a way.
+
+The gate writes every bin with its count per build into
+``coverage_bins.txt`` of the output folder.
 
 The gate
 ~~~~~~~~
@@ -892,10 +1189,14 @@ The gate
 * a passing run left no coverage file, or one that cannot be parsed
 * line or branch coverage of ``rtl/`` is below 90 %
 * a cover property was never hit, or a listed cover point is missing
-* a row of the exclusion file is malformed, has no reason, or names no point
+* a cross bin of the request covergroup was never hit in a build and is not
+  excluded, or an excluded bin was hit
+* a row of either exclusion file is malformed, has no reason, or names no
+  point or bin
 
 The gate prints lines and branches per unit and writes every missed point with
-its source line into ``coverage_missed.txt`` of the output folder.
+its source line into ``coverage_missed.txt`` of the output folder, and every
+cross bin with its counts into ``coverage_bins.txt``.
 
 Exclusions
 ~~~~~~~~~~
@@ -946,11 +1247,109 @@ Results
      - 580 of 580 (100 %)
      - 1143 of 1146 (99.7 %)
 
-All five cover points were hit. The figures come from the CI run of this
-revision from a fresh clone, with the gate run again on its data after the
-tracker's last exclusion was dropped. The four runs listed in
-``dv/known_failures.txt`` failed there, so their points are not in them. The
-thirteen excluded SECDED lines are not counted.
+The cover points and cross bins below come from a run of every top-level
+test with the coverage counters (``dv/bin/run_tests --only top --coverage``,
+both builds), with the gate run on its data: all 43 cover points were hit,
+and all 88 cross bins that can occur (44 per build), with none of the 24
+excluded bins hit. Most points are hit by several tests besides the one named
+in the tables. Only ``fill_after_data_credit_stall_c`` was hit in one build
+alone (327 times in the small build's ``fills_stalled_on_credits``), and
+``kill_all_to_every_agent_c`` and ``broadcast_outlives_completion_c`` can
+only be hit in the large build, which has count mode.
+
+.. list-table:: Request kind by directory found, large / small build (x: excluded)
+   :header-rows: 1
+
+   * - Kind
+     - ``invalid``
+     - ``owner_m``
+     - ``owner_o``
+     - ``owner_e``
+     - ``pointers``
+     - ``count``
+     - ``presence``
+     - ``shared_all``
+   * - fetch-shared
+     - 4269 / 2876
+     - 4910 / 5915
+     - 4554 / 4366
+     - 414 / 429
+     - 477 / x
+     - 470 / x
+     - x / 987
+     - 3 / 4
+   * - fetch-owned
+     - 2286 / 1831
+     - 4268 / 4777
+     - 3346 / 3352
+     - 239 / 252
+     - 318 / x
+     - 275 / x
+     - x / 722
+     - 5 / 7
+   * - upgrade
+     - 101 / 255
+     - 577 / 1741
+     - 364 / 1143
+     - 13 / 42
+     - 87 / x
+     - 37 / x
+     - x / 321
+     - 1 / 1
+   * - atomic
+     - 129 / 141
+     - 41 / 41
+     - 20 / 21
+     - 23 / 16
+     - 8 / x
+     - 4 / x
+     - x / 9
+     - 2 / 2
+
+.. list-table:: Request kind by outcome, large / small build (x: excluded)
+   :header-rows: 1
+
+   * - Kind
+     - ``memory``
+     - ``recalled``
+     - ``forward``
+     - ``upgrade``
+     - ``victim``
+     - ``parked``
+   * - fetch-shared
+     - 4665 / 3832
+     - 2 / 2
+     - 9619 / 9894
+     - x / x
+     - 511 / 461
+     - 300 / 388
+   * - fetch-owned
+     - 2637 / 2633
+     - 3456 / 3163
+     - 4137 / 4545
+     - x / x
+     - 327 / 304
+     - 180 / 296
+   * - upgrade
+     - 346 / 857
+     - 355 / 642
+     - 432 / 1430
+     - 35 / 552
+     - 6 / 15
+     - 6 / 7
+   * - atomic
+     - 145 / 156
+     - 82 / 74
+     - x / x
+     - x / x
+     - x / x
+     - x / x
+
+The line and branch figures in the first table come from an earlier CI run
+from a fresh clone, with the gate run again on its data after the tracker's
+last exclusion was dropped. The runs listed in ``dv/known_failures.txt``
+failed there, so their points are not in them. The thirteen excluded SECDED
+lines are not counted.
 
 Formal properties
 -----------------
