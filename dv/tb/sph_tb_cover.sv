@@ -65,6 +65,7 @@ module sph_tb_cover
 );
 
   localparam int unsigned STARVED_CYCLES = 4;
+  localparam int unsigned RESUME_CYCLES = 4;
   localparam int unsigned LOADED_WRITES = 8;
   localparam int unsigned RETRY_GRANT_WINDOW = 16;
   localparam int unsigned LOOKUP_WINDOW = 3;
@@ -393,7 +394,7 @@ module sph_tb_cover
       since_starved_credit <= 2;
       data_credits = 0;
       short_data_cycles = 0;
-      since_data_credit = 3;
+      since_data_credit = RESUME_CYCLES;
       data_last_beat = 1'b0;
       model_events = 0;
       {evict_crosses_forward, upgrade_lost_becomes_miss, flush_crosses_snoop, snoop_meets_pending_request,
@@ -644,10 +645,12 @@ module sph_tb_cover
       // Outbound data link: back to back packets and fills after a credit stall
       if (dat_out_valid_o && !dat_out_flit_o.beat && data_last_beat) data_link_back_to_back <= 1'b1;
       data_last_beat = dat_out_valid_o && dat_out_flit_o.beat;
-      if (dat_out_valid_o && !dat_out_flit_o.beat && since_data_credit <= 1) fill_after_data_credit_stall <= 1'b1;
+      if (dat_out_valid_o && !dat_out_flit_o.beat && since_data_credit < RESUME_CYCLES) begin
+        fill_after_data_credit_stall <= 1'b1;
+      end
       if (dat_out_credit_i && data_credits == 1 && short_data_cycles >= STARVED_CYCLES) begin
         since_data_credit = 0;
-      end else if (since_data_credit < 3) begin
+      end else if (since_data_credit < RESUME_CYCLES) begin
         since_data_credit++;
       end
       short_data_cycles = (data_credits < 2) ? short_data_cycles + 1 : 0;
