@@ -463,16 +463,16 @@ that fail are in ``dv/known_failures.txt`` and in the known-issues list.
      - 0.477 requests a cycle against 0.5, trackers in use 58.3 on average
        (64 peak), done-ack entries 1.4 (5 peak of 16), write-back entries
        12.6 (16 peak of 16).
-   * - ``io_hammer_one_line`` (large)
-     - At most 32 requests served ahead of an I/O access, as allowed, but only
-       5 I/O accesses finish (the bridge's share of the line), below the
-       test's floor.
-   * - ``io_random_mix`` (large)
-     - 13 I/O writes and 14 I/O reads finish, below the test's traffic floor.
    * - ``io_hammer_one_line`` (small)
-     - Stops on the data buffer's read and write collision assertion at cycle
-       3695 with the coverage counters. Without them the run passes with 23
-       I/O accesses.
+     - With the coverage counters, on the tree before the write-back buffer
+       grew, an I/O access was served after 9 others against the limit of 8.
+
+With the progress floors derived from the wait-list and bridge rules, the
+large build's ``io_hammer_one_line`` finished 4 I/O accesses among 111
+transactions served on the line (floor 4) and its ``io_random_mix`` 10 I/O
+writes and 16 I/O reads (floor 1, with 63 transactions on the least busy
+line). The small build's ``io_random_mix`` finished 36 writes and 38 reads
+(floor 7). These come from the coverage run of the cover points below.
 
 On the small build ``atomic_counter`` ran 163 atomics with exact totals,
 ``io_hammer_one_line`` (without the counters) 23 I/O accesses with at most 8
