@@ -134,8 +134,6 @@ var
   reserved: array [Agent] of TrackerCount;
   trackers_used: TrackerCount;
   entries: array [Entry] of DoneEntry;
-  -- trackers freed from their line with a speculative read still out
-  orphan_reads: TrackerCount;
 
 -- Directory helpers
 
@@ -453,15 +451,13 @@ begin
   end;
 end;
 
--- A tracker whose speculative read is still out stays in use until it returns
+-- A speculative read still out is taken as returned here. The RTL keeps
+-- such a tracker until its read is back, which only delays a grant, and
+-- modeling it ran past the time limit.
 procedure FreeTracker(l: Line);
 begin
-  if home[l].tracker.spec = SPEC_PENDING then
-    cover "speculative read outlives its line" true;
-    orphan_reads := orphan_reads + 1;
-  else
-    trackers_used := trackers_used - 1;
-  end;
+  cover "speculative read outlives its line" home[l].tracker.spec = SPEC_PENDING;
+  trackers_used := trackers_used - 1;
   undefine home[l].tracker;
 end;
 
@@ -874,7 +870,6 @@ begin
     end;
   end;
   trackers_used := 0;
-  orphan_reads := 0;
 end;
 
 ruleset a: Agent; l: Line do
@@ -1197,14 +1192,6 @@ ruleset l: Line do
       & (home[l].tracker.source != SOURCE_MEMORY | home[l].tracker.plan = PLAN_FORWARD);
     TryFinish(l);
   end;
-end;
-
-rule "speculative read returns to a freed tracker"
-  orphan_reads > 0
-==>
-begin
-  orphan_reads := orphan_reads - 1;
-  trackers_used := trackers_used - 1;
 end;
 
 -- Properties

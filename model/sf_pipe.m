@@ -586,6 +586,15 @@ begin
   return bank[b].lookup_count + 2 <= QUEUE_DEPTH;
 end;
 
+procedure FreeTracker(t: TrackerId);
+begin
+  undefine tracker[t];
+  tracker[t].phase := IDLE;
+  tracker[t].reserved := false;
+  tracker[t].victim := false;
+  tracker[t].reading := false;
+end;
+
 -- A tracker hands its line and way to a free done-ack entry, or keeps them
 procedure HandOff(t: TrackerId);
 var
@@ -601,11 +610,7 @@ begin
     end;
   end;
   if found then
-    undefine tracker[t];
-    tracker[t].phase := IDLE;
-    tracker[t].reserved := false;
-    tracker[t].victim := false;
-    tracker[t].reading := false;
+    FreeTracker(t);
   else
     tracker[t].phase := HELD;
     undefine tracker[t].expect;
@@ -639,10 +644,7 @@ begin
     wake[b] := false;
   end;
   for t: TrackerId do
-    tracker[t].phase := IDLE;
-    tracker[t].reserved := false;
-    tracker[t].victim := false;
-    tracker[t].reading := false;
+    FreeTracker(t);
   end;
   slot.phase := SLOT_IDLE;
   for l: LineId do
@@ -792,11 +794,7 @@ ruleset request: 0 .. NUM_LINES;
       if WAKE_ON_DONE_ACK then
         wake[LineBank(tracker[t].line)] := true;
       end;
-      undefine tracker[t];
-      tracker[t].phase := IDLE;
-      tracker[t].reserved := false;
-      tracker[t].victim := false;
-      tracker[t].reading := false;
+      FreeTracker(t);
     elsif finish != 0 then
       t := (finish - 1) / 2;
       if write_port_free then
@@ -832,11 +830,7 @@ ruleset request: 0 .. NUM_LINES;
           if DONE_ACK_HOLD & finish % 2 = 1 then
             HandOff(t);
           else
-            undefine tr;
-            tr.phase := IDLE;
-            tr.reserved := false;
-            tr.victim := false;
-            tr.reading := false;
+            FreeTracker(t);
           end;
         end;
       end;
