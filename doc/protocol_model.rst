@@ -5,20 +5,50 @@ We check the coherence protocol with two Murphi models in ``model/``. The
 first one follows the messages between three caching agents and the home. The
 second one follows the snoop-filter pipeline cycle by cycle. Both run under
 rumur, and ``make model`` (or ``make -C model``) generates their checkers,
-compiles them with ``-O2 -mcx16`` and fails unless each one ends with no error
-and no deadlock. Generated files and logs go to ``build/model/``.
+compiles them with ``-O2 -mcx16`` and fails unless each run ends with no
+error and no deadlock within five minutes. Each model runs with more than one
+setting of its constants, because no single run of everything fits in that
+time. The message model runs once with a free done-ack table and once with a
+table that another line holds. The pipeline model runs once with
+correctable errors, once with completions held for their done-ack, and once
+with write-backs and speculative reads. Generated files and logs go to
+``build/model/``.
 
-========================  ==========  ============  ======================================
-Model                     States      Time          Result
-========================  ==========  ============  ======================================
-``protocol.m``            1,887,717   90 to 92 s    no error, no deadlock, liveness holds
-``sf_pipe.m``             1,348,034   78 to 117 s   no error, no deadlock
-========================  ==========  ============  ======================================
+.. list-table:: Results of ``make model``
+   :header-rows: 1
+   :widths: 34 14 14 38
 
-The times are the checkers' own run times in two ``make -C model`` runs on
-the project machine, which took 3.6 and 4.3 minutes in all with code
-generation and compilation. A model that runs past five minutes is cut down, and the sections
-below say what each one leaves out.
+   * - Run
+     - States
+     - Time
+     - Result
+   * - ``protocol`` (done-ack table free)
+     - 1,511,020
+     - 102 s
+     - no error, no deadlock, liveness holds
+   * - ``protocol_table_full`` (table held by the other line)
+     - 1,662,439
+     - 104 s
+     - no error, no deadlock, liveness holds
+   * - ``sf_pipe`` (correctable errors and scrubs)
+     - 1,348,034
+     - 233 s
+     - no error, no deadlock
+   * - ``sf_pipe_done_ack`` (ways held for the done-ack)
+     - 819,098
+     - 136 s
+     - no error, no deadlock
+   * - ``sf_pipe_memory`` (write-backs and reads)
+     - 1,030,292
+     - 173 s
+     - no error, no deadlock
+
+The figures come from ``make model`` on commit 99f743b, on a machine shared
+with other jobs (load average about 35 on 8 cores). The times are the
+checkers' own, without code generation and compilation. In the first run on
+that machine the message model still kept a tracker in use for a late
+speculative read, and both of its runs went past 300 s, so we cut that as
+described under Left out and ran the two message runs again.
 
 Message model
 -------------
@@ -27,14 +57,14 @@ Contents
 ~~~~~~~~
 
 The model holds three agents (a scalarset, so symmetric states are merged) and
-one line. The number of lines is a constant, and two did not fit in the run
-time. Each agent keeps its cache state (M, O, E, S or I), whether its copy
-is the latest version, its pending transaction (fetch-shared, fetch-owned,
-upgrade or an eviction), a held snoop answer, and its refused and granted
-requests. The home keeps the directory entry with the pointer limit lowered to
-one, so a second sharer puts the entry in count mode. It keeps one active
-transaction per line with a FIFO of waiters, two trackers shared by active and
-waiting requests, the retry and resend bookkeeping, and memory.
+one line of its own. Each agent keeps its cache state (M, O, E, S or I),
+whether its copy is the latest version, its pending transaction (fetch-shared,
+fetch-owned, upgrade or an eviction), a held snoop answer, and its refused and
+granted requests. The home keeps the directory entry with the pointer limit
+lowered to one, so a second sharer puts the entry in count mode. It keeps one
+active transaction per line with a FIFO of waiters, two trackers shared by
+active and waiting requests, the retry and resend bookkeeping, memory, and a
+done-ack table of one entry.
 
 The links give no ordering at all. Because no agent ever has two messages of
 one kind in flight for one line, we hold every link as one slot per agent, line
@@ -67,15 +97,29 @@ eviction can arrive in between. The rules are those of the specification:
 * Fetch-shared and fetch-owned start a speculative read. Its data is dropped
   when flush or snoop data is the source or the owner forwards.
 
+The tracker hand-off follows the specification step by step. A completion
+that the router has taken (fill or upgraded) starts on its link in a later
+step of its own, and only then is its done-ack name chosen: the free entry if
+there is one, otherwise the tracker. A forward names its entry when the snoop
+is sent, and the owner copies the name into its data. The tracker writes the
+directory entry once the completion is taken and every snoop answer is in.
+It hands the line to its entry once the entry is written and the completion
+has started. A tracker that named itself keeps the line until its done-ack
+arrives. A done-ack that reaches its entry before the hand-off is recorded,
+and the line is released when both are in. Releasing the line wakes the
+oldest waiter. When a forwarded owner answers with no copy, the home fill
+replaces the forward and carries the forward's name.
+
 Agents answer every snoop once, from their current stable state, and hold the
 answer while their own eviction waits for its drop-ack. A refused agent
 resends only when it holds both a retry and a resend grant, in either arrival
-order, and the home reserves a tracker for every grant it sends.
+order, and the home reserves a tracker for every grant it sends. An agent
+echoes the name of its completion in its done-ack.
 
 A copy's data is a single bit that says whether it is the latest version. A
 store by the M holder clears that bit in memory, in the tracker's speculative
-and flush data and in every data message in flight, so any later use of an
-older version shows up as a stale copy.
+and flush data, in a completion waiting for its link and in every data message
+in flight, so any later use of an older version shows up as a stale copy.
 
 Checks
 ~~~~~~
@@ -86,17 +130,24 @@ Check                                       How
 Single writer or many readers               invariant over all agents
 Every load returns the last write           invariant: every valid copy is the latest
                                             version
-Directory and count match the caches        invariant on every idle line, assertion at
-                                            every decision (an eviction still in flight
-                                            counts as a copy)
+Directory and count match the caches        invariant on every idle line and every line
+                                            held by its done-ack entry, assertion at every
+                                            decision (an eviction or a data completion
+                                            still in flight counts as a copy)
 Pointer limit                               invariant on the stored entry
 Holder answers never exceed the count       assertion at every holder answer
+One name per transaction                    assertion when a name is chosen, and the
+                                            requester asserts that it gets one completion
+Done-ack reaches its own transaction        assertion at every done-ack: an entry must be
+                                            busy for that line and requester and not yet
+                                            acknowledged, a tracker must still hold the
+                                            line and have named itself
 Unexpected messages                         assertion in every receive rule (drop-ack
                                             without an eviction, upgraded without a copy,
                                             data for a holder, an answer nobody waits for)
-Every transaction can complete              liveness: from every state a state with
-                                            every line idle and nothing pending is
-                                            reachable
+Every transaction can complete              liveness: from every state a state with the
+                                            line idle, nothing pending and no entry held
+                                            by the line is reachable
 Deadlock                                    rumur's default check
 ==========================================  =============================================
 
@@ -107,22 +158,42 @@ served as a full miss, an upgrader snooped by its own kill-all, an eviction
 crossing a forward and crossing a recall, an eviction counted as a holder
 answer, the requester evicting before its done-ack, a snoop overtaken by its
 drop-ack, a snoop meeting a pending upgrade, a held snoop answer, a refused
-request, a grant arriving before its retry, and a dropped speculative read.
+request, a grant arriving before its retry, a dropped speculative read, a
+speculative read still out when its line is let go, an entry written before its
+completion starts, an eviction rewriting a written entry, and a home fill
+replacing a forward. The run with a free table also reaches a completion that
+names an entry, an early done-ack, an eviction meeting a handed-off line and
+a requester evicting after the hand-off. The run with a full table reaches a
+completion that names its tracker. Each of these points counts as reached in
+the run that cannot reach it.
 
 Left out
 ~~~~~~~~
 
-* The second line. With two lines the checker passed 19 million states in ten
-  minutes without finishing, and it still ran past fifteen minutes when only
-  one line at a time was allowed to carry agent transactions. The lines share
-  nothing in the home but the trackers and each agent's grants, so the only
-  behavior we lose is an agent holding refused requests for two lines at
-  once.
+* The second line with agents of its own. With two lines the checker had
+  explored 2.4 million states after six minutes with its queue still growing,
+  even with at most two agent transactions in flight. One line with a second
+  line that takes and frees done-ack entries at any time had explored 3.2
+  million states after 260 s, also still growing. The lines share nothing in
+  the home but the trackers, the done-ack table and each agent's grants. We
+  therefore run the one line twice, with the table free and with the table
+  held by the other line. A transaction's name is chosen once and every later
+  step depends only on that name, and the previous transaction on a line has
+  no message left in flight when the next one starts, so a table that changes
+  hands between transactions adds nothing. What we lose is an agent holding
+  refused requests for two lines at once and trackers held by the other line's
+  requests.
 * Atomics, I/O reads and writes, the copy snoop, recovery after a lost
   directory field (shared-by-all and retired entries) and back-invalidation.
-  We did not try recovery, because the model with the full agent behavior
-  already reaches 1.9 million states and a recover broadcast adds an answer
-  from every agent.
+  We did not try recovery, because a recover broadcast adds an answer from
+  every agent.
+* Memory writes and their responses. A write-back is in memory once the home
+  takes it, so no hand-off waits for a write response.
+* A tracker whose speculative read is still out when it lets its line go.
+  The RTL keeps it in use until the read returns, and the model frees it at
+  once. This only delays a grant. With it the run explored 3.6 million
+  states and took 269 s on a quiet machine and more than 300 s on a loaded
+  one, and without it 1.5 million states in 102 s.
 * Link credits, link-up, resets, SECDED and memory errors.
 * The round robin over agents with retries owed. Grants go to any such agent,
   which covers every order the round robin can produce.
@@ -146,6 +217,20 @@ Decisions
 * When a forwarder answers with no copy in count mode, the fill grants S.
 * New requests are refused while any refused request is still owed a grant,
   so a freed tracker goes to a refused request before any new one.
+* The router taking a completion and the completion starting on its link are
+  two steps. The entry write may fall between them, and an eviction that
+  arrives there is absorbed and written again.
+* A line held by its done-ack entry is checked against the caches like an
+  idle line. Its fill may still be on the way, so a data completion in flight
+  counts as a copy. An eviction that meets such a line updates the entry as
+  for an idle line, also when it comes from the requester before its
+  done-ack.
+* A home fill that replaces a forward keeps the forward's name and goes out
+  only after the owner's no-copy answer. The model never fills on an absorbed
+  eviction alone.
+* A tracker that named itself releases the line at its done-ack, after its
+  entry write and the start of its completion, in the same step that frees
+  it.
 
 Snoop-filter pipeline model
 ---------------------------
@@ -155,11 +240,12 @@ Contents
 
 The model holds the snoop-filter RAM as two banks of two sets of two ways,
 three lines that all map to bank 0 set 0 (so the set overflows and needs a
-victim), two trackers, one back-invalidation slot and the hazard unit's rule
-of one active entry per line. Every rule firing is one clock cycle, in which
-lane R may bring a new lookup for an idle line, lane E a read-modify-write for
-an idle line, the write port one write, the look-up-again port one lookup, and
-the slot may end its recall.
+victim), two trackers, one done-ack entry, one back-invalidation slot, one
+write-back buffer entry and the hazard unit's rule of one active entry per
+line. Every rule firing is one clock cycle, in which lane R may bring a new
+lookup for an idle line, lane E a read-modify-write, the write port one write
+or a done-ack one held line, the look-up-again port one lookup, and the slot
+may end its recall or a write-back get its response.
 
 Each bank has a write queue and a lookup queue, both three deep, and issues
 one operation a cycle. Writes (completion writes, the slot's invalidation,
@@ -183,11 +269,26 @@ completion write to that way waits until the invalidating write has reached
 the RAM.
 
 A tracker ends at any cycle with a new version of its line, an empty entry,
-or, when it did not hit, a release without a write. A read-modify-write
-leaves a new version or an empty entry. A correctable error may appear in any
+or, when it did not hit, a release without a write. In the run with held
+ways (``sf_pipe_done_ack``), a new version hands the line and way to the
+done-ack entry if it is free, and otherwise the tracker keeps them. Either
+way the line stays busy for requests and the way stays in the busy records
+until a later done-ack, which wakes the bank. A read-modify-write leaves a
+new version or an empty entry, and it may also meet a line held for its
+done-ack.
+
+In the run with the memory side (``sf_pipe_memory``), a read-modify-write
+that empties the entry is a write-back with data and takes the write-back
+buffer entry as it passes lane E. Every request starts a speculative read.
+The read goes to memory at the earliest in the next cycle, and only when no
+write-back of its line is waiting for its response, which covers a
+write-back that passed lane E in the same cycle as the request.
+
+In the run with errors (``sf_pipe``), a correctable error may appear in any
 valid entry, one at a time. A lookup that reads one in a way that is not busy
 and has not been written since queues a scrub write, which is dropped if a
-write to that way enters the bank before it is done.
+write to that way enters the bank before it is done. Ways held for a
+done-ack count as not busy for a scrub.
 
 Directory contents are reduced to a present flag and a version parity per
 line, which is enough to tell a stale read or an overwritten update from the
@@ -206,12 +307,20 @@ No lookup reads stale state                 assertion at every RAM read: the lin
 No write overwrites a newer entry           assertion at every completion, invalidation,
                                             scrub and read-modify-write write: the way
                                             still holds what its writer read
+No read passes an earlier write-back        assertion when a read goes to memory: no
+                                            write-back of its line is waiting for its
+                                            response
 Nothing parks forever                       a rule may stop new traffic at any time, and a
                                             state in which nothing but an empty cycle can
                                             fire is then a deadlock, so a parked lookup
                                             with no wake left in flight fails the run
 Queues never overflow                       assertion at every push
 ==========================================  =============================================
+
+With the read rule as modeled, the read check holds by construction. It fails
+once the read is compared at its request instead (``COMPARE_AT_ISSUE``
+false), and the deadlock check shows that reads held behind a write-back
+always go out.
 
 Left out
 ~~~~~~~~
@@ -229,6 +338,18 @@ Left out
 * Port contention for the give-back of a way after a failed claim or a missing
   slot. These happen in the cycle of the result instead of through the write
   port.
+* Correctable errors together with held ways or with the memory side, and
+  held ways together with the memory side. With all three the checker had
+  explored 0.4 million states after 70 s with 0.2 million more queued, and
+  with errors and held ways it had explored 0.25 million after 84 s on one
+  thread with 0.13 million queued. Both queues were still growing at a
+  third of the old model's rate, so we stopped them. A scrub of a way held
+  for its done-ack is therefore not checked.
+* Evictions absorbed by an active tracker, clean evictions of the last holder,
+  and data values. A speculative read is checked only for its order against
+  write-backs.
+* A slot ending in the same cycle as a write response, and a done-ack in the
+  same cycle as a completion write.
 
 Decisions
 ~~~~~~~~~
@@ -242,6 +363,9 @@ Decisions
   write. See race_claim_fail_release.
 * A slot ending pulses the wake of every bank, because a parked requester may
   be waiting for any slot.
+* A done-ack that releases a held line pulses the wake of its bank. A
+  completion write also pulses it, although its way stays busy until the
+  done-ack.
 * The slot writes the victim way invalid even when a read-modify-write has
   already emptied it, which is harmless because the way stays reserved.
 * The look-up-again port serves the slot first and then the trackers in
@@ -305,12 +429,29 @@ described. Every one gets a directed test on the RTL with the name given.
      - None needed, the wait is in the design. The test makes the requester's
        transaction short and the recall long, and checks the entry after the
        slot ends.
+   * - race_writeback_and_read_same_cycle
+     - Found with the read compared at its request. A write-back of line X
+       passes lane E and a request for X passes lane R in the same cycle. The
+       request's compare misses the write-back entry taken in that cycle, so
+       its speculative read goes to memory in the next cycle while the write
+       is still unanswered and returns the old data.
+     - The read is compared with every write-back entry when it goes to
+       memory. The test holds back the write response and expects no read of
+       X before it and the written-back data in the fill.
+   * - done_ack_ways_then_miss
+     - Found with the wake on a done-ack removed. Both ways of a set are held
+       for their done-acks, one by the done-ack entry and one by a tracker
+       that found the table full. A miss in the set parks, and when both
+       acks arrive nothing wakes it.
+     - Every release of a busy record wakes its bank. The test holds every
+       way of a set for its done-ack and expects the miss to take a victim
+       once the acks arrive.
 
 Checking the checks
 -------------------
 
 To see that the checks can fail, we ran each model once with one rule of the
-design taken out. Every run but the last found the fault at once.
+design taken out. Every run but the scrub guard's found the fault.
 
 .. list-table::
    :header-rows: 1
@@ -337,3 +478,8 @@ design taken out. Every run but the last found the fault at once.
      - pipeline model, race_claim_fail_release
    * - A scrub is dropped after a write to its way
      - nothing, as explained above
+   * - A done-ack that lets a held way go wakes its bank
+     - pipeline model (held ways), deadlock, done_ack_ways_then_miss
+   * - A read is compared with the write-back buffer when it goes to memory
+     - pipeline model (memory side), a read passes an earlier write-back,
+       race_writeback_and_read_same_cycle
