@@ -261,6 +261,7 @@ module sph_tb_home_check
     if (delay > fabric_delay) fabric_delay = delay;
 
     latency = memory.fixed ? longint'(memory.fixed_latency) : longint'(memory.latency_max);
+    latency += longint'(sph_tb_top.u_mem.write_extra);
     latency = scale(latency + 2 * NUM_TRACKERS, memory.valid_pct < memory.ready_pct ? memory.valid_pct :
                     memory.ready_pct) + 16;
     if (latency > memory_latency) memory_latency = latency;
@@ -295,8 +296,10 @@ module sph_tb_home_check
     return 3 * fabric_delay + 16;
   endfunction
 
-  // Cycles in which a test holds packets or credits in the fabric do not count
+  // Cycles in which a test holds packets or credits in the fabric, or memory
+  // holds off write addresses, do not count
   function automatic bit fabric_held();
+    if (sph_tb_top.u_mem.aw_hold) return 1'b1;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (sph_tb_top.u_fabric.credit_withheld[c]) return 1'b1;
       for (int a = 0; a < NUM_AGENTS; a++) begin

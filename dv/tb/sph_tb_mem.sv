@@ -75,6 +75,12 @@ module sph_tb_mem
 
   mem_knobs_t knobs = mem_default_knobs();
 
+  // Test hooks: extra cycles before every write response, AW held off, and
+  // idle cycles between the beats of a read
+  int unsigned write_extra = 0;
+  bit          aw_hold = 1'b0;
+  int unsigned read_beat_gap = 0;
+
   line_data_t  store[longint];
   int unsigned extra_latency[longint];
   bit          error_lines[longint];
@@ -184,6 +190,14 @@ module sph_tb_mem
     cycles = knobs.fixed ? knobs.fixed_latency : urange(knobs.latency_min, knobs.latency_max);
     if (extra_latency.exists(line)) cycles += extra_latency[line];
     return cycles < 1 ? 1 : cycles;
+  endfunction
+
+  // Read data that memory could send now
+  function automatic bit read_due();
+    foreach (reads[i]) begin
+      if (reads[i].due <= cycle) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // Memory keeps what was written to it across a reset of the slice
@@ -360,7 +374,7 @@ module sph_tb_mem
         sph_tb_agent_pkg::sph_model_mem_line(address.line, data);
         rsp.id = address.id;
         rsp.line = address.line;
-        rsp.due = cycle - 1 + longint'(latency(address.line));
+        rsp.due = cycle - 1 + longint'(latency(address.line)) + longint'(write_extra);
         rsp.resp = (chance(knobs.write_error_pct) || error_lines.exists(address.line)) ?
             error_response() : RESP_OKAY;
         write_rsps.push_back(rsp);
@@ -376,6 +390,8 @@ module sph_tb_mem
             read_error_lines.push_back(reads[r_index].line);
           end
           reads.delete(r_index);
+        end else if (read_beat_gap != 0) begin
+          reads[r_index].due = cycle + longint'(read_beat_gap);
         end
         r_index = -1;
       end
@@ -419,7 +435,7 @@ module sph_tb_mem
       end
 
       arready_o <= chance(knobs.fixed ? 100 : knobs.ready_pct);
-      awready_o <= chance(knobs.fixed ? 100 : knobs.ready_pct);
+      awready_o <= !aw_hold && chance(knobs.fixed ? 100 : knobs.ready_pct);
       wready_o <= chance(knobs.fixed ? 100 : knobs.ready_pct);
     end
   end
