@@ -187,6 +187,71 @@ Tracker hand-off
 acknowledged (from the links), and write-back entries in use (allocations at
 the memory master's ``wb_alloc`` and ``mw`` ports, frees at B).
 
+Data sources, done-ack names and the write-back buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests set a fixed fabric delay and a fixed memory latency, so that a
+packet released from the fabric lands on a known cycle, and they time their
+releases from the cycle the speculative read was seen on AXI. Every fill is
+checked by the reference model and every test runs with the slice's own
+assertions on. Each ends by checking that no done-ack name is outstanding on
+the links, that no done-ack entry still holds a line, and that no entry was
+held past its bound. The memory model can hold AW off (``aw_hold``) and delay
+every write response (``write_extra``). Both count in the hold-time terms.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``stale_fill_window``
+     - The requester's speculative read is out while the owner's flush, the
+       owner's forward, snoop data of an O owner, or an E or M owner's
+       eviction after it forwarded arrives 12 cycles before to 8 cycles after
+       the memory data, one cycle apart (8 kinds, 168 rounds). The requester
+       gets exactly one completion with the current data, and the owner's data
+       reaches memory.
+   * - ``forward_name_kept``
+     - A forward names a done-ack entry. The owner's flush crosses it, with
+       memory data early or late, and the home fill that replaces the forward
+       must carry the forward's name. Then the owner forwards and evicts (a
+       flush from O, a drop from S) and its eviction overtakes the
+       forward-done. The requester must get the forward alone, and its
+       done-ack must carry the forward's name.
+   * - ``victim_reserved_entry_unused``
+     - A slot reserves a write-back entry for a dirty victim whose flush
+       crosses the recall (before the recall reaches the owner, and while the
+       flush is held), and for a shared-by-all victim with no owner, taken
+       while every other way of its set is held for a done-ack. A read of the
+       victim sent while the slot is busy must be served, and the victim must
+       see no memory write beyond its own flush.
+   * - ``upgrade_grant_credits_withheld``
+     - Four upgrades wait for outbound response credits while held done-acks
+       fill the done-ack table and further fetches cycle through the free
+       trackers. From the upgrade request to its done-ack, no message for
+       another line may carry the name that the grant carries.
+   * - ``same_cycle_writeback_and_read``
+     - An M owner's flush and a fetch-shared or fetch-owned of the same line
+       are released from the fabric 4 cycles apart either way, while AW is
+       held off so the flush's write stays in the buffer. The fetch must get
+       the flushed data, and memory's check that no read starts while a write
+       of its line is open stays on.
+   * - ``axi_writes_sixteen``
+     - ``WB_ENTRIES`` + 8 flushes with write responses 400 cycles late. Exactly
+       16 writes are on AXI at the peak, and every line ends in memory with its
+       flushed data.
+   * - ``wb_full_slot_reserve``
+     - ``WB_ENTRIES`` + 4 flushes with write responses 300 cycles late, then a
+       miss in a full set of dirty lines. The slot's recall must complete, the
+       victim's data reach memory and the miss be served.
+   * - ``two_writebacks_one_line``
+     - An M owner's flush crosses a forward-owned and supplies the fill, and
+       the new owner stores and flushes again while the first write is still
+       unanswered (400 extra cycles, and behind 16 other writes in the second
+       round). Two flushes of the line must be open at once, and memory must
+       end with the second.
+
 Count mode with five readers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

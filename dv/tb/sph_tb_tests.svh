@@ -1808,6 +1808,7 @@ bit   test_known;
 `include "sph_tb_tests_err.svh"
 `include "sph_tb_tests_io.svh"
 `include "sph_tb_tests_count.svh"
+`include "sph_tb_tests_data.svh"
 
 initial begin
   @(tests_start);
