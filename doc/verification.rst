@@ -185,7 +185,29 @@ Tracker hand-off
 ``throughput_uniform`` now also prints the mean and peak of trackers in use
 (from ``trk_free_o`` of the tracker array), done-ack entries named and not yet
 acknowledged (from the links), and write-back entries in use (allocations at
-the memory master's ``wb_alloc`` and ``mw`` ports, frees at B).
+the memory master's ``wb_alloc`` and ``mw`` ports, frees at B). The figures
+below are counted at the slice's ports over the measured window.
+
+.. list-table:: Port figures of the throughput runs
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Figure
+     - Counted as
+   * - AXI read data idle while memory had data due
+     - cycles without an R handshake in which the memory model held read
+       data whose latency had passed, so only RREADY could stop it
+   * - Outbound data link idle while fills waited
+     - cycles without a flit on the outbound data link in which some line had
+       its memory data back and a request for it had no completion yet
+   * - Request-link flits per cycle
+     - request flits (new, resent and clean evictions) over the window
+   * - AXI write slots in use
+     - AW handshakes minus B handshakes, sampled every cycle
+
+``throughput_overload`` runs the same traffic with every agent allowed four
+requests outstanding instead of two (three on four agents). It reports its
+rate and retries and has no target.
 
 Data sources, done-ack names and the write-back buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -195,6 +195,15 @@ module sph_tb_monitor
     return count;
   endfunction
 
+  // Requests on a line that have not had their completion yet
+  function automatic int uncompleted_on_line(longint line);
+    int count = 0;
+    foreach (requests[key]) begin
+      if (requests[key].line == line && !requests[key].completed) count++;
+    end
+    return count;
+  endfunction
+
   // Open transactions, printed and counted
   function automatic int report_open();
     int count = 0;

@@ -9,6 +9,71 @@ localparam int DONE_ACKS = sph_cfg_pkg::NUM_DONE_ACKS;
 localparam int SET_SHIFT = sph_cfg_pkg::SLICE_BITS;
 localparam int TAG_SHIFT = SF_INDEX_W + sph_cfg_pkg::SLICE_BITS;
 
+// Port counters for the throughput report
+bit          port_probe_on = 1'b0;
+longint      probe_cycles;
+longint      request_flits;
+longint      read_beats;
+longint      data_flits;
+longint      read_idle_due;
+longint      data_idle_waiting;
+longint      write_slots_sum;
+int          write_slots_peak;
+int          write_slots_now;
+longint      read_line_of_id[int];
+bit          fill_ready[longint];
+
+function automatic void start_port_probe();
+  port_probe_on = 1'b1;
+  probe_cycles = 0;
+  request_flits = 0;
+  read_beats = 0;
+  data_flits = 0;
+  read_idle_due = 0;
+  data_idle_waiting = 0;
+  write_slots_sum = 0;
+  write_slots_peak = 0;
+endfunction
+
+// A line is waiting for its fill once its memory data is in and a request for
+// it has no completion yet. A forward or any completion of the line ends that.
+always @(posedge clk) begin
+  if (!rst_n) begin
+    read_line_of_id.delete();
+    fill_ready.delete();
+    write_slots_now = 0;
+  end else begin
+    if (arvalid && arready) read_line_of_id[int'(arid)] = longint'(araddr >> LINE_OFFSET_W);
+    if (rvalid && rready && rlast && read_line_of_id.exists(int'(rid))) begin
+      longint line;
+      line = read_line_of_id[int'(rid)];
+      if (u_monitor.uncompleted_on_line(line) > 0) fill_ready[line] = 1'b1;
+    end
+    if (dat_out_valid && dat_out_flit.beat == 1'b0 && fill_ready.exists(longint'(dat_out_flit.line))) begin
+      fill_ready.delete(longint'(dat_out_flit.line));
+    end
+    if (fill_ready.num() != 0) begin
+      longint served_lines[$];
+      foreach (fill_ready[line]) begin
+        if (u_monitor.uncompleted_on_line(line) == 0) served_lines.push_back(line);
+      end
+      foreach (served_lines[i]) fill_ready.delete(served_lines[i]);
+    end
+    if (awvalid && awready) write_slots_now++;
+    if (bvalid && bready) write_slots_now--;
+    if (port_probe_on) begin
+      probe_cycles++;
+      request_flits += longint'(req_valid);
+      read_beats += longint'(rvalid && rready);
+      data_flits += longint'(dat_out_valid);
+      if (!(rvalid && rready) && u_mem.read_due()) read_idle_due++;
+      if (!dat_out_valid && fill_ready.num() != 0) data_idle_waiting++;
+      write_slots_sum += longint'(write_slots_now);
+      if (write_slots_now > write_slots_peak) write_slots_peak = write_slots_now;
+    end
+  end
+end
+
 // No port accepts a transfer while the logic behind it is in reset
 always @(posedge clk) begin
   if (junk && (io_awready === 1'b1 || io_arready === 1'b1 || io_wready === 1'b1)) begin
@@ -474,13 +539,17 @@ class TopTests;
     sweep_pool(23, 8);
   endtask
 
-  static task test_throughput_uniform();
+  // Uniform random traffic at the throughput conditions. With a target the
+  // run must reach 0.5 requests a cycle, and without one it only reports.
+  static task run_throughput(int outstanding, int extra, bit targeted);
     fabric_knobs_t fabric_knobs = fabric_default_knobs();
     mem_knobs_t mem_knobs = mem_default_knobs();
     int warmup = plusarg_int("WARMUP", 4000);
     int window = plusarg_int("CYCLES", 8000);
     real rate;
     real occupancy;
+    string target_text = "";
+    if (targeted) target_text = " (target 0.5)";
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       fabric_knobs.delay_min[c] = 4;
       fabric_knobs.delay_max[c] = 4;
@@ -492,11 +561,9 @@ class TopTests;
     mem_knobs.fixed = 1'b1;
     mem_knobs.fixed_latency = 100;
     u_mem.configure(mem_knobs);
-    // Two requests per agent plus one more on four agents keeps every tracker busy.
-    // More load than that turns into retries, which crowd the request link.
     for (int a = 0; a < NUM_PORTS; a++) begin
       knobs[a] = random_knobs(16, 1 << 20);
-      knobs[a].max_outstanding = plusarg_int("OUTSTANDING", 2) + (a < plusarg_int("EXTRA", 4) ? 1 : 0);
+      knobs[a].max_outstanding = outstanding + (a < extra ? 1 : 0);
       knobs[a].pct_load = 75;
       knobs[a].pct_store = 25;
       knobs[a].pct_evict = 0;
@@ -507,12 +574,14 @@ class TopTests;
     repeat (warmup) @(posedge clk);
     u_monitor.start_occupancy();
     start_occupancy_probe();
+    start_port_probe();
     repeat (window) @(posedge clk);
     occupancy_on = 1'b0;
+    port_probe_on = 1'b0;
     rate = real'(u_monitor.done_acks) / real'(window);
     occupancy = real'(u_monitor.occupancy_sum) / real'(u_monitor.occupancy_samples);
-    $display("%s: %0.3f requests per cycle (target 0.5), %0.1f requests in the slice on average",
-             test_name, rate, occupancy);
+    $display("%s: %0.3f requests per cycle%s, %0.1f requests in the slice on average, %0d requests allowed per agent",
+             test_name, rate, target_text, occupancy, outstanding);
     $display("%s: trackers in use %0.1f mean, %0d peak of %0d", test_name,
              real'(trackers_sum) / real'(occupancy_samples), trackers_peak, sph_cfg_pkg::NUM_TRACKERS);
     $display("%s: done-ack entries named and not yet acknowledged %0.1f mean, %0d peak of %0d", test_name,
@@ -524,7 +593,25 @@ class TopTests;
     $display("%s: %0.1f cycles from request to completion without retry, %0d retries in %0d cycles",
              test_name, real'(u_monitor.service_sum) / real'(u_monitor.service_count),
              u_monitor.window_retries, window);
-    check(rate >= 0.5, $sformatf("%0.3f requests per cycle, below the 0.5 target", rate));
+    $display("%s: AXI read data %0.3f beats per cycle, idle in %0d cycles while memory had data due", test_name,
+             real'(read_beats) / real'(probe_cycles), read_idle_due);
+    $display("%s: outbound data link %0.3f flits per cycle, idle in %0d cycles while fills waited", test_name,
+             real'(data_flits) / real'(probe_cycles), data_idle_waiting);
+    $display("%s: request link %0.3f flits per cycle", test_name, real'(request_flits) / real'(probe_cycles));
+    $display("%s: AXI write slots in use %0.1f mean, %0d peak", test_name,
+             real'(write_slots_sum) / real'(probe_cycles), write_slots_peak);
+    if (targeted) check(rate >= 0.5, $sformatf("%0.3f requests per cycle, below the 0.5 target", rate));
+  endtask
+
+  // Two requests per agent plus one more on four agents keeps every tracker busy.
+  // More load than that turns into retries, which crowd the request link.
+  static task test_throughput_uniform();
+    run_throughput(plusarg_int("OUTSTANDING", 2), plusarg_int("EXTRA", 4), 1'b1);
+  endtask
+
+  // Every agent allowed four requests, for the rate and retries under overload
+  static task test_throughput_overload();
+    run_throughput(4, 0, 1'b0);
   endtask
 
   // Races
@@ -1777,6 +1864,7 @@ bit   test_known;
 `SPH_TB_TEST("resend_before_retry", TopTests::test_resend_before_retry())
 `SPH_TB_TEST("reset_mid_traffic", TopTests::test_reset_mid_traffic())
 `SPH_TB_TEST("throughput_uniform", TopTests::test_throughput_uniform())
+`SPH_TB_TEST("throughput_overload", TopTests::test_throughput_overload())
 `SPH_TB_TEST("race_evict_vs_forward_shared", TopTests::test_race_evict_vs_forward(1'b0))
 `SPH_TB_TEST("race_evict_vs_forward_owned", TopTests::test_race_evict_vs_forward(1'b1))
 `SPH_TB_TEST("race_flush_vs_snoop", TopTests::test_race_flush_vs_snoop())
