@@ -76,6 +76,11 @@ module sph_tb_fabric
 
   // Beat 1 still to send
   bit            home_beat1_pending;
+  longint        home_beat1_due;
+
+  // Test hook: idle cycles between the two beats of every packet to the home,
+  // in place of the random gaps
+  int unsigned   home_beat_gap = 0;
   dat_in_flit_t  home_beat1;
   bit            agent_beat1_pending[NUM_PORTS];
   dat_out_flit_t agent_beat1[NUM_PORTS];
@@ -497,7 +502,7 @@ module sph_tb_fabric
           end
         end
         if (home_beat1_pending) begin
-          if (!chance(knobs.beat_gap_pct)) begin
+          if (home_beat_gap != 0 ? cycle >= home_beat1_due : !chance(knobs.beat_gap_pct)) begin
             dat_in_valid_q <= 1'b1;
             dat_in_flit_q <= home_beat1;
             home_beat1_pending = 1'b0;
@@ -509,6 +514,7 @@ module sph_tb_fabric
             dat_in_flit_q <= pool[CH_DAT_IN][chosen].dat_in[0];
             home_beat1 = pool[CH_DAT_IN][chosen].dat_in[1];
             home_beat1_pending = 1'b1;
+            home_beat1_due = cycle + longint'(home_beat_gap) + 1;
             pool[CH_DAT_IN].delete(chosen);
             dat_in_credits -= 2;
           end
