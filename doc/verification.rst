@@ -218,8 +218,11 @@ releases from the cycle the speculative read was seen on AXI. Every fill is
 checked by the reference model and every test runs with the slice's own
 assertions on. Each ends by checking that no done-ack name is outstanding on
 the links, that no done-ack entry still holds a line, and that no entry was
-held past its bound. The memory model can hold AW off (``aw_hold``) and delay
-every write response (``write_extra``). Both count in the hold-time terms.
+held past its bound. The memory model can hold AW off (``aw_hold``), delay
+every write response (``write_extra``) and space the two beats of a read
+(``read_beat_gap``), and the fabric can space the two beats of every packet
+to the slice (``home_beat_gap``). Held AW cycles do not count toward the
+hold-time bounds, and the write delay is part of the memory term.
 
 .. list-table::
    :header-rows: 1
@@ -230,9 +233,16 @@ every write response (``write_extra``). Both count in the hold-time terms.
    * - ``stale_fill_window``
      - The requester's speculative read is out while the owner's flush, the
        owner's forward, snoop data of an O owner, or an E or M owner's
-       eviction after it forwarded arrives 12 cycles before to 8 cycles after
-       the memory data, one cycle apart (8 kinds, 168 rounds). The requester
-       gets exactly one completion with the current data, and the owner's data
+       eviction after it forwarded arrives 16 cycles before to 12 cycles after
+       the memory data, one cycle apart (8 kinds). An I/O read copies the line
+       from its M owner, which then stores and flushes. Both answers wait in
+       the fabric, and the copy is let go 2 to 16 cycles ahead of the memory
+       data and the flush 1 to 8 cycles after the copy. All of it runs with the two beats of every read back to back and
+       up to three cycles apart, and the I/O rounds also with one idle cycle
+       between the beats of every packet to the slice (1,888 rounds). Each
+       requester gets exactly one completion with the current data, a home
+       fill that replaces a forward carries the forward's name, the I/O read
+       returns a version the line held during the read, and the flushed data
        reaches memory.
    * - ``forward_name_kept``
      - A forward names a done-ack entry. The owner's flush crosses it, with
@@ -255,10 +265,11 @@ every write response (``write_extra``). Both count in the hold-time terms.
        another line may carry the name that the grant carries.
    * - ``same_cycle_writeback_and_read``
      - An M owner's flush and a fetch-shared or fetch-owned of the same line
-       are released from the fabric 4 cycles apart either way, while AW is
-       held off so the flush's write stays in the buffer. The fetch must get
-       the flushed data, and memory's check that no read starts while a write
-       of its line is open stays on.
+       are released from the fabric up to 4 cycles apart either way, while the
+       flush's write waits, in the buffer with AW held off or on AXI with its
+       response 60 cycles late. The fetch must get the flushed data, and
+       memory's check that no read starts while a write of its line is open
+       stays on.
    * - ``axi_writes_sixteen``
      - ``WB_ENTRIES`` + 8 flushes with write responses 400 cycles late. Exactly
        16 writes are on AXI at the peak, and every line ends in memory with its

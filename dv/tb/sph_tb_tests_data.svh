@@ -9,7 +9,6 @@ int     flushes_open[longint];
 int     flushes_open_peak[longint];
 int     writes_in_flight;
 int     writes_in_flight_peak;
-int     snoop_data_taken;
 
 always @(posedge clk) begin
   if (!rst_n) begin
@@ -25,7 +24,6 @@ always @(posedge clk) begin
         flushes_open_peak[line] = flushes_open[line];
       end
     end
-    if (dat_in_valid && !junk && dat_in_flit.beat == 1'b0 && dat_in_flit.op == DIN_SNOOP_DATA) snoop_data_taken++;
     if (awvalid && awready) begin
       longint line;
       line = longint'(awaddr >> LINE_OFFSET_W);
@@ -269,44 +267,32 @@ class DataTests extends IoTests;
 
   // An I/O read copies the line from its M owner, which then stores and
   // flushes, so the flush reaches the tracker whose slot holds the copy while
-  // the copy waits to be read out. The copy's answer is placed a chosen number
-  // of cycles before the memory data of the speculative read, which the copy
-  // made unused, and the flush a chosen number of cycles after the copy.
+  // the copy waits to be read out. Both answers wait in the fabric and are
+  // let go on chosen cycles: the copy a number of cycles before the memory
+  // data of the speculative read, which the copy made unused, and the flush a
+  // number of cycles after the copy.
   static task io_copy_race_round(int copy_offset, int flush_delay, longint line, int unsigned latency);
     int a = 0;
     int d = 3 % NUM_PORTS;
     int handle;
     int unsigned reads_before;
     longint read_seen;
-    longint copy_seen;
-    int answers;
-    int waited = 0;
 
     agent_op(a, CMD_STORE, line);
     wait_quiet();
-    u_fabric.hold(CH_SNP, a);
-    answers = snoop_data_taken;
+    u_fabric.hold_op(CH_DAT_IN, int'(DIN_SNOOP_DATA));
+    u_fabric.hold_op(CH_DAT_IN, int'(DIN_FLUSH));
     reads_before = u_mem.reads_accepted;
     handle = u_io.post_read(0, line << LINE_OFFSET_W, 1, 5, IO_INCR);
     wait_new_read(line, reads_before, read_seen, "speculative read of the I/O read");
-    wait_pending(CH_SNP, a, line, int'(SNP_COPY), "copy snoop in the fabric");
-    wait_until(read_seen + longint'(latency) + longint'(copy_offset) - 4);
-    u_fabric.release_hold(CH_SNP, a);
-    u_fabric.hold(CH_DAT_IN, a);
     wait_pending(CH_DAT_IN, a, line, int'(DIN_SNOOP_DATA), "copy answer in the fabric");
-    u_fabric.release_hold(CH_DAT_IN, a);
-    while (snoop_data_taken == answers) begin
-      @(posedge clk);
-      waited++;
-      if (waited > 2000) $fatal(1, "%s: no copy answer reached the slice", test_name);
-    end
-    copy_seen = cycle;
-    u_fabric.hold(CH_DAT_IN, a);
     agent_op(a, CMD_STORE, line);
     command(a, CMD_START_EVICT, line);
     wait_pending(CH_DAT_IN, a, line, int'(DIN_FLUSH), "flush in the fabric");
-    wait_until(copy_seen + longint'(flush_delay) - 1);
-    u_fabric.release_hold(CH_DAT_IN, a);
+    wait_until(read_seen + longint'(latency) + longint'(copy_offset) - 1);
+    u_fabric.release_op(CH_DAT_IN, int'(DIN_SNOOP_DATA));
+    wait_until(read_seen + longint'(latency) + longint'(copy_offset + flush_delay) - 1);
+    u_fabric.release_op(CH_DAT_IN, int'(DIN_FLUSH));
     u_io.wait_done(handle);
     check(u_io.accesses[handle].done && u_io.accesses[handle].resp == IO_OKAY,
           $sformatf("copy at %0d, flush %0d later: I/O read answered %0d", copy_offset, flush_delay,
@@ -325,13 +311,17 @@ class DataTests extends IoTests;
     steady_timing(1, latency);
     for (int gap = 0; gap < 4; gap++) begin
       u_mem.read_beat_gap = gap;
-      for (int copy_offset = -20; copy_offset <= -4; copy_offset++) begin
-        for (int flush_delay = 2; flush_delay <= 10; flush_delay++) begin
-          io_copy_race_round(copy_offset, flush_delay, line_of(90 + gap, 16 * (copy_offset + 20) + flush_delay),
-                             latency);
-          rounds++;
+      for (int link_gap = 0; link_gap < 2; link_gap++) begin
+        u_fabric.home_beat_gap = link_gap;
+        for (int copy_offset = -16; copy_offset <= -2; copy_offset++) begin
+          for (int flush_delay = 1; flush_delay <= 8; flush_delay++) begin
+            io_copy_race_round(copy_offset, flush_delay,
+                               line_of(90 + 2 * gap + link_gap, 16 * (copy_offset + 16) + flush_delay), latency);
+            rounds++;
+          end
         end
       end
+      u_fabric.home_beat_gap = 0;
       for (int kind = 0; kind < 8; kind++) begin
         for (int offset = -16; offset <= 12; offset++) begin
           fill_race_round(kind, offset, line_of(50 + 8 * gap + kind, offset + 20), latency);
@@ -614,49 +604,54 @@ class DataTests extends IoTests;
   endtask
 
   // A flush and a fetch of the same idle line reach the slice together while
-  // memory holds off write addresses, so the flush's write waits in the
-  // buffer. The fetch must not read memory ahead of that write.
+  // the flush's write waits, either in the buffer because memory holds off
+  // write addresses, or on AXI because its response comes 60 cycles late.
+  // The fetch must not read memory ahead of that write.
   static task test_same_cycle_writeback_and_read();
     int a = 0;
     int b = 1;
     int c = 2;
     int rounds = 0;
     steady_timing(2, 30);
-    for (int shift = -4; shift <= 4; shift++) begin
-      for (int kind = 0; kind < 2; kind++) begin
-        longint line = line_of(57, 16 * kind + shift + 5);
-        longint version;
+    for (int late_response = 0; late_response < 2; late_response++) begin
+      u_mem.write_extra = late_response ? 60 : 0;
+      for (int shift = -4; shift <= 4; shift++) begin
+        for (int kind = 0; kind < 2; kind++) begin
+          longint line = line_of(57 + late_response, 16 * kind + shift + 5);
+          longint version;
 
-        agent_op(a, CMD_STORE, line);
-        wait_quiet();
-        get_version(a, line, version);
-        u_fabric.hold(CH_DAT_IN, a);
-        u_fabric.hold(CH_REQ, b);
-        command(a, CMD_START_EVICT, line);
-        command(b, kind == 0 ? CMD_START_LOAD : CMD_START_STORE, line);
-        wait_pending(CH_DAT_IN, a, line, int'(DIN_FLUSH), "flush in the fabric");
-        wait_pending(CH_REQ, b, line, -1, "fetch in the fabric");
-        u_mem.aw_hold = 1'b1;
-        if (shift < 0) begin
-          u_fabric.release_hold(CH_REQ, b);
-          repeat (-shift) @(posedge clk);
-          u_fabric.release_hold(CH_DAT_IN, a);
-        end else begin
-          u_fabric.release_hold(CH_DAT_IN, a);
-          repeat (shift) @(posedge clk);
-          u_fabric.release_hold(CH_REQ, b);
+          agent_op(a, CMD_STORE, line);
+          wait_quiet();
+          get_version(a, line, version);
+          u_fabric.hold(CH_DAT_IN, a);
+          u_fabric.hold(CH_REQ, b);
+          command(a, CMD_START_EVICT, line);
+          command(b, kind == 0 ? CMD_START_LOAD : CMD_START_STORE, line);
+          wait_pending(CH_DAT_IN, a, line, int'(DIN_FLUSH), "flush in the fabric");
+          wait_pending(CH_REQ, b, line, -1, "fetch in the fabric");
+          u_mem.aw_hold = !late_response;
+          if (shift < 0) begin
+            u_fabric.release_hold(CH_REQ, b);
+            repeat (-shift) @(posedge clk);
+            u_fabric.release_hold(CH_DAT_IN, a);
+          end else begin
+            u_fabric.release_hold(CH_DAT_IN, a);
+            repeat (shift) @(posedge clk);
+            u_fabric.release_hold(CH_REQ, b);
+          end
+          repeat (80) @(posedge clk);
+          u_mem.aw_hold = 1'b0;
+          wait_quiet();
+          expect_state(a, line, ST_I);
+          if (kind == 0) expect_held(b, line);
+          else expect_state(b, line, ST_M);
+          expect_memory(line, version);
+          agent_op(c, CMD_LOAD, line);
+          rounds++;
         end
-        repeat (80) @(posedge clk);
-        u_mem.aw_hold = 1'b0;
-        wait_quiet();
-        expect_state(a, line, ST_I);
-        if (kind == 0) expect_held(b, line);
-        else expect_state(b, line, ST_M);
-        expect_memory(line, version);
-        agent_op(c, CMD_LOAD, line);
-        rounds++;
       end
     end
+    u_mem.write_extra = 0;
     $display("%s: %0d flush and fetch pairs", test_name, rounds);
     expect_done_acks_clear("after the pairs");
     report_done_ack_hold();
