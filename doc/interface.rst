@@ -1236,8 +1236,10 @@ that no cache owned, which enables only the bytes written.
 The slice keeps at most one write per line on AXI at a time, and a read of a
 line with a write pending waits for that write's response. The memory
 therefore need not order accesses to one address. Read data of different IDs
-may be interleaved, and the slice accepts one beat per cycle. It may hold
-``m_axi_rready_o`` or ``m_axi_bready_o`` low for some cycles.
+may be interleaved, and the slice accepts one beat per cycle. It holds
+``m_axi_rready_o`` low only in reset and while a read error waits for the
+error log, never for lack of space. It may hold ``m_axi_bready_o`` low for
+some cycles.
 
 
 When operations meet

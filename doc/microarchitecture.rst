@@ -779,9 +779,14 @@ Data buffer
 ~~~~~~~~~~~
 
 Each tracker owns two rows of the buffer, one per beat. Link writes (flush and
-snoop data) always get the write port, and memory beats wait for it. A link
-packet for a slot that the router has locked (``slot_locked_i``) is dropped
-whole, and then it does not take the write port. The read
+snoop data) and memory beats each write their own one-read one-write array,
+and one flag per row records which of the two wrote it last, with link data
+winning a tie. A read reads both arrays and takes the row from the last
+writer. Memory beats are therefore never refused (``mem_wr_ready_o`` is
+always high), and AXI RREADY never drops for lack of space in the buffer. The
+second array costs one more line per tracker, which we accept because at 0.5
+requests a cycle every R beat must be taken as it comes. A link packet for a
+slot that the router has locked (``slot_locked_i``) is dropped whole. The read
 port serves the router and the memory master's slot copies, alternating when
 both wait, and a line read takes two cycles with beat 0 first.
 
@@ -806,9 +811,13 @@ waits in the slot. For example, with credits in hand and an idle link, beat 1
 written in cycle N gives beat 0 and ``fill_done`` in cycle N+2, and beat 1 on
 the data link in cycle N+3.
 
-That direct start is taken only while no other fill is picked. A fill that
-misses it, or whose data came earlier, joins a round-robin pick among the
-waiting fills whose ``slot_wait_i`` is low, which costs two more cycles.
+That direct start is taken only while no other fill is picked and the read
+port and credits are there. Otherwise the fill joins a round-robin pick among
+the waiting fills whose ``slot_wait_i`` is low, and a fill whose last beat is
+being written may be picked in that same cycle, because its first read comes
+a cycle later. A picked fill starts in the cycle after the last beat of the
+packet before it was read, so the data link sees no idle cycle while fills
+wait and credits are there.
 
 The tracker side must keep three rules, because the router trusts
 ``slot_wait``:

@@ -121,6 +121,10 @@ module sph_rsp_router
   logic pick_start;
 
   // Start in the cycle of the last memory beat
+  logic direct_fill;
+  logic direct_room;
+  logic credit_room;
+  tracker_vec_t last_beat;
   logic direct_try;
   logic direct_start;
   logic direct_fresh_q;
@@ -266,12 +270,19 @@ module sph_rsp_router
   );
 
   // A fill whose last memory beat is being written can start at once, if no
-  // pick is held. The beat-0 row was written earlier and the beat-1 row is
-  // read one cycle later, after this write.
-  assign direct_try = rd_last_valid_i && waiting_q[rd_last_tracker_i] && !pick_valid_q;
+  // pick is held and the slot's read port and the credits are there. The
+  // beat-0 row was written earlier and the beat-1 row is read one cycle later,
+  // after this write.
+  assign direct_fill = rd_last_valid_i && waiting_q[rd_last_tracker_i];
+  assign direct_try = direct_fill && !pick_valid_q && direct_room && fill_rd_ready_i;
 
-  // Otherwise waiting fills whose slot holds all its data are picked in turn
-  assign ready = waiting_q & ~slot_wait_i;
+  // Otherwise waiting fills whose slot holds all its data are picked in turn.
+  // A fill whose last beat is being written may be picked in that cycle, since
+  // its first read comes a cycle later, so a missed direct start costs no
+  // cycle on the link.
+  assign last_beat = (rd_last_valid_i && !direct_try) ? tracker_vec_t'(1) << rd_last_tracker_i :
+      '0;
+  assign ready = waiting_q & (~slot_wait_i | last_beat);
   assign pick_load = !pick_valid_q || pick_start;
 
   sph_rr_arb #(
@@ -344,11 +355,14 @@ module sph_rsp_router
   end
 
   // A packet starts with its slot read and, on the data link, both credits taken
+  assign credit_room = link_up_i && dat_credit_q >= PACKET_CREDITS;
+  assign direct_room = link_up_i && (io_read_q[rd_last_tracker_i] || credit_room);
   assign start_io = pick_valid_q ? io_read_q[pick_q] : io_read_q[rd_last_tracker_i];
-  assign packet_room = link_up_i && (start_io || dat_credit_q >= PACKET_CREDITS);
+  assign packet_room = link_up_i && (start_io || credit_room);
   assign pick_start = packet_room && pick_valid_q && !pick_header_due_q && fill_rd_ready_i;
-  assign direct_start = packet_room && direct_try && fill_rd_ready_i;
-  assign fill_rd_valid_o = packet_room && ((pick_valid_q && !pick_header_due_q) || direct_try);
+  assign direct_start = direct_try;
+  assign fill_rd_valid_o = packet_room &&
+      ((pick_valid_q && !pick_header_due_q) || (direct_fill && !pick_valid_q));
   assign fill_rd_slot_o = pick_valid_q ? pick_q : rd_last_tracker_i;
   assign dat_start = pick_start || direct_start;
   assign header = direct_fresh_q ? header_ram_data : header_q;
@@ -439,7 +453,7 @@ module sph_rsp_router
   `SPH_ASSERT_STABLE(comp_stable_a, comp_valid_i, comp_ready_o, comp_i, clk_i, rst_ni)
   `SPH_ASSERT(pick_held_a, (pick_valid_q && !pick_start) |=> (pick_valid_q && $stable(pick_q)),
               clk_i, rst_ni)
-  `SPH_ASSERT(direct_slot_full_a, direct_try |-> slot_wait_i[rd_last_tracker_i], clk_i, rst_ni)
+  `SPH_ASSERT(direct_slot_full_a, direct_fill |-> slot_wait_i[rd_last_tracker_i], clk_i, rst_ni)
   `SPH_ASSERT(start_granted_a, dat_start |-> (fill_rd_valid_o && fill_rd_ready_i), clk_i, rst_ni)
   `SPH_ASSERT(
       one_fill_per_tracker_a,
