@@ -1179,14 +1179,18 @@ drop-ack and no done-ack.
 The done-ack carries the home id of the completion it answers: the ``hid`` of
 a fill, upgraded or atomic-old flit, or for a forward the snoop's ``ack_hid``,
 which the owner copied into the forwarded data. That id is a done-ack entry
-when one was free as the slice sent the completion or the forward snoop, and
-the tracker otherwise. The slice may keep one entry for forward snoops, so a
-completion can name its tracker while that one entry is free.
+when one was free in the cycle the completion or the forward snoop started on
+its link, and the tracker otherwise. The slice offers each link at most one
+entry a cycle, so a forward snoop can name its tracker while one entry is
+free, and an upgraded while up to two are free. A fill from the slice that
+replaces a forward (because the owner answered that it had no copy) goes out
+only after that answer and carries the forward's name, so every transaction
+has exactly one name.
 
 A tracker writes the line's snoop filter entry once the outcome is final:
 every snoop answer is in, the data source is settled, any memory write it owes
-has its response, and the completion has been sent. It does not wait for the
-done-ack. When its message named a done-ack entry, the tracker hands the line
+has its response, and the completion has started on its link, whatever its
+kind. It does not wait for the done-ack. When its message named a done-ack entry, the tracker hands the line
 to that entry once its write is in the snoop filter and the last beat of its
 fill has left, and the tracker is freed once any memory read it issued has
 returned. The entry keeps the line busy until the done-ack is in, and a

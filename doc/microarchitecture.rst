@@ -1010,24 +1010,37 @@ Done-ack entries and the hand-off
 The completion-ack round trip is about 2F + 4 cycles, and we do not want a
 tracker to sit through it. So the message that the requester acknowledges
 (the completion, or the forward snoop whose owner sends the data) names a
-done-ack entry instead of the tracker whenever one is free. The entry is bound
-to the tracker in the cycle the router accepts the completion or the snoop
-unit accepts the forward job, and every later message of that transaction
-carries the same name. For example, a forward whose owner turns out to have
-dropped its copy is followed by a fill from the slice, and that fill names the
-entry that the forward named.
+done-ack entry instead of the tracker whenever one is free. The name is chosen
+in the cycle the message starts on its link, not when its port takes it. A
+fill from memory is taken by the router as soon as its read is out, and
+naming it then held an entry for the whole memory latency, so most fills found
+the table empty. Now an entry is held for about 2F + 4 cycles from the send.
 
-A completion names the lowest free entry and a forward the highest, so both
-ports can bind an entry in the same cycle. When a single entry is free and
-both want it, the completion gets it. A message that has to wait for its port
-keeps the name it was first shown (an entry, which is then held for it, or
-the tracker), so the ``ack_hid`` of a waiting completion or job never changes.
-When no entry is free, the message names the tracker, and that tracker keeps
-the line until its own done-ack arrives, as before.
+The table offers one entry to each link in every cycle, from the entries that
+will be free in that cycle: the data link gets the lowest free entry, the
+snoop link the highest when at least two are free, and the response link the
+lowest of the rest when at least three are free. The offers are registered,
+so a start never waits on the search. A message that has no name yet takes
+its link's offer as it starts (``dat_name_send``, ``rsp_name_send`` and the
+snoop unit's own send), and the tracker learns the name in that cycle. With no
+offer, the message names the tracker, which keeps the line until its own
+done-ack arrives. The router keeps the name of a data packet in a register for
+both beats, and a forward has a single target, so its one flit carries it.
+
+Every later message of the transaction carries the same name. For example, a
+forward whose owner turns out to have dropped its copy is followed by a fill
+from the slice, and that fill carries the entry that the forward named. The
+tracker issues that fill only after the owner's no-copy answer. An eviction
+from the owner absorbed while the forward is unanswered never triggers a fill
+on its own, because the owner may have forwarded before it evicted.
 
 A tracker with an entry writes its snoop filter entry as soon as every snoop
 answer is in, the data source is settled, any memory write it owes has its
-response and the router has accepted the completion. The write carries
+response and the message carrying its name has started on its link. Until
+that start the tracker does not know which name the requester will use, so it
+waits as a tracker that names itself does. This holds for every kind of
+completion, including an upgraded one, which has no fill beat to wait for. The
+write carries
 ``handoff`` and ``next_hid``, so the way's busy record moves to the entry. Once
 that write has entered its bank queue and the router has read the last beat of
 the fill out of the tracker's slot (``fill_done``), the tracker requests the
@@ -1131,8 +1144,23 @@ Signal                         Direction  Meaning
 ``release_valid_o`` now also carries releases of done-ack entries, ``wr_o``
 carries ``handoff`` and ``next_hid``, and done-acks on ``rsp_in_i`` that name
 a done-ack entry go to the table. The table module ``sph_done_ack`` has an
-output ``busy_o`` (one bit per entry, bound or holding a line) that the
+output ``busy_o`` (one bit per entry, named or holding a line) that the
 testbench reads to report occupancy.
+
+==============================  =========  ===============================================================
+Signal                          Direction  Meaning
+==============================  =========  ===============================================================
+``comp_named_o``                out        With ``comp_valid_o``. The completion already carries its name
+                                           (a forward named it, or an I/O read needs none).
+``dat_name_valid_o``            out        Registered. Entry ``dat_name_o`` is offered to a data packet
+``dat_name_o``                             that starts in this cycle.
+``dat_name_send_i``             in         A data packet without a name starts now for tracker
+``dat_name_tracker_i``                     ``dat_name_tracker_i``, and takes the offer if there is one.
+``rsp_name_valid_o``            out        The same for an upgraded completion on the response link.
+``rsp_name_o``
+``rsp_name_send_i``             in
+``rsp_name_tracker_i``
+==============================  =========  ===============================================================
 
 Atomics and I/O accesses in the engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

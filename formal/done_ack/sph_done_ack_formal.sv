@@ -7,14 +7,16 @@ module sph_done_ack_formal
     input logic clk_i,
     input logic rst_ni,
 
-    input logic     comp_want_i,
-    input logic     comp_ready_i,
-    input tracker_t comp_tracker_i,
-    input logic     comp_line_i,
-    input logic     job_want_i,
-    input logic     job_ready_i,
-    input tracker_t job_tracker_i,
-    input logic     job_line_i,
+    // Messages that start on the data, response and snoop links
+    input logic     dat_send_i,
+    input tracker_t dat_tracker_i,
+    input logic     dat_line_i,
+    input logic     rsp_send_i,
+    input tracker_t rsp_tracker_i,
+    input logic     rsp_line_i,
+    input logic     snp_send_i,
+    input tracker_t snp_tracker_i,
+    input logic     snp_line_i,
 
     input logic      handoff_valid_i,
     input done_ack_t handoff_entry_i,
@@ -58,12 +60,15 @@ module sph_done_ack_formal
     return line;
   endfunction
 
-  logic comp_name_valid;
-  done_ack_t comp_name;
-  logic job_name_valid;
-  done_ack_t job_name;
-  logic comp_take;
-  logic job_take;
+  logic dat_name_valid;
+  done_ack_t dat_name;
+  logic rsp_name_valid;
+  done_ack_t rsp_name;
+  logic snp_name_valid;
+  done_ack_t snp_name;
+  logic dat_take;
+  logic rsp_take;
+  logic snp_take;
   logic wr_valid;
   done_ack_t wr_entry;
   line_addr_t wr_line;
@@ -83,39 +88,38 @@ module sph_done_ack_formal
   tracker_t tracker_of[E];
   age_t age_q[E];
   age_t write_age_q[E];
-  logic comp_waiting_q;
-  logic job_waiting_q;
   logic [1:0] wr_refused_q;
   logic [1:0] release_refused_q;
 
-  // The tracker array's port logic: a waiting message holds its name, and a
-  // message is bound to its name when its port accepts it
-  assign comp_take = comp_want_i && comp_ready_i && comp_name_valid;
-  assign job_take = job_want_i && job_ready_i && job_name_valid;
+  // A message takes its link's offer as it starts, if there is one
+  assign dat_take = dat_send_i && dat_name_valid;
+  assign rsp_take = rsp_send_i && rsp_name_valid;
+  assign snp_take = snp_send_i && snp_name_valid;
 
   /* verilator lint_off PINCONNECTEMPTY */
   sph_done_ack u_done_ack (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .comp_want_i        (comp_want_i),
-      .comp_name_valid_o  (comp_name_valid),
-      .comp_name_o        (comp_name),
-      .comp_hold_i        (comp_want_i && !comp_ready_i),
-      .comp_take_i        (comp_take),
-      .comp_tracker_i     (comp_tracker_i),
-      .comp_line_i        (pick_line(comp_line_i)),
-      .comp_way_i         (way_t'(comp_line_i)),
-      .job_name_valid_o   (job_name_valid),
-      .job_name_o         (job_name),
-      .job_hold_i         (job_want_i && !job_ready_i),
-      .job_take_i         (job_take),
-      .job_tracker_i      (job_tracker_i),
-      .job_line_i         (pick_line(job_line_i)),
-      .job_way_i          (way_t'(job_line_i)),
+      .dat_name_valid_o   (dat_name_valid),
+      .dat_name_o         (dat_name),
+      .dat_bind_i         (dat_take),
+      .dat_tracker_i      (dat_tracker_i),
+      .dat_line_i         (pick_line(dat_line_i)),
+      .rsp_name_valid_o   (rsp_name_valid),
+      .rsp_name_o         (rsp_name),
+      .rsp_bind_i         (rsp_take),
+      .rsp_tracker_i      (rsp_tracker_i),
+      .rsp_line_i         (pick_line(rsp_line_i)),
+      .snp_name_valid_o   (snp_name_valid),
+      .snp_name_o         (snp_name),
+      .snp_bind_i         (snp_take),
+      .snp_tracker_i      (snp_tracker_i),
+      .snp_line_i         (pick_line(snp_line_i)),
       .handoff_valid_i    (handoff_valid_i),
       .handoff_entry_i    (handoff_entry_i),
       .handoff_tracker_i  (tracker_of[handoff_entry_i]),
       .handoff_way_valid_i(handoff_way_valid_i),
+      .handoff_way_i      (way_t'(line_of[handoff_entry_i])),
       .ack_valid_i        (ack_valid_i),
       .ack_entry_i        (ack_entry_i),
       .ack_op_i           (ack_op_i),
@@ -139,9 +143,12 @@ module sph_done_ack_formal
   logic released[E];
   logic written[E];
   logic write_done[E];
+  logic taken[E];
 
   always_comb begin
     for (int e = 0; e < E; e++) begin
+      taken[e] = (dat_take && dat_name == done_ack_t'(e)) || (rsp_take && rsp_name == done_ack_t'(e)) ||
+          (snp_take && snp_name == done_ack_t'(e));
       released[e] = release_valid && release_ready_i && release_entry == done_ack_t'(e);
       written[e] = wr_valid && wr_ready_i && wr_entry == done_ack_t'(e);
       write_done[e] = wr_done_i && wr_done_entry_i == done_ack_t'(e);
@@ -160,8 +167,6 @@ module sph_done_ack_formal
         age_q[e] <= '0;
         write_age_q[e] <= '0;
       end
-      comp_waiting_q <= 1'b0;
-      job_waiting_q <= 1'b0;
       wr_refused_q <= '0;
       release_refused_q <= '0;
     end else begin
@@ -172,7 +177,7 @@ module sph_done_ack_formal
           acked_q[e] <= 1'b0;
           written_q[e] <= 1'b0;
         end
-        if ((comp_take && comp_name == done_ack_t'(e)) || (job_take && job_name == done_ack_t'(e))) begin
+        if (taken[e]) begin
           named_q[e] <= 1'b1;
         end
         if (handoff_valid_i && handoff_entry_i == done_ack_t'(e)) begin
@@ -194,8 +199,6 @@ module sph_done_ack_formal
         write_age_q[e] <= (writing_q[e] && !write_done[e] && write_age_q[e] != '1) ?
             write_age_q[e] + 1'b1 : '0;
       end
-      comp_waiting_q <= comp_want_i && !comp_ready_i;
-      job_waiting_q <= job_want_i && !job_ready_i;
       wr_refused_q <= (wr_valid && !wr_ready_i) ? wr_refused_q + 1'b1 : '0;
       release_refused_q <= (release_valid && !release_ready_i) ? release_refused_q + 1'b1 : '0;
     end
@@ -203,13 +206,17 @@ module sph_done_ack_formal
 
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < E; e++) begin
-      if (comp_take && comp_name == done_ack_t'(e)) begin
-        line_of[e] <= comp_line_i;
-        tracker_of[e] <= comp_tracker_i;
+      if (dat_take && dat_name == done_ack_t'(e)) begin
+        line_of[e] <= dat_line_i;
+        tracker_of[e] <= dat_tracker_i;
       end
-      if (job_take && job_name == done_ack_t'(e)) begin
-        line_of[e] <= job_line_i;
-        tracker_of[e] <= job_tracker_i;
+      if (rsp_take && rsp_name == done_ack_t'(e)) begin
+        line_of[e] <= rsp_line_i;
+        tracker_of[e] <= rsp_tracker_i;
+      end
+      if (snp_take && snp_name == done_ack_t'(e)) begin
+        line_of[e] <= snp_line_i;
+        tracker_of[e] <= snp_tracker_i;
       end
     end
   end
@@ -223,13 +230,15 @@ module sph_done_ack_formal
   logic release_late;
 
   always_comb begin
-    named_twice = comp_take && job_take && comp_name == job_name;
+    named_twice = (dat_take && rsp_take && dat_name == rsp_name) ||
+        (dat_take && snp_take && dat_name == snp_name) ||
+        (rsp_take && snp_take && rsp_name == snp_name);
     release_unowed = 1'b0;
     release_early = 1'b0;
     write_early = 1'b0;
     release_late = 1'b0;
     for (int e = 0; e < E; e++) begin
-      if ((comp_take && comp_name == done_ack_t'(e)) || (job_take && job_name == done_ack_t'(e))) begin
+      if (taken[e]) begin
         named_twice = named_twice || named_q[e];
       end
       if (released[e]) begin
@@ -268,20 +277,18 @@ module sph_done_ack_formal
     end
   end
 
-  assign both_named = comp_take && job_take;
+  assign both_named = dat_take && snp_take;
 
   `SPH_COVER(release_at_bound_c, early_ack_released, clk_i, rst_ni)
   `SPH_COVER(both_named_c, both_named, clk_i, rst_ni)
 
   // Environment rules
-  logic message_dropped;
   logic handoff_illegal;
   logic ack_illegal;
   logic done_illegal;
   logic ports_slow;
 
   always_comb begin
-    message_dropped = (comp_waiting_q && !comp_want_i) || (job_waiting_q && !job_want_i);
     handoff_illegal = handoff_valid_i && (!named_q[handoff_entry_i] || handed_q[handoff_entry_i]);
     ack_illegal = ack_valid_i && ack_op_i == RIN_DONE_ACK &&
         (!named_q[ack_entry_i] || acked_q[ack_entry_i]);
@@ -298,7 +305,6 @@ module sph_done_ack_formal
 `ifdef FORMAL
   always_comb begin
     if (rst_ni) begin
-      assume (!message_dropped);
       assume (!handoff_illegal);
       assume (!ack_illegal);
       assume (!done_illegal);

@@ -9,14 +9,15 @@ module sph_done_ack_sim_tb;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  logic comp_want;
-  logic comp_ready;
-  tracker_t comp_tracker;
-  logic comp_line;
-  logic job_want;
-  logic job_ready;
-  tracker_t job_tracker;
-  logic job_line;
+  logic dat_send;
+  tracker_t dat_tracker;
+  logic dat_line;
+  logic rsp_send;
+  tracker_t rsp_tracker;
+  logic rsp_line;
+  logic snp_send;
+  tracker_t snp_tracker;
+  logic snp_line;
   logic handoff_valid;
   done_ack_t handoff_entry;
   logic handoff_way_valid;
@@ -33,14 +34,15 @@ module sph_done_ack_sim_tb;
   sph_done_ack_formal u_harness (
       .clk_i              (clk),
       .rst_ni             (rst_n),
-      .comp_want_i        (comp_want),
-      .comp_ready_i       (comp_ready),
-      .comp_tracker_i     (comp_tracker),
-      .comp_line_i        (comp_line),
-      .job_want_i         (job_want),
-      .job_ready_i        (job_ready),
-      .job_tracker_i      (job_tracker),
-      .job_line_i         (job_line),
+      .dat_send_i         (dat_send),
+      .dat_tracker_i      (dat_tracker),
+      .dat_line_i         (dat_line),
+      .rsp_send_i         (rsp_send),
+      .rsp_tracker_i      (rsp_tracker),
+      .rsp_line_i         (rsp_line),
+      .snp_send_i         (snp_send),
+      .snp_tracker_i      (snp_tracker),
+      .snp_line_i         (snp_line),
       .handoff_valid_i    (handoff_valid),
       .handoff_entry_i    (handoff_entry),
       .handoff_way_valid_i(handoff_way_valid),
@@ -63,9 +65,11 @@ module sph_done_ack_sim_tb;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_harness.comp_take) named++;
-      if (u_harness.job_take) named++;
-      if (comp_want && comp_ready && !u_harness.comp_name_valid) unnamed++;
+      if (u_harness.dat_take) named++;
+      if (u_harness.rsp_take) named++;
+      if (u_harness.snp_take) named++;
+      if (dat_send && !u_harness.dat_name_valid) unnamed++;
+      if (snp_send && !u_harness.snp_name_valid) unnamed++;
       if (ack_valid && ack_op == RIN_DONE_ACK && !u_harness.handed_q[ack_entry]) early_acks++;
       if (ack_valid && ack_op != RIN_DONE_ACK) stray_answers++;
       if (u_harness.release_valid && release_ready) releases++;
@@ -84,19 +88,16 @@ module sph_done_ack_sim_tb;
   task automatic drive(int cycle);
     int candidates[$];
 
-    // Messages wait for their port with the same payload
-    if (!(comp_want && !comp_ready)) begin
-      comp_want = chance(busy_pct);
-      comp_tracker = tracker_t'($urandom_range(NUM_TRACKERS - 1));
-      comp_line = chance(50);
-    end
-    if (!(job_want && !job_ready)) begin
-      job_want = chance(busy_pct / 2);
-      job_tracker = tracker_t'($urandom_range(NUM_TRACKERS - 1));
-      job_line = chance(50);
-    end
-    comp_ready = chance(60);
-    job_ready = chance(60);
+    // Messages start on their links
+    dat_send = chance(busy_pct);
+    dat_tracker = tracker_t'($urandom_range(NUM_TRACKERS - 1));
+    dat_line = chance(50);
+    rsp_send = chance(busy_pct / 4);
+    rsp_tracker = tracker_t'($urandom_range(NUM_TRACKERS - 1));
+    rsp_line = chance(50);
+    snp_send = chance(busy_pct / 2);
+    snp_tracker = tracker_t'($urandom_range(NUM_TRACKERS - 1));
+    snp_line = chance(50);
 
     // Hand-offs and done-acks of named entries, in either order
     handoff_valid = 1'b0;
@@ -145,14 +146,15 @@ module sph_done_ack_sim_tb;
   endtask
 
   task automatic quiet_inputs();
-    comp_want = 1'b0;
-    comp_ready = 1'b0;
-    comp_tracker = '0;
-    comp_line = 1'b0;
-    job_want = 1'b0;
-    job_ready = 1'b0;
-    job_tracker = '0;
-    job_line = 1'b0;
+    dat_send = 1'b0;
+    dat_tracker = '0;
+    dat_line = 1'b0;
+    rsp_send = 1'b0;
+    rsp_tracker = '0;
+    rsp_line = 1'b0;
+    snp_send = 1'b0;
+    snp_tracker = '0;
+    snp_line = 1'b0;
     handoff_valid = 1'b0;
     handoff_entry = '0;
     handoff_way_valid = 1'b0;

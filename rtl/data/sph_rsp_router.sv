@@ -4,8 +4,10 @@
 // or starts in the cycle in which its last memory beat is written, and goes
 // out as two beats on consecutive cycles. A data-link packet starts only with
 // two credits in hand, so it never splits, while an I/O read goes to the
-// bridge, which always has room. Packets of different trackers may leave in
-// any order. Both links restart their credit count at link-up.
+// bridge, which always has room. A completion that has no done-ack name yet
+// takes the one offered for its link in the cycle it starts. Packets of
+// different trackers may leave in any order. Both links restart their credit
+// count at link-up.
 module sph_rsp_router
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -23,6 +25,17 @@ module sph_rsp_router
     input  logic      comp_valid_i,
     output logic      comp_ready_o,
     input  comp_req_t comp_i,
+    input  logic      comp_named_i,
+
+    // Done-ack names offered for packets that start now, and the starts that take one
+    input  logic      dat_name_valid_i,
+    input  done_ack_t dat_name_i,
+    output logic      dat_name_send_o,
+    output tracker_t  dat_name_tracker_o,
+    input  logic      rsp_name_valid_i,
+    input  done_ack_t rsp_name_i,
+    output logic      rsp_name_send_o,
+    output tracker_t  rsp_name_tracker_o,
 
     // Memory data still due in each tracker's slot, and the last beat of a
     // read being written into its slot
@@ -90,8 +103,10 @@ module sph_rsp_router
   logic upg_full;
   logic upg_empty;
   logic upg_pop;
+  logic upg_named;
+  hid_t upg_hid;
   // verilator lint_off UNUSEDSIGNAL
-  // Kind, state and tracker of an upgraded completion are not sent
+  // Kind and state of an upgraded completion are not sent
   comp_req_t upg_head;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -106,6 +121,7 @@ module sph_rsp_router
 
   // Waiting fills and the next one picked
   tracker_vec_t locked_q;
+  tracker_vec_t named_q;
   tracker_vec_t waiting_q;
   tracker_vec_t waiting_d;
   tracker_vec_t io_read_q;
@@ -140,6 +156,10 @@ module sph_rsp_router
   logic start_io;
   logic packet_room;
   logic dat_start;
+  logic start_unnamed;
+  logic rename_q;
+  hid_t rename_hid_q;
+  hid_t dat_hid;
   fill_header_t header_q;
   tracker_t header_tracker_q;
   logic dat_valid_q;
@@ -175,16 +195,16 @@ module sph_rsp_router
       };
 
   sph_fifo #(
-      .WIDTH($bits(comp_req_t)),
+      .WIDTH($bits(comp_req_t) + 1),
       .DEPTH(UPG_DEPTH)
   ) u_upg_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (comp_take && comp_upgraded),
-      .data_i (comp_i),
+      .data_i ({comp_named_i, comp_i}),
       .full_o (upg_full),
       .pop_i  (upg_pop),
-      .data_o (upg_head),
+      .data_o ({upg_named, upg_head}),
       .empty_o(upg_empty),
       .count_o(upg_count)
   );
@@ -194,6 +214,12 @@ module sph_rsp_router
   assign rsp_pick_upg = !upg_empty && (!ctl_valid_i || rsp_prio_upg_q);
   assign ctl_ready_o = rsp_send && !rsp_pick_upg;
   assign upg_pop = rsp_send && rsp_pick_upg;
+
+  // Name of an upgraded completion, chosen as it goes
+  assign rsp_name_send_o = upg_pop && !upg_named;
+  assign rsp_name_tracker_o = upg_head.tracker;
+  assign upg_hid = (!upg_named && rsp_name_valid_i) ?
+      hid_t'(DONE_ACK_HID_BASE + int'(rsp_name_i)) : upg_head.ack_hid;
 
   always_comb begin
     rsp_credit_d = rsp_credit_q;
@@ -224,7 +250,7 @@ module sph_rsp_router
               op: ROUT_UPGRADED,
               dst: upg_head.dst,
               txn: upg_head.txn,
-              hid: upg_head.ack_hid,
+              hid: upg_hid,
               line: upg_head.line
           };
         end else begin
@@ -315,8 +341,10 @@ module sph_rsp_router
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       io_read_q <= '0;
+      named_q <= '0;
     end else if (fill_take) begin
       io_read_q[comp_i.tracker] <= (comp_i.kind == COMP_IO_READ);
+      named_q[comp_i.tracker] <= comp_named_i;
     end
   end
 
@@ -365,6 +393,13 @@ module sph_rsp_router
       ((pick_valid_q && !pick_header_due_q) || (direct_fill && !pick_valid_q));
   assign fill_rd_slot_o = pick_valid_q ? pick_q : rd_last_tracker_i;
   assign dat_start = pick_start || direct_start;
+
+  // Name of a data packet, chosen in its start cycle and kept for both beats.
+  // Without an offer the header's own name, the tracker, stays.
+  assign start_unnamed = !named_q[fill_rd_slot_o];
+  assign dat_name_send_o = dat_start && start_unnamed;
+  assign dat_name_tracker_o = fill_rd_slot_o;
+  assign dat_hid = rename_q ? rename_hid_q : header.ack_hid;
   assign header = direct_fresh_q ? header_ram_data : header_q;
 
   always_comb begin
@@ -392,6 +427,8 @@ module sph_rsp_router
       dat_flit_q <= '0;
       fill_done_valid_q <= 1'b0;
       fill_done_tracker_q <= '0;
+      rename_q <= 1'b0;
+      rename_hid_q <= '0;
     end else begin
       dat_credit_q   <= dat_credit_d;
       direct_fresh_q <= direct_start;
@@ -400,6 +437,8 @@ module sph_rsp_router
       end
       if (dat_start) begin
         header_tracker_q <= fill_rd_slot_o;
+        rename_q <= start_unnamed && dat_name_valid_i;
+        rename_hid_q <= hid_t'(DONE_ACK_HID_BASE + int'(dat_name_i));
       end
       dat_valid_q <= fill_data_valid_i && (header.kind != COMP_IO_READ);
       if (fill_data_valid_i) begin
@@ -407,7 +446,7 @@ module sph_rsp_router
             op: (header.kind == COMP_ATOMIC_OLD) ? DOUT_ATOMIC_OLD : DOUT_FILL,
             dst: header.dst,
             txn: header.txn,
-            hid: header.ack_hid,
+            hid: dat_hid,
             state: header.state,
             line: header.line,
             beat: fill_data_beat_i,
@@ -460,6 +499,8 @@ module sph_rsp_router
       fill_take |-> !(waiting_q[comp_i.tracker] || (pick_valid_q && pick_q == comp_i.tracker)),
       clk_i, rst_ni)
   `SPH_ASSERT(pick_slot_full_a, pick_valid_q |-> !slot_wait_i[pick_q], clk_i, rst_ni)
+  `SPH_ASSERT(io_read_named_a, (fill_take && comp_i.kind == COMP_IO_READ) |-> comp_named_i, clk_i,
+              rst_ni)
   `SPH_ASSERT(start_locked_a, dat_start |-> locked_q[fill_rd_slot_o], clk_i, rst_ni)
   `SPH_ASSERT(rsp_credit_overflow_a,
               !(rsp_out_credit_i && !rsp_send && rsp_credit_q == CREDIT_MAX), clk_i, rst_ni)

@@ -1,9 +1,10 @@
 // Done-ack table. Each entry stands in for a tracker between its hand-off and
-// the requester's done-ack, so the tracker can free early. A completion names
-// the lowest free entry and a forward snoop the highest, and the entry is bound
-// to its tracker when that message is accepted. Once both the hand-off and the
-// done-ack are in, the entry gives back its way in the snoop filter and then
-// releases its line at the hazard unit.
+// the requester's done-ack, so the tracker can free early. An entry is named by
+// the message that the requester acknowledges, in the cycle that message starts
+// on its link: a fill or atomic-old on the data link, an upgraded completion on
+// the response link, or a forward on the snoop link. Once both the hand-off and
+// the done-ack are in, the entry gives back its way in the snoop filter and
+// then releases its line at the hazard unit.
 module sph_done_ack
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -11,29 +12,30 @@ module sph_done_ack
     input logic clk_i,
     input logic rst_ni,
 
-    // Names offered to a completion and a forward that still need one, and
-    // the binding when the message is accepted
-    input  logic       comp_want_i,
-    output logic       comp_name_valid_o,
-    output done_ack_t  comp_name_o,
-    input  logic       comp_hold_i,
-    input  logic       comp_take_i,
-    input  tracker_t   comp_tracker_i,
-    input  line_addr_t comp_line_i,
-    input  way_t       comp_way_i,
-    output logic       job_name_valid_o,
-    output done_ack_t  job_name_o,
-    input  logic       job_hold_i,
-    input  logic       job_take_i,
-    input  tracker_t   job_tracker_i,
-    input  line_addr_t job_line_i,
-    input  way_t       job_way_i,
+    // Names offered to messages that start in this cycle, one per link, and
+    // the binding when such a message starts
+    output logic       dat_name_valid_o,
+    output done_ack_t  dat_name_o,
+    input  logic       dat_bind_i,
+    input  tracker_t   dat_tracker_i,
+    input  line_addr_t dat_line_i,
+    output logic       rsp_name_valid_o,
+    output done_ack_t  rsp_name_o,
+    input  logic       rsp_bind_i,
+    input  tracker_t   rsp_tracker_i,
+    input  line_addr_t rsp_line_i,
+    output logic       snp_name_valid_o,
+    output done_ack_t  snp_name_o,
+    input  logic       snp_bind_i,
+    input  tracker_t   snp_tracker_i,
+    input  line_addr_t snp_line_i,
 
     // Hand-off from the tracker and done-ack from the requester
     input logic      handoff_valid_i,
     input done_ack_t handoff_entry_i,
     input tracker_t  handoff_tracker_i,
     input logic      handoff_way_valid_i,
+    input way_t      handoff_way_i,
     input logic      ack_valid_i,
     input done_ack_t ack_entry_i,
     input rin_op_e   ack_op_i,
@@ -56,7 +58,7 @@ module sph_done_ack
     output logic       err_valid_o,
     output err_event_t err_o,
 
-    // Entries bound to a message or holding a line, for occupancy counts
+    // Entries named in a message or holding a line, for occupancy counts
     output logic [NUM_DONE_ACKS-1:0] busy_o
 );
 
@@ -64,14 +66,12 @@ module sph_done_ack
 
   localparam int unsigned E = NUM_DONE_ACKS;
 
-  // An entry is held for a stalled message in DA_HELD
   typedef enum logic [2:0] {
     DA_FREE    = 3'd0,
-    DA_HELD    = 3'd1,
-    DA_BOUND   = 3'd2,
-    DA_HANDED  = 3'd3,
-    DA_WRITE   = 3'd4,
-    DA_RELEASE = 3'd5
+    DA_BOUND   = 3'd1,
+    DA_HANDED  = 3'd2,
+    DA_WRITE   = 3'd3,
+    DA_RELEASE = 3'd4
   } da_state_e;
 
   da_state_e  [E-1:0] state_q;
@@ -83,21 +83,20 @@ module sph_done_ack
   way_t       [E-1:0] way_q;
   logic       [E-1:0] has_way_q;
 
-  logic                comp_lock_q;
-  logic                comp_lock_valid_q;
-  done_ack_t           comp_lock_entry_q;
-  logic                job_lock_q;
-  logic                job_lock_valid_q;
-  done_ack_t           job_lock_entry_q;
-  logic                comp_name_valid;
-  done_ack_t           comp_name;
-  logic                job_name_valid;
-  done_ack_t           job_name;
-
-  logic       [E-1:0]  free;
-  logic                free_any;
-  done_ack_t           free_low;
-  done_ack_t           free_high;
+  // Offers for the next cycle
+  logic       [E-1:0]  free_next;
+  done_ack_t           next_low;
+  done_ack_t           next_high;
+  done_ack_t           next_middle;
+  logic                next_any;
+  logic                next_two;
+  logic                next_three;
+  logic                dat_offer_valid_q;
+  done_ack_t           dat_offer_q;
+  logic                rsp_offer_valid_q;
+  done_ack_t           rsp_offer_q;
+  logic                snp_offer_valid_q;
+  done_ack_t           snp_offer_q;
 
   logic       [E-1:0]  wr_req;
   logic       [E-1:0]  wr_accept;
@@ -110,73 +109,65 @@ module sph_done_ack
   logic                err_valid_q;
   err_event_t          err_q;
 
-  // Free entries, lowest for the completion stage and highest for the job stage
+  // Offers. Each link is offered its own entry, taken from the entries that
+  // are free after this cycle: the data link the lowest, the snoop link the
+  // highest and the response link the lowest of the rest. A fill thus gets the
+  // last free entry. The offers are registered so that no link's start
+  // waits on the search.
+  for (genvar e = 0; e < E; e++) begin : g_free
+    assign free_next[e] = (state_d[e] == DA_FREE);
+  end
+
   always_comb begin
-    free_low  = '0;
-    free_high = '0;
+    next_low = '0;
+    next_high = '0;
+    next_middle = '0;
+    next_three = 1'b0;
     for (int e = E - 1; e >= 0; e--) begin
-      if (free[e]) begin
-        free_low = done_ack_t'(e);
+      if (free_next[e]) begin
+        next_low = done_ack_t'(e);
       end
     end
     for (int e = 0; e < E; e++) begin
-      if (free[e]) begin
-        free_high = done_ack_t'(e);
+      if (free_next[e]) begin
+        next_high = done_ack_t'(e);
+      end
+    end
+    for (int e = E - 1; e >= 0; e--) begin
+      if (free_next[e] && done_ack_t'(e) != next_low && done_ack_t'(e) != next_high) begin
+        next_middle = done_ack_t'(e);
+        next_three = 1'b1;
       end
     end
   end
 
-  for (genvar e = 0; e < E; e++) begin : g_free
-    assign free[e] = (state_q[e] == DA_FREE);
-  end
-
-  assign free_any = (free != '0);
-
-  // Names. A message that waits for its port keeps the name it was first
-  // shown, entry or none, so its payload holds until it is accepted.
-  always_comb begin
-    if (comp_lock_q) begin
-      comp_name_valid = comp_lock_valid_q;
-      comp_name = comp_lock_entry_q;
-    end else begin
-      comp_name_valid = free_any;
-      comp_name = free_low;
-    end
-    if (job_lock_q) begin
-      job_name_valid = job_lock_valid_q;
-      job_name = job_lock_entry_q;
-    end else begin
-      job_name_valid = free_any && !(comp_want_i && !comp_lock_q && free_low == free_high);
-      job_name = free_high;
-    end
-  end
+  assign next_any = (free_next != '0);
+  assign next_two = next_any && (next_low != next_high);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      comp_lock_q <= 1'b0;
-      comp_lock_valid_q <= 1'b0;
-      comp_lock_entry_q <= '0;
-      job_lock_q <= 1'b0;
-      job_lock_valid_q <= 1'b0;
-      job_lock_entry_q <= '0;
+      dat_offer_valid_q <= 1'b0;
+      dat_offer_q <= '0;
+      rsp_offer_valid_q <= 1'b0;
+      rsp_offer_q <= '0;
+      snp_offer_valid_q <= 1'b0;
+      snp_offer_q <= '0;
     end else begin
-      comp_lock_q <= comp_hold_i;
-      if (comp_hold_i && !comp_lock_q) begin
-        comp_lock_valid_q <= comp_name_valid;
-        comp_lock_entry_q <= comp_name;
-      end
-      job_lock_q <= job_hold_i;
-      if (job_hold_i && !job_lock_q) begin
-        job_lock_valid_q <= job_name_valid;
-        job_lock_entry_q <= job_name;
-      end
+      dat_offer_valid_q <= next_any;
+      dat_offer_q <= next_low;
+      snp_offer_valid_q <= next_two;
+      snp_offer_q <= next_high;
+      rsp_offer_valid_q <= next_three;
+      rsp_offer_q <= next_middle;
     end
   end
 
-  assign comp_name_valid_o = comp_name_valid;
-  assign comp_name_o = comp_name;
-  assign job_name_valid_o = job_name_valid;
-  assign job_name_o = job_name;
+  assign dat_name_valid_o = dat_offer_valid_q;
+  assign dat_name_o = dat_offer_q;
+  assign rsp_name_valid_o = rsp_offer_valid_q;
+  assign rsp_name_o = rsp_offer_q;
+  assign snp_name_valid_o = snp_offer_valid_q;
+  assign snp_name_o = snp_offer_q;
 
   // Done-acks. Any other answer naming an entry, or a second done-ack, is a
   // protocol error and changes nothing.
@@ -188,17 +179,14 @@ module sph_done_ack
     state_d = state_q;
     acked_d = acked_q;
 
-    if (comp_hold_i && !comp_lock_q && comp_name_valid) begin
-      state_d[comp_name] = DA_HELD;
+    if (dat_bind_i) begin
+      state_d[dat_offer_q] = DA_BOUND;
     end
-    if (job_hold_i && !job_lock_q && job_name_valid) begin
-      state_d[job_name] = DA_HELD;
+    if (rsp_bind_i) begin
+      state_d[rsp_offer_q] = DA_BOUND;
     end
-    if (comp_take_i) begin
-      state_d[comp_name] = DA_BOUND;
-    end
-    if (job_take_i) begin
-      state_d[job_name] = DA_BOUND;
+    if (snp_bind_i) begin
+      state_d[snp_offer_q] = DA_BOUND;
     end
     if (handoff_valid_i) begin
       state_d[handoff_entry_i] = DA_HANDED;
@@ -235,7 +223,7 @@ module sph_done_ack
     end
   end
 
-  // Line, way and tracker, taken when the entry is named in a message
+  // Line and tracker, taken when the entry is named, and the way at the hand-off
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tracker_q <= '0;
@@ -245,16 +233,19 @@ module sph_done_ack
     end else begin
       if (handoff_valid_i) begin
         has_way_q[handoff_entry_i] <= handoff_way_valid_i;
+        way_q[handoff_entry_i] <= handoff_way_i;
       end
-      if (comp_take_i) begin
-        tracker_q[comp_name] <= comp_tracker_i;
-        line_q[comp_name] <= comp_line_i;
-        way_q[comp_name] <= comp_way_i;
+      if (dat_bind_i) begin
+        tracker_q[dat_offer_q] <= dat_tracker_i;
+        line_q[dat_offer_q] <= dat_line_i;
       end
-      if (job_take_i) begin
-        tracker_q[job_name] <= job_tracker_i;
-        line_q[job_name] <= job_line_i;
-        way_q[job_name] <= job_way_i;
+      if (rsp_bind_i) begin
+        tracker_q[rsp_offer_q] <= rsp_tracker_i;
+        line_q[rsp_offer_q] <= rsp_line_i;
+      end
+      if (snp_bind_i) begin
+        tracker_q[snp_offer_q] <= snp_tracker_i;
+        line_q[snp_offer_q] <= snp_line_i;
       end
     end
   end
@@ -303,7 +294,7 @@ module sph_done_ack
   // Errors
   logic bound;
 
-  assign bound = !(state_q[ack_entry_i] inside {DA_FREE, DA_HELD});
+  assign bound = (state_q[ack_entry_i] != DA_FREE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -328,19 +319,24 @@ module sph_done_ack
   assign err_o = err_q;
 
   for (genvar e = 0; e < E; e++) begin : g_busy
-    assign busy_o[e] = !(state_q[e] inside {DA_FREE, DA_HELD});
+    assign busy_o[e] = (state_q[e] != DA_FREE);
   end
 
   // Invariants
-  `SPH_ASSERT(comp_take_named_a, comp_take_i |-> (comp_want_i && comp_name_valid), clk_i, rst_ni)
-  `SPH_ASSERT(job_take_named_a, job_take_i |-> job_name_valid, clk_i, rst_ni)
-  `SPH_ASSERT(names_differ_a,
-              (comp_want_i && comp_name_valid && job_name_valid) |-> comp_name != job_name, clk_i,
+  `SPH_ASSERT(dat_bind_offered_a, dat_bind_i |-> dat_offer_valid_q, clk_i, rst_ni)
+  `SPH_ASSERT(rsp_bind_offered_a, rsp_bind_i |-> rsp_offer_valid_q, clk_i, rst_ni)
+  `SPH_ASSERT(snp_bind_offered_a, snp_bind_i |-> snp_offer_valid_q, clk_i, rst_ni)
+  `SPH_ASSERT(dat_offer_free_a, dat_offer_valid_q |-> state_q[dat_offer_q] == DA_FREE, clk_i,
               rst_ni)
-  `SPH_ASSERT(comp_lock_entry_a, (comp_lock_q && comp_lock_valid_q) |-> state_q[comp_lock_entry_q] == DA_HELD,
-              clk_i, rst_ni)
-  `SPH_ASSERT(job_lock_entry_a, (job_lock_q && job_lock_valid_q) |-> state_q[job_lock_entry_q] == DA_HELD,
-              clk_i, rst_ni)
+  `SPH_ASSERT(rsp_offer_free_a, rsp_offer_valid_q |-> state_q[rsp_offer_q] == DA_FREE, clk_i,
+              rst_ni)
+  `SPH_ASSERT(snp_offer_free_a, snp_offer_valid_q |-> state_q[snp_offer_q] == DA_FREE, clk_i,
+              rst_ni)
+  `SPH_ASSERT(offers_differ_a,
+              !((dat_offer_valid_q && snp_offer_valid_q && dat_offer_q == snp_offer_q) ||
+                (dat_offer_valid_q && rsp_offer_valid_q && dat_offer_q == rsp_offer_q) ||
+                (rsp_offer_valid_q && snp_offer_valid_q && rsp_offer_q == snp_offer_q)), clk_i,
+              rst_ni)
   `SPH_ASSERT(handoff_from_binder_a,
               handoff_valid_i |-> (state_q[handoff_entry_i] == DA_BOUND &&
                                    tracker_q[handoff_entry_i] == handoff_tracker_i), clk_i, rst_ni)

@@ -2,7 +2,8 @@
 // and the head job, held in a register, sends one flit per target bit a cycle
 // while the link is up and a credit is held. The next job loads in the cycle the
 // last flit goes, and a job that finds the unit idle skips the queue. A slot job
-// that had to wait takes the next free place ahead of the trackers.
+// that had to wait takes the next free place ahead of the trackers. A forward
+// that still needs its done-ack name takes the table's offer as it is sent.
 module sph_snoop
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -16,10 +17,19 @@ module sph_snoop
     input  logic     job_valid_i,
     output logic     job_ready_o,
     input  snp_job_t job_i,
+    input  logic     job_name_due_i,
 
     input  logic     bi_job_valid_i,
     output logic     bi_job_ready_o,
     input  snp_job_t bi_job_i,
+
+    // Done-ack name of a forward, chosen as it goes
+    input  logic      name_valid_i,
+    input  done_ack_t name_i,
+    output logic      name_send_o,
+    output logic      name_bind_o,
+    output tracker_t  name_tracker_o,
+    output line_addr_t name_line_o,
 
     output logic      snp_valid_o,
     output snp_flit_t snp_flit_o,
@@ -28,11 +38,13 @@ module sph_snoop
 
   `include "sph_assert.svh"
 
-  localparam int unsigned JOB_W = $bits(snp_job_t);
+  localparam int unsigned JOB_W = $bits(snp_job_t) + 1;
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
   logic                      head_valid_q;
   snp_job_t                  head_q;
+  logic                      head_due_q;
+  logic                      queue_due;
   logic       [CREDIT_W-1:0] credit_q;
   logic                      queue_full;
   logic                      queue_empty;
@@ -54,6 +66,8 @@ module sph_snoop
   logic                      bi_job_take;
   logic                      new_valid;
   snp_job_t                  new_job;
+  logic                      new_due;
+  hid_t                      ack_hid;
 
   // Next target, by a prefix fill rather than the carry chain of x & -x
   always_comb begin
@@ -85,6 +99,7 @@ module sph_snoop
   assign job_take = job_valid_i && job_ready_o;
   assign new_valid = job_take || bi_job_take;
   assign new_job = bi_job_take ? bi_job_i : job_i;
+  assign new_due = !bi_job_take && job_name_due_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -98,7 +113,7 @@ module sph_snoop
   assign bypass = advance && queue_empty && new_valid;
   assign queue_push = new_valid && !bypass;
   assign queue_pop = advance && !queue_empty;
-  assign queue_head = snp_job_t'(queue_data);
+  assign {queue_due, queue_head} = queue_data;
 
   sph_fifo #(
       .WIDTH(JOB_W),
@@ -107,7 +122,7 @@ module sph_snoop
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (queue_push),
-      .data_i (new_job),
+      .data_i ({new_due, new_job}),
       .full_o (queue_full),
       .pop_i  (queue_pop),
       .data_o (queue_data),
@@ -120,12 +135,15 @@ module sph_snoop
     if (!rst_ni) begin
       head_valid_q <= 1'b0;
       head_q <= '0;
+      head_due_q <= 1'b0;
     end else if (advance) begin
       head_valid_q <= queue_pop || bypass;
       if (queue_pop) begin
         head_q <= queue_head;
+        head_due_q <= queue_due;
       end else if (bypass) begin
         head_q <= new_job;
+        head_due_q <= new_due;
       end
     end else if (send) begin
       head_q.targets <= remaining;
@@ -143,17 +161,30 @@ module sph_snoop
     end
   end
 
+  // A forward has a single target, so its one flit names the entry, or the
+  // tracker when no entry is offered
+  assign name_send_o = send && head_due_q;
+  assign name_bind_o = name_send_o && name_valid_i;
+  assign name_tracker_o = tracker_t'(head_q.hid);
+  assign name_line_o = head_q.line;
+  assign ack_hid = (head_due_q && name_valid_i) ? hid_t'(DONE_ACK_HID_BASE + int'(name_i)) :
+      head_q.ack_hid;
+
   assign snp_valid_o = send;
   assign snp_flit_o = '{
           op: head_q.op,
           dst: destination,
           hid: head_q.hid,
-          ack_hid: head_q.ack_hid,
+          ack_hid: ack_hid,
           line: head_q.line,
           requester: head_q.requester,
           requester_txn: head_q.requester_txn
       };
 
+  `SPH_ASSERT(due_single_target_a, (head_valid_q && head_due_q) |-> $onehot(head_q.targets), clk_i,
+              rst_ni)
+  `SPH_ASSERT(due_from_tracker_a, (head_valid_q && head_due_q) |-> hid_is_tracker(head_q.hid),
+              clk_i, rst_ni)
   `SPH_ASSERT(job_has_target_a, job_valid_i |-> job_i.targets != '0, clk_i, rst_ni)
   `SPH_ASSERT(bi_job_has_target_a, bi_job_valid_i |-> bi_job_i.targets != '0, clk_i, rst_ni)
   `SPH_ASSERT(one_source_a, !(job_take && bi_job_take), clk_i, rst_ni)

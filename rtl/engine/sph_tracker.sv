@@ -63,6 +63,7 @@ module sph_tracker
 
     // Done-ack entry
     output logic      ack_named_o,
+    input  logic      name_send_i,
     input  logic      bind_valid_i,
     input  done_ack_t bind_entry_i,
     output done_ack_t entry_o,
@@ -331,6 +332,7 @@ module sph_tracker
       .comp_accept_i  (comp_accept_i),
       .job_accept_i   (job_accept_i),
       .job_forward_i  (job_forward),
+      .name_send_i    (name_send_i),
       .bind_valid_i   (bind_valid_i),
       .bind_entry_i   (bind_entry_i),
       .done_ack_i     (rsp_valid_i && rsp_op_i == RIN_DONE_ACK),

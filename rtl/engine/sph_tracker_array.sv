@@ -70,12 +70,22 @@ module sph_tracker_array
     output logic io_done_valid_o,
     output txn_t io_done_txn_o,
 
-    // Response router
+    // Response router. The done-ack name of a completion that has none yet
+    // is taken from the table's offer for its link as the packet starts.
     output logic      comp_valid_o,
     input  logic      comp_ready_i,
     output comp_req_t comp_o,
+    output logic      comp_named_o,
     input  logic      fill_done_valid_i,
     input  tracker_t  fill_done_tracker_i,
+    output logic      dat_name_valid_o,
+    output done_ack_t dat_name_o,
+    input  logic      dat_name_send_i,
+    input  tracker_t  dat_name_tracker_i,
+    output logic      rsp_name_valid_o,
+    output done_ack_t rsp_name_o,
+    input  logic      rsp_name_send_i,
+    input  tracker_t  rsp_name_tracker_i,
 
     // Back-invalidation engine
     input  logic     bi_job_valid_i,
@@ -132,7 +142,9 @@ module sph_tracker_array
   logic       [N-1:0] mw_full;
   logic       [N-1:0] io_write;
   logic       [N-1:0] ack_named;
+  logic       [N-1:0] name_send;
   logic       [N-1:0] bind_valid;
+  done_ack_t          bind_entry  [N];
   logic       [N-1:0] spec_dropped;
   done_ack_t          entry       [N];
 
@@ -170,14 +182,14 @@ module sph_tracker_array
   snp_job_t     job_base;
 
   // Done-ack table and hand-off
-  logic       comp_name_valid;
-  done_ack_t  comp_name;
-  logic       job_name_valid;
-  done_ack_t  job_name;
-  logic       comp_want;
-  logic       comp_take;
-  logic       job_want;
-  logic       job_take;
+  logic       snp_name_valid;
+  done_ack_t  snp_name;
+  logic       snp_name_send;
+  logic       snp_name_bind;
+  tracker_t   snp_name_tracker;
+  line_addr_t snp_name_line;
+  logic       dat_name_bind;
+  logic       rsp_name_bind;
   logic       job_is_forward;
   logic       ack_valid;
   done_ack_t  ack_entry;
@@ -204,6 +216,7 @@ module sph_tracker_array
   tracker_t   handoff_tracker_q;
   done_ack_t  handoff_entry_q;
   logic       handoff_way_valid_q;
+  way_t       handoff_way_q;
 
   // Lookup results for trackers go through the shared decision. A miss that
   // needs a victim while a slot is free is decided as a plain miss, and the
@@ -270,8 +283,19 @@ module sph_tracker_array
       go_hit[t] = bi_go_valid_i && !bi_go_refused_i && (bi_go_tracker_i == tracker_t'(t));
       refused_hit[t] = bi_go_valid_i && bi_go_refused_i && (bi_go_tracker_i == tracker_t'(t));
       victim_done_hit[t] = bi_done_valid_i && (bi_done_tracker_i == tracker_t'(t));
-      bind_valid[t] = (comp_take && comp_index == tracker_t'(t)) ||
-          (job_take && job_index == tracker_t'(t));
+      name_send[t] = (dat_name_send_i && dat_name_tracker_i == tracker_t'(t)) ||
+          (rsp_name_send_i && rsp_name_tracker_i == tracker_t'(t)) ||
+          (snp_name_send && snp_name_tracker == tracker_t'(t));
+      bind_valid[t] = (dat_name_bind && dat_name_tracker_i == tracker_t'(t)) ||
+          (rsp_name_bind && rsp_name_tracker_i == tracker_t'(t)) ||
+          (snp_name_bind && snp_name_tracker == tracker_t'(t));
+      if (dat_name_send_i && dat_name_tracker_i == tracker_t'(t)) begin
+        bind_entry[t] = dat_name_o;
+      end else if (rsp_name_send_i && rsp_name_tracker_i == tracker_t'(t)) begin
+        bind_entry[t] = rsp_name_o;
+      end else begin
+        bind_entry[t] = snp_name;
+      end
     end
   end
 
@@ -319,8 +343,9 @@ module sph_tracker_array
         .release_req_o     (release_req[t]),
         .release_accept_i  (release_accept[t]),
         .ack_named_o       (ack_named[t]),
+        .name_send_i       (name_send[t]),
         .bind_valid_i      (bind_valid[t]),
-        .bind_entry_i      (comp_take && comp_index == tracker_t'(t) ? comp_name : job_name),
+        .bind_entry_i      (bind_entry[t]),
         .entry_o           (entry[t]),
         .handoff_req_o     (handoff_req[t]),
         .handoff_accept_i  (handoff_accept[t]),
@@ -376,28 +401,32 @@ module sph_tracker_array
   assign table_wr_done = wr_valid_o && wr_ready_i && hid_is_done_ack(wr_o.hid);
   assign table_wr_done_entry = done_ack_t'(wr_o.hid - hid_t'(DONE_ACK_HID_BASE));
 
+  assign dat_name_bind = dat_name_send_i && dat_name_valid_o;
+  assign rsp_name_bind = rsp_name_send_i && rsp_name_valid_o;
+
   sph_done_ack u_done_ack (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .comp_want_i       (comp_want),
-      .comp_name_valid_o (comp_name_valid),
-      .comp_name_o       (comp_name),
-      .comp_hold_i       (comp_want && !comp_ready_i),
-      .comp_take_i       (comp_take),
-      .comp_tracker_i    (comp_index),
-      .comp_line_i       (line[comp_index]),
-      .comp_way_i        (way[comp_index]),
-      .job_name_valid_o  (job_name_valid),
-      .job_name_o        (job_name),
-      .job_hold_i        (job_want && !job_ready),
-      .job_take_i        (job_take),
-      .job_tracker_i     (job_index),
-      .job_line_i        (line[job_index]),
-      .job_way_i         (direct_job_go ? decision.way : way[job_index]),
+      .dat_name_valid_o  (dat_name_valid_o),
+      .dat_name_o        (dat_name_o),
+      .dat_bind_i        (dat_name_bind),
+      .dat_tracker_i     (dat_name_tracker_i),
+      .dat_line_i        (line[dat_name_tracker_i]),
+      .rsp_name_valid_o  (rsp_name_valid_o),
+      .rsp_name_o        (rsp_name_o),
+      .rsp_bind_i        (rsp_name_bind),
+      .rsp_tracker_i     (rsp_name_tracker_i),
+      .rsp_line_i        (line[rsp_name_tracker_i]),
+      .snp_name_valid_o  (snp_name_valid),
+      .snp_name_o        (snp_name),
+      .snp_bind_i        (snp_name_bind),
+      .snp_tracker_i     (snp_name_tracker),
+      .snp_line_i        (snp_name_line),
       .handoff_valid_i   (handoff_valid_q),
       .handoff_entry_i   (handoff_entry_q),
       .handoff_tracker_i (handoff_tracker_q),
       .handoff_way_valid_i(handoff_way_valid_q),
+      .handoff_way_i     (handoff_way_q),
       .ack_valid_i       (ack_valid),
       .ack_entry_i       (ack_entry),
       .ack_op_i          (rsp_in_i.op),
@@ -469,11 +498,13 @@ module sph_tracker_array
       handoff_tracker_q <= '0;
       handoff_entry_q <= '0;
       handoff_way_valid_q <= 1'b0;
+      handoff_way_q <= '0;
     end else begin
       handoff_valid_q <= handoff_grant_valid && !absorb_hit[handoff_index];
       handoff_tracker_q <= handoff_index;
       handoff_entry_q <= entry[handoff_index];
       handoff_way_valid_q <= way_valid[handoff_index];
+      handoff_way_q <= way[handoff_index];
     end
   end
 
@@ -541,8 +572,7 @@ module sph_tracker_array
   assign io_done_txn_o = io_done_txn_q;
 
   // Snoop jobs. A forward from a tracker that has not yet named its done-ack
-  // target names a free entry, or the tracker when none is free.
-  snp_job_t job_out;
+  // target names a free entry as it is sent, or the tracker when none is free.
 
   sph_engine_arb #(
       .N(N)
@@ -560,15 +590,6 @@ module sph_tracker_array
 
   assign job_base = direct_job_go ? direct_job : job[job_index];
   assign job_is_forward = job_base.op inside {SNP_FWD_SHARED, SNP_FWD_OWNED};
-  assign job_want = job_valid && job_is_forward && !ack_named[job_index];
-  assign job_take = job_want && job_ready && job_name_valid;
-
-  always_comb begin
-    job_out = job_base;
-    if (job_want && job_name_valid) begin
-      job_out.ack_hid = done_ack_hid(job_name);
-    end
-  end
 
   sph_snoop #(
       .QUEUE_DEPTH(SNOOP_QUEUE_DEPTH)
@@ -578,10 +599,17 @@ module sph_tracker_array
       .link_up_i     (link_up_i),
       .job_valid_i   (job_valid),
       .job_ready_o   (job_ready),
-      .job_i         (job_out),
+      .job_i         (job_base),
+      .job_name_due_i(job_is_forward && !ack_named[job_index]),
       .bi_job_valid_i(bi_job_valid_i),
       .bi_job_ready_o(bi_job_ready_o),
       .bi_job_i      (bi_job_i),
+      .name_valid_i  (snp_name_valid),
+      .name_i        (snp_name),
+      .name_send_o   (snp_name_send),
+      .name_bind_o   (snp_name_bind),
+      .name_tracker_o(snp_name_tracker),
+      .name_line_o   (snp_name_line),
       .snp_valid_o   (snp_valid_o),
       .snp_flit_o    (snp_flit_o),
       .snp_credit_i  (snp_credit_i)
@@ -602,15 +630,8 @@ module sph_tracker_array
       .accept_o        (comp_accept)
   );
 
-  assign comp_want = comp_valid_o && !ack_named[comp_index];
-  assign comp_take = comp_want && comp_ready_i && comp_name_valid;
-
-  always_comb begin
-    comp_o = comp[comp_index];
-    if (comp_want && comp_name_valid) begin
-      comp_o.ack_hid = done_ack_hid(comp_name);
-    end
-  end
+  assign comp_o = comp[comp_index];
+  assign comp_named_o = ack_named[comp_index];
 
   // Error events. The table's are rare and go first.
   sph_engine_arb #(
@@ -665,7 +686,7 @@ module sph_tracker_array
   `SPH_ASSERT_STABLE(rd_stable_a, rd_valid_o, rd_ready_i, rd_o, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(mw_stable_a, mw_valid_o, mw_ready_i, mw_o, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(comp_stable_a, comp_valid_o, comp_ready_i, comp_o, clk_i, rst_ni)
-  `SPH_ASSERT_STABLE(job_stable_a, job_valid, job_ready, job_out, clk_i, rst_ni)
+  `SPH_ASSERT_STABLE(job_stable_a, job_valid, job_ready, job_base, clk_i, rst_ni)
   `SPH_ASSERT(job_not_free_a, job_valid |-> !trk_free_o[job_index], clk_i, rst_ni)
   `SPH_ASSERT(alloc_free_a, alloc_valid_i |-> trk_free_o[alloc_tracker_i], clk_i, rst_ni)
   `SPH_ASSERT(active_alloc_known_a, alloc_valid_i |-> !$isunknown(alloc_active_i), clk_i, rst_ni)
@@ -673,8 +694,11 @@ module sph_tracker_array
   `SPH_ASSERT(lookup_in_range_a, lk_rsp_valid_i |-> lk_rsp_i.hid < hid_t'(NUM_HOME_IDS), clk_i,
               rst_ni)
   `SPH_ASSERT_KNOWN(free_known_a, trk_free_o, clk_i, rst_ni)
-  `SPH_ASSERT(one_bind_per_tracker_a, !(comp_take && job_take && comp_index == job_index), clk_i,
-              rst_ni)
+  `SPH_ASSERT(one_name_per_tracker_a,
+              !((dat_name_send_i && rsp_name_send_i && dat_name_tracker_i == rsp_name_tracker_i) ||
+                (dat_name_send_i && snp_name_send && dat_name_tracker_i == snp_name_tracker) ||
+                (rsp_name_send_i && snp_name_send && rsp_name_tracker_i == snp_name_tracker)),
+              clk_i, rst_ni)
   `SPH_ASSERT(victim_lookup_for_tracker_a, (lk_rsp_valid_i && lookup_victim) |-> lookup_ours,
               clk_i, rst_ni)
   `SPH_ASSERT(handoff_not_with_release_a,

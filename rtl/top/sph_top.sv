@@ -268,6 +268,15 @@ module sph_top
   logic fill_done_valid;
   tracker_t fill_done_tracker;
   logic [NUM_TRACKERS-1:0] slot_locked;
+  logic comp_named;
+  logic dat_name_valid;
+  done_ack_t dat_name;
+  logic dat_name_send;
+  tracker_t dat_name_tracker;
+  logic rsp_name_valid;
+  done_ack_t rsp_name;
+  logic rsp_name_send;
+  tracker_t rsp_name_tracker;
 
   // Atomics and the I/O bridge
   atomic_args_t alloc_args;
@@ -497,6 +506,15 @@ module sph_top
       .comp_valid_o         (comp_valid),
       .comp_ready_i         (comp_ready),
       .comp_o               (comp),
+      .comp_named_o         (comp_named),
+      .dat_name_valid_o     (dat_name_valid),
+      .dat_name_o           (dat_name),
+      .dat_name_send_i      (dat_name_send),
+      .dat_name_tracker_i   (dat_name_tracker),
+      .rsp_name_valid_o     (rsp_name_valid),
+      .rsp_name_o           (rsp_name),
+      .rsp_name_send_i      (rsp_name_send),
+      .rsp_name_tracker_i   (rsp_name_tracker),
       .fill_done_valid_i    (fill_done_valid),
       .fill_done_tracker_i  (fill_done_tracker),
       .bi_job_valid_i       (bi_job_valid),
@@ -697,6 +715,15 @@ module sph_top
       .comp_valid_i     (comp_valid),
       .comp_ready_o     (comp_ready),
       .comp_i           (comp),
+      .comp_named_i     (comp_named),
+      .dat_name_valid_i (dat_name_valid),
+      .dat_name_i       (dat_name),
+      .dat_name_send_o  (dat_name_send),
+      .dat_name_tracker_o(dat_name_tracker),
+      .rsp_name_valid_i (rsp_name_valid),
+      .rsp_name_i       (rsp_name),
+      .rsp_name_send_o  (rsp_name_send),
+      .rsp_name_tracker_o(rsp_name_tracker),
       .slot_wait_i      (slot_wait),
       .rd_last_valid_i  (rd_last_valid),
       .rd_last_tracker_i(rd_last_tracker),

@@ -62,6 +62,15 @@ module tb_engine;
   comp_req_t comp;
   logic fill_done_valid;
   tracker_t fill_done_tracker;
+  logic comp_named;
+  logic dat_name_valid;
+  done_ack_t dat_name;
+  logic dat_name_send;
+  tracker_t dat_name_tracker;
+  logic rsp_name_valid;
+  done_ack_t rsp_name;
+  logic rsp_name_send;
+  tracker_t rsp_name_tracker;
 
   // Back-invalidation engine and hazard hand-off
   logic bi_job_valid;
@@ -134,8 +143,17 @@ module tb_engine;
       .comp_valid_o         (comp_valid),
       .comp_ready_i         (comp_ready),
       .comp_o               (comp),
+      .comp_named_o         (comp_named),
       .fill_done_valid_i    (fill_done_valid),
       .fill_done_tracker_i  (fill_done_tracker),
+      .dat_name_valid_o     (dat_name_valid),
+      .dat_name_o           (dat_name),
+      .dat_name_send_i      (dat_name_send),
+      .dat_name_tracker_i   (dat_name_tracker),
+      .rsp_name_valid_o     (rsp_name_valid),
+      .rsp_name_o           (rsp_name),
+      .rsp_name_send_i      (rsp_name_send),
+      .rsp_name_tracker_i   (rsp_name_tracker),
       .bi_job_valid_i       (bi_job_valid),
       .bi_job_ready_o       (bi_job_ready),
       .bi_job_i             (bi_job),
@@ -222,6 +240,16 @@ module tb_engine;
   // completion or forward snoop that carried one
   hid_t ack_of_agent  [int unsigned];
   hid_t ack_of_tracker[int unsigned];
+  int unsigned comp_slot[int unsigned];
+
+  function automatic void name_at_send(tracker_t tracker, logic offered, done_ack_t entry);
+    hid_t name;
+    if (!comp_slot.exists(tracker) || comp_slot[tracker] >= comps.size()) return;
+    name = offered ? hid_t'(DONE_ACK_HID_BASE + int'(entry)) : comps[comp_slot[tracker]].comp.ack_hid;
+    comps[comp_slot[tracker]].comp.ack_hid = name;
+    ack_of_agent[comps[comp_slot[tracker]].comp.dst] = name;
+    ack_of_tracker[tracker] = name;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -234,9 +262,13 @@ module tb_engine;
       end
       if (comp_valid && comp_ready) begin
         comps.push_back('{cycle, comp});
+        comp_slot[comp.tracker] = comps.size() - 1;
         ack_of_agent[comp.dst] = comp.ack_hid;
         ack_of_tracker[comp.tracker] = comp.ack_hid;
       end
+      // A completion without a name takes the offer of its link as it starts
+      if (dat_name_send) name_at_send(dat_name_tracker, dat_name_valid, dat_name);
+      if (rsp_name_send) name_at_send(rsp_name_tracker, rsp_name_valid, rsp_name);
       if (wr_valid && wr_ready) writes.push_back('{cycle, wr});
       if (rd_valid && rd_ready) reads.push_back('{cycle, rd});
       if (mw_valid && mw_ready) mem_writes.push_back('{cycle, mw});
@@ -348,6 +380,47 @@ module tb_engine;
             + FILL_DELAY;
       end
       if (fill_done_valid) fill_due[fill_done_tracker] <= 0;
+    end
+  end
+
+  // Starts on the links: a fill two cycles before its last beat leaves its
+  // slot, an upgraded completion in the cycle after it is taken. One start a
+  // cycle on each link, and only a completion without a name asks for one.
+  int unsigned send_due[NUM_TRACKERS];
+  logic send_upgraded[NUM_TRACKERS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < NUM_TRACKERS; t++) begin
+        send_due[t] <= 0;
+        send_upgraded[t] <= 1'b0;
+      end
+    end else begin
+      if (comp_valid && comp_ready && !comp_named) begin
+        send_upgraded[comp.tracker] <= (comp.kind == COMP_UPGRADED);
+        send_due[comp.tracker] <= (comp.kind == COMP_UPGRADED) ? cycle + 1 :
+            ((read_due[comp.tracker] > cycle) ? read_due[comp.tracker] : cycle) + FILL_DELAY - 2;
+      end
+      if (dat_name_send) send_due[dat_name_tracker] <= 0;
+      if (rsp_name_send) send_due[rsp_name_tracker] <= 0;
+    end
+  end
+
+  always_comb begin
+    dat_name_send = 1'b0;
+    dat_name_tracker = '0;
+    rsp_name_send = 1'b0;
+    rsp_name_tracker = '0;
+    for (int t = NUM_TRACKERS - 1; t >= 0; t--) begin
+      if (send_due[t] != 0 && send_due[t] <= cycle) begin
+        if (send_upgraded[t]) begin
+          rsp_name_send = 1'b1;
+          rsp_name_tracker = tracker_t'(t);
+        end else begin
+          dat_name_send = 1'b1;
+          dat_name_tracker = tracker_t'(t);
+        end
+      end
     end
   end
 
@@ -468,8 +541,25 @@ module tb_engine;
       rsp_in_valid = 1'b0;
     endtask
 
+    // Every completion taken so far has started on its link
+    static task wait_sends(int unsigned limit = 100);
+      int unsigned waited;
+      bit pending;
+      waited = 0;
+      do begin
+        pending = 0;
+        for (int t = 0; t < NUM_TRACKERS; t++) pending |= (send_due[t] != 0);
+        if (pending) begin
+          step();
+          waited++;
+        end
+      end while (pending && waited < limit);
+      check(!pending, "completion never started on its link");
+    endtask
+
     // Done-ack of an agent's last completion, to the name it carried
     static task done_ack(int unsigned agent);
+      wait_sends();
       check(ack_of_agent.exists(agent), $sformatf("done-ack of agent %0d with no completion", agent));
       answer(ack_of_agent.exists(agent) ? ack_of_agent[agent] : 0, RIN_DONE_ACK, agent, ST_I);
     endtask
@@ -477,6 +567,11 @@ module tb_engine;
     static function hid_t tracker_ack_name(int unsigned tracker);
       return ack_of_tracker.exists(tracker) ? ack_of_tracker[tracker] : hid_t'(tracker);
     endfunction
+
+    static task sent_ack_name(int unsigned tracker, output hid_t name);
+      wait_sends();
+      name = tracker_ack_name(tracker);
+    endtask
 
     static task send_snoop_data(int unsigned tracker, int unsigned agent, state_e state);
       snoop_data_valid = 1'b1;
@@ -559,6 +654,7 @@ module tb_engine;
       rd_done_cycles.delete();
       ack_of_agent.delete();
       ack_of_tracker.delete();
+      comp_slot.delete();
     endtask
 
     static task expect_snoop(int unsigned index, snp_op_e op, int unsigned dst, int unsigned hid);
@@ -620,7 +716,7 @@ module tb_engine;
       int give_back;
       int others;
       bit handed;
-      name = tracker_ack_name(tracker);
+      sent_ack_name(tracker, name);
       if (mode != END_NO_WAY) wait_for(SEEN_WRITES, 1, "snoop filter write");
       wait_for(SEEN_RELEASES, 1, "release");
       found = -1;
@@ -1189,7 +1285,7 @@ module tb_engine;
       allocate(2, HOP_FETCH_SHARED, 3, make_line(130), 1'b1);
       lookup(2, 1'b0, '0);
       expect_comp(2, COMP_FILL, 3, ST_E);
-      name = tracker_ack_name(2);
+      sent_ack_name(2, name);
       check(hid_is_done_ack(name), "completion with a free table did not name a done-ack entry");
       wait_for(SEEN_HANDOFFS, 1, "hand-off");
       check(fill_done_cycles.size() != 0 && handoffs.size() != 0 &&
@@ -1272,6 +1368,7 @@ module tb_engine;
         lookup(t, 1'b0, '0);
       end
       wait_for(SEEN_COMPS, fills, "completions that take the other entries");
+      wait_sends();
       foreach (comps[i]) begin
         check(hid_is_done_ack(comps[i].comp.ack_hid) && comps[i].comp.ack_hid != forward_name &&
                   !(comps[i].comp.ack_hid inside {names}),
@@ -1281,6 +1378,7 @@ module tb_engine;
       allocate(plain, HOP_FETCH_SHARED, plain % NUM_AGENTS, make_line(150), 1'b0);
       lookup(plain, 1'b0, '0);
       wait_for(SEEN_COMPS, fills + 1, "completion with the table full");
+      wait_sends();
       check(comps.size() > fills && comps[fills].comp.ack_hid == hid_t'(plain),
             "completion with the table full did not name its tracker");
       allocate(forward_b, HOP_FETCH_SHARED, 6, make_line(152), 1'b0);
@@ -1517,6 +1615,7 @@ module tb_engine;
         answer(snoops[i].flit.ack_hid, RIN_DONE_ACK, snoops[i].flit.requester, ST_I);
       end
       wait_for(SEEN_COMPS, fills, "fills", 2000);
+      wait_sends();
       foreach (comps[i]) begin
         check(comps[i].comp.state == ST_E && comps[i].comp.tracker % 2 == 0,
               "fill to the wrong tracker or in the wrong state");

@@ -73,6 +73,7 @@
       check(comps.size() == 0 && mem_writes.size() == 0, "atomic went on before the owner's data");
       send_snoop_data(5, 6, ST_M);
       expect_comp(5, COMP_ATOMIC_OLD, 2, ST_I);
+      wait_sends();
       check(hid_is_done_ack(tracker_ack_name(5)), "atomic-old did not name a done-ack entry");
       expect_mem_write(5, make_line(160), MODIFY_ATOMIC, 1'b1);
       done_ack(2);
