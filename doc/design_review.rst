@@ -6,7 +6,8 @@ they could show with a failing case is listed below with its fix and the test
 or run that covers it. Rows 1 to 26 come from the first review and rows 27 to
 32 from the second, whose fixes are the protocol decisions that the interface
 specification states. Rows 33 to 36 come from the review of the tracker
-hand-off to the done-ack table. The protocol model and the SF pipeline model
+hand-off to the done-ack table, and rows 37 to 41 from the review of naming
+done-ack entries at send and of the deeper write-back buffer. The protocol model and the SF pipeline model
 are the two Murphi models run by ``make model``.
 
 .. list-table::
@@ -307,3 +308,56 @@ are the two Murphi models run by ``make model``.
      - The hand-off waits until the router has read the fill's last beat.
      - ``fills_stalled_on_credits``, memory unit testbench (fill-done with
        credits withheld)
+   * - 37
+     - A forward names entry E1. The owner's flush crossed the forward and was
+       absorbed, the owner answers without a copy, and the fill from the slice
+       names a fresh entry E2, so E1 is never acknowledged. In a variant the
+       owner forwarded and then evicted, the eviction overtakes its
+       forward-done, and a fill sent on the eviction alone gives the requester
+       a second completion.
+     - serious
+     - One name per transaction. A fill that replaces a forward goes out only
+       after the owner's answer without a copy, and it carries the forward's
+       name.
+     - ``race_flush_overtakes_forward_done``, ``race_forward_then_evict``,
+       ``race_evict_vs_forward_owned``, ``forward_done_ack_table_full``,
+       done-ack proof (one name per message)
+   * - 38
+     - A back-invalidation slot reserves write-back entry X and recalls the
+       owner, whose flush crossed the recall. The owner answers without a
+       copy, X never gets data or a write response and stays in the address
+       compare, and the next read of the victim line waits for ever. A recover
+       that finds no owner does the same.
+     - serious
+     - A reserved entry that gets no data is released at the slot's end with
+       no AXI write and leaves the compare in that cycle.
+     - ``victim_writeback_crosses_recall``
+   * - 39
+     - An upgrade's grant is taken by the router but waits for response-link
+       credits. The tracker writes its entry, has no fill beat to wait for,
+       hands off and is reused, and the grant then names the reused tracker,
+       whose done-ack releases the new line early.
+     - serious
+     - A tracker learns its name only when its completion starts on its link,
+       and it writes its entry and hands off only after that, for every kind
+       of completion.
+     - engine unit testbench (upgrades named at the response link's start),
+       done-ack proof
+   * - 40
+     - A flush and a read of the same idle line pass pipeline cycle 1
+       together. The read's registered compare is empty, its speculative read
+       reaches AXI at once, and the write waits behind queued writes, so the
+       read returns stale data.
+     - serious
+     - No read reaches AXI while an earlier flush of its line is unanswered,
+       including one that passed the hazard unit in the same cycle.
+     - no directed test yet (listed as a known issue)
+   * - 41
+     - At 0.5 requests a cycle the AXI read-data channel and the outbound data
+       link are both exactly full, so any idle cycle while fills wait misses
+       the target.
+     - minor
+     - The router starts a picked fill right after the packet before it, and
+       memory beats have their own array in the data buffer, so RREADY never
+       drops for lack of space.
+     - ``throughput_uniform``

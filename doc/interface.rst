@@ -1190,10 +1190,10 @@ has exactly one name.
 A tracker writes the line's snoop filter entry once the outcome is final:
 every snoop answer is in, the data source is settled, any memory write it owes
 has its response, and the completion has started on its link, whatever its
-kind. It does not wait for the done-ack. When its message named a done-ack entry, the tracker hands the line
-to that entry once its write is in the snoop filter and the last beat of its
-fill has left, and the tracker is freed once any memory read it issued has
-returned. The entry keeps the line busy until the done-ack is in, and a
+kind. It does not wait for the done-ack. When its message named a done-ack
+entry, the tracker hands the line to that entry once its write is in the snoop
+filter and the last beat of its fill has left, and the tracker is freed once
+any memory read it issued has returned. The entry keeps the line busy until the done-ack is in, and a
 done-ack that arrives before the hand-off is kept until then. When its message
 named the tracker, the tracker waits for the done-ack itself.
 
