@@ -1630,13 +1630,14 @@ was seen.
 Done-ack table
 ~~~~~~~~~~~~~~
 
-The proof top is ``sph_done_ack`` with 3 entries, so a completion and a
-forward can be named in one cycle while an entry waits behind two others at
-the snoop filter and at the hazard unit. The top drives the naming ports as the
-tracker array does: a waiting message keeps its name, and a message is bound
-to its name when its port accepts it. The port model keeps, for every entry,
-whether a message has named it, whether the tracker has handed off and the
-requester has acked, the give-back write, and the line of the naming message.
+The proof top is ``sph_done_ack`` with 3 entries, so a fill and a forward can
+be named in one cycle while an entry waits behind two others at the snoop
+filter and at the hazard unit. The top drives the naming ports as the tracker
+array does: a message starts on the data, response or snoop link in any cycle,
+and takes its link's offer if there is one. The port model keeps, for every
+entry, whether a message has named it, whether the tracker has handed off and
+the requester has acked, the give-back write, and the line of the naming
+message.
 
 .. list-table::
    :header-rows: 1
@@ -1646,7 +1647,7 @@ requester has acked, the give-back write, and the line of the naming message.
      - What it checks
    * - ``named_once``
      - A message names only an entry that no other message names, also when
-       the completion and the forward are accepted in one cycle.
+       messages start on several links in one cycle.
    * - ``release_once_per_handoff``
      - An entry releases its line only after a hand-off and at most once for
        it.
@@ -1663,15 +1664,15 @@ requester has acked, the give-back write, and the line of the naming message.
        + *D* + 1 cycles, 19 at this size (*E* entries).
 
 The bound uses the environment's latencies: the snoop filter and the hazard
-unit refuse for at most *G* = 2 cycles in a row, and a give-back write is
-done at most *D* = 3 cycles after it was accepted. An entry waits for a turn
-behind every other entry at each of the two ports, for its own turn and its
-write, and one cycle to register. The cover set reaches a release after
-exactly 19 cycles, and the proof fails with a bound of 18, so the bound is
-tight. With 2 entries the same formula gives 13, which is also tight. The other rules are that a message waits for its port
-once it has shown its name, a hand-off and a done-ack come only for a named
-entry and once each, and a write is done only for a write in flight. Answers
-other than done-acks may name any entry, and must change nothing.
+unit refuse for at most *G* = 2 cycles in a row, and a give-back write is done
+at most *D* = 3 cycles after it was accepted. An entry waits for a turn behind
+every other entry at each of the two ports, for its own turn and its write,
+and one cycle to register. The cover set reaches a release after exactly 19
+cycles, and the proof fails with a bound of 18, so the bound is tight. With 2
+entries the same formula gives 13, which is also tight. The other rules are
+that a hand-off and a done-ack come only for a named entry and once each, and
+a write is done only for a write in flight. Answers other than done-acks may
+name any entry, and must change nothing.
 
 Release stage
 ~~~~~~~~~~~~~
