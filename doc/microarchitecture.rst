@@ -26,7 +26,7 @@ Unit             Modules
 Front end        ``sph_ingress``, ``sph_hazard`` and their submodules
 Snoop filter     ``sph_sf_pipe``, ``sph_sf_bank``, ``sph_secded_enc``, ``sph_secded_dec``, ``sph_ram_sp``
 Back-inval.      ``sph_bi_engine``, ``sph_bi_slot``, ``sph_bi_arb``
-Protocol engine  ``sph_tracker_array``, ``sph_tracker``, ``sph_tracker_slot``, ``sph_tracker_name``,
+Protocol engine  ``sph_tracker_array``, ``sph_tracker`` and its ``sph_tracker_*`` submodules,
                  ``sph_engine_release``, ``sph_done_ack``, ``sph_decide``, ``sph_snoop``, ``sph_snoop_collect``
 Data path        ``sph_mem_axi``, ``sph_mem_modify``, ``sph_atomic_alu``, ``sph_data_buf``, ``sph_rsp_router``,
                  ``sph_ram_1r1w``
@@ -1292,10 +1292,30 @@ Hold-time bounds. The tracker bound for an atomic becomes (*n* + 1) *H* +
 Structure
 ^^^^^^^^^
 
-Three modules were split off for size. ``sph_tracker_slot`` keeps one
-tracker's data slot and memory read state (flush seen, link data, read
-outstanding or tainted, memory data valid, the read request and the drop flag).
-``sph_tracker_name`` keeps the done-ack name that the tracker's messages carry.
+A tracker is built from the modules below. ``sph_tracker`` itself keeps the
+lifecycle state, the request, the completion handshake and the order of the
+memory write, the snoop filter write and the release.
+
+========================  ==========================================================================
+Module                    Contents
+========================  ==========================================================================
+``sph_tracker_plan``      The plan loaded from the decision (snoop jobs, completion kind and grant,
+                          data source, the snooped owner, memory write) and the live copy of the
+                          directory entry. Snoop answers change both here, and the answers owed
+                          are counted by its ``sph_snoop_collect``.
+``sph_tracker_absorb``    Evictions absorbed before the plan, which the decision takes out of the
+                          entry it reads, and those from agents that still owe an answer. Any other
+                          absorbed eviction is taken out of the live entry in its own cycle.
+``sph_tracker_victim``    Go or refusal of the victim claim for a held miss, and the end of the
+                          victim read.
+``sph_tracker_err``       The protocol error record, built from registered causes.
+``sph_tracker_slot``      Data slot and memory read state (flush seen, link data, read outstanding
+                          or tainted, memory data valid, the read request and the drop flag).
+``sph_tracker_name``      The done-ack name that the tracker's messages carry.
+========================  ==========================================================================
+
+Within one cycle the live entry is changed in a fixed order: the decision
+loads it, the answers change it, and an absorbed eviction is taken out last.
 ``sph_engine_release`` holds the array's snoop filter write stage, with its
 arbiter and encoder, and the line release port.
 

@@ -71,9 +71,9 @@ module sph_tracker
     input  logic      handoff_accept_i,
 
     // Memory
-    output logic rd_req_o,
-    input  logic rd_accept_i,
-    output logic rd_drop_o,
+    output logic         rd_req_o,
+    input  logic         rd_accept_i,
+    output logic         rd_drop_o,
     output logic         mw_req_o,
     output line_modify_e mw_modify_o,
     output logic         mw_full_o,
@@ -120,76 +120,49 @@ module sph_tracker
 
   trk_state_e state_q, state_d;
   trk_req_t req_q, req_d;
-  way_t way_q, way_d;
-  dir_live_t live_q, live_d;
 
-  // Evictions before the decision
-  agent_vec_t absorbed_q, absorbed_d;
-  agent_cnt_t absorbed_count_q, absorbed_count_d;
-  agent_vec_t evicted_owed_q, evicted_owed_d;
+  // Plan and live entry
+  dir_live_t    live;
+  dir_live_t    answered;
+  way_t         way;
+  logic         way_valid;
+  logic         write_entry;
+  logic         job_valid;
+  logic         comp_needed;
+  comp_kind_e   comp_kind;
+  data_src_e    data_src;
+  data_src_e    data_src_next;
+  logic         owner_snooped;
+  logic         mw_needed;
+  line_modify_e modify;
 
   // Data slot, memory read and memory write
-  logic link_data;
-  logic flush_seen;
-  logic flush_busy;
-  logic mem_valid;
-  logic read_outstanding;
-  logic read_pending;
-  logic read_needed;
-  logic slot_clear;
-  logic mw_needed_q, mw_needed_d;
-  line_modify_e modify_q, modify_d;
+  logic         link_data;
+  logic         flush_seen;
+  logic         flush_busy;
+  logic         mem_valid;
+  logic         read_outstanding;
+  logic         read_pending;
+  logic         read_needed;
+  logic         slot_clear;
   logic mw_full_q, mw_full_d;
 
-  // Plan
-  logic job_a_valid_q, job_a_valid_d;
-  snp_op_e job_a_op_q, job_a_op_d;
-  agent_vec_t job_a_targets_q, job_a_targets_d;
-  logic job_b_valid_q, job_b_valid_d;
-  snp_op_e job_b_op_q, job_b_op_d;
-  agent_vec_t job_b_targets_q, job_b_targets_d;
-  logic comp_needed_q, comp_needed_d;
-  comp_kind_e comp_kind_q, comp_kind_d;
-  state_e grant_q, grant_d;
+  // Completion
   logic comp_pending_q, comp_pending_d;
   logic comp_sent_q, comp_sent_d;
-  data_src_e data_src_q, data_src_d;
-  logic owner_snooped_q, owner_snooped_d;
-  agent_t snooped_owner_q, snooped_owner_d;
-  logic forward_shared_q, forward_shared_d;
   logic fill_pending_q, fill_pending_d;
 
   // Name that the requester acknowledges: a done-ack entry or the tracker
   logic entry_valid;
   logic done_ack_seen;
 
-  // Victim slot
-  logic victim_q, victim_d;
-  logic victim_done_q, victim_done_d;
-  logic go_seen_q, go_seen_d;
-  logic refused_seen_q, refused_seen_d;
-
-  // Snoop filter write. Without a reserved way there is nothing to write.
-  logic way_valid_q, way_valid_d;
-  logic write_entry_q, write_entry_d;
-  logic owner_keeps_q, owner_keeps_d;
+  // Snoop filter write
   logic wake_latched_q, wake_latched_d;
   logic rewrite_q, rewrite_d;
   logic written_live_q, written_live_d;
-
-  // Error causes are registered and the record is built a cycle later
-  logic err_rsp_q, err_data_q, err_absorb_q, err_decide_q;
-  agent_t err_rsp_agent_q, err_data_agent_q, err_absorb_agent_q;
-  logic err_known_q;
-  logic err_pending_q, err_pending_d;
-  agent_t err_agent_q, err_agent_d;
-  logic err_line_known_q, err_line_known_d;
   logic       free_q;
 
-  // Collector
-  logic       collect_load;
-  logic       rsp_answer;
-  logic       rsp_expected;
+  // Answers and absorbed evictions
   logic       data_expected;
   logic       evict_owes;
   logic       needed_in;
@@ -197,12 +170,14 @@ module sph_tracker
   agent_vec_t owed;
   agent_vec_t owed_now;
   agent_vec_t evicted_now;
+  agent_vec_t absorbed;
+  agent_cnt_t absorbed_count;
+  logic       absorb_live;
+  logic       absorb_edit;
+  logic       recall_empty;
 
   logic       deciding;
   logic       before_plan;
-  logic       absorb_live;
-  logic       absorb_listed;
-  logic       absorb_edit;
   logic       req_io;
   logic       sf_skip;
   logic       slot_settled;
@@ -215,22 +190,18 @@ module sph_tracker
   logic       self_ack_owed;
   hid_t       ack_hid;
   logic       job_forward;
+  logic       victim_held;
   logic       victim_clear;
   logic       go_now;
   logic       refused_now;
-  logic       held_recover;
-  agent_vec_t collect_owed;
   logic       write_now;
   logic       rsp_error;
   logic       data_error;
   logic       absorb_error;
-  logic       decide_error;
   logic       spec_unused;
 
   assign wake_now = wake_i[line_bank(req_q.line)];
   assign deciding = (state_q == TRK_LOOKUP) && lookup_valid_i;
-  assign go_now = (state_q == TRK_VICTIM) && (victim_go_i || go_seen_q);
-  assign refused_now = (state_q == TRK_VICTIM) && !go_now && (victim_refused_i || refused_seen_q);
 
   // A held miss counts as before its plan until the slot says go, so an
   // eviction met meanwhile is kept for the lookup that follows a refusal
@@ -238,51 +209,98 @@ module sph_tracker
                                         TRK_RELOOK, TRK_VICTIM}) &&
       !(deciding && !decision_i.park && !lookup_victim_i) && !go_now;
 
-  // A held miss has no snoops, or a recover broadcast when its set has a
-  // retired way, so its answer plan is rebuilt from the loaded job at go
-  assign held_recover = job_a_valid_q && (job_a_op_q == SNP_RECOVER);
-  assign collect_load = (deciding && !decision_i.park && !lookup_victim_i) || go_now;
-  assign collect_owed = go_now ? (held_recover ? '1 : '0) : decision_i.owed;
   assign req_io = req_q.op inside {HOP_IO_READ, HOP_IO_WRITE};
-  assign sf_skip = !way_valid_q;
-  assign absorb_live = absorb_valid_i && !before_plan && !evict_owes;
-  assign absorb_listed = (live_q.owner_valid && live_q.owner == absorb_agent_i) ||
-      (live_q.kind == DIR_EXACT && live_q.sharers[absorb_agent_i]) ||
-      (live_q.kind == DIR_COUNT && live_q.count != '0);
-  assign absorb_edit = absorb_live && absorb_listed;
-  assign rsp_answer = rsp_valid_i && (rsp_op_i != RIN_DONE_ACK);
-  assign owed_now = collect_load ? collect_owed : owed;
+  assign sf_skip = !way_valid;
 
-  // An owner's eviction can be absorbed in the cycle its forward-done arrives,
-  // and the answer must already see it
-  assign evicted_now = evicted_owed_q |
-      ((absorb_valid_i && !before_plan && evict_owes) ? (agent_vec_t'(1) << absorb_agent_i) : '0);
+  sph_tracker_plan #(
+      .ID(ID)
+  ) u_plan (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .decide_i          (deciding),
+      .victim_i          (lookup_victim_i),
+      .go_i              (go_now),
+      .decision_i        (decision_i),
+      .clear_i           (slot_clear),
+      .req_i             (req_q),
+      .ack_hid_i         (ack_hid),
+      .job_accept_i      (job_accept_i),
+      .job_valid_o       (job_valid),
+      .job_o             (job_o),
+      .job_forward_o     (job_forward),
+      .comp_o            (comp_o),
+      .rsp_valid_i       (rsp_valid_i),
+      .rsp_op_i          (rsp_op_i),
+      .rsp_agent_i       (rsp_agent_i),
+      .rsp_state_i       (rsp_state_i),
+      .snoop_data_valid_i(snoop_data_valid_i),
+      .snoop_data_agent_i(snoop_data_agent_i),
+      .snoop_data_state_i(snoop_data_state_i),
+      .done_ack_now_i    (done_ack_now),
+      .recall_empty_i    (recall_empty),
+      .data_expected_o   (data_expected),
+      .rsp_error_o       (rsp_error),
+      .data_error_o      (data_error),
+      .evict_valid_i     (absorb_valid_i && !before_plan),
+      .evict_agent_i     (absorb_agent_i),
+      .evicted_i         (evicted_now),
+      .evict_owes_o      (evict_owes),
+      .remove_i          (absorb_live),
+      .answered_o        (answered),
+      .owed_o            (owed),
+      .owed_now_o        (owed_now),
+      .needed_in_o       (needed_in),
+      .all_in_o          (all_in),
+      .way_o             (way),
+      .way_valid_o       (way_valid),
+      .write_entry_o     (write_entry),
+      .write_entry_i     (absorb_edit),
+      .live_o            (live),
+      .comp_needed_o     (comp_needed),
+      .comp_kind_o       (comp_kind),
+      .data_src_o        (data_src),
+      .data_src_next_o   (data_src_next),
+      .owner_snooped_o   (owner_snooped),
+      .mem_write_o       (mw_needed),
+      .modify_o          (modify)
+  );
 
-  sph_snoop_collect u_collect (
+  sph_tracker_victim u_victim (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (slot_clear),
+      .load_i   (deciding && !decision_i.park),
+      .victim_i (lookup_victim_i),
+      .waiting_i(state_q == TRK_VICTIM),
+      .go_i     (victim_go_i),
+      .refused_i(victim_refused_i),
+      .done_i   (victim_done_i),
+      .go_o     (go_now),
+      .refused_o(refused_now),
+      .held_o   (victim_held),
+      .clear_o  (victim_clear)
+  );
+
+  sph_tracker_absorb u_absorb (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .load_i          (collect_load),
-      .owed_i          (collect_owed),
-      .must_i          (go_now ? collect_owed : decision_i.must),
-      .counted_i       (go_now ? '0 : decision_i.counted),
-      .holders_needed_i(go_now ? '0 : decision_i.holders_needed),
-      .rsp_valid_i     (rsp_answer),
-      .rsp_agent_i     (rsp_agent_i),
-      .rsp_holder_i    (rsp_op_i == RIN_SNOOP_ACK && rsp_state_i != ST_I),
-      .rsp_expected_o  (rsp_expected),
-      .data_valid_i    (snoop_data_valid_i),
-      .data_agent_i    (snoop_data_agent_i),
-      .data_expected_o (data_expected),
-      .evict_valid_i   (absorb_valid_i && !before_plan),
-      .evict_agent_i   (absorb_agent_i),
-      .evict_owes_o    (evict_owes),
-      .owed_o          (owed),
-      .needed_in_o     (needed_in),
-      .all_in_o        (all_in)
+      .clear_i         (slot_clear),
+      .valid_i         (absorb_valid_i),
+      .agent_i         (absorb_agent_i),
+      .before_plan_i   (before_plan),
+      .owes_i          (evict_owes),
+      .live_i          (live),
+      .answered_i      (answered),
+      .absorbed_o      (absorbed),
+      .absorbed_count_o(absorbed_count),
+      .evicted_o       (evicted_now),
+      .live_o          (absorb_live),
+      .edit_o          (absorb_edit),
+      .error_o         (absorb_error)
   );
 
   // Data slot and memory read
-  assign mem_wanted = (state_q == TRK_RUN) && comp_needed_q && !comp_sent_q;
+  assign mem_wanted = (state_q == TRK_RUN) && comp_needed && !comp_sent_q;
   assign slot_clear = (state_q != TRK_FREE) && (state_d == TRK_FREE);
 
   sph_tracker_slot u_slot (
@@ -294,10 +312,10 @@ module sph_tracker
       .rd_done_i         (rd_done_i),
       .flush_i           (absorb_valid_i && absorb_flush_i),
       .snoop_data_i      (snoop_data_valid_i && data_expected),
-      .data_taken_i      (comp_accept_i && comp_kind_q != COMP_UPGRADED),
-      .memory_source_i   (data_src_q == SRC_MEMORY),
+      .data_taken_i      (comp_accept_i && comp_kind != COMP_UPGRADED),
+      .memory_source_i   (data_src == SRC_MEMORY),
       .read_wanted_i     (mem_wanted),
-      .recall_i          (data_src_d == SRC_RECALL),
+      .recall_i          (data_src_next == SRC_RECALL),
       .rd_req_o          (rd_req_o),
       .rd_drop_o         (rd_drop_o),
       .link_data_o       (link_data),
@@ -311,16 +329,12 @@ module sph_tracker
       .spec_unused_o     (spec_unused)
   );
 
-  assign comp_ready = (state_q == TRK_RUN) && comp_needed_q && !comp_sent_q &&
-      (comp_kind_q == COMP_UPGRADED || data_ready) && needed_in;
+  assign comp_ready = (state_q == TRK_RUN) && comp_needed && !comp_sent_q &&
+      (comp_kind == COMP_UPGRADED || data_ready) && needed_in;
   // The memory write copies the slot, so a line from memory must have landed.
   // An I/O write without owner data in the slot writes only the bridge's bytes,
   // and the choice is kept while the write waits for its port.
-  assign slot_settled = link_data || mem_valid || (modify_q == MODIFY_IO);
-  // Done-ack name
-  assign job_forward = deciding ?
-      (decision_i.job_a_valid && (decision_i.job_a_op inside {SNP_FWD_SHARED, SNP_FWD_OWNED})) :
-      (job_a_valid_q && (job_a_op_q inside {SNP_FWD_SHARED, SNP_FWD_OWNED}));
+  assign slot_settled = link_data || mem_valid || (modify == MODIFY_IO);
 
   sph_tracker_name #(
       .ID(ID)
@@ -344,61 +358,26 @@ module sph_tracker
       .done_ack_now_o (done_ack_now),
       .done_ack_seen_o(done_ack_seen)
   );
-  assign victim_clear = !victim_q || victim_done_q;
 
   // Flush beats reach the slot two cycles after their absorb. An I/O read owes
   // no done-ack, so we keep its line until the bridge has the data. Otherwise a
   // later request on the line can be served first and overtake it.
-  assign finished = (state_q == TRK_RUN) && !job_a_valid_q && !job_b_valid_q && all_in &&
-      (!comp_needed_q || comp_sent_q) && !comp_pending_q &&
+  assign finished = (state_q == TRK_RUN) && !job_valid && all_in &&
+      (!comp_needed || comp_sent_q) && !comp_pending_q &&
       (!self_ack_owed || done_ack_seen || done_ack_now) && !flush_busy &&
-      !(comp_kind_q == COMP_IO_READ && fill_pending_q);
-  assign write_now = finished && !mw_needed_q && victim_clear;
+      !(comp_kind == COMP_IO_READ && fill_pending_q);
+  assign write_now = finished && !mw_needed && victim_clear;
 
   always_comb begin
     state_d = state_q;
     req_d = req_q;
-    way_d = way_q;
-    live_d = live_q;
-    absorbed_d = absorbed_q;
-    absorbed_count_d = absorbed_count_q;
-    evicted_owed_d = evicted_owed_q;
-    mw_needed_d = mw_needed_q;
-    modify_d = modify_q;
     mw_full_d = mw_full_q;
-    way_valid_d = way_valid_q;
-    write_entry_d = write_entry_q;
-    owner_keeps_d = owner_keeps_q;
-    job_a_valid_d = job_a_valid_q;
-    job_a_op_d = job_a_op_q;
-    job_a_targets_d = job_a_targets_q;
-    job_b_valid_d = job_b_valid_q;
-    job_b_op_d = job_b_op_q;
-    job_b_targets_d = job_b_targets_q;
-    comp_needed_d = comp_needed_q;
-    comp_kind_d = comp_kind_q;
-    grant_d = grant_q;
     comp_pending_d = comp_pending_q;
     comp_sent_d = comp_sent_q;
-    data_src_d = data_src_q;
-    owner_snooped_d = owner_snooped_q;
-    snooped_owner_d = snooped_owner_q;
-    forward_shared_d = forward_shared_q;
     fill_pending_d = fill_pending_q && !fill_done_i;
-    victim_d = victim_q;
-    victim_done_d = victim_done_q || victim_done_i;
-    go_seen_d = go_seen_q || victim_go_i;
-    refused_seen_d = refused_seen_q || victim_refused_i;
     wake_latched_d = wake_latched_q;
     rewrite_d = rewrite_q;
     written_live_d = written_live_q;
-    err_pending_d = err_pending_q && !err_accept_i;
-    err_agent_d = err_agent_q;
-    err_line_known_d = err_line_known_q;
-    rsp_error = 1'b0;
-    data_error = 1'b0;
-    absorb_error = 1'b0;
-    decide_error = 1'b0;
 
     // Lifecycle
     unique case (state_q)
@@ -411,34 +390,12 @@ module sph_tracker
 
       TRK_LOOKUP: begin
         if (lookup_valid_i) begin
-          way_d = decision_i.way;
-          decide_error = decision_i.error;
           if (decision_i.park) begin
             state_d = decision_i.give_back ? TRK_GIVE_BACK : TRK_PARK;
             wake_latched_d = decision_i.wake_seen || wake_now;
           end else begin
             state_d = lookup_victim_i ? TRK_VICTIM : TRK_RUN;
-            victim_d = lookup_victim_i;
             wake_latched_d = lookup_victim_i && (decision_i.wake_seen || wake_now);
-            live_d = decision_i.live;
-            job_a_valid_d = decision_i.job_a_valid;
-            job_a_op_d = decision_i.job_a_op;
-            job_a_targets_d = decision_i.job_a_targets;
-            job_b_valid_d = decision_i.job_b_valid;
-            job_b_op_d = decision_i.job_b_op;
-            job_b_targets_d = decision_i.job_b_targets;
-            comp_needed_d = decision_i.comp_needed;
-            comp_kind_d = decision_i.comp_kind;
-            grant_d = decision_i.grant;
-            data_src_d = decision_i.data_src;
-            owner_snooped_d = decision_i.owner_snooped;
-            snooped_owner_d = decision_i.snooped_owner;
-            forward_shared_d = decision_i.forward_shared;
-            owner_keeps_d = decision_i.owner_keeps;
-            way_valid_d = decision_i.way_valid;
-            write_entry_d = decision_i.write_entry;
-            mw_needed_d = decision_i.mem_write;
-            modify_d = decision_i.modify;
           end
         end
       end
@@ -449,12 +406,8 @@ module sph_tracker
         wake_latched_d = wake_latched_q || wake_now;
         if (go_now) begin
           state_d = TRK_RUN;
-          go_seen_d = 1'b0;
         end else if (refused_now) begin
           state_d = TRK_GIVE_BACK;
-          refused_seen_d = 1'b0;
-          victim_d = 1'b0;
-          victim_done_d = 1'b0;
         end
       end
 
@@ -486,15 +439,15 @@ module sph_tracker
       end
 
       TRK_RUN: begin
-        if (finished && mw_needed_q) begin
-          state_d = slot_settled ? TRK_MEM_WRITE : TRK_RUN;
-          mw_full_d = (modify_q != MODIFY_IO) || link_data;
+        if (finished && mw_needed) begin
+          state_d   = slot_settled ? TRK_MEM_WRITE : TRK_RUN;
+          mw_full_d = (modify != MODIFY_IO) || link_data;
         end else if (write_now && sf_skip) begin
           state_d = entry_valid ? TRK_HANDOFF : TRK_RELEASE;
         end else if (write_now && wr_accept_i) begin
           state_d = TRK_WRITE_WAIT;
           rewrite_d = 1'b0;
-          written_live_d = live_q.owner_valid || (live_q.sharers != '0) || (live_q.count != '0);
+          written_live_d = live.owner_valid || (live.sharers != '0) || (live.count != '0);
         end else if (write_now) begin
           state_d = TRK_WRITE;
         end
@@ -518,7 +471,7 @@ module sph_tracker
         end else if (wr_accept_i) begin
           state_d = TRK_WRITE_WAIT;
           rewrite_d = 1'b0;
-          written_live_d = live_q.owner_valid || (live_q.sharers != '0) || (live_q.count != '0);
+          written_live_d = live.owner_valid || (live.sharers != '0) || (live.count != '0);
         end
       end
 
@@ -549,101 +502,22 @@ module sph_tracker
       default: state_d = TRK_FREE;
     endcase
 
-    // Jobs
-    // In the deciding cycle only the first job can go, on the direct path
-    if (job_accept_i) begin
-      if (job_a_valid_q || deciding) begin
-        job_a_valid_d = 1'b0;
-      end else begin
-        job_b_valid_d = 1'b0;
-      end
-    end
-
     // Completion
     comp_pending_d = (comp_ready || comp_pending_q) && !comp_accept_i;
     if (comp_accept_i) begin
       comp_sent_d = 1'b1;
-      fill_pending_d = (comp_kind_q != COMP_UPGRADED);
-    end
-
-
-    // Snoop answers
-    if (rsp_answer) begin
-      if (!rsp_expected) begin
-        rsp_error = 1'b1;
-      end else if (owner_snooped_q && rsp_agent_i == snooped_owner_q) begin
-        if (rsp_op_i == RIN_FWD_DONE && data_src_q == SRC_FORWARD) begin
-          if (forward_shared_q) begin
-            if (evicted_now[rsp_agent_i] || rsp_state_i == ST_I) begin
-              live_d.owner_valid = 1'b0;
-            end else if (rsp_state_i == ST_S) begin
-              live_d.owner_valid = 1'b0;
-              if (live_d.kind == DIR_COUNT) begin
-                live_d.count = live_d.count + 1'b1;
-              end else begin
-                live_d.sharers[rsp_agent_i] = 1'b1;
-              end
-            end
-          end
-        end else begin
-          // The owner had no copy left, so the home supplies the data
-          if (forward_shared_q) begin
-            live_d.owner_valid = 1'b0;
-          end
-          if (owner_keeps_q) begin
-            live_d.owner_valid = 1'b0;
-            write_entry_d = 1'b1;
-          end
-          if (data_src_q == SRC_FORWARD) begin
-            comp_needed_d = 1'b1;
-            comp_kind_d   = COMP_FILL;
-          end
-          data_src_d = SRC_MEMORY;
-        end
-      end
-    end
-
-    if (snoop_data_valid_i) begin
-      if (!data_expected) begin
-        data_error = 1'b1;
-      end else begin
-        if (!owner_snooped_q && grant_q != ST_M && snoop_data_state_i inside {ST_M, ST_O}) begin
-          mw_needed_d = 1'b1;
-        end
-      end
+      fill_pending_d = (comp_kind != COMP_UPGRADED);
     end
 
     // Recover that found no owner data
-    if (state_q == TRK_RUN && data_src_q == SRC_RECALL && !owner_snooped_q && all_in &&
+    recall_empty = 1'b0;
+    if (state_q == TRK_RUN && data_src == SRC_RECALL && !owner_snooped && all_in &&
         !link_data && !flush_seen) begin
-      data_src_d = SRC_MEMORY;
-    end
-
-    if (rsp_valid_i && rsp_op_i == RIN_DONE_ACK) begin
-      rsp_error = !done_ack_now;
-    end
-
-    // Absorbed evictions
-    if (absorb_valid_i) begin
-      if (before_plan) begin
-        absorbed_d[absorb_agent_i] = 1'b1;
-        absorbed_count_d = absorbed_count_q + 1'b1;
-      end else if (evict_owes) begin
-        // Its own answer decides the data source later
-        evicted_owed_d[absorb_agent_i] = 1'b1;
-      end else begin
-        // Nothing is listed once an atomic or I/O access has its plan, so any
-        // drop then comes from an agent that held no copy
-        absorb_error = (live_d.kind inside {DIR_EXACT, DIR_INVALID}) &&
-            !live_d.sharers[absorb_agent_i] &&
-            !(live_d.owner_valid && live_d.owner == absorb_agent_i);
-        live_d = dir_remove(live_d, absorb_agent_i);
-      end
+      recall_empty = 1'b1;
     end
 
     // A live entry that changes around the snoop filter write is written again
     if (absorb_edit) begin
-      write_entry_d = 1'b1;
       if ((state_q == TRK_WRITE || state_q == TRK_RUN) && wr_accept_i) begin
         rewrite_d = 1'b1;
       end else if (state_q == TRK_WRITE_WAIT && wr_done_i) begin
@@ -659,39 +533,13 @@ module sph_tracker
       state_d = absorb_edit ? TRK_WRITE : state_q;
     end
 
-    // Errors
-    if ((err_rsp_q || err_data_q || err_absorb_q || err_decide_q) && !err_pending_q) begin
-      err_pending_d = 1'b1;
-      err_line_known_d = err_known_q;
-      err_agent_d = err_rsp_q ? err_rsp_agent_q :
-                    err_data_q ? err_data_agent_q :
-                    err_absorb_q ? err_absorb_agent_q : req_q.agent;
-    end
-
     // Free clears every flag for the next request
     if (state_q != TRK_FREE && state_d == TRK_FREE) begin
-      absorbed_d = '0;
-      absorbed_count_d = '0;
-      evicted_owed_d = '0;
-      mw_needed_d = 1'b0;
-      modify_d = MODIFY_NONE;
-      owner_keeps_d = 1'b0;
-      job_a_valid_d = 1'b0;
-      job_b_valid_d = 1'b0;
-      comp_needed_d = 1'b0;
       comp_sent_d = 1'b0;
-      data_src_d = SRC_NONE;
-      owner_snooped_d = 1'b0;
-      forward_shared_d = 1'b0;
       fill_pending_d = 1'b0;
-      victim_d = 1'b0;
-      victim_done_d = 1'b0;
-      go_seen_d = 1'b0;
-      refused_seen_d = 1'b0;
       wake_latched_d = 1'b0;
       rewrite_d = 1'b0;
       written_live_d = 1'b0;
-      live_d = '0;
     end
   end
 
@@ -699,103 +547,45 @@ module sph_tracker
     if (!rst_ni) begin
       state_q <= TRK_FREE;
       req_q <= '0;
-      way_q <= '0;
-      live_q <= '0;
-      absorbed_q <= '0;
-      absorbed_count_q <= '0;
-      evicted_owed_q <= '0;
-      mw_needed_q <= 1'b0;
-      modify_q <= MODIFY_NONE;
       mw_full_q <= 1'b1;
-      way_valid_q <= 1'b0;
-      write_entry_q <= 1'b0;
-      owner_keeps_q <= 1'b0;
-      job_a_valid_q <= 1'b0;
-      job_a_op_q <= SNP_KILL;
-      job_a_targets_q <= '0;
-      job_b_valid_q <= 1'b0;
-      job_b_op_q <= SNP_KILL;
-      job_b_targets_q <= '0;
-      comp_needed_q <= 1'b0;
-      comp_kind_q <= COMP_FILL;
-      grant_q <= ST_I;
       comp_pending_q <= 1'b0;
       comp_sent_q <= 1'b0;
-      data_src_q <= SRC_NONE;
-      owner_snooped_q <= 1'b0;
-      snooped_owner_q <= '0;
-      forward_shared_q <= 1'b0;
       fill_pending_q <= 1'b0;
-      victim_q <= 1'b0;
-      victim_done_q <= 1'b0;
-      go_seen_q <= 1'b0;
-      refused_seen_q <= 1'b0;
       wake_latched_q <= 1'b0;
       rewrite_q <= 1'b0;
       written_live_q <= 1'b0;
-      err_rsp_q <= 1'b0;
-      err_data_q <= 1'b0;
-      err_absorb_q <= 1'b0;
-      err_decide_q <= 1'b0;
-      err_rsp_agent_q <= '0;
-      err_data_agent_q <= '0;
-      err_absorb_agent_q <= '0;
-      err_known_q <= 1'b0;
-      err_pending_q <= 1'b0;
-      err_agent_q <= '0;
-      err_line_known_q <= 1'b0;
       free_q <= 1'b1;
     end else begin
       state_q <= state_d;
       req_q <= req_d;
-      way_q <= way_d;
-      live_q <= live_d;
-      absorbed_q <= absorbed_d;
-      absorbed_count_q <= absorbed_count_d;
-      evicted_owed_q <= evicted_owed_d;
-      mw_needed_q <= mw_needed_d;
-      modify_q <= modify_d;
       mw_full_q <= mw_full_d;
-      way_valid_q <= way_valid_d;
-      write_entry_q <= write_entry_d;
-      owner_keeps_q <= owner_keeps_d;
-      job_a_valid_q <= job_a_valid_d;
-      job_a_op_q <= job_a_op_d;
-      job_a_targets_q <= job_a_targets_d;
-      job_b_valid_q <= job_b_valid_d;
-      job_b_op_q <= job_b_op_d;
-      job_b_targets_q <= job_b_targets_d;
-      comp_needed_q <= comp_needed_d;
-      comp_kind_q <= comp_kind_d;
-      grant_q <= grant_d;
       comp_pending_q <= comp_pending_d;
       comp_sent_q <= comp_sent_d;
-      data_src_q <= data_src_d;
-      owner_snooped_q <= owner_snooped_d;
-      snooped_owner_q <= snooped_owner_d;
-      forward_shared_q <= forward_shared_d;
       fill_pending_q <= fill_pending_d;
-      victim_q <= victim_d;
-      victim_done_q <= victim_done_d;
-      go_seen_q <= go_seen_d;
-      refused_seen_q <= refused_seen_d;
       wake_latched_q <= wake_latched_d;
       rewrite_q <= rewrite_d;
       written_live_q <= written_live_d;
-      err_rsp_q <= rsp_error;
-      err_data_q <= data_error;
-      err_absorb_q <= absorb_error;
-      err_decide_q <= decide_error;
-      err_rsp_agent_q <= rsp_agent_i;
-      err_data_agent_q <= snoop_data_agent_i;
-      err_absorb_agent_q <= absorb_agent_i;
-      err_known_q <= (state_q != TRK_FREE);
-      err_pending_q <= err_pending_d;
-      err_agent_q <= err_agent_d;
-      err_line_known_q <= err_line_known_d;
       free_q <= (state_d == TRK_FREE);
     end
   end
+
+  sph_tracker_err u_err (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rsp_error_i   (rsp_error),
+      .rsp_agent_i   (rsp_agent_i),
+      .data_error_i  (data_error),
+      .data_agent_i  (snoop_data_agent_i),
+      .absorb_error_i(absorb_error),
+      .absorb_agent_i(absorb_agent_i),
+      .decide_error_i(deciding && decision_i.error),
+      .busy_i        (state_q != TRK_FREE),
+      .line_i        (req_q.line),
+      .agent_i       (req_q.agent),
+      .req_o         (err_req_o),
+      .err_o         (err_o),
+      .accept_i      (err_accept_i)
+  );
 
   // Requests to the shared ports
   assign decide_o = '{
@@ -803,8 +593,8 @@ module sph_tracker
           agent: req_q.agent,
           txn: req_q.txn,
           line: req_q.line,
-          absorbed: absorbed_q,
-          absorbed_count: absorbed_count_q,
+          absorbed: absorbed,
+          absorbed_count: absorbed_count,
           read_needed: read_needed,
           io_full: req_q.io_full
       };
@@ -812,51 +602,23 @@ module sph_tracker
   assign relk_req_o = (state_q == TRK_RELOOK);
   assign wr_req_o = (state_q == TRK_GIVE_BACK) ||
       (state_q == TRK_WRITE && victim_clear && !sf_skip) || (write_now && !sf_skip);
-  assign wr_write_o = (state_q != TRK_GIVE_BACK) && write_entry_q;
+  assign wr_write_o = (state_q != TRK_GIVE_BACK) && write_entry;
   assign wr_handoff_o = entry_valid && wr_write_o;
-  assign way_valid_o = way_valid_q;
-  assign live_o = live_q;
-  assign way_o = way_q;
+  assign way_valid_o = way_valid;
+  assign live_o = live;
+  assign way_o = way;
 
   assign release_req_o = (state_q == TRK_RELEASE);
   assign handoff_req_o = (state_q == TRK_HANDOFF) && !fill_pending_q;
 
   assign mw_req_o = (state_q == TRK_MEM_WRITE);
-  assign mw_modify_o = modify_q;
+  assign mw_modify_o = modify;
   assign mw_full_o = mw_full_q;
   assign io_write_o = (req_q.op == HOP_IO_WRITE);
 
-
-  assign job_req_o = (state_q == TRK_RUN) && (job_a_valid_q || job_b_valid_q);
-  assign job_o = '{
-          hid: hid_t'(ID),
-          ack_hid: ack_hid,
-          op: job_a_valid_q ? job_a_op_q : job_b_op_q,
-          targets: job_a_valid_q ? job_a_targets_q : job_b_targets_q,
-          line: req_q.line,
-          requester: req_q.agent,
-          requester_txn: req_q.txn
-      };
+  assign job_req_o = (state_q == TRK_RUN) && job_valid;
 
   assign comp_req_o = comp_ready || comp_pending_q;
-  assign comp_o = '{
-          tracker: tracker_t'(ID),
-          ack_hid: ack_hid,
-          kind: comp_kind_q,
-          dst: req_q.agent,
-          txn: req_q.txn,
-          state: grant_q,
-          line: req_q.line
-      };
-
-  assign err_req_o = err_pending_q;
-  assign err_o = '{
-          class_: ERR_PROTOCOL,
-          set: err_line_known_q ? line_index(req_q.line) : '0,
-          way: '0,
-          line: err_line_known_q ? req_q.line : '0,
-          agent: err_agent_q
-      };
 
   assign line_o = req_q.line;
   assign txn_o = req_q.txn;
@@ -890,18 +652,12 @@ module sph_tracker
   `SPH_ASSERT(victim_outcome_when_held_a,
               (victim_go_i || victim_refused_i) |-> state_q inside {TRK_LOOKUP, TRK_VICTIM}, clk_i,
               rst_ni)
-  `SPH_ASSERT(victim_done_when_held_a, victim_done_i |-> (victim_q || state_q == TRK_LOOKUP), clk_i,
-              rst_ni)
+  `SPH_ASSERT(victim_done_when_held_a, victim_done_i |-> (victim_held || state_q == TRK_LOOKUP),
+              clk_i, rst_ni)
   `SPH_ASSERT(victim_write_after_read_a, (wr_accept_i && wr_write_o) |-> victim_clear, clk_i,
               rst_ni)
-  // A held miss plans no snoops but a recover broadcast
-  `SPH_ASSERT(
-      held_plan_simple_a,
-      (deciding && !decision_i.park && lookup_victim_i) |-> (!decision_i.job_b_valid && decision_i.counted == '0 && decision_i.owed == decision_i.must && decision_i.owed == ((decision_i.job_a_valid && decision_i.job_a_op == SNP_RECOVER) ? '1 : '0)),
-      clk_i, rst_ni)
   `SPH_ASSERT(owed_only_after_plan_a,
-              (owed_now != '0) |-> state_q inside {TRK_LOOKUP, TRK_RUN, TRK_VICTIM},
-              clk_i, rst_ni)
+              (owed_now != '0) |-> state_q inside {TRK_LOOKUP, TRK_RUN, TRK_VICTIM}, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   int unsigned busy_cycles;

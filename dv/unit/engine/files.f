@@ -10,6 +10,10 @@ rtl/engine/sph_snoop_collect.sv
 rtl/engine/sph_snoop.sv
 rtl/engine/sph_tracker_slot.sv
 rtl/engine/sph_tracker_name.sv
+rtl/engine/sph_tracker_plan.sv
+rtl/engine/sph_tracker_absorb.sv
+rtl/engine/sph_tracker_err.sv
+rtl/engine/sph_tracker_victim.sv
 rtl/engine/sph_tracker.sv
 rtl/engine/sph_done_ack.sv
 rtl/engine/sph_engine_release.sv

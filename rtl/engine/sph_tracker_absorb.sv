@@ -1,0 +1,97 @@
+// Evictions absorbed by a tracker. Before the plan they are collected for the
+// decision, which takes them out of the entry it reads. After the plan an
+// eviction from an agent that still owes an answer waits for that answer, and
+// any other is taken out of the live entry at once.
+module sph_tracker_absorb
+  import sph_cfg_pkg::*;
+  import sph_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic   clear_i,
+    input logic   valid_i,
+    input agent_t agent_i,
+    input logic   before_plan_i,
+    input logic   owes_i,
+
+    // Live entry before this cycle's changes, and after the answers
+    input dir_live_t live_i,
+    // A drop from a counted sharer is never an error, so the count is not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input dir_live_t answered_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output agent_vec_t absorbed_o,
+    output agent_cnt_t absorbed_count_o,
+    output agent_vec_t evicted_o,
+    output logic       live_o,
+    output logic       edit_o,
+    output logic       error_o
+);
+
+  `include "sph_assert.svh"
+
+  // Before the plan
+  agent_vec_t absorbed_q, absorbed_d;
+  agent_cnt_t absorbed_count_q, absorbed_count_d;
+
+  // From agents that owe an answer
+  agent_vec_t evicted_owed_q, evicted_owed_d;
+  logic listed;
+
+  assign live_o = valid_i && !before_plan_i && !owes_i;
+  assign listed = (live_i.owner_valid && live_i.owner == agent_i) ||
+      (live_i.kind == DIR_EXACT && live_i.sharers[agent_i]) ||
+      (live_i.kind == DIR_COUNT && live_i.count != '0);
+  assign edit_o = live_o && listed;
+
+  // An owner's eviction can be absorbed in the cycle its forward-done arrives,
+  // and the answer must already see it
+  assign evicted_o = evicted_owed_q |
+      ((valid_i && !before_plan_i && owes_i) ? (agent_vec_t'(1) << agent_i) : '0);
+
+  // Nothing is listed once an atomic or I/O access has its plan, so any drop
+  // then comes from an agent that held no copy
+  assign error_o = live_o && (answered_i.kind inside {DIR_EXACT, DIR_INVALID}) &&
+      !answered_i.sharers[agent_i] && !(answered_i.owner_valid && answered_i.owner == agent_i);
+
+  always_comb begin
+    absorbed_d = absorbed_q;
+    absorbed_count_d = absorbed_count_q;
+    evicted_owed_d = evicted_owed_q;
+    if (valid_i) begin
+      if (before_plan_i) begin
+        absorbed_d[agent_i] = 1'b1;
+        absorbed_count_d = absorbed_count_q + 1'b1;
+      end else if (owes_i) begin
+        // Its own answer decides the data source later
+        evicted_owed_d[agent_i] = 1'b1;
+      end
+    end
+    if (clear_i) begin
+      absorbed_d = '0;
+      absorbed_count_d = '0;
+      evicted_owed_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      absorbed_q <= '0;
+      absorbed_count_q <= '0;
+      evicted_owed_q <= '0;
+    end else begin
+      absorbed_q <= absorbed_d;
+      absorbed_count_q <= absorbed_count_d;
+      evicted_owed_q <= evicted_owed_d;
+    end
+  end
+
+  assign absorbed_o = absorbed_q;
+  assign absorbed_count_o = absorbed_count_q;
+
+  `SPH_ASSERT(absorbed_counted_a, absorbed_count_q >= agent_cnt_t'($countones(absorbed_q)), clk_i,
+              rst_ni)
+
+endmodule

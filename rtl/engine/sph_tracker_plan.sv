@@ -1,0 +1,379 @@
+// A tracker's plan and its live copy of the directory entry. Both are loaded
+// from the decision, and the snoop answers then change them: an owner that
+// forwarded may stay as a sharer, and an owner with no copy left turns the fill
+// over to memory. Absorbed evictions are taken out of the live entry last, so
+// the entry written back to the snoop filter sees every change of the cycle.
+module sph_tracker_plan
+  import sph_cfg_pkg::*;
+  import sph_pkg::*;
+  import sph_engine_pkg::*;
+#(
+    parameter int unsigned ID = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Decision, go of a held miss, free
+    input logic      decide_i,
+    input logic      victim_i,
+    input logic      go_i,
+    // Parking and the decision's error stay with the tracker
+    /* verilator lint_off UNUSEDSIGNAL */
+    input decision_t decision_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      clear_i,
+
+    // Snoop jobs and the completion
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  trk_req_t  req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  hid_t      ack_hid_i,
+    input  logic      job_accept_i,
+    output logic      job_valid_o,
+    output snp_job_t  job_o,
+    output logic      job_forward_o,
+    output comp_req_t comp_o,
+
+    // Answers
+    input  logic    rsp_valid_i,
+    input  rin_op_e rsp_op_i,
+    input  agent_t  rsp_agent_i,
+    input  state_e  rsp_state_i,
+    input  logic    snoop_data_valid_i,
+    input  agent_t  snoop_data_agent_i,
+    input  state_e  snoop_data_state_i,
+    input  logic    done_ack_now_i,
+    input  logic    recall_empty_i,
+    output logic    data_expected_o,
+    output logic    rsp_error_o,
+    output logic    data_error_o,
+
+    // Evictions after the plan
+    input  logic       evict_valid_i,
+    input  agent_t     evict_agent_i,
+    input  agent_vec_t evicted_i,
+    output logic       evict_owes_o,
+    input  logic       remove_i,
+    output dir_live_t  answered_o,
+
+    output agent_vec_t owed_o,
+    output agent_vec_t owed_now_o,
+    output logic       needed_in_o,
+    output logic       all_in_o,
+
+    output way_t         way_o,
+    output logic         way_valid_o,
+    output logic         write_entry_o,
+    input  logic         write_entry_i,
+    output dir_live_t    live_o,
+    output logic         comp_needed_o,
+    output comp_kind_e   comp_kind_o,
+    output data_src_e    data_src_o,
+    output data_src_e    data_src_next_o,
+    output logic         owner_snooped_o,
+    output logic         mem_write_o,
+    output line_modify_e modify_o
+);
+
+  `include "sph_assert.svh"
+
+  // Snoop filter way and entry
+  way_t way_q, way_d;
+  logic way_valid_q, way_valid_d;
+  logic write_entry_q, write_entry_d;
+  dir_live_t live_q, live_d;
+  dir_live_t answered;
+
+  // Plan
+  logic job_a_valid_q, job_a_valid_d;
+  snp_op_e job_a_op_q, job_a_op_d;
+  agent_vec_t job_a_targets_q, job_a_targets_d;
+  logic job_b_valid_q, job_b_valid_d;
+  snp_op_e job_b_op_q, job_b_op_d;
+  agent_vec_t job_b_targets_q, job_b_targets_d;
+  logic comp_needed_q, comp_needed_d;
+  comp_kind_e comp_kind_q, comp_kind_d;
+  state_e grant_q, grant_d;
+  data_src_e data_src_q, data_src_d;
+  logic owner_snooped_q, owner_snooped_d;
+  agent_t snooped_owner_q, snooped_owner_d;
+  logic forward_shared_q, forward_shared_d;
+  logic owner_keeps_q, owner_keeps_d;
+  logic mw_needed_q, mw_needed_d;
+  line_modify_e modify_q, modify_d;
+
+  logic       load;
+  logic       collect_load;
+  logic       held_recover;
+  agent_vec_t collect_owed;
+  logic       rsp_answer;
+  logic       rsp_expected;
+  logic       data_expected;
+  agent_vec_t owed;
+  logic       rsp_error;
+  logic       data_error;
+
+  assign load = decide_i && !decision_i.park;
+
+  // A held miss has no snoops, or a recover broadcast when its set has a
+  // retired way, so its answer plan is rebuilt from the loaded job at go
+  assign held_recover = job_a_valid_q && (job_a_op_q == SNP_RECOVER);
+  assign collect_load = (load && !victim_i) || go_i;
+  assign collect_owed = go_i ? (held_recover ? '1 : '0) : decision_i.owed;
+  assign rsp_answer = rsp_valid_i && (rsp_op_i != RIN_DONE_ACK);
+
+  sph_snoop_collect u_collect (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .load_i          (collect_load),
+      .owed_i          (collect_owed),
+      .must_i          (go_i ? collect_owed : decision_i.must),
+      .counted_i       (go_i ? '0 : decision_i.counted),
+      .holders_needed_i(go_i ? '0 : decision_i.holders_needed),
+      .rsp_valid_i     (rsp_answer),
+      .rsp_agent_i     (rsp_agent_i),
+      .rsp_holder_i    (rsp_op_i == RIN_SNOOP_ACK && rsp_state_i != ST_I),
+      .rsp_expected_o  (rsp_expected),
+      .data_valid_i    (snoop_data_valid_i),
+      .data_agent_i    (snoop_data_agent_i),
+      .data_expected_o (data_expected),
+      .evict_valid_i   (evict_valid_i),
+      .evict_agent_i   (evict_agent_i),
+      .evict_owes_o    (evict_owes_o),
+      .owed_o          (owed),
+      .needed_in_o     (needed_in_o),
+      .all_in_o        (all_in_o)
+  );
+
+  always_comb begin
+    way_d = decide_i ? decision_i.way : way_q;
+    way_valid_d = way_valid_q;
+    write_entry_d = write_entry_q;
+    live_d = live_q;
+    job_a_valid_d = job_a_valid_q;
+    job_a_op_d = job_a_op_q;
+    job_a_targets_d = job_a_targets_q;
+    job_b_valid_d = job_b_valid_q;
+    job_b_op_d = job_b_op_q;
+    job_b_targets_d = job_b_targets_q;
+    comp_needed_d = comp_needed_q;
+    comp_kind_d = comp_kind_q;
+    grant_d = grant_q;
+    data_src_d = data_src_q;
+    owner_snooped_d = owner_snooped_q;
+    snooped_owner_d = snooped_owner_q;
+    forward_shared_d = forward_shared_q;
+    owner_keeps_d = owner_keeps_q;
+    mw_needed_d = mw_needed_q;
+    modify_d = modify_q;
+    rsp_error = 1'b0;
+    data_error = 1'b0;
+
+    // Plan load
+    if (load) begin
+      live_d = decision_i.live;
+      job_a_valid_d = decision_i.job_a_valid;
+      job_a_op_d = decision_i.job_a_op;
+      job_a_targets_d = decision_i.job_a_targets;
+      job_b_valid_d = decision_i.job_b_valid;
+      job_b_op_d = decision_i.job_b_op;
+      job_b_targets_d = decision_i.job_b_targets;
+      comp_needed_d = decision_i.comp_needed;
+      comp_kind_d = decision_i.comp_kind;
+      grant_d = decision_i.grant;
+      data_src_d = decision_i.data_src;
+      owner_snooped_d = decision_i.owner_snooped;
+      snooped_owner_d = decision_i.snooped_owner;
+      forward_shared_d = decision_i.forward_shared;
+      owner_keeps_d = decision_i.owner_keeps;
+      way_valid_d = decision_i.way_valid;
+      write_entry_d = decision_i.write_entry;
+      mw_needed_d = decision_i.mem_write;
+      modify_d = decision_i.modify;
+    end
+
+    // Jobs
+    // In the deciding cycle only the first job can go, on the direct path
+    if (job_accept_i) begin
+      if (job_a_valid_q || decide_i) begin
+        job_a_valid_d = 1'b0;
+      end else begin
+        job_b_valid_d = 1'b0;
+      end
+    end
+
+    // Snoop answers
+    if (rsp_answer) begin
+      if (!rsp_expected) begin
+        rsp_error = 1'b1;
+      end else if (owner_snooped_q && rsp_agent_i == snooped_owner_q) begin
+        if (rsp_op_i == RIN_FWD_DONE && data_src_q == SRC_FORWARD) begin
+          if (forward_shared_q) begin
+            if (evicted_i[rsp_agent_i] || rsp_state_i == ST_I) begin
+              live_d.owner_valid = 1'b0;
+            end else if (rsp_state_i == ST_S) begin
+              live_d.owner_valid = 1'b0;
+              if (live_d.kind == DIR_COUNT) begin
+                live_d.count = live_d.count + 1'b1;
+              end else begin
+                live_d.sharers[rsp_agent_i] = 1'b1;
+              end
+            end
+          end
+        end else begin
+          // The owner had no copy left, so the home supplies the data
+          if (forward_shared_q) begin
+            live_d.owner_valid = 1'b0;
+          end
+          if (owner_keeps_q) begin
+            live_d.owner_valid = 1'b0;
+            write_entry_d = 1'b1;
+          end
+          if (data_src_q == SRC_FORWARD) begin
+            comp_needed_d = 1'b1;
+            comp_kind_d   = COMP_FILL;
+          end
+          data_src_d = SRC_MEMORY;
+        end
+      end
+    end
+
+    if (snoop_data_valid_i) begin
+      if (!data_expected) begin
+        data_error = 1'b1;
+      end else begin
+        if (!owner_snooped_q && grant_q != ST_M && snoop_data_state_i inside {ST_M, ST_O}) begin
+          mw_needed_d = 1'b1;
+        end
+      end
+    end
+
+    if (recall_empty_i) begin
+      data_src_d = SRC_MEMORY;
+    end
+
+    if (rsp_valid_i && rsp_op_i == RIN_DONE_ACK) begin
+      rsp_error = !done_ack_now_i;
+    end
+
+    // Absorbed evictions
+    answered = live_d;
+    if (remove_i) begin
+      live_d = dir_remove(live_d, evict_agent_i);
+    end
+    if (write_entry_i) begin
+      write_entry_d = 1'b1;
+    end
+
+    // Free
+    if (clear_i) begin
+      mw_needed_d = 1'b0;
+      modify_d = MODIFY_NONE;
+      owner_keeps_d = 1'b0;
+      job_a_valid_d = 1'b0;
+      job_b_valid_d = 1'b0;
+      comp_needed_d = 1'b0;
+      data_src_d = SRC_NONE;
+      owner_snooped_d = 1'b0;
+      forward_shared_d = 1'b0;
+      live_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      way_q <= '0;
+      way_valid_q <= 1'b0;
+      write_entry_q <= 1'b0;
+      live_q <= '0;
+      job_a_valid_q <= 1'b0;
+      job_a_op_q <= SNP_KILL;
+      job_a_targets_q <= '0;
+      job_b_valid_q <= 1'b0;
+      job_b_op_q <= SNP_KILL;
+      job_b_targets_q <= '0;
+      comp_needed_q <= 1'b0;
+      comp_kind_q <= COMP_FILL;
+      grant_q <= ST_I;
+      data_src_q <= SRC_NONE;
+      owner_snooped_q <= 1'b0;
+      snooped_owner_q <= '0;
+      forward_shared_q <= 1'b0;
+      owner_keeps_q <= 1'b0;
+      mw_needed_q <= 1'b0;
+      modify_q <= MODIFY_NONE;
+    end else begin
+      way_q <= way_d;
+      way_valid_q <= way_valid_d;
+      write_entry_q <= write_entry_d;
+      live_q <= live_d;
+      job_a_valid_q <= job_a_valid_d;
+      job_a_op_q <= job_a_op_d;
+      job_a_targets_q <= job_a_targets_d;
+      job_b_valid_q <= job_b_valid_d;
+      job_b_op_q <= job_b_op_d;
+      job_b_targets_q <= job_b_targets_d;
+      comp_needed_q <= comp_needed_d;
+      comp_kind_q <= comp_kind_d;
+      grant_q <= grant_d;
+      data_src_q <= data_src_d;
+      owner_snooped_q <= owner_snooped_d;
+      snooped_owner_q <= snooped_owner_d;
+      forward_shared_q <= forward_shared_d;
+      owner_keeps_q <= owner_keeps_d;
+      mw_needed_q <= mw_needed_d;
+      modify_q <= modify_d;
+    end
+  end
+
+  assign job_valid_o = job_a_valid_q || job_b_valid_q;
+  assign job_o = '{
+          hid: hid_t'(ID),
+          ack_hid: ack_hid_i,
+          op: job_a_valid_q ? job_a_op_q : job_b_op_q,
+          targets: job_a_valid_q ? job_a_targets_q : job_b_targets_q,
+          line: req_i.line,
+          requester: req_i.agent,
+          requester_txn: req_i.txn
+      };
+  assign job_forward_o = decide_i ?
+      (decision_i.job_a_valid && (decision_i.job_a_op inside {SNP_FWD_SHARED, SNP_FWD_OWNED})) :
+      (job_a_valid_q && (job_a_op_q inside {SNP_FWD_SHARED, SNP_FWD_OWNED}));
+
+  assign data_expected_o = data_expected;
+  assign rsp_error_o = rsp_error;
+  assign data_error_o = data_error;
+  assign answered_o = answered;
+  assign owed_o = owed;
+  assign owed_now_o = collect_load ? collect_owed : owed;
+
+  assign way_o = way_q;
+  assign way_valid_o = way_valid_q;
+  assign write_entry_o = write_entry_q;
+  assign live_o = live_q;
+  assign comp_needed_o = comp_needed_q;
+  assign comp_kind_o = comp_kind_q;
+  assign comp_o = '{
+          tracker: tracker_t'(ID),
+          ack_hid: ack_hid_i,
+          kind: comp_kind_q,
+          dst: req_i.agent,
+          txn: req_i.txn,
+          state: grant_q,
+          line: req_i.line
+      };
+  assign data_src_o = data_src_q;
+  assign data_src_next_o = data_src_d;
+  assign owner_snooped_o = owner_snooped_q;
+  assign mem_write_o = mw_needed_q;
+  assign modify_o = modify_q;
+
+  `SPH_ASSERT(load_not_at_free_a, !(load && clear_i), clk_i, rst_ni)
+  `SPH_ASSERT(go_after_held_load_a, go_i |-> !decide_i, clk_i, rst_ni)
+  // A held miss plans no snoops but a recover broadcast
+  `SPH_ASSERT(
+      held_plan_simple_a,
+      (load && victim_i) |-> (!decision_i.job_b_valid && decision_i.counted == '0 && decision_i.owed == decision_i.must && decision_i.owed == ((decision_i.job_a_valid && decision_i.job_a_op == SNP_RECOVER) ? '1 : '0)),
+      clk_i, rst_ni)
+
+endmodule
