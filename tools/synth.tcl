@@ -69,6 +69,9 @@ proc read_file_list {path} {
     }
   }
 }
+# Logic is optimised over module borders as in a flat build, and its cells
+# are then grouped into the modules, so that cells can be counted by instance
+set_keep_hierarchy -all -across
 read_rtl -top sph_top -ignore_assertions
 read_file_list rtl/sph_$build.f
 
@@ -122,6 +125,7 @@ close $summary
 # Bit and generate indices are folded, so each group is one signal of the
 # source, such as u_tracker_array.g_tracker[*].u_tracker.state_q[*].
 proc signal_of {name} {
+  set name [string map {/ .} $name]
   regsub {\$[^/]*} $name {} name
   regsub {/[A-Za-z_0-9]+(\[[0-9]+\])?$} $name {} name
   regsub -all {\[[0-9]+\]} $name {[*]} name
@@ -138,7 +142,7 @@ foreach pin $endpoints {
   if {$pin_slack > 1e29} {
     continue
   }
-  set name [get_full_name $pin]
+  set name [string map {/ .} [get_full_name $pin]]
   set unit [lindex [split $name .] 0]
   if {[string first . $name] < 0} {
     set unit ports
@@ -231,6 +235,69 @@ foreach block [lrange [split [string map [list "\nEndpoint " "\x01Endpoint "] "\
   puts $table [format "%10.1f %7d  %-60s %s" $path_slack $levels [signal_of $start_pin] [signal_of $end_pin]]
 }
 close $table
+
+# Worst ten paths before repair, one per end signal, and cells, flops and
+# macros by top-level instance of sph_top. Both go at the end of the summary,
+# which make synth prints.
+proc instance_of {name} {
+  set name [string map {/ .} $name]
+  if {[string first . $name] < 0} {
+    return (sph_top)
+  }
+  return [lindex [split $name .] 0]
+}
+
+array set inst_cells {}
+array set inst_flops {}
+array set inst_macros {}
+foreach cell [get_cells *] {
+  set instance [instance_of [get_full_name $cell]]
+  if {[get_property $cell is_macro]} {
+    incr inst_macros($instance)
+  } else {
+    incr inst_cells($instance)
+  }
+}
+foreach cell [all_registers -cells -edge_triggered] {
+  if {![get_property $cell is_macro]} {
+    incr inst_flops([instance_of [get_full_name $cell]])
+  }
+}
+
+set summary [open $out_dir/summary.txt a]
+puts $summary "\nWorst ten paths before repair, by end signal"
+puts $summary [format "%10s %7s  %-60s %s" slack levels start end]
+set handle [open $out_dir/worst_paths.txt]
+foreach row [lrange [split [string trim [read $handle]] \n] 1 10] {
+  puts $summary $row
+}
+close $handle
+
+puts $summary "\nCells, flops and macros by top-level instance"
+puts $summary [format "%-20s %10s %10s %7s" instance cells flops macros]
+set total_cells 0
+set total_flops 0
+set total_macros 0
+foreach instance [lsort -unique [concat [array names inst_cells] [array names inst_macros]]] {
+  set cell_count 0
+  set flop_count 0
+  set macro_count 0
+  if {[info exists inst_cells($instance)]} {
+    set cell_count $inst_cells($instance)
+  }
+  if {[info exists inst_flops($instance)]} {
+    set flop_count $inst_flops($instance)
+  }
+  if {[info exists inst_macros($instance)]} {
+    set macro_count $inst_macros($instance)
+  }
+  puts $summary [format "%-20s %10d %10d %7d" $instance $cell_count $flop_count $macro_count]
+  incr total_cells $cell_count
+  incr total_flops $flop_count
+  incr total_macros $macro_count
+}
+puts $summary [format "%-20s %10d %10d %7d" total $total_cells $total_flops $total_macros]
+close $summary
 
 if {$estimate_slack < 0} {
   puts stderr "sph_top $build: setup not met at the slow corner (worst slack $estimate_slack ps)"
