@@ -46,9 +46,11 @@ module sph_snoop_collect
   assign counted_base = load_i ? counted_i : counted_q;
   assign holders_base = load_i ? '0 : holders_q;
 
-  assign rsp_expected_o = owed_base[rsp_agent_i];
-  assign data_expected_o = owed_base[data_agent_i] && !(both_same_agent && rsp_expected_o);
-  assign evict_owes_o = owed_base[evict_agent_i];
+  // Each bit is picked before the load select, which comes late
+  assign rsp_expected_o = load_i ? owed_i[rsp_agent_i] : owed_q[rsp_agent_i];
+  assign data_expected_o = (load_i ? owed_i[data_agent_i] : owed_q[data_agent_i]) &&
+      !(both_same_agent && rsp_expected_o);
+  assign evict_owes_o = load_i ? owed_i[evict_agent_i] : owed_q[evict_agent_i];
   assign both_same_agent = rsp_valid_i && data_valid_i && (rsp_agent_i == data_agent_i);
 
   // An eviction from an owing counted sharer stands for its holder answer

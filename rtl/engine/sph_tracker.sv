@@ -119,11 +119,15 @@ module sph_tracker
   } trk_state_e;
 
   trk_state_e state_q, state_d;
+
+  // A one-hot copy of the state, registered alongside it, so that the late
+  // paths into the plan and the live entry start from a single flop per state
+  localparam int unsigned TRK_STATES = int'(TRK_HANDOFF) + 1;
+  logic [TRK_STATES-1:0] in_state_q, in_state_d;
   trk_req_t req_q, req_d;
 
   // Plan and live entry
   dir_live_t    live;
-  dir_live_t    answered;
   way_t         way;
   logic         way_valid;
   logic         write_entry;
@@ -145,6 +149,7 @@ module sph_tracker
   logic         read_pending;
   logic         read_needed;
   logic         slot_clear;
+  logic         let_go;
   logic mw_full_q, mw_full_d;
 
   // Completion
@@ -201,12 +206,12 @@ module sph_tracker
   logic       spec_unused;
 
   assign wake_now = wake_i[line_bank(req_q.line)];
-  assign deciding = (state_q == TRK_LOOKUP) && lookup_valid_i;
+  assign deciding = in_state_q[TRK_LOOKUP] && lookup_valid_i;
 
   // A held miss counts as before its plan until the slot says go, so an
   // eviction met meanwhile is kept for the lookup that follows a refusal
-  assign before_plan = (state_q inside {TRK_LOOKUP, TRK_GIVE_BACK, TRK_GIVE_BACK_WAIT, TRK_PARK,
-                                        TRK_RELOOK, TRK_VICTIM}) &&
+  assign before_plan = (in_state_q[TRK_LOOKUP] || in_state_q[TRK_GIVE_BACK] || in_state_q[TRK_GIVE_BACK_WAIT] ||
+                        in_state_q[TRK_PARK] || in_state_q[TRK_RELOOK] || in_state_q[TRK_VICTIM]) &&
       !(deciding && !decision_i.park && !lookup_victim_i) && !go_now;
 
   assign req_io = req_q.op inside {HOP_IO_READ, HOP_IO_WRITE};
@@ -246,7 +251,7 @@ module sph_tracker
       .evicted_i         (evicted_now),
       .evict_owes_o      (evict_owes),
       .remove_i          (absorb_live),
-      .answered_o        (answered),
+      .evict_error_o     (absorb_error),
       .owed_o            (owed),
       .owed_now_o        (owed_now),
       .needed_in_o       (needed_in),
@@ -271,7 +276,7 @@ module sph_tracker
       .clear_i  (slot_clear),
       .load_i   (deciding && !decision_i.park),
       .victim_i (lookup_victim_i),
-      .waiting_i(state_q == TRK_VICTIM),
+      .waiting_i(in_state_q[TRK_VICTIM]),
       .go_i     (victim_go_i),
       .refused_i(victim_refused_i),
       .done_i   (victim_done_i),
@@ -290,18 +295,25 @@ module sph_tracker
       .before_plan_i   (before_plan),
       .owes_i          (evict_owes),
       .live_i          (live),
-      .answered_i      (answered),
       .absorbed_o      (absorbed),
       .absorbed_count_o(absorbed_count),
       .evicted_o       (evicted_now),
       .live_o          (absorb_live),
-      .edit_o          (absorb_edit),
-      .error_o         (absorb_error)
+      .edit_o          (absorb_edit)
   );
 
   // Data slot and memory read
-  assign mem_wanted = (state_q == TRK_RUN) && comp_needed && !comp_sent_q;
-  assign slot_clear = (state_q != TRK_FREE) && (state_d == TRK_FREE);
+  assign mem_wanted = in_state_q[TRK_RUN] && comp_needed && !comp_sent_q;
+
+  // The line is let go and the tracker freed by a decode of the current state,
+  // so the flags cleared at free are off the next-state logic. An eviction
+  // absorbed while the line is let go cancels the release or hand-off.
+  assign let_go = ((in_state_q[TRK_RELEASE] && release_accept_i) ||
+                   (in_state_q[TRK_HANDOFF] && handoff_accept_i)) &&
+      !(absorb_valid_i && !owed[absorb_agent_i]);
+  assign slot_clear = (let_go && !read_outstanding && !read_pending &&
+                       !(in_state_q[TRK_RELEASE] && fill_pending_q)) ||
+      (in_state_q[TRK_DRAIN] && !read_outstanding && !read_pending && !fill_pending_q);
 
   sph_tracker_slot u_slot (
       .clk_i             (clk_i),
@@ -329,7 +341,7 @@ module sph_tracker
       .spec_unused_o     (spec_unused)
   );
 
-  assign comp_ready = (state_q == TRK_RUN) && comp_needed && !comp_sent_q &&
+  assign comp_ready = in_state_q[TRK_RUN] && comp_needed && !comp_sent_q &&
       (comp_kind == COMP_UPGRADED || data_ready) && needed_in;
   // The memory write copies the slot, so a line from memory must have landed.
   // An I/O write without owner data in the slot writes only the bridge's bytes,
@@ -362,7 +374,7 @@ module sph_tracker
   // Flush beats reach the slot two cycles after their absorb. An I/O read owes
   // no done-ack, so we keep its line until the bridge has the data. Otherwise a
   // later request on the line can be served first and overtake it.
-  assign finished = (state_q == TRK_RUN) && !job_valid && all_in &&
+  assign finished = in_state_q[TRK_RUN] && !job_valid && all_in &&
       (!comp_needed || comp_sent_q) && !comp_pending_q &&
       (!self_ack_owed || done_ack_seen || done_ack_now) && !flush_busy &&
       !(comp_kind == COMP_IO_READ && fill_pending_q);
@@ -511,30 +523,33 @@ module sph_tracker
 
     // Recover that found no owner data
     recall_empty = 1'b0;
-    if (state_q == TRK_RUN && data_src == SRC_RECALL && !owner_snooped && all_in &&
+    if (in_state_q[TRK_RUN] && data_src == SRC_RECALL && !owner_snooped && all_in &&
         !link_data && !flush_seen) begin
       recall_empty = 1'b1;
     end
 
     // A live entry that changes around the snoop filter write is written again
     if (absorb_edit) begin
-      if ((state_q == TRK_WRITE || state_q == TRK_RUN) && wr_accept_i) begin
+      if ((in_state_q[TRK_WRITE] || in_state_q[TRK_RUN]) && wr_accept_i) begin
         rewrite_d = 1'b1;
-      end else if (state_q == TRK_WRITE_WAIT && wr_done_i) begin
+      end else if (in_state_q[TRK_WRITE_WAIT] && wr_done_i) begin
         state_d = TRK_WRITE;
-      end else if (state_q == TRK_WRITE_WAIT) begin
+      end else if (in_state_q[TRK_WRITE_WAIT]) begin
         rewrite_d = 1'b1;
       end
     end
 
     // The array drops a release or hand-off granted in the cycle of any
     // absorbed eviction, so it is asked for again, after a rewrite if needed
-    if (absorb_live && state_q inside {TRK_RELEASE, TRK_HANDOFF}) begin
+    if (absorb_live && (in_state_q[TRK_RELEASE] || in_state_q[TRK_HANDOFF])) begin
       state_d = absorb_edit ? TRK_WRITE : state_q;
     end
 
+    in_state_d = '0;
+    in_state_d[state_d] = 1'b1;
+
     // Free clears every flag for the next request
-    if (state_q != TRK_FREE && state_d == TRK_FREE) begin
+    if (slot_clear) begin
       comp_sent_d = 1'b0;
       fill_pending_d = 1'b0;
       wake_latched_d = 1'b0;
@@ -546,6 +561,8 @@ module sph_tracker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= TRK_FREE;
+      in_state_q <= '0;
+      in_state_q[TRK_FREE] <= 1'b1;
       req_q <= '0;
       mw_full_q <= 1'b1;
       comp_pending_q <= 1'b0;
@@ -557,6 +574,7 @@ module sph_tracker
       free_q <= 1'b1;
     end else begin
       state_q <= state_d;
+      in_state_q <= in_state_d;
       req_q <= req_d;
       mw_full_q <= mw_full_d;
       comp_pending_q <= comp_pending_d;
@@ -565,7 +583,7 @@ module sph_tracker
       wake_latched_q <= wake_latched_d;
       rewrite_q <= rewrite_d;
       written_live_q <= written_live_d;
-      free_q <= (state_d == TRK_FREE);
+      free_q <= (in_state_q[TRK_FREE] && !alloc_valid_i) || slot_clear;
     end
   end
 
@@ -579,7 +597,7 @@ module sph_tracker
       .absorb_error_i(absorb_error),
       .absorb_agent_i(absorb_agent_i),
       .decide_error_i(deciding && decision_i.error),
-      .busy_i        (state_q != TRK_FREE),
+      .busy_i        (!in_state_q[TRK_FREE]),
       .line_i        (req_q.line),
       .agent_i       (req_q.agent),
       .req_o         (err_req_o),
@@ -599,24 +617,24 @@ module sph_tracker
           io_full: req_q.io_full
       };
 
-  assign relk_req_o = (state_q == TRK_RELOOK);
-  assign wr_req_o = (state_q == TRK_GIVE_BACK) ||
-      (state_q == TRK_WRITE && victim_clear && !sf_skip) || (write_now && !sf_skip);
-  assign wr_write_o = (state_q != TRK_GIVE_BACK) && write_entry;
+  assign relk_req_o = in_state_q[TRK_RELOOK];
+  assign wr_req_o = in_state_q[TRK_GIVE_BACK] ||
+      (in_state_q[TRK_WRITE] && victim_clear && !sf_skip) || (write_now && !sf_skip);
+  assign wr_write_o = !in_state_q[TRK_GIVE_BACK] && write_entry;
   assign wr_handoff_o = entry_valid && wr_write_o;
   assign way_valid_o = way_valid;
   assign live_o = live;
   assign way_o = way;
 
-  assign release_req_o = (state_q == TRK_RELEASE);
-  assign handoff_req_o = (state_q == TRK_HANDOFF) && !fill_pending_q;
+  assign release_req_o = in_state_q[TRK_RELEASE];
+  assign handoff_req_o = in_state_q[TRK_HANDOFF] && !fill_pending_q;
 
-  assign mw_req_o = (state_q == TRK_MEM_WRITE);
+  assign mw_req_o = in_state_q[TRK_MEM_WRITE];
   assign mw_modify_o = modify;
   assign mw_full_o = mw_full_q;
   assign io_write_o = (req_q.op == HOP_IO_WRITE);
 
-  assign job_req_o = (state_q == TRK_RUN) && job_valid;
+  assign job_req_o = in_state_q[TRK_RUN] && job_valid;
 
   assign comp_req_o = comp_ready || comp_pending_q;
 
@@ -627,10 +645,10 @@ module sph_tracker
   // A speculative read whose data the transaction did not use is counted when
   // the line is let go, which happens at most once a cycle on each of the
   // release and hand-off ports
-  assign spec_dropped_o = spec_unused && (state_q inside {TRK_RELEASE, TRK_HANDOFF}) &&
-      (state_d inside {TRK_DRAIN, TRK_FREE});
+  assign spec_dropped_o = spec_unused && let_go;
 
   // Invariants
+  `SPH_ASSERT(one_hot_state_a, in_state_q == (TRK_STATES'(1) << state_q), clk_i, rst_ni)
   `SPH_ASSERT(alloc_when_free_a, alloc_valid_i |-> state_q == TRK_FREE, clk_i, rst_ni)
   `SPH_ASSERT(lookup_when_waiting_a, lookup_valid_i |-> state_q == TRK_LOOKUP, clk_i, rst_ni)
   `SPH_ASSERT(job_not_free_a, job_req_o |-> state_q != TRK_FREE, clk_i, rst_ni)
@@ -643,6 +661,12 @@ module sph_tracker
   `SPH_ASSERT(one_completion_a, comp_accept_i |-> !comp_sent_q, clk_i, rst_ni)
   `SPH_ASSERT(rewrite_of_live_entry_a, (state_q == TRK_WRITE_WAIT && rewrite_q) |-> written_live_q,
               clk_i, rst_ni)
+  `SPH_ASSERT(free_decode_a, slot_clear == (state_q != TRK_FREE && state_d == TRK_FREE), clk_i,
+              rst_ni)
+  `SPH_ASSERT(
+      let_go_decode_a,
+      let_go == (state_q inside {TRK_RELEASE, TRK_HANDOFF} && state_d inside {TRK_DRAIN, TRK_FREE}),
+      clk_i, rst_ni)
   `SPH_ASSERT(
       free_is_clean_a,
       (state_q != TRK_FREE && state_d == TRK_FREE) |-> (!read_outstanding && owed == '0 && !comp_pending_q && !fill_pending_q),

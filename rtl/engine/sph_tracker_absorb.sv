@@ -15,19 +15,14 @@ module sph_tracker_absorb
     input logic   before_plan_i,
     input logic   owes_i,
 
-    // Live entry before this cycle's changes, and after the answers
+    // Live entry before this cycle's changes
     input dir_live_t live_i,
-    // A drop from a counted sharer is never an error, so the count is not read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input dir_live_t answered_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output agent_vec_t absorbed_o,
     output agent_cnt_t absorbed_count_o,
     output agent_vec_t evicted_o,
     output logic       live_o,
-    output logic       edit_o,
-    output logic       error_o
+    output logic       edit_o
 );
 
   `include "sph_assert.svh"
@@ -50,11 +45,6 @@ module sph_tracker_absorb
   // and the answer must already see it
   assign evicted_o = evicted_owed_q |
       ((valid_i && !before_plan_i && owes_i) ? (agent_vec_t'(1) << agent_i) : '0);
-
-  // Nothing is listed once an atomic or I/O access has its plan, so any drop
-  // then comes from an agent that held no copy
-  assign error_o = live_o && (answered_i.kind inside {DIR_EXACT, DIR_INVALID}) &&
-      !answered_i.sharers[agent_i] && !(answered_i.owner_valid && answered_i.owner == agent_i);
 
   always_comb begin
     absorbed_d = absorbed_q;

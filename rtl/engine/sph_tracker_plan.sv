@@ -54,7 +54,7 @@ module sph_tracker_plan
     input  agent_vec_t evicted_i,
     output logic       evict_owes_o,
     input  logic       remove_i,
-    output dir_live_t  answered_o,
+    output logic       evict_error_o,
 
     output agent_vec_t owed_o,
     output agent_vec_t owed_now_o,
@@ -83,6 +83,7 @@ module sph_tracker_plan
   logic write_entry_q, write_entry_d;
   dir_live_t live_q, live_d;
   dir_live_t answered;
+  dir_live_t planned;
 
   // Plan
   logic job_a_valid_q, job_a_valid_d;
@@ -112,6 +113,9 @@ module sph_tracker_plan
   agent_vec_t owed;
   logic       rsp_error;
   logic       data_error;
+  logic       owner_clear;
+  logic       sharer_add;
+  logic       unlisted;
 
   assign load = decide_i && !decision_i.park;
 
@@ -149,7 +153,6 @@ module sph_tracker_plan
     way_d = decide_i ? decision_i.way : way_q;
     way_valid_d = way_valid_q;
     write_entry_d = write_entry_q;
-    live_d = live_q;
     job_a_valid_d = job_a_valid_q;
     job_a_op_d = job_a_op_q;
     job_a_targets_d = job_a_targets_q;
@@ -168,10 +171,11 @@ module sph_tracker_plan
     modify_d = modify_q;
     rsp_error = 1'b0;
     data_error = 1'b0;
+    owner_clear = 1'b0;
+    sharer_add = 1'b0;
 
     // Plan load
     if (load) begin
-      live_d = decision_i.live;
       job_a_valid_d = decision_i.job_a_valid;
       job_a_op_d = decision_i.job_a_op;
       job_a_targets_d = decision_i.job_a_targets;
@@ -210,23 +214,19 @@ module sph_tracker_plan
         if (rsp_op_i == RIN_FWD_DONE && data_src_q == SRC_FORWARD) begin
           if (forward_shared_q) begin
             if (evicted_i[rsp_agent_i] || rsp_state_i == ST_I) begin
-              live_d.owner_valid = 1'b0;
+              owner_clear = 1'b1;
             end else if (rsp_state_i == ST_S) begin
-              live_d.owner_valid = 1'b0;
-              if (live_d.kind == DIR_COUNT) begin
-                live_d.count = live_d.count + 1'b1;
-              end else begin
-                live_d.sharers[rsp_agent_i] = 1'b1;
-              end
+              owner_clear = 1'b1;
+              sharer_add  = 1'b1;
             end
           end
         end else begin
           // The owner had no copy left, so the home supplies the data
           if (forward_shared_q) begin
-            live_d.owner_valid = 1'b0;
+            owner_clear = 1'b1;
           end
           if (owner_keeps_q) begin
-            live_d.owner_valid = 1'b0;
+            owner_clear   = 1'b1;
             write_entry_d = 1'b1;
           end
           if (data_src_q == SRC_FORWARD) begin
@@ -256,11 +256,42 @@ module sph_tracker_plan
       rsp_error = !done_ack_now_i;
     end
 
-    // Absorbed evictions
-    answered = live_d;
-    if (remove_i) begin
-      live_d = dir_remove(live_d, evict_agent_i);
+    // Live entry
+    // No answer can arrive in the deciding cycle, so the answers change only
+    // the entry already held. An eviction absorbed in that cycle is taken out
+    // of the loaded entry, and both branches are built before the late load
+    // select.
+    answered = live_q;
+    if (owner_clear) begin
+      answered.owner_valid = 1'b0;
     end
+    if (sharer_add) begin
+      if (live_q.kind == DIR_COUNT) begin
+        answered.count = live_q.count + 1'b1;
+      end else begin
+        answered.sharers[rsp_agent_i] = 1'b1;
+      end
+    end
+    planned = decision_i.live;
+    if (remove_i) begin
+      answered = dir_remove(answered, evict_agent_i);
+      planned  = dir_remove(planned, evict_agent_i);
+    end
+    live_d = load ? planned : answered;
+
+    // Nothing is listed once an atomic or I/O access has its plan, so any drop
+    // then comes from an agent that held no copy. The answered entry's terms
+    // are written out so that the late answer flags pass few gates.
+    if (load) begin
+      unlisted = (decision_i.live.kind inside {DIR_EXACT, DIR_INVALID}) &&
+          !decision_i.live.sharers[evict_agent_i] &&
+          !(decision_i.live.owner_valid && decision_i.live.owner == evict_agent_i);
+    end else begin
+      unlisted = (live_q.kind inside {DIR_EXACT, DIR_INVALID}) &&
+          !(live_q.sharers[evict_agent_i] || (sharer_add && rsp_agent_i == evict_agent_i)) &&
+          !(live_q.owner_valid && !owner_clear && live_q.owner == evict_agent_i);
+    end
+
     if (write_entry_i) begin
       write_entry_d = 1'b1;
     end
@@ -343,7 +374,7 @@ module sph_tracker_plan
   assign data_expected_o = data_expected;
   assign rsp_error_o = rsp_error;
   assign data_error_o = data_error;
-  assign answered_o = answered;
+  assign evict_error_o = remove_i && unlisted;
   assign owed_o = owed;
   assign owed_now_o = collect_load ? collect_owed : owed;
 
@@ -370,6 +401,7 @@ module sph_tracker_plan
 
   `SPH_ASSERT(load_not_at_free_a, !(load && clear_i), clk_i, rst_ni)
   `SPH_ASSERT(go_after_held_load_a, go_i |-> !decide_i, clk_i, rst_ni)
+  `SPH_ASSERT(no_owner_answer_when_deciding_a, decide_i |-> !owner_snooped_q, clk_i, rst_ni)
   // A held miss plans no snoops but a recover broadcast
   `SPH_ASSERT(
       held_plan_simple_a,
