@@ -837,7 +837,10 @@ module sph_top
       .irq_o        (irq_o)
   );
 
-  `SPH_ASSERT(slice_stable_a, $stable(slice_id_i), clk_i, rst_n)
+  // The strap is checked from the reset input, which releases ahead of the
+  // synchronized reset
+  `SPH_ASSERT(slice_stable_a, $past(rst_ni) |-> $stable(slice_id_i), clk_i, rst_ni)
+  `SPH_ASSERT_KNOWN(slice_known_a, slice_id_i, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(link_up_known_a, link_up_o, clk_i, rst_n)
 
 endmodule
