@@ -1374,6 +1374,30 @@ For example, a read-shared that finds another agent as owner has its lookup
 result in cycle 4, its forward job accepted by the snoop unit in cycle 5 and
 the forward on the snoop link in cycle 6.
 
+Tracker paths
+~~~~~~~~~~~~~
+
+A tracker's state register feeds long logic into its live entry, its error
+causes and every flag that is cleared at free. We keep these paths short in
+four ways:
+
+- Free and let-go (leaving ``TRK_RELEASE``, ``TRK_HANDOFF`` or ``TRK_DRAIN``)
+  are decoded from the current state and the accepts, not from the next state.
+  Assertions check that both decodes agree with the next state.
+- A one-hot copy of the state (``in_state_q``) is registered with it, and the
+  decodes on late paths read that copy.
+- Snoop answers change the live entry only when they come from a snooped owner,
+  and a deciding tracker never has one, because a held miss plans no owner
+  snoop. The answers therefore change only the entry already held. The entry
+  loaded from the decision only loses an eviction absorbed in the deciding
+  cycle, and both candidates are built before the late load select. An
+  assertion checks that no deciding tracker has a snooped owner.
+- ``sph_snoop_collect`` picks each owed bit from the decision and from its
+  register before the load select, instead of indexing the selected vector.
+
+The absorb error cause is written out in the same way, so that the late answer
+flags pass through only a few gates to it.
+
 Arbiters
 ~~~~~~~~
 
