@@ -174,7 +174,7 @@ module sph_tracker
   logic       all_in;
   agent_vec_t owed;
   agent_vec_t owed_now;
-  agent_vec_t evicted_now;
+  agent_vec_t evicted_owed;
   agent_vec_t absorbed;
   agent_cnt_t absorbed_count;
   logic       absorb_live;
@@ -246,9 +246,10 @@ module sph_tracker
       .data_expected_o   (data_expected),
       .rsp_error_o       (rsp_error),
       .data_error_o      (data_error),
+      .absorb_valid_i    (absorb_valid_i),
       .evict_valid_i     (absorb_valid_i && !before_plan),
       .evict_agent_i     (absorb_agent_i),
-      .evicted_i         (evicted_now),
+      .evicted_owed_i    (evicted_owed),
       .evict_owes_o      (evict_owes),
       .remove_i          (absorb_live),
       .evict_error_o     (absorb_error),
@@ -297,7 +298,7 @@ module sph_tracker
       .live_i          (live),
       .absorbed_o      (absorbed),
       .absorbed_count_o(absorbed_count),
-      .evicted_o       (evicted_now),
+      .evicted_owed_o  (evicted_owed),
       .live_o          (absorb_live),
       .edit_o          (absorb_edit)
   );

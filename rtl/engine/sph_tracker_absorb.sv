@@ -20,7 +20,7 @@ module sph_tracker_absorb
 
     output agent_vec_t absorbed_o,
     output agent_cnt_t absorbed_count_o,
-    output agent_vec_t evicted_o,
+    output agent_vec_t evicted_owed_o,
     output logic       live_o,
     output logic       edit_o
 );
@@ -40,11 +40,6 @@ module sph_tracker_absorb
       (live_i.kind == DIR_EXACT && live_i.sharers[agent_i]) ||
       (live_i.kind == DIR_COUNT && live_i.count != '0);
   assign edit_o = live_o && listed;
-
-  // An owner's eviction can be absorbed in the cycle its forward-done arrives,
-  // and the answer must already see it
-  assign evicted_o = evicted_owed_q |
-      ((valid_i && !before_plan_i && owes_i) ? (agent_vec_t'(1) << agent_i) : '0);
 
   always_comb begin
     absorbed_d = absorbed_q;
@@ -80,6 +75,7 @@ module sph_tracker_absorb
 
   assign absorbed_o = absorbed_q;
   assign absorbed_count_o = absorbed_count_q;
+  assign evicted_owed_o = evicted_owed_q;
 
   `SPH_ASSERT(absorbed_counted_a, absorbed_count_q >= agent_cnt_t'($countones(absorbed_q)), clk_i,
               rst_ni)

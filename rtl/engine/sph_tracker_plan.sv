@@ -49,9 +49,10 @@ module sph_tracker_plan
     output logic    data_error_o,
 
     // Evictions after the plan
+    input  logic       absorb_valid_i,
     input  logic       evict_valid_i,
     input  agent_t     evict_agent_i,
-    input  agent_vec_t evicted_i,
+    input  agent_vec_t evicted_owed_i,
     output logic       evict_owes_o,
     input  logic       remove_i,
     output logic       evict_error_o,
@@ -82,8 +83,10 @@ module sph_tracker_plan
   logic way_valid_q, way_valid_d;
   logic write_entry_q, write_entry_d;
   dir_live_t live_q, live_d;
+  dir_live_t live;
   dir_live_t answered;
-  dir_live_t planned;
+  logic deferred_q;
+  agent_t deferred_agent_q;
 
   // Plan
   logic job_a_valid_q, job_a_valid_d;
@@ -109,6 +112,8 @@ module sph_tracker_plan
   agent_vec_t collect_owed;
   logic       rsp_answer;
   logic       rsp_expected;
+  logic       owner_answer;
+  logic       owner_evicted;
   logic       data_expected;
   agent_vec_t owed;
   logic       rsp_error;
@@ -125,6 +130,17 @@ module sph_tracker_plan
   assign collect_load = (load && !victim_i) || go_i;
   assign collect_owed = go_i ? (held_recover ? '1 : '0) : decision_i.owed;
   assign rsp_answer = rsp_valid_i && (rsp_op_i != RIN_DONE_ACK);
+
+  // Only a tracker past its decision and its victim's go has a snooped owner,
+  // so the owner's answer is checked against the held owed vector, and the
+  // late load select stays off the live entry's path
+  assign owner_answer = rsp_answer && owed[rsp_agent_i] && owner_snooped_q &&
+      (rsp_agent_i == snooped_owner_q);
+
+  // An owner's eviction can be absorbed in the cycle its forward-done arrives,
+  // and the answer must already see it
+  assign owner_evicted = evicted_owed_i[rsp_agent_i] ||
+      (absorb_valid_i && owed[evict_agent_i] && (evict_agent_i == rsp_agent_i));
 
   sph_snoop_collect u_collect (
       .clk_i           (clk_i),
@@ -148,6 +164,10 @@ module sph_tracker_plan
       .needed_in_o     (needed_in_o),
       .all_in_o        (all_in_o)
   );
+
+  // An eviction absorbed in the deciding cycle is taken out of the loaded
+  // entry in the next cycle, and every reader sees the entry with it applied
+  assign live = deferred_q ? dir_remove(live_q, deferred_agent_q) : live_q;
 
   always_comb begin
     way_d = decide_i ? decision_i.way : way_q;
@@ -207,34 +227,33 @@ module sph_tracker_plan
     end
 
     // Snoop answers
-    if (rsp_answer) begin
-      if (!rsp_expected) begin
-        rsp_error = 1'b1;
-      end else if (owner_snooped_q && rsp_agent_i == snooped_owner_q) begin
-        if (rsp_op_i == RIN_FWD_DONE && data_src_q == SRC_FORWARD) begin
-          if (forward_shared_q) begin
-            if (evicted_i[rsp_agent_i] || rsp_state_i == ST_I) begin
-              owner_clear = 1'b1;
-            end else if (rsp_state_i == ST_S) begin
-              owner_clear = 1'b1;
-              sharer_add  = 1'b1;
-            end
-          end
-        end else begin
-          // The owner had no copy left, so the home supplies the data
-          if (forward_shared_q) begin
+    if (rsp_answer && !rsp_expected) begin
+      rsp_error = 1'b1;
+    end
+    if (owner_answer) begin
+      if (rsp_op_i == RIN_FWD_DONE && data_src_q == SRC_FORWARD) begin
+        if (forward_shared_q) begin
+          if (owner_evicted || rsp_state_i == ST_I) begin
             owner_clear = 1'b1;
+          end else if (rsp_state_i == ST_S) begin
+            owner_clear = 1'b1;
+            sharer_add  = 1'b1;
           end
-          if (owner_keeps_q) begin
-            owner_clear   = 1'b1;
-            write_entry_d = 1'b1;
-          end
-          if (data_src_q == SRC_FORWARD) begin
-            comp_needed_d = 1'b1;
-            comp_kind_d   = COMP_FILL;
-          end
-          data_src_d = SRC_MEMORY;
         end
+      end else begin
+        // The owner had no copy left, so the home supplies the data
+        if (forward_shared_q) begin
+          owner_clear = 1'b1;
+        end
+        if (owner_keeps_q) begin
+          owner_clear   = 1'b1;
+          write_entry_d = 1'b1;
+        end
+        if (data_src_q == SRC_FORWARD) begin
+          comp_needed_d = 1'b1;
+          comp_kind_d   = COMP_FILL;
+        end
+        data_src_d = SRC_MEMORY;
       end
     end
 
@@ -258,26 +277,23 @@ module sph_tracker_plan
 
     // Live entry
     // No answer can arrive in the deciding cycle, so the answers change only
-    // the entry already held. An eviction absorbed in that cycle is taken out
-    // of the loaded entry, and both branches are built before the late load
-    // select.
-    answered = live_q;
+    // the entry already held, and the decision's entry goes straight into the
+    // register.
+    answered = live;
     if (owner_clear) begin
       answered.owner_valid = 1'b0;
     end
     if (sharer_add) begin
-      if (live_q.kind == DIR_COUNT) begin
-        answered.count = live_q.count + 1'b1;
+      if (live.kind == DIR_COUNT) begin
+        answered.count = live.count + 1'b1;
       end else begin
         answered.sharers[rsp_agent_i] = 1'b1;
       end
     end
-    planned = decision_i.live;
     if (remove_i) begin
       answered = dir_remove(answered, evict_agent_i);
-      planned  = dir_remove(planned, evict_agent_i);
     end
-    live_d = load ? planned : answered;
+    live_d = load ? decision_i.live : answered;
 
     // Nothing is listed once an atomic or I/O access has its plan, so any drop
     // then comes from an agent that held no copy. The answered entry's terms
@@ -287,9 +303,9 @@ module sph_tracker_plan
           !decision_i.live.sharers[evict_agent_i] &&
           !(decision_i.live.owner_valid && decision_i.live.owner == evict_agent_i);
     end else begin
-      unlisted = (live_q.kind inside {DIR_EXACT, DIR_INVALID}) &&
-          !(live_q.sharers[evict_agent_i] || (sharer_add && rsp_agent_i == evict_agent_i)) &&
-          !(live_q.owner_valid && !owner_clear && live_q.owner == evict_agent_i);
+      unlisted = (live.kind inside {DIR_EXACT, DIR_INVALID}) &&
+          !(live.sharers[evict_agent_i] || (sharer_add && rsp_agent_i == evict_agent_i)) &&
+          !(live.owner_valid && !owner_clear && live.owner == evict_agent_i);
     end
 
     if (write_entry_i) begin
@@ -317,6 +333,8 @@ module sph_tracker_plan
       way_valid_q <= 1'b0;
       write_entry_q <= 1'b0;
       live_q <= '0;
+      deferred_q <= 1'b0;
+      deferred_agent_q <= '0;
       job_a_valid_q <= 1'b0;
       job_a_op_q <= SNP_KILL;
       job_a_targets_q <= '0;
@@ -338,6 +356,8 @@ module sph_tracker_plan
       way_valid_q <= way_valid_d;
       write_entry_q <= write_entry_d;
       live_q <= live_d;
+      deferred_q <= load && remove_i;
+      deferred_agent_q <= evict_agent_i;
       job_a_valid_q <= job_a_valid_d;
       job_a_op_q <= job_a_op_d;
       job_a_targets_q <= job_a_targets_d;
@@ -381,7 +401,7 @@ module sph_tracker_plan
   assign way_o = way_q;
   assign way_valid_o = way_valid_q;
   assign write_entry_o = write_entry_q;
-  assign live_o = live_q;
+  assign live_o = live;
   assign comp_needed_o = comp_needed_q;
   assign comp_kind_o = comp_kind_q;
   assign comp_o = '{
@@ -402,6 +422,7 @@ module sph_tracker_plan
   `SPH_ASSERT(load_not_at_free_a, !(load && clear_i), clk_i, rst_ni)
   `SPH_ASSERT(go_after_held_load_a, go_i |-> !decide_i, clk_i, rst_ni)
   `SPH_ASSERT(no_owner_answer_when_deciding_a, decide_i |-> !owner_snooped_q, clk_i, rst_ni)
+  `SPH_ASSERT(no_owner_answer_at_go_a, go_i |-> !owner_snooped_q, clk_i, rst_ni)
   // A held miss plans no snoops but a recover broadcast
   `SPH_ASSERT(
       held_plan_simple_a,
