@@ -496,23 +496,23 @@ module sph_regs
     endcase
   end
 
-  // Response, sampled in every cycle in which the transfer is still open.
-  // These flops have no reset, so that an access held across the end of a
-  // reset has its response in the first cycle after it.
+  // Response, sampled in every cycle in which the transfer is still open and
+  // cleared in every other cycle, so that the response ports are driven from
+  // these flops and no APB input reaches them. The flops have no reset, so
+  // that an access held across the end of a reset has its response in the
+  // first cycle after it.
   assign transfer_open = apb_psel_i && !(access && apb_pready_o);
 
   always_ff @(posedge clk_i) begin
-    if (transfer_open) begin
-      read_data_q <= read_data;
-      access_error_q <= access_error;
-    end
+    read_data_q <= (transfer_open && !apb_pwrite_i) ? read_data : '0;
+    access_error_q <= transfer_open && access_error;
   end
 
   // The ready follows the reset itself, so an access waits while the block
   // is in reset and completes from the first cycle after it.
   assign apb_pready_o = rst_ni;
-  assign apb_prdata_o = (access && !apb_pwrite_i) ? read_data_q : '0;
-  assign apb_pslverr_o = access && rst_ni && access_error_q;
+  assign apb_prdata_o = read_data_q;
+  assign apb_pslverr_o = rst_ni && access_error_q;
 
   assign spec_enable_o = spec_enable_q;
   assign irq_o = irq_q;
