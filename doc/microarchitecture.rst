@@ -1387,11 +1387,14 @@ four ways:
 - A one-hot copy of the state (``in_state_q``) is registered with it, and the
   decodes on late paths read that copy.
 - Snoop answers change the live entry only when they come from a snooped owner,
-  and a deciding tracker never has one, because a held miss plans no owner
-  snoop. The answers therefore change only the entry already held. The entry
-  loaded from the decision only loses an eviction absorbed in the deciding
-  cycle, and both candidates are built before the late load select. An
-  assertion checks that no deciding tracker has a snooped owner.
+  and a tracker has none in its deciding cycle or at its victim's go, because a
+  held miss plans no owner snoop. The answers therefore change only the entry
+  already held, and the owner's answer is checked against the held owed vector.
+  Assertions check that no tracker has a snooped owner in either cycle.
+- The decision's entry goes straight into the live register. An eviction
+  absorbed in the deciding cycle is taken out of it one cycle later, and every
+  reader (the snoop filter write, the absorb checks and the answers) sees the
+  entry with that removal applied.
 - ``sph_snoop_collect`` picks each owed bit from the decision and from its
   register before the load select, instead of indexing the selected vector.
 
@@ -1683,9 +1686,12 @@ and high from the first cycle after. The read data and the error response are
 decoded from the address in every cycle in which the transfer is open (its
 setup phase, and any cycle of its access phase spent in reset) and are
 registered, so a read returns the registers as they stood in the cycle
-before its access phase ended. These two response flops have no reset, which
-lets an access that waited through the end of a reset answer in the first
-cycle after it. Writes take effect at the end of the access phase, so the
+before its access phase ended. In every other cycle the two response flops are
+cleared, and ``apb_prdata_o`` and ``apb_pslverr_o`` come straight from them,
+so no path runs from an APB input to an APB output. The error flop is gated
+only by the block's reset, which keeps ``apb_pslverr_o`` low in reset. The
+response flops have no reset, which lets an access that waited through the
+end of a reset answer in the first cycle after it. Writes take effect at the end of the access phase, so the
 setup phase of the next transfer already sees them.
 
 Error events, retire pulses and counter events are registered on entry,
