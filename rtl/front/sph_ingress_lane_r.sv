@@ -131,6 +131,7 @@ module sph_ingress_lane_r
 
   // Woken waiters and the requests they carry
   logic [NUM_TRACKERS-1:0] wake_pending_q, wake_pending_d;
+  logic [NUM_TRACKERS-1:0] wake_kept;
   logic wake_held_q;
   logic [NUM_TRACKERS-1:0] wake_grant;
   tracker_t wake_grant_index;
@@ -257,10 +258,11 @@ module sph_ingress_lane_r
   assign wake_direct = wake_head_free && !wake_held_q && wake_valid_i;
 
   always_comb begin
-    wake_pending_d = wake_pending_q;
+    wake_kept = wake_pending_q;
     if (wake_from_pending) begin
-      wake_pending_d = wake_pending_d & ~wake_grant;
+      wake_kept = wake_kept & ~wake_grant;
     end
+    wake_pending_d = wake_kept;
     if (wake_valid_i && !wake_direct) begin
       wake_pending_d[tracker_t'(wake_hid_i)] = 1'b1;
     end
@@ -296,7 +298,8 @@ module sph_ingress_lane_r
       s2_retry_q <= 1'b0;
     end else begin
       wake_pending_q <= wake_pending_d;
-      wake_held_q <= wake_pending_d != '0;
+      // A held wake sets some bit, so the flag need not wait for its decode
+      wake_held_q <= (wake_kept != '0) || (wake_valid_i && !wake_direct);
       wake_head_valid_q <= wake_head_valid_d;
       wake_head_q <= wake_head_d;
       s2_alloc_q <= take_alloc;
