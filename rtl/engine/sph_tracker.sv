@@ -183,6 +183,8 @@ module sph_tracker
 
   logic       deciding;
   logic       before_plan;
+  logic       waiting;
+  logic       recover_planned;
   logic       req_io;
   logic       sf_skip;
   logic       slot_settled;
@@ -210,9 +212,11 @@ module sph_tracker
 
   // A held miss counts as before its plan until the slot says go, so an
   // eviction met meanwhile is kept for the lookup that follows a refusal
-  assign before_plan = (in_state_q[TRK_LOOKUP] || in_state_q[TRK_GIVE_BACK] || in_state_q[TRK_GIVE_BACK_WAIT] ||
-                        in_state_q[TRK_PARK] || in_state_q[TRK_RELOOK] || in_state_q[TRK_VICTIM]) &&
-      !(deciding && !decision_i.park && !lookup_victim_i) && !go_now;
+  assign waiting = (in_state_q[TRK_LOOKUP] || in_state_q[TRK_GIVE_BACK] ||
+                    in_state_q[TRK_GIVE_BACK_WAIT] || in_state_q[TRK_PARK] ||
+                    in_state_q[TRK_RELOOK] || in_state_q[TRK_VICTIM]) &&
+      !(deciding && !decision_i.park && !lookup_victim_i);
+  assign before_plan = waiting && !go_now;
 
   assign req_io = req_q.op inside {HOP_IO_READ, HOP_IO_WRITE};
   assign sf_skip = !way_valid;
@@ -233,6 +237,7 @@ module sph_tracker
       .job_valid_o       (job_valid),
       .job_o             (job_o),
       .job_forward_o     (job_forward),
+      .recover_planned_o (recover_planned),
       .comp_o            (comp_o),
       .rsp_valid_i       (rsp_valid_i),
       .rsp_op_i          (rsp_op_i),
@@ -293,7 +298,9 @@ module sph_tracker
       .clear_i         (slot_clear),
       .valid_i         (absorb_valid_i),
       .agent_i         (absorb_agent_i),
-      .before_plan_i   (before_plan),
+      .waiting_i       (waiting),
+      .go_i            (go_now),
+      .go_owes_i       (recover_planned),
       .owes_i          (evict_owes),
       .live_i          (live),
       .absorbed_o      (absorbed),

@@ -12,8 +12,12 @@ module sph_tracker_absorb
     input logic   clear_i,
     input logic   valid_i,
     input agent_t agent_i,
-    input logic   before_plan_i,
+    input logic   waiting_i,
     input logic   owes_i,
+
+    // Go of a held miss, and whether its loaded job owes every answer
+    input logic go_i,
+    input logic go_owes_i,
 
     // Live entry before this cycle's changes
     input dir_live_t live_i,
@@ -34,8 +38,12 @@ module sph_tracker_absorb
   // From agents that owe an answer
   agent_vec_t evicted_owed_q, evicted_owed_d;
   logic listed;
+  logic before_plan;
 
-  assign live_o = valid_i && !before_plan_i && !owes_i;
+  // A held miss is before its plan until its go. The go comes late, so the
+  // eviction's fate in that cycle is worked out apart and picked last.
+  assign before_plan = waiting_i && !go_i;
+  assign live_o = valid_i && (go_i ? !go_owes_i : (!waiting_i && !owes_i));
   assign listed = (live_i.owner_valid && live_i.owner == agent_i) ||
       (live_i.kind == DIR_EXACT && live_i.sharers[agent_i]) ||
       (live_i.kind == DIR_COUNT && live_i.count != '0);
@@ -46,7 +54,7 @@ module sph_tracker_absorb
     absorbed_count_d = absorbed_count_q;
     evicted_owed_d = evicted_owed_q;
     if (valid_i) begin
-      if (before_plan_i) begin
+      if (before_plan) begin
         absorbed_d[agent_i] = 1'b1;
         absorbed_count_d = absorbed_count_q + 1'b1;
       end else if (owes_i) begin

@@ -32,6 +32,7 @@ module sph_tracker_plan
     output logic      job_valid_o,
     output snp_job_t  job_o,
     output logic      job_forward_o,
+    output logic      recover_planned_o,
     output comp_req_t comp_o,
 
     // Answers
@@ -378,6 +379,7 @@ module sph_tracker_plan
   end
 
   assign job_valid_o = job_a_valid_q || job_b_valid_q;
+  assign recover_planned_o = held_recover;
   assign job_o = '{
           hid: hid_t'(ID),
           ack_hid: ack_hid_i,
