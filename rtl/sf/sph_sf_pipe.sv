@@ -79,6 +79,13 @@ module sph_sf_pipe
 
   assign init_done_o = init_done;
 
+  // Lookups again and victim reads wait a cycle in an input register, so
+  // that the tracker and slot arbiters stay out of the queue room checks
+  logic relk_buf_valid_q;
+  sf_lookup_t relk_buf_q;
+  logic vic_buf_valid_q;
+  sf_victim_t vic_buf_q;
+
   // Steering
   sf_op_t lane_lk_op;
   sf_op_t lane_rmw_op;
@@ -108,19 +115,19 @@ module sph_sf_pipe
       };
   assign relk_op = '{
           kind: OP_LOOKUP,
-          hid: relk_i.hid,
-          line: relk_i.line,
-          alloc: relk_i.alloc,
+          hid: relk_buf_q.hid,
+          line: relk_buf_q.line,
+          alloc: relk_buf_q.alloc,
           agent: '0,
           way: '0
       };
   assign vic_op = '{
           kind: OP_VICTIM,
-          hid: vic_i.hid,
-          line: vic_i.line,
+          hid: vic_buf_q.hid,
+          line: vic_buf_q.line,
           alloc: 1'b0,
           agent: '0,
-          way: vic_i.way
+          way: vic_buf_q.way
       };
   assign lane_lk_bank = line_bank(lane_lk_i.line);
   assign lane_rmw_bank = line_bank(lane_rmw_i.line);
@@ -130,8 +137,8 @@ module sph_sf_pipe
   logic unused_flush;
   assign unused_flush = lane_rmw_i.flush;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign relk_bank = line_bank(relk_i.line);
-  assign vic_bank = line_bank(vic_i.line);
+  assign relk_bank = line_bank(relk_buf_q.line);
+  assign vic_bank = line_bank(vic_buf_q.line);
   assign wr_bank = line_bank(wr_i.line);
 
   // Queue room. Lane operations are granted two cycles ahead, so room is kept
@@ -166,10 +173,33 @@ module sph_sf_pipe
     assign push[b][3] = vic_fire && vic_bank == bank_t'(b);
   end
 
-  assign relk_ready_o = init_done && relk_room[relk_bank];
-  assign relk_fire = relk_valid_i && relk_ready_o;
-  assign vic_ready_o = init_done && vic_room[vic_bank];
-  assign vic_fire = vic_valid_i && vic_ready_o;
+  assign relk_fire = relk_buf_valid_q && init_done && relk_room[relk_bank];
+  assign relk_ready_o = init_done && (!relk_buf_valid_q || relk_fire);
+  assign vic_fire = vic_buf_valid_q && init_done && vic_room[vic_bank];
+  assign vic_ready_o = init_done && (!vic_buf_valid_q || vic_fire);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      relk_buf_valid_q <= 1'b0;
+      vic_buf_valid_q  <= 1'b0;
+    end else begin
+      if (relk_ready_o) begin
+        relk_buf_valid_q <= relk_valid_i;
+      end
+      if (vic_ready_o) begin
+        vic_buf_valid_q <= vic_valid_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (relk_ready_o && relk_valid_i) begin
+      relk_buf_q <= relk_i;
+    end
+    if (vic_ready_o && vic_valid_i) begin
+      vic_buf_q <= vic_i;
+    end
+  end
   assign wr_ready_o = init_done && (!wr_i.write || !wr_full[wr_bank]);
   assign wr_fire = wr_valid_i && wr_ready_o;
 
@@ -448,13 +478,13 @@ module sph_sf_pipe
           victim_q[slot].outstanding <= 1'b0;
           victim_q[slot].done <= 1'b0;
         end
-        if (vic_fire && slot_of(vic_i.hid) == slot_t'(slot)) begin
+        if (vic_fire && slot_of(vic_buf_q.hid) == slot_t'(slot)) begin
           victim_q[slot] <= '{
               outstanding: 1'b1,
               done: 1'b0,
               bank: vic_bank,
-              set: line_bank_set(vic_i.line),
-              way: vic_i.way,
+              set: line_bank_set(vic_buf_q.line),
+              way: vic_buf_q.way,
               valid: 1'b0,
               dir: '0
           };
@@ -589,8 +619,8 @@ module sph_sf_pipe
   `SPH_ASSERT_KNOWN(vic_rsp_valid_known_a, vic_rsp_valid_o, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(vic_stable_a, vic_valid_i, vic_ready_o, vic_i, clk_i, rst_ni)
   `SPH_ASSERT(vic_from_slot_a, !vic_valid_i || hid_is_slot(vic_i.hid), clk_i, rst_ni)
-  `SPH_ASSERT(vic_one_per_slot_a, !vic_fire || !victim_q[slot_of(vic_i.hid)].outstanding, clk_i,
-              rst_ni)
+  `SPH_ASSERT(vic_one_per_slot_a, !vic_fire || !victim_q[slot_of(vic_buf_q.hid)].outstanding,
+              clk_i, rst_ni)
   `SPH_ASSERT(no_write_to_open_victim_a, !(wr_fire && wr_i.write && write_to_open_victim), clk_i,
               rst_ni)
   `SPH_ASSERT(handoff_with_write_a, !(wr_valid_i && wr_i.handoff) || wr_i.write, clk_i, rst_ni)

@@ -780,6 +780,14 @@ module tb_sf;
   bit lane_ready_prev;
   bit relk_fire;
   bit vic_fire;
+
+  // A lookup again or victim read taken by the pipe waits a cycle or more in
+  // its input register and is ordered in its bank when it leaves it, which
+  // is a cycle in which the pipe's ready is high again
+  bit relk_held_valid;
+  sf_lookup_t relk_held;
+  bit vic_held_valid;
+  sf_victim_t vic_held;
   bit wr_fire;
   bit inj_fire;
 
@@ -870,6 +878,8 @@ module tb_sf;
       set_busy = sets[set].pending.size() != 0;
       if (relk_valid && set_of_line(relk.line) == set) set_busy = 1'b1;
       if (vic_valid && set_of_line(vic.line) == set) set_busy = 1'b1;
+      if (relk_held_valid && set_of_line(relk_held.line) == set) set_busy = 1'b1;
+      if (vic_held_valid && set_of_line(vic_held.line) == set) set_busy = 1'b1;
       for (int h = SLOT_HID_BASE; h < DONE_ACK_HID_BASE; h++) begin
         if (victim_event[h] != null && set_of_line(victim_event[h].line) == set) set_busy = 1'b1;
       end
@@ -967,8 +977,22 @@ module tb_sf;
     vic_fire = vic_valid && vic_ready;
     wr_fire = wr_valid && wr_ready;
     inj_fire = inj_valid && inj_ready;
-    if (relk_fire) accept_lookup(relk, 2);
-    if (vic_fire) accept_victim(vic);
+    if (relk_held_valid && relk_ready) begin
+      accept_lookup(relk_held, 2);
+      relk_held_valid = 1'b0;
+    end
+    if (vic_held_valid && vic_ready) begin
+      accept_victim(vic_held);
+      vic_held_valid = 1'b0;
+    end
+    if (relk_fire) begin
+      relk_held = relk;
+      relk_held_valid = 1'b1;
+    end
+    if (vic_fire) begin
+      vic_held = vic;
+      vic_held_valid = 1'b1;
+    end
     if (wr_fire) write_accepted(wr_item);
     if (inj_valid && !inj_fire && cycle > inj_deadline) fail("injection not applied");
   endtask
@@ -1147,7 +1171,7 @@ module tb_sf;
     end
     return lane_queue.size() == 0 && evict_queue.size() == 0 && relk_queue.size() == 0
         && wr_queue.size() == 0 && vic_queue.size() == 0 && !relk_valid && !wr_valid && !inj_valid
-        && !vic_valid && !slot_end_pending;
+        && !vic_valid && !slot_end_pending && !relk_held_valid && !vic_held_valid;
   endfunction
 
   task automatic drain();
@@ -1241,6 +1265,8 @@ module tb_sf;
     vic = '0;
     vic_fire = 1'b0;
     vic_inject = 1'b0;
+    relk_held_valid = 1'b0;
+    vic_held_valid = 1'b0;
     slot_end = 1'b0;
     lane_lk = '0;
     lane_rmw = '0;
@@ -1333,7 +1359,10 @@ module tb_sf;
     #1;
     if (!relk_ready) fail("relookup refused in the first cycle after init");
     relk_fire = relk_valid && relk_ready;
-    if (relk_fire) accept_lookup(relk, 2);
+    if (relk_fire) begin
+      relk_held = relk;
+      relk_held_valid = 1'b1;
+    end
     while (state[hid] == H_WAIT) run_cycles(1);
     drain();
   endtask
