@@ -788,6 +788,7 @@ module tb_sf;
   sf_lookup_t relk_held;
   bit vic_held_valid;
   sf_victim_t vic_held;
+  bit vic_pushed;
   bit wr_fire;
   bit inj_fire;
 
@@ -869,7 +870,7 @@ module tb_sf;
     // is in flight, because such a lookup could read either side of it
     hold_set = -1;
     if (!wr_valid && wr_queue.size() > 0
-        && !((inj_valid || vic_valid && vic_inject) && wr_queue[0].injected)) begin
+        && !((inj_valid || (vic_valid || vic_held_valid) && vic_inject) && wr_queue[0].injected)) begin
       int set;
       bit set_busy;
       bit offer;
@@ -930,7 +931,7 @@ module tb_sf;
       relk = relk_queue.pop_front();
     end
     // Victim reads hold their payload until taken
-    if (!vic_valid && vic_queue.size() > 0 && $urandom_range(99) >= knob_stall_pct
+    if (!vic_valid && !vic_held_valid && vic_queue.size() > 0 && $urandom_range(99) >= knob_stall_pct
         && !injecting_into(vic_queue[0].line) && !evict_pending[pool_of_line(vic_queue[0].line)]) begin
       vic_valid = 1'b1;
       vic = vic_queue.pop_front();
@@ -984,6 +985,7 @@ module tb_sf;
     if (vic_held_valid && vic_ready) begin
       accept_victim(vic_held);
       vic_held_valid = 1'b0;
+      vic_pushed = 1'b1;
     end
     if (relk_fire) begin
       relk_held = relk;
@@ -1000,17 +1002,18 @@ module tb_sf;
   // Handshakes that completed at the clock edge
   task automatic after_edge();
     if (relk_fire) relk_valid = 1'b0;
-    if (vic_fire) begin
-      vic_valid = 1'b0;
-      if (vic_inject) begin
-        inj_valid = 1'b1;
-        inj = vic_injection;
-        inj_raised = cycle;
-        inj_deadline = cycle + 300;
-        vic_inject = 1'b0;
-      end
-    end
+    if (vic_fire) vic_valid = 1'b0;
     vic_fire = 1'b0;
+    // The flip goes with the victim's invalidating write, so it is raised
+    // once the victim read has left the input register for its bank
+    if (vic_pushed && vic_inject) begin
+      inj_valid = 1'b1;
+      inj = vic_injection;
+      inj_raised = cycle;
+      inj_deadline = cycle + 300;
+      vic_inject = 1'b0;
+    end
+    vic_pushed = 1'b0;
     if (wr_fire) begin
       wr_valid = 1'b0;
       if (wr_item.injected) begin
@@ -1267,6 +1270,7 @@ module tb_sf;
     vic_inject = 1'b0;
     relk_held_valid = 1'b0;
     vic_held_valid = 1'b0;
+    vic_pushed = 1'b0;
     slot_end = 1'b0;
     lane_lk = '0;
     lane_rmw = '0;
