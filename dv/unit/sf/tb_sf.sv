@@ -936,33 +936,6 @@ module tb_sf;
       vic_valid = 1'b1;
       vic = vic_queue.pop_front();
       vic_inject = 1'b0;
-      // Sometimes the way invalidation carries an error, which then sits in a
-      // way that its requester holds until the requester writes it
-      if (inject_on && !inj_valid && !wr_valid && wr_queue.size() == 0 && $urandom_range(99) < 30)
-          begin
-        int set;
-        bit match;
-        sf_dir_t dir;
-        Event probe;
-        set = set_of_line(vic.line);
-        probe = new();
-        probe.way = int'(vic.way);
-        probe.tag = line_tag(vic.line);
-        sets[set].named_view(sets[set].latest(), probe, match, dir);
-        // An eviction still to come could read the set either side of the
-        // requester's release, and so see the error or not
-        foreach (evict_queue[i]) begin
-          if (set_of_line(evict_queue[i].line) == set) match = 1'b0;
-        end
-        if (match) begin
-          vic_inject = 1'b1;
-          // A double error in the field of an empty way would become a
-          // shared-by-all entry of a line outside the pool, so it is left out
-          vic_injection = random_injection(pool_index[set], int'(vic.way), set_retired[set],
-                                           vic_tag_fault, vic_dir_fault, 1'b1);
-          if (vic_tag_fault == 2) set_retired[set] = 1'b1;
-        end
-      end
     end
 
     // Slot ends, and a few more as extra wakes
@@ -983,6 +956,7 @@ module tb_sf;
       relk_held_valid = 1'b0;
     end
     if (vic_held_valid && vic_ready) begin
+      choose_victim_injection();
       accept_victim(vic_held);
       vic_held_valid = 1'b0;
       vic_pushed = 1'b1;
@@ -998,6 +972,38 @@ module tb_sf;
     if (wr_fire) write_accepted(wr_item);
     if (inj_valid && !inj_fire && cycle > inj_deadline) fail("injection not applied");
   endtask
+
+  // Sometimes the way invalidation carries an error, which then sits in a
+  // way that its requester holds until the requester writes it. It is chosen
+  // as the victim read leaves the pipe's input register, when no write can
+  // still reach the bank ahead of the invalidation.
+  function automatic void choose_victim_injection();
+    if (inject_on && !inj_valid && !wr_valid && wr_queue.size() == 0 && $urandom_range(99) < 30)
+        begin
+      int set;
+      bit match;
+      sf_dir_t dir;
+      Event probe;
+      set = set_of_line(vic_held.line);
+      probe = new();
+      probe.way = int'(vic_held.way);
+      probe.tag = line_tag(vic_held.line);
+      sets[set].named_view(sets[set].latest(), probe, match, dir);
+      // An eviction still to come could read the set either side of the
+      // requester's release, and so see the error or not
+      foreach (evict_queue[i]) begin
+        if (set_of_line(evict_queue[i].line) == set) match = 1'b0;
+      end
+      if (match) begin
+        vic_inject = 1'b1;
+        // A double error in the field of an empty way would become a
+        // shared-by-all entry of a line outside the pool, so it is left out
+        vic_injection = random_injection(pool_index[set], int'(vic_held.way), set_retired[set],
+                                         vic_tag_fault, vic_dir_fault, 1'b1);
+        if (vic_tag_fault == 2) set_retired[set] = 1'b1;
+      end
+    end
+  endfunction
 
   // Handshakes that completed at the clock edge
   task automatic after_edge();
