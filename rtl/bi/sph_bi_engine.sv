@@ -224,24 +224,54 @@ module sph_bi_engine
 
   assign vic_o = '{hid: slot_hid(vic_index), line: line[vic_index], way: way[vic_index]};
 
-  // Write-back entry reservations
+  // Write-back entry reservations go through a register, so that the
+  // buffer's entry offers do not see the slot states. The slot in the
+  // register keeps asking but is left out of the choice until its take.
   slot_t wb_index;
+  logic wb_pick_valid;
+  slot_vec_t wb_pick;
+  slot_vec_t wb_staged;
+  logic wb_stage_valid_q;
+  slot_t wb_stage_slot_q;
+  line_addr_t wb_stage_line_q;
+
+  assign wb_staged = wb_stage_valid_q ? slot_vec_t'(1) << wb_stage_slot_q : '0;
 
   sph_engine_arb #(
       .N(N)
   ) u_wb_arb (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .request_i       (wb_req),
+      .request_i       (wb_req & ~wb_staged),
       .priority_valid_i(1'b0),
       .priority_index_i('0),
-      .ready_i         (wb_rsv_ready_i),
-      .valid_o         (wb_rsv_valid_o),
+      .ready_i         (!wb_stage_valid_q),
+      .valid_o         (wb_pick_valid),
       .index_o         (wb_index),
-      .accept_o        (wb_take)
+      .accept_o        (wb_pick)
   );
 
-  assign wb_rsv_line_o = line[wb_index];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_stage_valid_q <= 1'b0;
+      wb_stage_slot_q  <= '0;
+    end else if (!wb_stage_valid_q) begin
+      wb_stage_valid_q <= wb_pick_valid;
+      wb_stage_slot_q  <= wb_index;
+    end else if (wb_rsv_ready_i) begin
+      wb_stage_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!wb_stage_valid_q) begin
+      wb_stage_line_q <= line[wb_index];
+    end
+  end
+
+  assign wb_rsv_valid_o = wb_stage_valid_q;
+  assign wb_rsv_line_o = wb_stage_line_q;
+  assign wb_take = wb_rsv_ready_i ? wb_staged : '0;
 
   // Snoop jobs
   slot_t job_index;
@@ -436,6 +466,8 @@ module sph_bi_engine
   `SPH_ASSERT_ONEHOT0(reserve_onehot_a, reserve, clk_i, rst_ni)
   `SPH_ASSERT(free_flag_a, slot_free_q == (free != '0), clk_i, rst_ni)
   `SPH_ASSERT(entry_before_snoop_a, snp_job_valid_o |-> wb_held[job_index], clk_i, rst_ni)
+  `SPH_ASSERT(staged_still_asks_a, (wb_staged & ~wb_req) == '0, clk_i, rst_ni)
+  `SPH_ASSERT(pick_when_empty_a, (wb_pick != '0) |-> !wb_stage_valid_q, clk_i, rst_ni)
 
   for (genvar a = 0; a < N; a++) begin : g_pair
     for (genvar b = a + 1; b < N; b++) begin : g_other
