@@ -132,10 +132,17 @@ module sph_mem_wb
   logic side_turn_q;
   logic side_turn_d;
   logic rsv_first_q;
-  logic [WB_W:0] free_count;
+  wb_vec_t offered;
+  wb_vec_t spare;
+  logic spare_any;
+  logic spare_two;
+  wb_t lowest_spare;
+  wb_t highest_spare;
+  logic free_keep;
+  logic side_keep;
+  logic many;
   logic lone;
-  wb_t lowest_free;
-  wb_t highest_free;
+  wb_t lone_entry;
 
   wb_vec_t alloc_match;
   wb_vec_t side_match;
@@ -147,6 +154,8 @@ module sph_mem_wb
   logic rsv_take;
   logic side_take;
   line_addr_t side_line;
+  logic side_new_q;
+  wb_t side_new_entry_q;
 
   wb_vec_t cancel_done;
 
@@ -196,15 +205,14 @@ module sph_mem_wb
   assign side_take = mw_take || rsv_take;
   assign side_line = rsv_take ? wb_rsv_line_i : mw_i.line;
 
-  // Same-line compares at allocation. A flush and a side entry taken in the
-  // same cycle are ordered flush first.
+  // Same-line compares. A flush is compared as it is allocated. A side entry
+  // is compared in the cycle after its take, from its stored line, which
+  // orders a flush of the take cycle ahead of it.
   always_comb begin
     for (int e = 0; e < WB_ENTRIES; e++) begin
       alloc_match[e] = pending_q[e] && !done[e] && (line_q[e] == wb_alloc_line_i);
-      side_match[e]  = pending_q[e] && !done[e] && (line_q[e] == side_line);
-    end
-    if (wb_alloc_valid_i && wb_alloc_line_i == side_line) begin
-      side_match[free_entry_q] = 1'b1;
+      side_match[e] = pending_q[e] && !done[e] && (line_q[e] == line_q[side_new_entry_q]) &&
+          (e != int'(side_new_entry_q));
     end
   end
 
@@ -231,7 +239,7 @@ module sph_mem_wb
       if (flight_valid_i[i] && flight_line_i[i] == wb_alloc_line_i) begin
         alloc_read_ahead = 1'b1;
       end
-      if (flight_valid_i[i] && flight_line_i[i] == side_line) begin
+      if (flight_valid_i[i] && flight_line_i[i] == line_q[side_new_entry_q]) begin
         side_read_ahead = 1'b1;
       end
     end
@@ -247,28 +255,44 @@ module sph_mem_wb
     end
   end
 
-  // Next offers. With two or more entries free both sides get one. A lone
-  // free entry alternates between lane E and the side port whenever both
-  // want it, so that neither can starve the other: an offer passes on once
-  // it is taken, or once it goes unused while the other side is asking.
+  // Next offers. The encoders see only registered state: an offer that is
+  // not taken this cycle stays put, and the others come from the spare
+  // entries, so this cycle's takes only steer the last muxes. A cancelled
+  // entry becomes spare a cycle after its cancel, to keep the decoder out.
+  // With two or more entries free both sides get one. A lone free entry
+  // alternates between lane E and the side port whenever both want it: it
+  // passes on once it is taken, or once it goes unused while the other side
+  // is asking.
   always_comb begin
-    free_count   = '0;
-    lowest_free  = '0;
-    highest_free = '0;
+    offered = '0;
+    if (free_valid_q) begin
+      offered[free_entry_q] = 1'b1;
+    end
+    if (side_valid_q) begin
+      offered[side_entry_q] = 1'b1;
+    end
+    spare = ~(pending_q & ~b_done_i) & ~offered;
+    lowest_spare = '0;
+    highest_spare = '0;
     for (int e = 0; e < WB_ENTRIES; e++) begin
-      free_count = free_count + (WB_W + 1)'(!pending_d[e]);
-      if (!pending_d[e]) begin
-        highest_free = wb_t'(e);
+      if (spare[e]) begin
+        highest_spare = wb_t'(e);
       end
     end
     for (int e = WB_ENTRIES - 1; e >= 0; e--) begin
-      if (!pending_d[e]) begin
-        lowest_free = wb_t'(e);
+      if (spare[e]) begin
+        lowest_spare = wb_t'(e);
       end
     end
   end
 
-  assign lone = (free_count == (WB_W + 1)'(1));
+  assign spare_any = (spare != '0);
+  assign spare_two = spare_any && (lowest_spare != highest_spare);
+  assign free_keep = free_valid_q && !wb_alloc_valid_i;
+  assign side_keep = side_valid_q && !side_take;
+  assign many = spare_two || (spare_any && (free_keep || side_keep)) || (free_keep && side_keep);
+  assign lone = !many && (spare_any || free_keep || side_keep);
+  assign lone_entry = free_keep ? free_entry_q : side_keep ? side_entry_q : lowest_spare;
 
   always_comb begin
     side_turn_d = side_turn_q;
@@ -289,17 +313,23 @@ module sph_mem_wb
       lone_q <= 1'b0;
       side_turn_q <= 1'b0;
       rsv_first_q <= 1'b0;
+      side_new_q <= 1'b0;
+      side_new_entry_q <= '0;
     end else begin
-      free_valid_q <= (free_count > (WB_W + 1)'(1)) || (lone && !side_turn_d);
-      free_entry_q <= lowest_free;
-      side_valid_q <= (free_count > (WB_W + 1)'(1)) || (lone && side_turn_d);
-      side_entry_q <= highest_free;
+      free_valid_q <= many || (lone && !side_turn_d);
+      free_entry_q <= many ? (free_keep ? free_entry_q : lowest_spare) : lone_entry;
+      side_valid_q <= many || (lone && side_turn_d);
+      side_entry_q <= many ? (side_keep ? side_entry_q : highest_spare) : lone_entry;
       lone_q <= lone;
       side_turn_q <= side_turn_d;
       if (mw_take) begin
         rsv_first_q <= 1'b1;
       end else if (rsv_take) begin
         rsv_first_q <= 1'b0;
+      end
+      side_new_q <= side_take;
+      if (side_take) begin
+        side_new_entry_q <= side_entry_q;
       end
     end
   end
@@ -369,9 +399,9 @@ module sph_mem_wb
         older_q[free_entry_q]   <= alloc_match;
         ar_wait_q[free_entry_q] <= alloc_read_ahead ? ar_backlog_i : '0;
       end
-      if (side_take) begin
-        older_q[side_entry_q]   <= side_match;
-        ar_wait_q[side_entry_q] <= side_read_ahead ? ar_backlog_i : '0;
+      if (side_new_q) begin
+        older_q[side_new_entry_q]   <= side_match;
+        ar_wait_q[side_new_entry_q] <= side_read_ahead ? ar_backlog_i : '0;
       end
     end
   end
@@ -481,10 +511,12 @@ module sph_mem_wb
   assign ram_rd_strobe_o = ram_rd_data.data_strobe;
 
   // An entry may be written once its data is in, every older entry of its
-  // line is done and the reads it let ahead are on AR
+  // line is done and the reads it let ahead are on AR. We leave the cancel
+  // decode out of this, so the issue pick sees no decoder, and an entry
+  // behind a cancelled reservation becomes ready a cycle later.
   always_comb begin
     for (int e = 0; e < WB_ENTRIES; e++) begin
-      wb_ready_o[e] = complete_q[e] && (older_q[e] & ~done) == '0 && ar_wait_q[e] == '0;
+      wb_ready_o[e] = complete_q[e] && (older_q[e] & ~b_done_i) == '0 && ar_wait_q[e] == '0;
     end
   end
 
@@ -538,6 +570,7 @@ module sph_mem_wb
   `SPH_ASSERT(offers_distinct_a, (free_valid_q && side_valid_q) |-> (free_entry_q != side_entry_q),
               clk_i, rst_ni)
   `SPH_ASSERT(side_one_take_a, !(mw_take && rsv_take), clk_i, rst_ni)
+  `SPH_ASSERT(side_order_first_a, side_new_q |-> !complete_q[side_new_entry_q], clk_i, rst_ni)
   `SPH_ASSERT(side_free_a, side_valid_q |-> !pending_q[side_entry_q], clk_i, rst_ni)
   `SPH_ASSERT(lane_e_free_a, free_valid_q |-> !pending_q[free_entry_q], clk_i, rst_ni)
   `SPH_ASSERT(cancel_reserved_a, wb_cancel_valid_i |-> cancel_entry_open, clk_i, rst_ni)

@@ -538,6 +538,7 @@ module tb_mem;
   int lane_e_take_pct;
   bit hold_dat_credits;
   bit hold_copies;
+  bit hold_wb_beats;
   int atomic_pct;
   int io_write_pct;
   int io_read_pct;
@@ -1833,7 +1834,8 @@ module tb_mem;
     if (flush_line_q.size() != 0 && wb_free_valid && $urandom_range(99) < lane_e_take_pct) begin
       wb_alloc_valid <= 1'b1;
       wb_alloc_line  <= flush_line_q[0];
-      if (!(wb_beat_q.size() != 0 && wb_beat_q[0].due <= cycle) && $urandom_range(1)) begin
+      if (!(wb_beat_q.size() != 0 && wb_beat_q[0].due <= cycle) && !hold_wb_beats &&
+          $urandom_range(1)) begin
         beat0_with_alloc = 1'b1;
         wb_data_valid <= 1'b1;
         wb_data_entry <= wb_free_entry;
@@ -1841,7 +1843,7 @@ module tb_mem;
         wb_data <= flush_data_q[0][DATA_W-1:0];
       end
     end
-    if (wb_beat_q.size() != 0 && wb_beat_q[0].due <= cycle) begin
+    if (wb_beat_q.size() != 0 && wb_beat_q[0].due <= cycle && !hold_wb_beats) begin
       wb_data_valid <= 1'b1;
       wb_data_entry <= wb_beat_q[0].entry;
       wb_data_beat <= wb_beat_q[0].beat;
@@ -1923,6 +1925,7 @@ module tb_mem;
     lane_e_take_pct = 75;
     hold_dat_credits = 1'b0;
     hold_copies = 1'b0;
+    hold_wb_beats = 1'b0;
     atomic_pct = 20;
     io_write_pct = 25;
     io_read_pct = 20;
@@ -2146,19 +2149,16 @@ module tb_mem;
   endtask
 
   // A second write-back of a line waits for the first one's B, and the
-  // write-backs filled after it go out past it in fill order
-  task automatic fill_one(line_addr_t line);
-    queue_flush(line);
-    while (flush_line_q.size() != 0 || wb_beat_q.size() != 0) @(negedge clk);
-    repeat (2) @(negedge clk);
-  endtask
-
+  // write-backs behind it go out past it in the order their data came in,
+  // which here differs from the order of their entries
   task automatic test_fill_order();
     int first;
-    int order[3];
+    int fill_order[5];
+    wb_beat_t held[$];
     default_knobs();
-    set_pool(4);
+    set_pool(6);
     cut_pct = 0;
+    lane_e_take_pct = 100;
     u_slave.hold_b = 1'b1;
     u_slave.aw_ready_pct = 100;
     queue_flush(pool[0]);
@@ -2167,18 +2167,37 @@ module tb_mem;
     end
     first = aw_lines.size();
     u_slave.hold_aw = 1'b1;
-    repeat (2) @(negedge clk);
-    fill_one(pool[0]);
-    order = '{3, 1, 2};
-    foreach (order[i]) fill_one(pool[order[i]]);
+    hold_wb_beats = 1'b1;
+    for (int i = 0; i < 6; i++) queue_flush(pool[i]);
+    while (flush_line_q.size() != 0) @(negedge clk);
+
+    // Send the beats line by line in a new order, the second write of line 0 first
+    fill_order = '{5, 3, 1, 4, 2};
+    held = wb_beat_q;
+    wb_beat_q.delete();
+    for (int k = -1; k < 5; k++) begin
+      int entry;
+      entry = writes[find_write(pool[(k < 0) ? 0 : fill_order[k]], 1'b1)].entry;
+      foreach (held[i]) begin
+        if (int'(held[i].entry) == entry) begin
+          held[i].due = cycle;
+          wb_beat_q.push_back(held[i]);
+        end
+      end
+    end
+    hold_wb_beats = 1'b0;
+    while (wb_beat_q.size() != 0) @(negedge clk);
+    repeat (4) @(negedge clk);
     u_slave.hold_aw = 1'b0;
     repeat (100) @(negedge clk);
-    if (aw_lines.size() != first + 3) begin
-      fail($sformatf("%0d write-backs on AW behind a waiting one, expected 3",
+    if (aw_lines.size() != first + 5) begin
+      fail($sformatf("%0d write-backs on AW behind a waiting one, expected 5",
                      aw_lines.size() - first));
     end else begin
-      foreach (order[i]) begin
-        if (aw_lines[first+i] != pool[order[i]]) fail($sformatf("write-back %0d out of fill order", i));
+      foreach (fill_order[i]) begin
+        if (aw_lines[first+i] != pool[fill_order[i]]) begin
+          fail($sformatf("write-back %0d on AW out of fill order", i));
+        end
       end
     end
     u_slave.hold_b = 1'b0;
