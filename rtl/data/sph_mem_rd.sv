@@ -275,10 +275,12 @@ module sph_mem_rd
   assign ar_backlog_o = ar_count_d;
   assign ar_pop_o = ar_pop;
 
-  // Table
+  // Table. A parked read asks for release once its waits are cleared in
+  // wait_q, a cycle after the last done event, so that neither the done
+  // vector nor the cancel decode is in front of the release arbiter.
   always_comb begin
     for (int t = 0; t < NUM_TRACKERS; t++) begin
-      eligible[t] = parked_q[t] && (wait_q[t] & ~wb_done_i) == '0;
+      eligible[t] = parked_q[t] && wait_q[t] == '0;
     end
   end
 
