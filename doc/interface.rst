@@ -59,7 +59,7 @@ follow from it and from ``sph_pkg``.
      - 2 (1)
    * - Write-back buffer entries
      - ``WB_ENTRIES``
-     - 16
+     - 32
      - 16
    * - Build identifier
      - ``BUILD_ID``
@@ -344,7 +344,7 @@ IDs, 48-bit addresses, 256-bit data and 32-bit write strobes.
    * - ``m_axi_awid_o``
      - out
      - 6
-     - Write-back buffer entry, 0 to 15
+     - Write-back buffer entry, 0 to ``WB_ENTRIES`` - 1
    * - ``m_axi_awaddr_o``
      - out
      - 48
@@ -1232,14 +1232,24 @@ Memory side
 
 The slice reads and writes whole lines on the memory master. A read uses the
 tracker number as ARID, so at most ``NUM_TRACKERS`` reads are outstanding. A
-write uses its write-back buffer entry as AWID, so at most ``WB_ENTRIES`` are
-outstanding.
+write uses its write-back buffer entry as AWID (0 to ``WB_ENTRIES`` - 1), and
+at most 16 writes are outstanding between AW and B in both builds.
 Writes are full lines with all strobes set, except an I/O write to a line
 that no cache owned, which enables only the bytes written.
 
-The slice keeps at most one write per line on AXI at a time, and a read of a
-line with a write pending waits for that write's response. The memory
-therefore need not order accesses to one address. Read data of different IDs
+Writes go out on AW in the order in which their data became complete in the
+buffer. The one exception is a write whose line already has a write on AXI.
+It waits for that write's B response, and the writes behind it go past it.
+Two write-backs of one line therefore reach AXI in the order in which they
+passed the hazard unit, one at a time.
+
+A read of a line never goes on AR while a write-back of that line that passed
+the hazard unit before the read's request is still without its B response.
+This includes a flush that passes the hazard unit in the same cycle as a
+request for its line, because the flush counts as the earlier of the two. A
+write-back that passes after the request may wait on AW until the read has
+gone on AR, so no read and write of one line are open on AXI together. The
+memory therefore need not order accesses to one address. Read data of different IDs
 may be interleaved, and the slice accepts one beat per cycle. It holds
 ``m_axi_rready_o`` low only in reset and while a read error waits for the
 error log, never for lack of space. It may hold ``m_axi_bready_o`` low for
@@ -1364,7 +1374,9 @@ From the entry it read, the slot recalls the owner and kills the sharers
 (pointer or presence form), sends kill-all to every agent but the owner in
 count mode, or sends recover to every agent for a shared-by-all entry. Every
 target answers once. Owner data answered in M or O goes to memory through the
-reserved entry, and the entry is given back unused otherwise. Evictions of the
+reserved entry. Otherwise the entry is given back unused in the cycle in which
+the slot releases the victim line, with no write on AXI, so a later read of the
+victim line does not wait for it. Evictions of the
 victim line that arrive while the slot is active are absorbed by the slot under
 the rules of `When operations meet`_, and a flush's data goes to memory through
 its own write-back entry. The slot ends when every answer is in and its data is
@@ -1794,7 +1806,7 @@ event in the access phase shows in the next read.
    * - ``CONFIG1``
      - 31:24
      - ``WB_ENTRIES``
-     - 16
+     - 32 / 16
      - Write-back buffer entries
    * - ``CTRL``
      - 0

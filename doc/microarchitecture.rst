@@ -25,7 +25,7 @@ Unit             Modules
 ===============  ============================================================================================
 Front end        ``sph_ingress``, ``sph_hazard`` and their submodules
 Snoop filter     ``sph_sf_pipe``, ``sph_sf_bank``, ``sph_secded_enc``, ``sph_secded_dec``, ``sph_ram_sp``
-Back-inval.      ``sph_bi_engine``, ``sph_bi_slot``, ``sph_bi_arb``
+Back-inval.      ``sph_bi_engine``, ``sph_bi_slot``
 Protocol engine  ``sph_tracker_array``, ``sph_tracker`` and its ``sph_tracker_*`` submodules,
                  ``sph_engine_release``, ``sph_done_ack``, ``sph_decide``, ``sph_snoop``, ``sph_snoop_collect``
 Data path        ``sph_mem_axi``, ``sph_mem_modify``, ``sph_atomic_alu``, ``sph_data_buf``, ``sph_rsp_router``,
@@ -311,11 +311,15 @@ answer then reports the line as shared by all (unless the directory field
 shows an invalid entry) and the slot recovers it by broadcast.
 
 Only the two lane operations can pass an empty bank queue and be read in the
-cycle they arrive. A lookup again or a victim read always spends one cycle in
-the queue, because both come from arbiters late in the cycle and would
-otherwise sit in front of the RAM enables. For example, a parked tracker whose
-lookup again is accepted in cycle N has its bank read in cycle N+1 at the
-earliest and its result on ``lk_rsp_o`` in cycle N+3. The busy masks of a bank
+cycle they arrive. A lookup again or a victim read is first held for a cycle
+in an input register of ``sph_sf_pipe`` and then spends one cycle in the
+queue. Both come from arbiters late in the cycle, and the register keeps those
+arbiters out of the queue room checks, while the queue cycle keeps them out of
+the RAM enables. The input register takes a new operation in the cycle its
+old one enters a queue, so each port still moves one operation per cycle. For
+example, a parked tracker whose lookup again is accepted in cycle N enters its
+bank queue in cycle N+1 at the earliest, has its bank read in cycle N+2 and
+its result on ``lk_rsp_o`` in cycle N+4. The busy masks of a bank
 are sampled for its read candidate in every cycle in which the bank can start
 a read, so the result-slot grant is not in the enables of the match registers.
 
@@ -529,8 +533,12 @@ Timing
 ``go_valid_o`` follows ``claim_done_valid_i`` by one cycle, and
 ``done_valid_o`` follows the victim read's answer by one cycle. The claim,
 victim read, write-back reservation and snoop job ports each serve one slot at
-a time in round-robin order, and a refused request keeps the port, so its
-payload stays stable. The hazard unit grants a claim after at most
+a time through an ``sph_engine_arb``, the same round robin the trackers use. A
+refused request keeps the port, so its payload stays stable, and while it is
+held the round robin sees only that request. The reservation port has a
+register between its arbiter and the memory master, so the buffer's entry
+offers never see a slot's state. A slot waits there for its entry and is left
+out of the choice meanwhile, which costs a reservation one cycle. The hazard unit grants a claim after at most
 ``CLAIM_PRIORITY_CYCLES`` + 2 refused cycles, and an assertion checks that
 bound at the claim port. With a free claim port, a victim result in cycle N
 puts its claim on the port in cycle N+1 and the requester hears the outcome in
@@ -634,7 +642,8 @@ Memory master and data buffer
 -----------------------------
 
 The data path has three parts. The memory master (``sph_mem_axi``) holds the
-read side (``sph_mem_rd``) and the 16-entry write-back buffer (``sph_mem_wb``).
+read side (``sph_mem_rd``) and the write-back buffer (``sph_mem_wb``), which has
+32 entries in the large build and 16 in the small one.
 The data buffer (``sph_data_buf``) keeps one line slot per tracker. The
 response router (``sph_rsp_router``) sends completions on the response and
 data links. All line storage is in one-read one-write arrays behind
@@ -682,7 +691,8 @@ AXI R writes one.
        entry number is valid with ready.
    * - ``wb_cancel_valid_i``, ``wb_cancel_entry_i``
      - in
-     - The reserved entry frees without a write.
+     - The reserved entry frees without a write, and leaves the read compare
+       in the same cycle.
    * - ``wb_data_valid_i``, ``wb_data_entry_i``, ``wb_data_beat_i``, ``wb_data_i``
      - in
      - Beat of a flush or of snoop data for an allocated or reserved entry.
@@ -734,10 +744,20 @@ offered to an idle master is on AR in the next cycle. R beats of different
 IDs may interleave. They are written into the tracker's slot through a
 two-entry R queue, one beat per cycle, and ``rd_done`` follows the last beat.
 
-The entry numbers of B responses and cancels are decoded into one-hot vectors
-before their registers, and the done vector that the read side sees is the OR
-of the two. A parked read therefore asks the release arbiter in the cycle of
-the done event with no decoder in front of the arbiter's requests.
+A read compares its line with the entries that are pending when it is
+accepted, and those were taken in earlier cycles. For the same-cycle case of a
+flush and a request of one line, the flush takes its entry in the cycle in
+which it passes the hazard unit, and the request's speculative read is offered
+in the next cycle, so the read sees the entry and parks. A write-back taken
+while a read of its line is already past its check waits on AW for as many AR
+handshakes as the AR queue then holds, so the read is on AR first.
+
+B responses are decoded into a one-hot vector before their register. A cancel
+is decoded in its own cycle from the engine's registered port. The done vector
+that the read side sees is the OR of the two, and it takes the entry out of
+every read compare in that cycle. A parked read asks the release arbiter in the
+next cycle, once the done event has cleared its wait bits, so the done vector
+is not in front of the arbiter.
 
 Write-back buffer
 ~~~~~~~~~~~~~~~~~
@@ -749,31 +769,50 @@ later read of that line, and a later entry of the same line waits for it. So
 the write-backs of a line reach memory in the order in which their entries were
 taken. Within one cycle a flush counts as taken before a copy or reservation.
 
+A flush compares its line with the pending entries as it is taken. A copy or
+reservation is compared in the next cycle, from the line it stored, because
+the tracker arbiter in front of the side port leaves no time for the compare
+in the take cycle. Its entry cannot be ready in that cycle, since its data
+takes several cycles to arrive, and a flush taken in the same cycle still
+counts as the older one.
+
 The buffer is built from two modules. ``sph_mem_wb`` holds the entry table,
 the entry offers, the copy engine and the buffer RAM. ``sph_mem_wb_issue`` is
-the AXI write side. It picks one ready entry a cycle by round robin and queues
-its AW, reads the entry's two rows out of the RAM in AW order into a four-beat
-W queue, registers each B as a one-hot done vector and turns an error response
-into a write error event. An entry is ready (``wb_ready``) from registers and
-the registered done vectors alone, so the issue arbiter sees no decoder.
-An entry is written to memory once both its beats are in and every older entry
-of its line is done, and a read of the line that was already past its check is
-let through to AR first. At most one write per line is open on AXI.
+the AXI write side. An entry is ready once both its beats are in, every older
+entry of its line is done, and the reads of the line that were already past
+their check are on AR. The issue side picks the ready entry whose data was
+complete first, from an age matrix that is written as entries fill (two fills
+in one cycle go by entry number). A write that waits for an older write of its
+line is not ready, so it never holds up the entries behind it. The issue side
+queues the AW, reads the entry's two rows out of the RAM in AW order into a
+four-beat W queue, registers each B as a one-hot done vector and turns an
+error response into a write error event. It counts the writes between AW and
+B and issues nothing while 16 are out, which only ever binds in the large
+build.
+
+For example, with entry 3 of line A on AXI, a second write-back of A fills
+entry 7, and then write-backs of lines B and C fill entries 5 and 9. Entry 7
+is not ready until the B response of entry 3, so entries 5 and 9 go to AW in
+that order and entry 7 follows once entry 3 is done.
 
 A reserved entry gets its data through ``wb_data_*`` like a flush, and its
 write is issued once beat 1 is in. If the slot's victim had no dirty data, the
-slot cancels the entry instead. A cancel frees the entry one cycle later, just
-as a B response does, and the reads and later write-backs waiting on it go on.
+slot cancels the entry in the cycle in which it releases the victim line. The
+cancel takes the entry out of the read compare at once and frees it in the
+next cycle, and the reads and later write-backs waiting on it go on.
 
 Entries are offered from registered state every cycle. Lane E is offered the
 lowest free entry, and the side port the highest, where the side port serves
-copies and reservations in turn when both wait. With two or more entries free,
-lane E can take one entry per cycle and the side port one more. When only one
-entry is free, it goes to lane E and the side port by turns: the turn passes
-once the offer is taken, or once it goes unused while the other side asks for
-an entry. Neither side can therefore starve the other. For example, with the
-buffer full and both lane E and a slot waiting, the next two entries that free
-go one to each.
+copies and reservations in turn when both wait. The priority encoders look
+only at the entries that are free and not on offer, and an offer that is not
+taken stays where it is, so the takes of the cycle only steer the last muxes
+in front of the offer registers. With two or more entries free, lane E can
+take one entry per cycle and the side port one more. When only one entry is
+free, it goes to lane E and the side port by turns: the turn passes once the
+offer is taken, or once it goes unused while the other side asks for an entry.
+Neither side can therefore starve the other. For example, with the buffer full
+and both lane E and a slot waiting, the next two entries that free go one to
+each.
 
 Data buffer
 ~~~~~~~~~~~
