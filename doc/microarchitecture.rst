@@ -780,7 +780,10 @@ The buffer is built from two modules. ``sph_mem_wb`` holds the entry table,
 the entry offers, the copy engine and the buffer RAM. ``sph_mem_wb_issue`` is
 the AXI write side. An entry is ready once both its beats are in, every older
 entry of its line is done, and the reads of the line that were already past
-their check are on AR. The issue side picks the ready entry whose data was
+their check are on AR. Readiness is taken from registers only, so an entry
+behind a write of its line becomes ready in the cycle after the done event
+that clears it, and the B and cancel vectors stay out of the issue pick. The
+issue side picks the ready entry whose data was
 complete first, from an age matrix that is written as entries fill (two fills
 in one cycle go by entry number). A write that waits for an older write of its
 line is not ready, so it never holds up the entries behind it. The issue side

@@ -511,12 +511,13 @@ module sph_mem_wb
   assign ram_rd_strobe_o = ram_rd_data.data_strobe;
 
   // An entry may be written once its data is in, every older entry of its
-  // line is done and the reads it let ahead are on AR. We leave the cancel
-  // decode out of this, so the issue pick sees no decoder, and an entry
-  // behind a cancelled reservation becomes ready a cycle later.
+  // line is done and the reads it let ahead are on AR. Readiness comes from
+  // registers alone, so an entry behind a write of its line is ready a cycle
+  // after that write's B or cancel. This keeps the B and cancel vectors out
+  // of the issue pick and the AW queue.
   always_comb begin
     for (int e = 0; e < WB_ENTRIES; e++) begin
-      wb_ready_o[e] = complete_q[e] && (older_q[e] & ~b_done_i) == '0 && ar_wait_q[e] == '0;
+      wb_ready_o[e] = complete_q[e] && older_q[e] == '0 && ar_wait_q[e] == '0;
     end
   end
 
