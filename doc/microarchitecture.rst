@@ -1046,6 +1046,12 @@ Note that a forwarding owner's eviction can be absorbed in the same cycle as
 its forward-done. The tracker treats it as absorbed before the answer, so the
 owner ends unlisted whatever state its forward-done reports.
 
+The copy answer to an I/O read needs the same care. The owner's flush takes
+the eviction lane and can be absorbed while its copy data, which came first on
+the data link, is still on the way to the tracker. The flush is then set aside
+as one from an agent that owes an answer, and when the copy arrives the
+tracker clears the owner and writes the entry.
+
 Done-ack entries and the hand-off
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -115,6 +115,7 @@ module sph_tracker_plan
   logic       rsp_expected;
   logic       owner_answer;
   logic       owner_evicted;
+  logic       copy_evicted;
   logic       data_expected;
   agent_vec_t owed;
   logic       rsp_error;
@@ -142,6 +143,11 @@ module sph_tracker_plan
   // and the answer must already see it
   assign owner_evicted = evicted_owed_i[rsp_agent_i] ||
       (absorb_valid_i && owed[evict_agent_i] && (evict_agent_i == rsp_agent_i));
+
+  // A copy answer can reach us after the same owner's later flush was set
+  // aside for it, so the flush is applied when the copy arrives
+  assign copy_evicted = owner_keeps_q && (evicted_owed_i[snoop_data_agent_i] ||
+      (absorb_valid_i && owed[evict_agent_i] && (evict_agent_i == snoop_data_agent_i)));
 
   sph_snoop_collect u_collect (
       .clk_i           (clk_i),
@@ -264,6 +270,10 @@ module sph_tracker_plan
       end else begin
         if (!owner_snooped_q && grant_q != ST_M && snoop_data_state_i inside {ST_M, ST_O}) begin
           mw_needed_d = 1'b1;
+        end
+        if (copy_evicted) begin
+          owner_clear   = 1'b1;
+          write_entry_d = 1'b1;
         end
       end
     end
