@@ -266,6 +266,7 @@ module sph_tracker
       .way_valid_o       (way_valid),
       .write_entry_o     (write_entry),
       .write_entry_i     (absorb_edit),
+      .written_i         (wr_write_o && wr_accept_i),
       .live_o            (live),
       .comp_needed_o     (comp_needed),
       .comp_kind_o       (comp_kind),

@@ -67,6 +67,7 @@ module sph_tracker_plan
     output logic         way_valid_o,
     output logic         write_entry_o,
     input  logic         write_entry_i,
+    input  logic         written_i,
     output dir_live_t    live_o,
     output logic         comp_needed_o,
     output comp_kind_e   comp_kind_o,
@@ -86,6 +87,8 @@ module sph_tracker_plan
   dir_live_t live_q, live_d;
   dir_live_t live;
   dir_live_t answered;
+  dir_live_t counted;
+  logic wide;
   logic deferred_q;
   agent_t deferred_agent_q;
 
@@ -175,6 +178,19 @@ module sph_tracker_plan
   // An eviction absorbed in the deciding cycle is taken out of the loaded
   // entry in the next cycle, and every reader sees the entry with it applied
   assign live = deferred_q ? dir_remove(live_q, deferred_agent_q) : live_q;
+
+  // An exact entry with more sharers than pointers is stored in count mode.
+  // Once it has been written we keep only the count, so a drop absorbed
+  // after the write lowers the count and the rewrite stays in count mode.
+  assign wide = SF_POINTER_MODE && (live.kind == DIR_EXACT) &&
+      (popcount_agents(live.sharers) > agent_cnt_t'(MAX_POINTERS));
+
+  always_comb begin
+    counted = live;
+    counted.kind = DIR_COUNT;
+    counted.sharers = '0;
+    counted.count = popcount_agents(live.sharers);
+  end
 
   always_comb begin
     way_d = decide_i ? decision_i.way : way_q;
@@ -290,7 +306,7 @@ module sph_tracker_plan
     // No answer can arrive in the deciding cycle, so the answers change only
     // the entry already held, and the decision's entry goes straight into the
     // register.
-    answered = live;
+    answered = (written_i && wide) ? counted : live;
     if (owner_clear) begin
       answered.owner_valid = 1'b0;
     end
@@ -435,6 +451,8 @@ module sph_tracker_plan
   `SPH_ASSERT(go_after_held_load_a, go_i |-> !decide_i, clk_i, rst_ni)
   `SPH_ASSERT(no_owner_answer_when_deciding_a, decide_i |-> !owner_snooped_q, clk_i, rst_ni)
   `SPH_ASSERT(no_owner_answer_at_go_a, go_i |-> !owner_snooped_q, clk_i, rst_ni)
+  // Every answer is in before the entry is written
+  `SPH_ASSERT(no_answer_at_write_a, written_i |-> !(owner_clear || sharer_add), clk_i, rst_ni)
   // A held miss plans no snoops but a recover broadcast
   `SPH_ASSERT(
       held_plan_simple_a,
