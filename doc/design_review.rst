@@ -319,9 +319,9 @@ are the two Murphi models run by ``make model``.
      - One name per transaction. A fill that replaces a forward goes out only
        after the owner's answer without a copy, and it carries the forward's
        name.
-     - ``race_flush_overtakes_forward_done``, ``race_forward_then_evict``,
-       ``race_evict_vs_forward_owned``, ``forward_done_ack_table_full``,
-       done-ack proof (one name per message)
+     - ``forward_name_kept`` (both variants), ``race_flush_overtakes_forward_done``,
+       ``race_forward_then_evict``, ``forward_done_ack_table_full``, done-ack
+       proof (one name per message)
    * - 38
      - A back-invalidation slot reserves write-back entry X and recalls the
        owner, whose flush crossed the recall. The owner answers without a
@@ -331,7 +331,7 @@ are the two Murphi models run by ``make model``.
      - serious
      - A reserved entry that gets no data is released at the slot's end with
        no AXI write and leaves the compare in that cycle.
-     - ``victim_writeback_crosses_recall``
+     - ``victim_reserved_entry_unused``, ``victim_writeback_crosses_recall``
    * - 39
      - An upgrade's grant is taken by the router but waits for response-link
        credits. The tracker writes its entry, has no fill beat to wait for,
@@ -341,8 +341,9 @@ are the two Murphi models run by ``make model``.
      - A tracker learns its name only when its completion starts on its link,
        and it writes its entry and hands off only after that, for every kind
        of completion.
-     - engine unit testbench (upgrades named at the response link's start),
-       done-ack proof
+     - ``upgrade_grant_credits_withheld``, engine unit testbench (upgrades
+       named at the response link's start), done-ack proof. The top-level test
+       does not reach a full table when the grant starts (listed).
    * - 40
      - A flush and a read of the same idle line pass pipeline cycle 1
        together. The read's registered compare is empty, its speculative read
@@ -351,7 +352,7 @@ are the two Murphi models run by ``make model``.
      - serious
      - No read reaches AXI while an earlier flush of its line is unanswered,
        including one that passed the hazard unit in the same cycle.
-     - no directed test yet (listed as a known issue)
+     - ``same_cycle_writeback_and_read``, and the pipeline model's memory run
    * - 41
      - At 0.5 requests a cycle the AXI read-data channel and the outbound data
        link are both exactly full, so any idle cycle while fills wait misses

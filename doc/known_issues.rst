@@ -3,7 +3,8 @@ Known issues
 
 Every unit of the slice is built and wired, and no port of ``sph_top`` is tied
 off. The missed targets and the weaknesses found by tests, probes or reading
-are listed below, each with its reason.
+are listed below, each with its reason. Each figure names the make target that
+measured it.
 
 .. list-table:: Missed targets and open weaknesses
    :header-rows: 1
@@ -11,129 +12,133 @@ are listed below, each with its reason.
 
    * - Issue
      - Reason
-   * - Under ``make coverage`` the small build's ``io_hammer_one_line``
-       stops on the data buffer's assertion ``no_read_write_collision_a`` at
-       cycle 3695: the router reads beat 0 of tracker 9's data slot for a
-       fill in the cycle that link data (snoop or flush data) for tracker 9
-       is written to that row, while the tracker's memory read is being
-       dropped. The same run passes without the coverage counters (listed in
-       ``dv/known_failures.txt``).
-     - The counters change the random initial values of the simulation, and
-       with them the timing of the run. The likely cause is a fill sent while
-       the tracker's memory read was still out, whose data source then
-       changed when the link data arrived, but it has not been worked out.
-       Until it is, a fill in that window can carry stale data.
-   * - ``throughput_uniform`` on the large build reaches 0.477 requests per
-       cycle against the 0.5 target, with 58 of 64 trackers in use on
-       average and 1.4 of 16 done-ack entries (``make test``, listed in
-       ``dv/known_failures.txt``).
-     - The done-ack table, the early snoop filter write and memory
-       cut-through are built and their directed tests pass, but a fill from
-       memory goes to the router as soon as its read is out and binds its
-       done-ack entry there, so an entry is held for the whole memory latency
-       and only about a quarter of the fills and forwards find one free. A
-       trial that sent the fill only when its read had returned gave every
-       fill an entry and cut trackers in use to 53.7, but still 0.476,
-       because the write-back buffer (12.8 of 16 entries on average, full at
-       times) then held back the flushes that full caches send before each
-       miss, and it gave up cut-through, so it was not kept. This is the
-       third attempt at the target (0.475, then 0.480 in a reverted trial).
-       The next steps are binding the entry when the fill leaves the router
-       and shortening write-back entry hold times.
-   * - Synthesis misses 2083 ps before repair by 196.9 ps on the large build
-       and by 218.9 ps on the small one. The tool's estimate after repair
-       meets it by 47.5 ps and 14.0 ps (``make synth``).
-     - The worst paths before repair are a tracker's ``state_q`` into its
-       registered absorb error cause and its live directory state (large),
-       and a back-invalidation slot's ``state_q`` into the write-back
-       buffer's entry offers (small). The tracker's error record, the
-       engine's error output, the write-back done decode, the atomic ALU,
-       lane R's wake head, the hazard unit's wake flag and the snoop filter's
-       bank queue were moved behind registers in this revision. Still open:
-       the live directory update of a tracker, a register stage on the read
-       and write requests into the memory master, and a one-entry input
-       buffer for lookups again and victim reads at ``sph_sf_pipe``. Place
-       and route has not been run.
-   * - ``sph_tracker`` has about 770 lines that are not comments, past the
-       limit of about 600 lines of logic, and ``sph_sf_bank`` and
-       ``sph_sf_pipe`` are close to it.
-     - Three parts of the tracker were split out (data slot, done-ack name,
-       release stage). A further split would move the plan and live entry,
-       answer handling, absorbed evictions and the error record into a module
-       of their own. The write-back buffer and the I/O bridge were split in
-       this revision.
-   * - ``io_hammer_one_line`` and ``io_random_mix`` fail on the large build
-       on their progress floors (5 I/O accesses finish in the hammering run,
-       13 writes and 14 reads in the random mix, against floors of 21). Both
-       pass on the small build, and the hammering bound holds on both (at
-       most 32 requests served ahead of an I/O access on the large build).
-     - The bridge gets the same share of a hammered line as each agent.
-       The line passes one transaction about every 36 cycles on the large
-       build, so with 33 requesters an access waits about one round of
-       1,200 cycles, and the 6,000-cycle run fits 5 accesses, the same as
-       each agent's 5 requests. A floor of 21 would need a transaction
-       every 8.7 cycles. In the random mix 64 full trackers share 8 lines
-       and an access takes about 600 cycles, so the bridge's 4 entries fit
-       about 27 accesses. The floors are the tests' own, and the
-       specification gives no I/O throughput figure.
+   * - ``throughput_uniform`` on the large build reaches 0.490 requests
+       per cycle against the 0.5 target (``make coverage``, listed in
+       ``dv/known_failures.txt``). The outbound
+       data link carries 0.980 flits per cycle and sat idle in 161 of 8,000
+       cycles while fills waited. AXI read data runs at 0.981 beats per cycle
+       and is never held back. The best figure, 0.491, came from a soak seed
+       (``make soak``).
+     - Done-ack names are now chosen when a completion or forward starts on
+       its link, the write-back buffer has 32 entries with at most 16 writes
+       on AXI, and memory beats have their own array, so AXI read data is
+       never held back. Every fill and forward now names a done-ack entry
+       (5.4 of 16 in use), and 54.7 of 64 trackers are in use. At 0.5
+       requests a cycle the outbound data link must be busy in every cycle,
+       so its idle cycles while fills wait are what is left. With two
+       requests allowed per agent by the test's traffic definition and a
+       111-cycle request-to-completion time, the agents also have little
+       slack. Earlier attempts reached 0.475 and 0.477.
+   * - Synthesis misses 2083 ps before repair by 166.4 ps on the large build
+       and by 164.6 ps on the small one. The estimate after repair meets it by
+       43.1 ps and 9.6 ps (``make synth``).
+     - Two rounds of RTL fixes moved the tracker's live entry and absorb
+       cause, the write-back buffer's entry offers, the engine's reservation
+       port, the snoop-filter pipeline's input and the APB outputs behind
+       registers. Still open: a back-invalidation slot's snoop job into the
+       snoop queue (small), the decision's terms into a tracker's holder
+       count and the victim read into the engine's events (large), the
+       memory master's read wait and release, and the atomic ALU's add. A
+       register stage in front of a normal read's write-back compare was
+       built and held back, because it put a read without a speculative read
+       on AR in cycle 7, past the 6-cycle limit for the first memory read.
+   * - The equivalence proof of the routed netlist matches registers freely
+       and runs with the checker's control rule off (``make pnr``).
+     - With the rule on, the checker gave no answer, because the reset
+       synchronizer's output flop had no partner. Glitches on the clock and
+       reset nets are therefore not checked.
+   * - The gate-level tests run the synthesized netlist without delays, not
+       the routed one (``make pnr``).
+     - They check function and the exit from reset from unknown state, not
+       timing, which the layout's own timing covers.
+   * - The small build's ``resend_before_retry`` fails its check that some
+       resend grant reaches its agent ahead of the delayed retry (0 of 162
+       came first), and so do 11 of its 16 soak runs (``make test``,
+       ``make soak``, listed in ``dv/known_failures.txt``). Under the coverage
+       counters the same seed passes.
+     - The RTL is the same as when the run last passed. Bisection puts the
+       change at the testbench commit that added the request covergroup and
+       the new cover points, which changes no stimulus on purpose, so the
+       check depends on the run's timing. The cause has not been worked out.
+   * - In the small build's ``io_hammer_one_line``, an I/O access was seen
+       served after 10 other transactions against the ordering bound of 8
+       (soak run ``all_agents_io_stimulus_6``), and after 9 under the coverage
+       counters on an earlier tree (``make soak``, ``make coverage``).
+     - The count may include forwards that are charged when their data
+       reaches the requester rather than when the slice serves them, but this
+       has not been worked out.
+   * - ``make soak`` on this revision: 563 of 592 runs pass. Of the 29 that
+       fail, 16 are ``throughput_uniform`` (0.489 to 0.491) and 11 are the
+       small build's ``resend_before_retry``, both listed above. The other
+       two are single seeds: ``axi_error_responses`` (large,
+       ``random_errors_a_stimulus_1``), where the slice sends kill-all while
+       the reference model holds four sharer pointers and no owner, and
+       ``io_reset_mid_traffic`` (small, ``three_resets_a_stimulus_8``), where
+       the slice also kills an agent that the model does not list.
+     - Neither has been traced. The first is the count-mode boundary of a
+       drop around a tracker's first write, where the model and the slice
+       may disagree on which form the stored entry took. The second runs I/O
+       accesses, whose lines the model's home plan does not follow.
    * - The reference model's home plan leaves out lines written by the I/O
        bridge, so snoops sent for I/O accesses are checked only by the
-       directed I/O tests. Their snoop filter entries are still compared with
-       the caches at every quiet point.
+       directed I/O tests, and the request covergroup has no I/O accesses.
+       Their snoop filter entries are still compared with the caches at every
+       quiet point.
      - I/O transactions have no request on the agent links for the model to
        follow. Feeding the bridge's requests to the model is the next step.
+   * - The covergroup's ``victim`` and ``parked`` outcomes are inferred at the
+       ports.
+     - The ports do not say which lookup took a victim, so each victim is
+       charged to the youngest open fetch or upgrade of its set.
+   * - ``upgrade_grant_credits_withheld`` does not reach a full done-ack table
+       in the cycle its grants start (``make test``).
+     - Its four grants still found free entries. The engine unit testbench
+       and the done-ack proof cover the case of a grant that names its
+       tracker.
    * - An error that a completion write removes between a lookup's first
        read and its replay is never logged.
      - The replay reads the set again after the queued writes, and by then
        the way holds the new entry. Only a busy way can be written in that
        window, and errors in busy ways are only logged anyway.
-   * - ``make coverage`` now gates CI on 90 % of the lines and branches of
-       ``rtl/`` and on the test plan's five cover points (CI run: 100 % of
-       580 lines, 99.7 % of 1,146 branches, every cover point hit).
-     - The runs listed in ``dv/known_failures.txt`` add no points, because a
-       run that broke a check says little about the lines it reached.
-   * - One of the 37 rows of ``dv/mutants.tsv`` survives its unit testbench
-       and is listed in ``dv/known_failures.txt``: M33 (the reset value of a
-       back-invalidation slot's write-back flag). Two more are waived as
-       equivalent in the table with their reasons (M24, M26). M40 left the
-       table because the write-back buffer now resets its arrays without a
-       loop, so its line is gone (``make mutants``: 34 caught).
-     - M33 has no effect that a test can see: the flag is cleared when the
-       slot is reserved, before it is read, and only an engine assertion reads
-       it. An equivalence check of the slot with the fault against the
-       original (every output but that flag compared) and a sequential check
-       that also compares the flag while a snoop job is valid both passed on
-       copies outside the project. Those checks are not part of the project,
-       and a third waiver is not allowed, so the row stays a listed survivor.
-   * - The top-level testbench still inlines its test tasks at every call
-       (``check`` 230 times), about 100 MB of C++ on the large build.
-     - Moving them into a class of static methods, as in the unit testbenches,
-       is the next step. CI from a fresh clone took 15 minutes for this
-       revision, within its half-hour aim: lint 24 s, elab 1 s, formal 63 s,
-       the 37 fault copies 185 s (34 caught, 2 waived, 1 known survivor) and
-       ``make coverage`` 624 s (173 runs pass, 4 known failures).
-   * - The hazard proof (``make formal``) runs at 2 trackers, the 4 slots
-       and 1 done-ack entry. At that size lane R cannot search in 8 cycles in
-       a row, so the claim bound and the stall are not reached by the proof
-       or by the property testbench in the simulator.
-     - Four trackers did not finish in 15 minutes. The claim bound is covered
-       by the hazard unit testbench only.
-   * - While a grant is held, ``sph_bi_arb`` moves its round-robin pointer
-       past its own new pick instead of past the held grant, so a slot that
-       raised its request during the stall can be passed over once (found by
-       reading). ``sph_engine_arb`` does not do this and could serve both.
-     - Not changed in this revision. The back-invalidation unit testbench and
-       the victim tests pass, and the claim, read and snoop ports each keep a
-       bounded wait.
-   * - The protocol and pipeline models (``make model``) were not re-run
-       after the back-invalidation engine and the done-ack table were built,
-       and the protocol model has no done-ack entry.
-     - Both parts are covered by directed and random top-level tests and by
-       the snoop-filter and engine unit testbenches.
-   * - The protocol model checks one line with three agents, and the
-       pipeline model three lines in one set.
-     - Two lines, or a second set, take the checker past five minutes
-       (``doc/protocol_model.rst``).
+   * - The hazard unit is proved complete at 2 trackers, and at 4 trackers
+       only checked to depth 7, which does not reach the claim bound
+       (``make formal``).
+     - The 4-tracker complete proof did not finish in 15 minutes, and the
+       bounded check grows about threefold per step. Cover properties show
+       that the claim bound and the stall are reached at both sizes, so the
+       2-tracker proof covers them.
+   * - No proof shows that a tracker frees within the specification's
+       hold-time bound. The release stage's share and the done-ack table's
+       release bound are proved (``make formal``), and every top-level test
+       checks the bound per tracker in simulation.
+     - A proof of the whole tracker needs a model of the decision, the snoop
+       answers and memory, and did not fit this work.
+   * - The resend proof reduces the request link to its head flit
+       (``make formal``).
+     - On the whole ingress it did not finish in 10 minutes. The same
+       properties pass in the simulator on the whole ingress.
+   * - The protocol model checks one line twice, once with the done-ack
+       table free and once with it held by another line, and frees a tracker
+       whose speculative read is still out. The pipeline model checks errors,
+       held done-ack ways and write-backs with reads in three runs, so a
+       scrub of a held way is not checked (``make model``).
+     - Two full lines, or all features in one pipeline run, take the checker
+       past five minutes (``doc/protocol_model.rst``).
+   * - Fault M43 is waived, and M26 is proved equivalent only at
+       ``sph_tracker``'s default ``ID`` (``make mutants``).
+     - Only an agent that breaks the agent rules could show M43. ``ID`` sets
+       constant output fields alone, so the other instances are alike.
+   * - ``sph_tracker_array`` has about 608 lines that are not comments, and
+       ``sph_tracker`` about 589, at the limit of about 600 lines of logic.
+     - The tracker's plan and live entry, absorbed evictions, victim claim
+       and error record are modules of their own. The array's decision and
+       arbiters are the next candidates to move out.
+   * - Sixteen files of ``rtl/`` differ from Verible's default formatting
+       (``verible-verilog-format --verify``), thirteen of them already before
+       this revision.
+     - Reformatting moves and rewraps lines that rows of ``dv/mutants.tsv``
+       name, so it is to be done in one change together with following those
+       rows.
 
 The plan left the points below open, and the interface specification settles
 them as follows.
