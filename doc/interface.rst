@@ -37,6 +37,10 @@ follow from it and from ``sph_pkg``.
      - ``NUM_DONE_ACKS``
      - 16
      - 4
+   * - Park entries
+     - ``PARK_ENTRIES``
+     - 96
+     - 24
    * - Snoop filter sets by ways
      - ``SF_SETS``, ``SF_WAYS``
      - 4096 by 16
@@ -115,9 +119,10 @@ one reset, ``rst_ni``, which is active low and asynchronous. Assertion takes
 effect at once, and the release is synchronized inside the slice over two
 clock edges.
 
-A reset clears the trackers, queues, buffers and credit counters, and the whole
-snoop filter. Because the snoop filter is lost, the slice no longer knows which
-caches hold its lines, so all partners must be reset with it: the fabric
+A reset clears the trackers, the park with its kept entries and owed grants,
+the queues, buffers and credit counters, and the whole snoop filter. Because
+the snoop filter is lost, the slice no longer knows which caches hold its
+lines, so all partners must be reset with it: the fabric
 endpoints and caches, the memory controller and the I/O masters (AXI requires
 the same of the two AXI ports). Resetting the slice alone while its partners
 keep running is not supported, because caches would keep copies that the slice
@@ -918,11 +923,11 @@ so the slice never knows whether an owner is dirty and always asks it.
    * - response out
      - retry
      - 2
-     - Request refused, no tracker
+     - Request refused, the park is full
    * - response out
      - resend
      - 3
-     - Resend grant, a tracker is kept for one resent request of ``dst``
+     - Resend grant, a park entry is kept for one resent request of ``dst``
    * - data out
      - fill
      - 0
@@ -973,7 +978,7 @@ on them and does not check them all.
 #. Resend grants are counted and kept, whether they arrive before or after the
    retry they answer. An agent resends a refused request (with ``resend`` set)
    only while it holds both a retry and a grant, and then spends one of each.
-   It may pick any of its refused requests.
+   It may pick any of its refused requests. A resent request is never refused.
 #. The requester sends done-ack, with the completion's home id, once it has
    the whole completion (both beats of a data packet).
 
@@ -1205,17 +1210,51 @@ cycle the line is released, so a new request cannot slip in ahead of it. While
 a done-ack entry holds a line, its snoop filter entry is final, so a drop or
 flush of that line is handled as for an idle line (this includes the
 requester's own eviction overtaking its done-ack).
-Retry and resend
-~~~~~~~~~~~~~~~~
 
-A request that finds no free tracker is answered with retry. For each retry
-the slice later sends exactly one resend grant to the same agent, and keeps a
-tracker for it until a resent request of that agent arrives. A resent request
-always gets a tracker, so no request is retried twice. Trackers that free while
-grants are owed go to the owed grants first, round robin over the agents with
-retries outstanding and the I/O bridge. A new request (``resend`` clear) gets a
-tracker only when a free tracker is not kept for a grant. Drops and flushes
-never take a tracker and are never retried.
+Parked requests and retries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Requests (fetch-shared, fetch-owned, upgrade and atomic) take trackers in the
+order in which they arrive on the request link. A request that cannot take a
+tracker in its cycle, because none is free or because earlier requests are
+already waiting, is placed at the tail of the park, a queue of
+``PARK_ENTRIES`` requests. The park's head takes a tracker as soon as one is
+free. A parked request gets no message, and its link credit comes back as for
+any accepted request, so its agent sees the park only as a longer latency. At
+an idle slice the park is empty and a request goes on at once, with the
+latencies of `Performance targets`_.
+
+The request lane passes one request a cycle, chosen in this order:
+
+#. a request woken from a line's wait list
+#. the park's head or an access of the I/O bridge, in turn when both wait
+#. a request straight from the request link, only while no request is parked
+
+The park adds no idle cycle of its own. In every cycle in which a tracker is
+free and the lane passes neither a woken request nor a bridge access, the
+park's head goes if there is one. For example, with every tracker busy and
+requests A, B and C parked in that order, the next three trackers to free
+serve A, B and C. A request D that arrives meanwhile joins the park behind C,
+even when a tracker is free in its cycle.
+
+A request is refused with retry only when every park entry holds a request or
+is kept for a resend grant. For each retry the slice later sends exactly one
+resend grant to the same agent. Whenever a grant is owed and an entry is
+neither holding a request nor kept, the slice keeps that entry and sends the
+grant, round robin over the agents that are owed one. An entry that frees
+while a grant is owed therefore goes to the grant and never to a new request.
+Trackers are never kept for a grant.
+
+A resent request (``resend`` set) takes the entry kept for its agent and joins
+the park's tail. When no request is parked and a tracker is free, it goes
+straight on instead, and its kept entry becomes free for the next owed grant.
+A resent request is never refused, so no request is retried twice. The slice
+checks ``resend`` as the request is admitted. A resend from an agent that
+holds no unused grant is a protocol error (see `Protocol and bus errors`_).
+
+Drops and flushes are never parked or refused and never take a tracker. The
+I/O bridge takes no part in retries and grants. It is never refused and never
+granted, and it waits at the request lane for its turn (see `I/O bridge`_).
 
 Speculative reads
 ~~~~~~~~~~~~~~~~~
@@ -1277,8 +1316,11 @@ order is free.
      - Outcome
    * - Two requests for one line, I/O bridge transactions included
      - Served in the order they pass the hazard unit, which is their order of
-       arrival on the request link. Later ones wait in the line's wait list,
-       first in first out, and are served after the line is released.
+       arrival on the request link whether or not they were parked. Later ones
+       wait in the line's wait list, first in first out, and are served after
+       the line is released.
+   * - Request arriving while others are parked, with a tracker free
+     - It joins the park's tail, and the park's head takes the tracker.
    * - Request sent after the drop-ack of the same agent's eviction
      - The request sees the eviction applied, because the eviction passed the
        hazard unit first.
@@ -1293,6 +1335,14 @@ order is free.
        same cycle or for different lines
      - The order is free. The fabric decides the order on the request link,
        and woken requests go ahead of new ones in the request lane.
+   * - The park's head and an I/O bridge access, both waiting
+     - They take free trackers in turn, so at most one parked request goes
+       ahead of a waiting bridge access.
+   * - Drop or flush of a line while a request for it is parked
+     - The parked request has not reached the hazard unit, so the eviction is
+       handled as if the request had not arrived (as for an idle line, or
+       absorbed by the line's active tracker). The request's lookup sees the
+       eviction applied.
    * - Request and eviction for one line passing in the same cycle
      - The eviction goes first, so the request's lookup sees the copy gone.
    * - Request and eviction for one line in different cycles
@@ -1324,18 +1374,23 @@ order is free.
    * - Snoop crossing an eviction
      - The agent holds its answer until the drop-ack and then answers I (agent
        rule 5). The tracker cannot end before that answer.
-   * - Snoop reaching an agent with its own request pending
+   * - Snoop reaching an agent with its own request pending, parked
+       included
      - Answered from the current stable state (agent rule 6).
    * - Speculative read returning after forwarded or flushed data
      - Its data is dropped. The tracker records which source counts.
    * - Retry and resend grant arriving in either order
      - The agent keeps both and resends once it holds one of each (agent
-       rule 8). A grant is not lost and a resent request always gets a
-       tracker.
+       rule 8). A grant is not lost and a resent request is never refused.
+   * - Owed grant and a new request when a park entry frees
+     - The entry is kept for the grant. The new request is parked only if
+       another entry is free, and is refused otherwise.
+   * - Resent request while no request is parked and a tracker is free
+     - It takes the tracker, and its kept entry goes to the next owed grant.
    * - Snoop link out of credits
      - Snoops wait in the slice in the order their jobs were accepted, and
        the trackers that sent them wait for answers. Requests are still
-       accepted or retried, evictions are acknowledged and completions
+       accepted, parked or retried, evictions are acknowledged and completions
        continue on the other links. Nothing is dropped.
    * - Request for a line chosen as a victim
      - See `Back-invalidation`_. The request waits until the victim's slot
@@ -1502,8 +1557,8 @@ Protocol and bus errors
        done-ack that no completion asked for
      - Dropped
      - 3
-   * - Request with ``resend`` set while no grant to that agent is
-       outstanding
+   * - Request with ``resend`` set from an agent that holds no unused
+       grant, checked as the request is admitted
      - Handled as a new request
      - 3
    * - Request with an unused op code
@@ -1588,8 +1643,9 @@ issued one after the other, each starting once the previous one's response
 condition holds, so a polling agent sees them in order. Responses with the same
 ID come back in order, and there is no order between IDs. Across slices the
 order is the I/O interconnect's job, which must wait for a response before a
-dependent write to another slice. The bridge gets trackers through the same
-resend-grant round robin as the agents.
+dependent write to another slice. The bridge is never refused and never
+granted. It holds its access at the request lane and takes a free tracker on
+its turn against the park's head (see `Parked requests and retries`_).
 
 
 Registers
@@ -1972,11 +2028,12 @@ is on the request link.
      - cycle 6
      - idle slice, snoop credit available
    * - Sustained requests, large build
-     - 0.5 per cycle
-     - one-way fabric delay 4 cycles on each packet, memory read data and
-       write responses after 100 cycles, uniform random lines over a footprint
-       far larger than the caches, 75 % fetch-shared and 25 % fetch-owned,
-       full caches so that each fill evicts
+     - 0.5 per cycle with no retry
+     - four requests outstanding per agent, one-way fabric delay 4 cycles on
+       each packet, memory read data and write responses after 100 cycles,
+       uniform random lines over a footprint far larger than the caches,
+       75 % fetch-shared and 25 % fetch-owned, full caches so that each fill
+       evicts
    * - All agents hammering one line for 20,000 cycles
      - each request waits behind at most ``NUM_AGENTS`` - 1 earlier ones and is
        retried at most once
@@ -1988,9 +2045,12 @@ is on the request link.
      - 480 MHz
      - ASAP7 slow corner
 
-An idle slice has no tracker busy, empty queues and credits on all links. The
-small build's 16 trackers limit it to about 0.14 requests per cycle under the
-throughput conditions. That figure is reported and not targeted.
+An idle slice has no tracker busy, no request parked, empty queues and credits
+on all links. The small build's 16 trackers limit it to about 0.14 requests
+per cycle under the throughput conditions. That figure is reported and not
+targeted. With more requests outstanding than trackers and park entries hold,
+requests are refused and resent, and the large build's throughput at eight
+requests per agent is likewise reported and not targeted.
 
 Hold-time bounds
 ~~~~~~~~~~~~~~~~
