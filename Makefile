@@ -80,7 +80,7 @@ formal:
 	  $(call FORMAL_SIM,formal/ingress/sim.f,sph_ingress_sim_tb,1) || status=1; \
 	formal/run sim resend.sim $(FORMAL_OUT)/resend.sim.log \
 	  $(call FORMAL_SIM,formal/ingress/sim_resend.f,sph_resend_sim_tb,1) || status=1; \
-	formal/run prove formal/hazard/hazard.sby $(FORMAL_OUT) prove bounded4 reach4 || status=1; \
+	formal/run prove formal/hazard/hazard.sby $(FORMAL_OUT) prove prove4 reach4 || status=1; \
 	formal/run prove formal/hazard/hazard.sby $(FORMAL_OUT) reach || status=1; \
 	formal/run sim hazard.sim $(FORMAL_OUT)/hazard.sim.log \
 	  $(call FORMAL_SIM,formal/hazard/sim.f,sph_hazard_sim_tb,1) || status=1; \

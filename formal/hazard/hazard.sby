@@ -1,27 +1,27 @@
 [tasks]
 prove
 reach
-bounded4
+prove4
 reach4
 
 [options]
 prove: mode prove
+prove: depth 3
 reach: mode cover
 reach: depth 12
-bounded4: mode bmc
-bounded4: depth 7
+prove4: mode prove
+prove4: depth 3
 reach4: mode cover
 reach4: depth 12
 timeout 240
 
 [engines]
-prove: abc pdr
-~prove: smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
 prove: read_slang -DFORMAL -DSYNTHESIS -I rtl/include -I formal/include formal/hazard/sph_cfg_formal_pkg.sv rtl/pkg/sph_pkg.sv rtl/common/sph_rr_arb.sv rtl/front/sph_hazard.sv formal/hazard/sph_hazard_formal.sv --top sph_hazard_formal
 reach: read_slang -DFORMAL -DSYNTHESIS -I rtl/include -I formal/include formal/hazard/sph_cfg_formal_pkg.sv rtl/pkg/sph_pkg.sv rtl/common/sph_rr_arb.sv rtl/front/sph_hazard.sv formal/hazard/sph_hazard_formal.sv --top sph_hazard_formal
-bounded4: read_slang -DFORMAL -DSYNTHESIS -I rtl/include -I formal/include formal/hazard/sph_cfg_formal4_pkg.sv rtl/pkg/sph_pkg.sv rtl/common/sph_rr_arb.sv rtl/front/sph_hazard.sv formal/hazard/sph_hazard_formal.sv --top sph_hazard_formal
+prove4: read_slang -DFORMAL -DSYNTHESIS -I rtl/include -I formal/include formal/hazard/sph_cfg_formal4_pkg.sv rtl/pkg/sph_pkg.sv rtl/common/sph_rr_arb.sv rtl/front/sph_hazard.sv formal/hazard/sph_hazard_formal.sv --top sph_hazard_formal
 reach4: read_slang -DFORMAL -DSYNTHESIS -I rtl/include -I formal/include formal/hazard/sph_cfg_formal4_pkg.sv rtl/pkg/sph_pkg.sv rtl/common/sph_rr_arb.sv rtl/front/sph_hazard.sv formal/hazard/sph_hazard_formal.sv --top sph_hazard_formal
 prep -top sph_hazard_formal
 

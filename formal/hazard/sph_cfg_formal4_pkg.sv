@@ -1,6 +1,6 @@
-// Reduced build for the bounded hazard check: 4 trackers, the 4 slots and 1
-// done-ack entry. With 4 trackers lane R can search in 8 cycles in a row, so a
-// claim reaches its bound and stalls lane R. Lines as in the complete proof.
+// Reduced build for the second hazard proof: 4 trackers, the 4 slots and 1
+// done-ack entry, so three trackers can wait behind a slot on one line. Lines
+// as in the 2-tracker proof.
 package sph_cfg_pkg;
 
   localparam int unsigned BUILD_ID = 2;

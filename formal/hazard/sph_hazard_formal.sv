@@ -295,6 +295,115 @@ module sph_hazard_formal
     end
   end
 
+  // The port model and the unit's table agree. These are the helper
+  // invariants of the induction, and they also run in the simulator.
+  logic entry_state_wrong;
+  logic link_wrong;
+  logic tail_count_wrong;
+  logic ahead_repeated;
+  logic wake_record_wrong;
+
+  logic [NUM_TRACKERS-1:0] wake_turn_mask;
+
+  assign wake_turn_mask = u_hazard.u_wake_arb.mask_q;
+
+  function automatic ahead_t entries_of_line(line_sel_t sel);
+    ahead_t count;
+    count = '0;
+    for (int e = 0; e < NUM_HOME_IDS; e++) begin
+      if (state_q[e] != ENTRY_FREE && sel_q[e] == sel) begin
+        count = count + 1'b1;
+      end
+    end
+    return count;
+  endfunction
+
+  // Place in the line's list, the holder first
+  function automatic ahead_t place_of(int e);
+    return (state_q[e] == ENTRY_HELD) ? '0 : ahead_q[e];
+  endfunction
+
+  always_comb begin
+    entry_state_wrong = 1'b0;
+    link_wrong = 1'b0;
+    tail_count_wrong = 1'b0;
+    ahead_repeated = 1'b0;
+    wake_record_wrong = 1'b0;
+
+    for (int e = 0; e < NUM_HOME_IDS; e++) begin
+      if (!(state_q[e] inside {ENTRY_FREE, ENTRY_WAITING, ENTRY_HELD}) ||
+          u_hazard.valid_q[e] != (state_q[e] != ENTRY_FREE) ||
+          (state_q[e] == ENTRY_FREE && (u_hazard.active_q[e] || u_hazard.tail_q[e]))) begin
+        entry_state_wrong = 1'b1;
+      end
+      if (state_q[e] != ENTRY_FREE &&
+          (u_hazard.active_q[e] != (state_q[e] == ENTRY_HELD) ||
+           u_hazard.line_q[e] != SF_LINE_W'(sel_q[e]))) begin
+        entry_state_wrong = 1'b1;
+      end
+      if (state_q[e] == ENTRY_WAITING && ahead_q[e] == '0) begin
+        entry_state_wrong = 1'b1;
+      end
+    end
+
+    // Each link points one place further down its line
+    for (int j = 0; j < NUM_HOME_IDS; j++) begin
+      if (state_q[j] != ENTRY_FREE && !u_hazard.tail_q[j]) begin
+        logic found;
+        found = 1'b0;
+        for (int i = 0; i < NUM_HOME_IDS; i++) begin
+          if (u_hazard.next_q[j] == hid_t'(i)) begin
+            found = 1'b1;
+            link_wrong = link_wrong || state_q[i] != ENTRY_WAITING || sel_q[i] != sel_q[j];
+            link_wrong = link_wrong || ahead_q[i] != place_of(j) + 1'b1;
+          end
+        end
+        if (!found) begin
+          link_wrong = 1'b1;
+        end
+      end
+    end
+
+    // The tail is last, and no two waiters share a place
+    for (int e = 0; e < NUM_HOME_IDS; e++) begin
+      if (state_q[e] != ENTRY_FREE && u_hazard.tail_q[e]) begin
+        tail_count_wrong = tail_count_wrong || entries_of_line(sel_q[e]) != place_of(e) + 1'b1;
+      end
+      for (int w = e + 1; w < NUM_HOME_IDS; w++) begin
+        if (state_q[e] == ENTRY_WAITING && state_q[w] == ENTRY_WAITING && sel_q[e] == sel_q[w] &&
+            ahead_q[e] == ahead_q[w]) begin
+          ahead_repeated = 1'b1;
+        end
+      end
+    end
+
+    // A held wake belongs to a tracker that already holds its line. Its age
+    // plus the trackers that the round robin still puts ahead of it stays
+    // within the bound, because every cycle wakes one of those.
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      wake_age_t ahead_in_turn;
+      ahead_in_turn = '0;
+      for (int i = 0; i < NUM_TRACKERS; i++) begin
+        if (i != t && (wake_turn_mask[t] ? (wake_turn_mask[i] && i < t) :
+                                           (wake_turn_mask[i] || i < t))) begin
+          ahead_in_turn = ahead_in_turn + 1'b1;
+        end
+      end
+      if (wake_owed_q[t] != u_hazard.wake_pending_q[t] ||
+          (wake_owed_q[t] && state_q[t] != ENTRY_HELD) ||
+          (!wake_owed_q[t] && wake_age_q[t] != '0) ||
+          (wake_owed_q[t] && 32'(wake_age_q[t]) + 32'(ahead_in_turn) > WAKE_BOUND)) begin
+        wake_record_wrong = 1'b1;
+      end
+    end
+  end
+
+  `SPH_ASSERT(entry_state_a, !entry_state_wrong, clk_i, rst_ni)
+  `SPH_ASSERT(link_a, !link_wrong, clk_i, rst_ni)
+  `SPH_ASSERT(tail_count_a, !tail_count_wrong, clk_i, rst_ni)
+  `SPH_ASSERT(ahead_unique_a, !ahead_repeated, clk_i, rst_ni)
+  `SPH_ASSERT(wake_record_a, !wake_record_wrong, clk_i, rst_ni)
+
   // Claim refused in a row, to show that the claim bound and the stall are reached
   logic [3:0] claim_refused_run_q;
   logic claim_bound_reached;
@@ -311,6 +420,16 @@ module sph_hazard_formal
 
   assign claim_bound_reached = claim_valid_i && claim_ready &&
       claim_refused_run_q == 4'(CLAIM_PRIORITY_CYCLES);
+
+  // Every count of refused claim cycles agrees, and the stall comes exactly at the bound
+  logic claim_count_wrong;
+
+  assign claim_count_wrong =
+      (32'(u_hazard.claim_refused_q) > CLAIM_PRIORITY_CYCLES) ||
+      (4'(u_hazard.claim_refused_q) != claim_refused_run_q) ||
+      (u_hazard.r_stall_q != (32'(u_hazard.claim_refused_q) == CLAIM_PRIORITY_CYCLES));
+
+  `SPH_ASSERT(claim_count_a, !claim_count_wrong, clk_i, rst_ni)
 
   `SPH_COVER(claim_bound_reached_c, claim_bound_reached, clk_i, rst_ni)
   `SPH_COVER(stall_reached_c, r_stall, clk_i, rst_ni)
@@ -331,6 +450,13 @@ module sph_hazard_formal
       assert (!absorber_wrong);
       assert (!wake_out_of_turn);
       assert (!wake_late);
+      assert (!entry_state_wrong);
+      assert (!link_wrong);
+      assert (!tail_count_wrong);
+      assert (!ahead_repeated);
+      assert (!wake_record_wrong);
+      assert (!claim_count_wrong);
+      assert (32'(u_hazard.claim_wait_q) == 32'(u_hazard.claim_refused_q));
       cover (claim_bound_reached);
       cover (r_stall);
     end
