@@ -1463,8 +1463,9 @@ assertion fires or if an event that a property needs never happened.
 
 ``make formal`` runs every set and every testbench and prints one line for
 each with its result and time. A set is a complete proof unless it is marked
-as a cover or a bounded check. Most complete proofs use abc pdr, and the
-resend set uses k-induction (smtbmc, yices) with the helper properties below.
+as a cover or a bounded check. Most complete proofs use abc pdr. The resend
+set and both hazard sets use k-induction (smtbmc) with the helper properties
+given below.
 A cover set passes only if every cover statement is reached, which shows that
 the corner a property is about is not shut out by an assumption. The target
 fails on anything but a proven result, a reached cover or a passing run: an
@@ -1554,12 +1555,15 @@ does.
 Hazard unit
 ~~~~~~~~~~~
 
-The hazard unit is proved at 2 trackers, the 4 back-invalidation slots and 1
-done-ack entry, with lines drawn from 4 addresses. The set holds the unit's own
-invariants over its entry table, labelled ``table`` below, and a model of the
-wait lists that the proof top feeds only from the unit's ports, labelled
-``ports``. The model keeps, for every home id, whether it is free, waiting or
-holding its line, and for a waiter how many entries are ahead of it.
+The hazard unit is proved twice, at 2 and at 4 trackers, each time with the 4
+back-invalidation slots and 1 done-ack entry and with lines drawn from 4
+addresses. Four trackers let three requests wait on one line behind a slot or
+a done-ack entry while a fourth comes and goes on another line. Each set holds
+the unit's own invariants over its entry table, labelled ``table`` below, and
+a model of the wait lists that the proof top feeds only from the unit's
+ports, labelled ``ports``. The model keeps, for every home id, whether it is
+free, waiting or holding its line, and for a waiter how many entries are
+ahead of it.
 
 .. list-table::
    :header-rows: 1
@@ -1600,21 +1604,48 @@ holding its line, and for a waiter how many entries are ahead of it.
      - ``wake_bound``
      - A wake that is held back goes out within ``NUM_TRACKERS`` cycles, so no
        waiter is lost.
+   * - both
+     - ``entry_state``, ``link``, ``tail_count``, ``ahead_unique``
+     - Helpers. The model and the table agree on which entries are free,
+       waiting and active and on each entry's line. Each link leads to a
+       waiter one place further down the same line, the tail's place is the
+       number of entries on its line less one, and no two waiters of a line
+       share a place.
+   * - both
+     - ``wake_record``, ``claim_count``
+     - Helpers. A held wake in the unit is one that the model owes, to a
+       tracker that already holds its line, and its age plus the trackers
+       that the round robin still puts ahead of it is at most
+       ``NUM_TRACKERS``. The unit's count of refused claim cycles equals the
+       proof top's, never passes 8, and lane R is stalled exactly when it is
+       8.
+
+Both sets are complete proofs by k-induction of depth 3 (smtbmc, bitwuzla).
+The helpers tie the long-lived state (the entries with their links and
+lines, the port model, the held wakes with their ages and the claim
+counters) to what the unit can reach, so an induction trace cannot start from
+a table that reset never leads to. The wake age helper holds for any
+position of the round-robin pointer, so the pointer needs no helper of its
+own. The remaining registers (the cycle 1 compare results, the bypass flags,
+and the search, claim and wake of the previous cycle) are set by the two
+cycles before the checked one, which is why depth 3 suffices. Depth 2 fails
+on them, for example with a claim registered as taken in a cycle in which
+the R port saw no search. The base case checks the first 3 cycles from
+reset, and the cover sets below show that longer runs are reachable, so no
+assumption empties the proof.
+
+With the helpers the 4-tracker set takes about a minute, where abc pdr at 4
+trackers had not finished after 15 minutes. The 2-tracker set also runs by
+induction, in about 20 s. Both sets prove the claim bound at its full value
+of ``CLAIM_PRIORITY_CYCLES`` + 2 (10) cycles. The claim counters are held by
+a helper rather than unrolled, so the induction depth does not grow with the
+bound, and no smaller bound is needed at the proof size.
 
 Two trackers are enough to reach the claim bound and the stall of lane R. A
 tracker can be inserted and released on alternate cycles, so with two of them
 lane R searches in every cycle. The cover sets ``reach`` (2 trackers) and
 ``reach4`` (4 trackers) reach a claim taken after exactly 8 refused cycles, and
-the stall, at step 9, so the complete proof covers both.
-
-At 4 trackers the complete proof did not finish in 15 minutes, and a bounded
-check grows about threefold with every step. ``bounded4`` checks every property
-at 4 trackers to depth 7, which is what fits the time of ``make formal``. That
-depth lets several requests meet on one line with claims, hand-offs, releases
-and evictions in between, but it does not reach the claim bound, which needs
-10 cycles. At 4 trackers the claim bound is therefore checked only by the
-simulator run below and by the hazard unit testbench, while ``reach4`` shows
-that the proof top reaches it.
+the stall, at step 9.
 
 Trackers free within a bound only if the engine releases them, so the proof
 shows the part the hazard unit owns: a waiter gets its line once every entry
@@ -1723,9 +1754,9 @@ Results
        and resent requests taken in each, 513 I/O grants and 1,200 grants
        after the longest wait on the whole ingress.
    * - ``hazard.prove``
-     - Proved, complete (abc pdr), 86 s.
-   * - ``hazard.bounded4``
-     - No failure to depth 7 at 4 trackers, 75 s.
+     - Proved at 2 trackers, complete (k-induction, depth 3), 22 s.
+   * - ``hazard.prove4``
+     - Proved at 4 trackers, complete (k-induction, depth 3), 75 s.
    * - ``hazard.reach``, ``hazard.reach4``
      - Claim bound and stall reached at step 9 at both sizes, 6 s and 17 s.
    * - ``hazard.sim``, ``hazard4.sim``
@@ -1747,8 +1778,12 @@ Results
 
 The times above are from one run. The whole target took 2.5 to 4.5 minutes
 in our runs on a shared machine. We checked that the properties can fail. A copy of the hazard proof top with the wake bound set
-to zero fails in the simulator with ``wake_bound_a`` and in the proof after 9
-frames. A done-ack table that releases a line without waiting for the
+to zero fails in the simulator with ``wake_bound_a`` and is left unproved by
+the induction. Three faults planted in a copy of the hazard unit (a request
+inserted active on a busy line, a held wake that is never cleared, and a line
+being handed off reported busy to lane E) each leave ``hazard.prove4``
+unproved, and a copy of the proof top with a wrong link helper fails
+``link_a`` in the simulator. A done-ack table that releases a line without waiting for the
 done-ack fails ``release_after_ack`` in the proof and in the simulator, and an
 ingress property that flags every retry fails ``resend_never_refused_a`` in
 the simulator. Note that the proof tool stops with an internal error while it
