@@ -467,6 +467,81 @@ class IoTests extends ErrorTests;
     for (int k = 0; k < case_id; k++) expect_memory_current(line_of(36, k));
   endtask
 
+  // I/O accesses to count-mode lines, with and without an owner
+  static task test_io_count_mode();
+    longint line = line_of(37, 1);
+    longint owned_line = line_of(37, 2);
+    io_setup();
+    if (NUM_PORTS <= 8) begin
+      $display("%s: count mode exists only in the large build", test_name);
+      return;
+    end
+
+    // Six sharers and no owner: the read goes to memory, the write kills every agent
+    for (int a = 0; a < 6; a++) agent_op(a, CMD_LOAD, line);
+    wait_quiet();
+    clear_snoop_log();
+    io_read(0, line << LINE_OFFSET_W, 1, 5, IO_INCR, IO_OKAY);
+    wait_quiet();
+    check(snoops_on_line(line) == 0, "read of a count-mode line with no owner sent a snoop");
+    for (int a = 0; a < 6; a++) expect_state(a, line, ST_S);
+    io_write(1, (line << LINE_OFFSET_W) + 8, 0, 3, IO_INCR, random_line(), '1, IO_OKAY);
+    wait_quiet();
+    for (int a = 0; a < NUM_PORTS; a++) begin
+      check(snoops_on(line, SNP_KILL_ALL, a) == 1, $sformatf("agent %0d got %0d kill-all", a,
+                                                             snoops_on(line, SNP_KILL_ALL, a)));
+    end
+    check(snoops_on_line(line) == NUM_PORTS, "nothing but one kill-all per agent");
+    expect_uncached(line);
+
+    // An O owner and five sharers: the owner alone gives a copy, then a partial write recalls it
+    agent_op(10, CMD_STORE, owned_line);
+    for (int a = 11; a < 16; a++) agent_op(a, CMD_LOAD, owned_line);
+    expect_state(10, owned_line, ST_O);
+    wait_quiet();
+    clear_snoop_log();
+    io_read(2, owned_line << LINE_OFFSET_W, 0, 5, IO_INCR, IO_OKAY);
+    wait_quiet();
+    check(snoops_on(owned_line, SNP_COPY, 10) == 1 && snoops_on_line(owned_line) == 1, "one copy from the owner");
+    expect_state(10, owned_line, ST_O);
+    clear_snoop_log();
+    io_write(3, (owned_line << LINE_OFFSET_W) + 4, 0, 2, IO_INCR, random_line(), '1, IO_OKAY);
+    wait_quiet();
+    check(snoops_on(owned_line, SNP_RECALL, 10) == 1, "owner recalled");
+    check(snoops_on(owned_line, SNP_KILL_ALL) == NUM_PORTS - 1, "kill-all to every agent but the owner");
+    expect_uncached(owned_line);
+    drain_caches();
+    expect_memory_current(line);
+    expect_memory_current(owned_line);
+  endtask
+
+  // An I/O access to a line whose directory field was lost recovers the line first
+  static task test_io_on_lost_directory();
+    io_setup();
+    for (int round = 0; round < 2; round++) begin
+      int set = error_set(12 + round);
+      longint line = set_line(set, 1);
+      longint beside = set_line(set, 2);
+
+      // Round 0: two sharers and a read; round 1: an O owner with a sharer and a partial write
+      agent_op(3, CMD_LOAD, beside);
+      agent_op(0, round == 0 ? CMD_LOAD : CMD_STORE, line);
+      settle();
+      lose_directory(line, set, 1, CMD_LOAD, 4, beside);
+      clear_snoop_log();
+      if (round == 0) io_read(0, line << LINE_OFFSET_W, 1, 5, IO_INCR, IO_OKAY);
+      else io_write(1, (line << LINE_OFFSET_W) + 16, 0, 3, IO_INCR, random_line(), '1, IO_OKAY);
+      wait_quiet();
+      check(snoops_on(line, SNP_RECOVER) == NUM_PORTS,
+            $sformatf("%0d recover snoops, %0d agents", snoops_on(line, SNP_RECOVER), NUM_PORTS));
+      check(sph_home_recovers(line) == 1, "line recovered more than once");
+      expect_uncached(line);
+      agent_op(2, CMD_LOAD, line);
+    end
+    drain_caches();
+    for (int round = 0; round < 2; round++) expect_memory_current(set_line(error_set(12 + round), 1));
+  endtask
+
   // Every refused shape, read and write, on lines that caches hold, changes nothing
   static task test_io_unsupported();
     longint line = line_of(37, 1);
@@ -873,4 +948,6 @@ endclass
 `SPH_TB_TEST("io_backpressure", begin IoTests::test_io_backpressure(); u_io.wait_idle(); u_io.forget_done(); end)
 `SPH_TB_TEST("io_random_mix", begin IoTests::test_io_random_mix(); u_io.wait_idle(); u_io.forget_done(); end)
 `SPH_TB_TEST("io_hammer_one_line", begin IoTests::test_io_hammer_one_line(); u_io.wait_idle(); u_io.forget_done(); end)
+`SPH_TB_TEST("io_count_mode", begin IoTests::test_io_count_mode(); u_io.wait_idle(); u_io.forget_done(); end)
+`SPH_TB_TEST("io_on_lost_directory", begin IoTests::test_io_on_lost_directory(); u_io.wait_idle(); u_io.forget_done(); end)
 `SPH_TB_TEST("io_reset_mid_traffic", begin IoTests::test_io_reset_mid_traffic(); u_io.wait_idle(); u_io.forget_done(); end)
