@@ -19,6 +19,7 @@ struct home_txn;
 struct eviction_log;
 struct special_version;
 struct io_write;
+struct io_access;
 
 /* Directory as the home must record it: owner (-1 for none) and sharers */
 typedef struct {
@@ -37,13 +38,13 @@ typedef struct {
   /* Home side */
   dir_t home;
   int mode;
-  int unmodelled;
   dir_t base;
   int base_mode;
   int64_t base_cycle;
   int64_t sf_sweep;
   struct home_txn *txn;
   struct eviction_log *evictions;
+  struct io_access *io_queue;
   int recover_allowed;
   int recovers;
   uint64_t stray_expected;
@@ -501,9 +502,6 @@ int sph_model_io_write_begin(long long line, long long strobe, const uint32_t *d
   words_of(data, write->word);
   while (*tail) tail = &(*tail)->next;
   *tail = write;
-
-  /* Its snoops come from a tracker with no request on the links */
-  entry->unmodelled = 1;
   return write->handle;
 }
 
@@ -698,6 +696,9 @@ enum { MODE_EXACT = 1, MODE_COUNT = 2, MODE_EITHER = 3 };
 enum { ROLE_OWNER = 1, ROLE_SHARER = 2 };
 enum { TXN_REQUEST = 1, TXN_SLOT = 2 };
 enum { OP_FETCH_SHARED = 0, OP_FETCH_OWNED = 1, OP_UPGRADE = 2, OP_DROP = 3, OP_ATOMIC = 4 };
+
+/* I/O accesses have no request code, so the model gives them these */
+enum { OP_IO_READ = 5, OP_IO_WRITE = 6, OP_IO_WRITE_FULL = 7 };
 enum { SNP_FWD_SHARED = 0, SNP_FWD_OWNED = 1, SNP_KILL = 2, SNP_KILL_ALL = 3, SNP_RECALL = 4,
        SNP_RECOVER = 5, SNP_COPY = 6 };
 enum { ANS_SNOOP_ACK = 0, ANS_FWD_DONE = 1, ANS_SNOOP_DATA = 3 };
@@ -754,6 +755,7 @@ typedef struct home_txn {
   int granted_exclusive;
   int failed;
   int recover;
+  int io_id;
 
   /* Coverage */
   uint8_t owner_state[MAX_AGENTS];
@@ -808,6 +810,14 @@ static void cover_txn_start(line_entry_t *entry, home_txn_t *txn);
 static void cover_txn_end(line_entry_t *entry, home_txn_t *txn, int complete);
 static void cover_recover(line_entry_t *entry);
 static void cover_reset(void);
+static void io_claim(line_entry_t *entry, home_txn_t *txn);
+static void io_copy(line_entry_t *entry, home_txn_t *txn);
+static void io_before_completion(line_entry_t *entry, home_txn_t *txn, int agent, int tag, int op,
+                                 unsigned completion);
+static void io_boundary(line_entry_t *entry);
+static void io_txn_ended(line_entry_t *entry, const home_txn_t *txn);
+static void io_clear(line_entry_t *entry);
+static void io_report(void);
 
 /* Snoop filter geometry and the sets and lines whose entries were lost */
 #define SF_SETS 4096
@@ -867,6 +877,21 @@ static void home_plan(dir_t dir, int mode, int kind, int requester, int op, int8
 
   if (kind == TXN_SLOT) {
     if (owner >= 0) plan[owner] = SNP_RECALL;
+    for (int a = 0; a < agents; a++) {
+      if (a == owner) continue;
+      if (count_mode) plan[a] = SNP_KILL_ALL;
+      else if (sharers & BIT(a)) plan[a] = SNP_KILL;
+    }
+    return;
+  }
+
+  /* The bridge reads from the owner alone, and a write takes every copy */
+  if (op == OP_IO_READ) {
+    if (owner >= 0) plan[owner] = SNP_COPY;
+    return;
+  }
+  if (op == OP_IO_WRITE || op == OP_IO_WRITE_FULL) {
+    if (owner >= 0) plan[owner] = op == OP_IO_WRITE_FULL ? SNP_KILL : SNP_RECALL;
     for (int a = 0; a < agents; a++) {
       if (a == owner) continue;
       if (count_mode) plan[a] = SNP_KILL_ALL;
@@ -1013,7 +1038,8 @@ static int home_consistent(const home_txn_t *txn, int final) {
 }
 
 static void txn_text(const home_txn_t *txn, char *text, size_t size) {
-  static const char *op_names[] = {"fetch-shared", "fetch-owned", "upgrade", "drop", "atomic"};
+  static const char *op_names[] = {"fetch-shared", "fetch-owned", "upgrade", "drop", "atomic",
+                                   "I/O read", "partial I/O write", "full I/O write"};
   static const char *snoop_names[] = {"fwd-shared", "fwd-owned", "kill", "kill-all", "recall", "recover", "copy"};
   char start[MAX_AGENTS * 4 + 64];
   size_t used;
@@ -1022,7 +1048,7 @@ static void txn_text(const home_txn_t *txn, char *text, size_t size) {
     used = (size_t)snprintf(text, size, "slot hid %d, directory %s", txn->hid, start);
   } else {
     used = (size_t)snprintf(text, size, "%s from agent %d txn %d (hid %d), directory %s%s",
-                            (txn->identified && txn->op >= 0 && txn->op < 5) ? op_names[txn->op] : "request", txn->agent, txn->txn,
+                            (txn->identified && txn->op >= 0 && txn->op < 8) ? op_names[txn->op] : "request", txn->agent, txn->txn,
                             txn->hid, start, txn->modes == MODE_COUNT ? " in count mode" :
                             txn->modes == MODE_EITHER ? " in pointer or count mode" : "");
   }
@@ -1045,7 +1071,7 @@ static void txn_text(const home_txn_t *txn, char *text, size_t size) {
 
 static void txn_check(line_entry_t *entry, home_txn_t *txn, int final, const char *what) {
   char text[1024];
-  if (entry->unmodelled || txn->failed) return;
+  if (txn->failed) return;
   if (txn->kind == TXN_REQUEST && !txn->identified) return;
   if (txn->ev_count > MAX_POSSIBLE_EVICTIONS) {
     if (final) home_unchecked++;
@@ -1081,8 +1107,10 @@ static void txn_update(line_entry_t *entry) {
     if (sharers > txn->max_sharers) txn->max_sharers = sharers;
   }
   endable = (txn->answered == txn->snooped);
-  if (txn->kind == TXN_REQUEST) endable = endable && txn->identified && txn->completion && txn->done_ack;
-  if (endable && !entry->unmodelled && txn->ev_count <= MAX_POSSIBLE_EVICTIONS) {
+  if (txn->kind == TXN_REQUEST) {
+    endable = endable && txn->identified && (txn->op >= OP_IO_READ || (txn->completion && txn->done_ack));
+  }
+  if (endable && txn->ev_count <= MAX_POSSIBLE_EVICTIONS) {
     endable = home_consistent(txn, 1);
   }
   if (endable && !txn->endable) {
@@ -1091,6 +1119,8 @@ static void txn_update(line_entry_t *entry) {
     entry->mode = mode_after(txn, entry);
     entry->base_mode = entry->mode;
     cover_txn_end(entry, txn, 1);
+    if (txn->kind == TXN_REQUEST && txn->op >= OP_IO_READ) io_txn_ended(entry, txn);
+    io_boundary(entry);
   }
   txn->endable = endable;
 }
@@ -1099,11 +1129,12 @@ static void txn_close(line_entry_t *entry, const char *reason) {
   home_txn_t *txn = entry->txn;
   char text[1024];
   if (!txn) return;
+  if (txn->kind == TXN_REQUEST && !txn->identified) io_claim(entry, txn);
   if (!txn->endable) cover_txn_end(entry, txn, 0);
   if (txn->endable) {
     txn_check(entry, txn, 1, "transaction ended without its planned snoops or completion");
   } else {
-    if (!entry->unmodelled && !txn->failed) {
+    if (!txn->failed) {
       txn_text(txn, text, sizeof(text));
       home_error(entry, reason, text);
     }
@@ -1176,7 +1207,7 @@ static void home_reset(void) {
     entry->mode = MODE_EXACT;
     entry->base_mode = MODE_EXACT;
     entry->base_cycle = -1;
-    entry->unmodelled = 0;
+    io_clear(entry);
     entry->recover_allowed = 0;
     entry->stray_expected = 0;
   }
@@ -1220,7 +1251,7 @@ void sph_home_evict(int agent, long long line) {
   if (entry->home.owner == agent) role = ROLE_OWNER;
   else if (entry->home.sharers & BIT(agent)) role = ROLE_SHARER;
   else if (entry->stray_expected & BIT(agent)) entry->stray_expected &= ~BIT(agent);
-  else if (!entry->unmodelled) {
+  else {
     dir_text(entry->home, detail, sizeof(detail));
     home_error(entry, "eviction from an agent the home does not list", detail);
   }
@@ -1243,6 +1274,7 @@ void sph_home_evict(int agent, long long line) {
     if ((entry->txn->snooped & ~entry->txn->answered) & BIT(agent)) entry->txn->evicted_owing |= BIT(agent);
   }
   txn_update(entry);
+  if (!entry->txn || entry->txn->endable) io_boundary(entry);
 }
 
 void sph_home_drop_ack(int agent, long long line) {
@@ -1282,7 +1314,6 @@ void sph_home_snoop(int dst, int hid, int op, long long line) {
   home_snoops++;
   snoop_line[dst][hid] = (uint64_t)line;
   snoop_open[dst][hid]++;
-  if (op == SNP_COPY) entry->unmodelled = 1;
   if (hid < home_trackers) {
     kind = TXN_REQUEST;
   } else if (hid >= home_slot_base && hid < home_done_base) {
@@ -1301,6 +1332,7 @@ void sph_home_snoop(int dst, int hid, int op, long long line) {
   txn->snoop_op[dst] = (int8_t)op;
   txn->snooped |= BIT(dst);
   if (op == SNP_RECOVER && !txn->recover) recover_begin(entry, txn);
+  if (op == SNP_COPY && txn->kind == TXN_REQUEST && !txn->identified) io_copy(entry, txn);
   txn_check(entry, txn, 0, "snoop the directory does not call for");
   txn_update(entry);
 }
@@ -1352,6 +1384,9 @@ void sph_home_completion(int agent, int txn_tag, int kind, int state, long long 
   else if (state == STATE_E) completion = C_FILL_E;
   else completion = C_FILL_M;
 
+  if (txn && txn->kind == TXN_REQUEST && !txn->identified) {
+    io_before_completion(entry, txn, agent, txn_tag & 255, request->op, completion);
+  }
   if (!txn || txn->kind != TXN_REQUEST || txn->identified) txn = txn_start(entry, TXN_REQUEST, -1);
   txn->identified = 1;
   txn->agent = agent;
@@ -1431,8 +1466,6 @@ int sph_home_sf_entry(long long line, int bank, int way, int kind, int owner_val
 
   sf_entries++;
 
-  /* Lines with unmodelled transactions are still checked against the caches,
-     but either form of the entry is accepted */
   if (entry->sf_sweep == sf_sweep) {
     snprintf(seen, sizeof(seen), "second entry in bank %d way %d", bank, way);
     home_error(entry, "snoop filter lists the line twice", seen);
@@ -1453,7 +1486,7 @@ int sph_home_sf_entry(long long line, int bank, int way, int kind, int owner_val
       snprintf(seen, sizeof(seen), "owner %d count %d in bank %d way %d", stored.owner, count, bank, way);
       home_error(entry, "snoop filter count entry does not match the caches", seen);
       printf("sph_model:   caches hold %s\n", expected);
-    } else if (!entry->unmodelled && !(entry->mode & MODE_COUNT)) {
+    } else if (!(entry->mode & MODE_COUNT)) {
       snprintf(seen, sizeof(seen), "count entry with %d sharers in bank %d way %d", count, bank, way);
       home_error(entry, "snoop filter entry in count mode that should list its sharers", seen);
     }
@@ -1462,7 +1495,7 @@ int sph_home_sf_entry(long long line, int bank, int way, int kind, int owner_val
       dir_text(stored, seen, sizeof(seen));
       home_error(entry, "snoop filter entry does not match the caches", seen);
       printf("sph_model:   caches hold %s (bank %d way %d)\n", expected, bank, way);
-    } else if (!entry->unmodelled && entry->mode == MODE_COUNT) {
+    } else if (entry->mode == MODE_COUNT) {
       snprintf(seen, sizeof(seen), "exact entry with %d sharers in bank %d way %d",
                popcount64(stored.sharers), bank, way);
       home_error(entry, "snoop filter entry should be in count mode", seen);
@@ -1489,7 +1522,6 @@ int sph_home_sf_end(void) {
         home_error(entry, "line held by caches has no snoop filter entry", text);
       }
     }
-    if (entry->unmodelled) continue;
     if (caches.owner != entry->home.owner || caches.sharers != entry->home.sharers) {
       dir_text(caches, text, sizeof(text));
       dir_text(entry->home, home_text, sizeof(home_text));
@@ -1523,6 +1555,7 @@ void sph_home_report(void) {
          "%ld snoop filter entries read (%ld in count mode), %ld home errors\n",
          home_snoops, home_completions, home_checked, home_unchecked, sf_entries, sf_count_entries,
          home_errors);
+  io_report();
   if (sf_shared_all || recover_unexpected) {
     printf("sph_model: %ld shared-by-all entries read, %ld unexpected recover broadcasts\n", sf_shared_all,
            recover_unexpected);
@@ -1666,7 +1699,7 @@ static void cover_request_end(home_txn_t *txn) {
   int found;
   int outcome;
   int requester = txn->agent;
-  uint64_t others = txn->data_answers & ~BIT(requester);
+  uint64_t others = requester >= 0 ? txn->data_answers & ~BIT(requester) : txn->data_answers;
 
   if (txn->recover) {
     if (!recover_consistent(txn, 1)) return;
@@ -1677,7 +1710,7 @@ static void cover_request_end(home_txn_t *txn) {
   if (txn->completion & (C_FWD_S | C_FWD_M)) outcome = OUT_FORWARD;
   else if (txn->completion & C_UPGRADED) outcome = OUT_UPGRADE;
   else outcome = txn->data_answers ? OUT_RECALLED : OUT_MEMORY;
-  cover_push(txn->op, found, outcome);
+  cover_push(txn->op == OP_IO_WRITE_FULL ? OP_IO_WRITE : txn->op, found, outcome);
   if (txn->victim) cover_push(txn->op, found, OUT_VICTIM);
   if (txn->victim && txn->slot_wait) {
     cover_push(txn->op, found, OUT_PARKED);
@@ -1721,7 +1754,7 @@ static void cover_txn_end(line_entry_t *entry, home_txn_t *txn, int complete) {
     if (slots_active > 0) slots_active--;
     busy_change(entry, 0, 0);
   }
-  if (complete && txn->kind == TXN_REQUEST && txn->identified && !entry->unmodelled && !txn->failed &&
+  if (complete && txn->kind == TXN_REQUEST && txn->identified && !txn->failed &&
       txn->ev_count <= MAX_POSSIBLE_EVICTIONS) {
     cover_request_end(txn);
   }
@@ -1742,6 +1775,262 @@ static void cover_reset(void) {
   cover_count = 0;
   cover_events = 0;
 }
+
+/* ------------------------------------------------------------------------ */
+/* I/O accesses at the home. A bridge transaction has no request on the agent
+   links, so each supported access accepted at the I/O port waits on its line
+   until a transaction there is matched to it by its snoops, or until its
+   response shows that it was served at a point where it needed no snoop. */
+
+enum { IO_OPEN = 0, IO_SNOOPED = 1, IO_QUIET = 2, IO_UNSURE = 3 };
+
+/* Served accesses are kept this long, in case a later transaction turns out to be theirs */
+#define IO_KEEP_CYCLES 20000
+
+typedef struct io_access {
+  int id;
+  int op;
+  int data_handle;
+  int64_t start;
+  int64_t end;
+  int placed;
+  int sure;
+  int eligible;
+  int found;
+  int request_fit;
+  struct io_access *next;
+} io_access_t;
+
+static int io_ids;
+static long io_snooped;
+static long io_quiet;
+static long io_unsure;
+
+static io_access_t *io_find(const line_entry_t *entry, int id) {
+  for (io_access_t *access = entry->io_queue; access; access = access->next) {
+    if (access->id == id) return access;
+  }
+  return NULL;
+}
+
+static void io_clear(line_entry_t *entry) {
+  while (entry->io_queue) {
+    io_access_t *next = entry->io_queue->next;
+    free(entry->io_queue);
+    entry->io_queue = next;
+  }
+}
+
+static void io_prune(line_entry_t *entry) {
+  io_access_t **link = &entry->io_queue;
+  while (*link) {
+    io_access_t *access = *link;
+    if (access->placed != IO_OPEN && access->end >= 0 && now - access->end > IO_KEEP_CYCLES) {
+      *link = access->next;
+      free(access);
+    } else {
+      link = &access->next;
+    }
+  }
+}
+
+/* Would the transaction's snoops, so far or in all, be the access's own? */
+static int io_fits(home_txn_t *txn, const io_access_t *access, int final) {
+  home_txn_t saved = *txn;
+  int fits;
+  if (txn->ev_count > MAX_POSSIBLE_EVICTIONS) return 1;
+  txn->identified = 1;
+  txn->agent = -1;
+  txn->op = access->op;
+  fits = home_consistent(txn, final);
+  *txn = saved;
+  return fits;
+}
+
+static int request_fits(home_txn_t *txn, int agent, int tag, int op, unsigned completion, int final) {
+  home_txn_t saved = *txn;
+  int fits;
+  if (txn->ev_count > MAX_POSSIBLE_EVICTIONS) return 1;
+  txn->identified = 1;
+  txn->agent = agent;
+  txn->txn = tag;
+  txn->op = op;
+  txn->completion = completion;
+  txn->answered_at_completion = txn->answered;
+  txn->evicted_at_completion = txn->evicted;
+  for (int e = 0; e < txn->ev_count; e++) txn->evicted_at_completion |= BIT(txn->ev_agent[e]);
+  fits = home_consistent(txn, final);
+  *txn = saved;
+  return fits;
+}
+
+/* The access a transaction can belong to. The bridge starts a line's accesses
+   in the order it accepted them, so every open access ahead of the match must
+   have been served earlier without a snoop. */
+static io_access_t *io_candidate(const line_entry_t *entry, home_txn_t *txn, int final, int reads_only) {
+  for (io_access_t *access = entry->io_queue; access; access = access->next) {
+    int open = access->placed == IO_OPEN;
+    int movable = access->placed >= IO_QUIET && access->end >= txn->first_cycle;
+    if (access->start > txn->first_cycle) return NULL;
+    if ((open || movable) && (!reads_only || access->op == OP_IO_READ) && io_fits(txn, access, final)) {
+      return access;
+    }
+    if (open && !access->eligible && !access->request_fit) return NULL;
+  }
+  return NULL;
+}
+
+/* A class for the coverage of an access served without a snoop */
+static int io_found(const line_entry_t *entry) {
+  if (!entry->home.sharers) return FOUND_INVALID;
+  if (!home_pointer_mode) return FOUND_PRESENCE;
+  return entry->mode == MODE_COUNT ? FOUND_COUNT : FOUND_POINTERS;
+}
+
+/* Between transactions: a read with no owner or a write to an empty line could go now without a snoop */
+static void io_boundary(line_entry_t *entry) {
+  for (io_access_t *access = entry->io_queue; access; access = access->next) {
+    int quiet = entry->home.owner < 0 && (access->op == OP_IO_READ || !entry->home.sharers);
+    if (access->placed != IO_OPEN || !quiet) continue;
+    access->eligible = 1;
+    access->found = io_found(entry);
+  }
+}
+
+static void io_served_quietly(line_entry_t *entry, io_access_t *access) {
+  char detail[160];
+  char dir[MAX_AGENTS * 4 + 64];
+  if (access->eligible) {
+    access->placed = IO_QUIET;
+    io_quiet++;
+    cover_push(access->op == OP_IO_WRITE_FULL ? OP_IO_WRITE : access->op, access->found, OUT_MEMORY);
+    return;
+  }
+  access->placed = IO_UNSURE;
+  if (access->request_fit) {
+    io_unsure++;
+    return;
+  }
+  dir_text(entry->home, dir, sizeof(dir));
+  snprintf(detail, sizeof(detail), "accepted at cycle %lld, no snoop of it matched, directory now %s",
+           (long long)access->start, dir);
+  home_error(entry, access->op == OP_IO_READ ? "I/O read answered without the snoops its directory calls for" :
+                    "I/O write answered without the snoops its directory calls for", detail);
+}
+
+static void io_place(line_entry_t *entry, home_txn_t *txn, io_access_t *access, int sure) {
+  for (io_access_t *ahead = entry->io_queue; ahead && ahead != access; ahead = ahead->next) {
+    if (ahead->placed == IO_OPEN) io_served_quietly(entry, ahead);
+  }
+  if (access->placed == IO_QUIET) io_quiet--;
+  if (access->placed == IO_UNSURE && access->request_fit) io_unsure--;
+  access->placed = IO_SNOOPED;
+  access->sure = sure;
+  io_snooped++;
+  txn->identified = 1;
+  txn->agent = -1;
+  txn->op = access->op;
+  txn->io_id = access->id;
+  txn_check(entry, txn, 0, "snoop the directory does not call for");
+  txn_update(entry);
+}
+
+/* Only the bridge asks an owner for a copy */
+static void io_copy(line_entry_t *entry, home_txn_t *txn) {
+  io_access_t *access = io_candidate(entry, txn, 0, 1);
+  char detail[96];
+  if (access) {
+    io_place(entry, txn, access, 1);
+    return;
+  }
+  snprintf(detail, sizeof(detail), "hid %d", txn->hid);
+  home_error(entry, "copy snoop with no I/O read open on the line that it fits", detail);
+  txn->failed = 1;
+}
+
+/* A request transaction cannot end without its completion, so one that ends
+   without it was the bridge's */
+static void io_claim(line_entry_t *entry, home_txn_t *txn) {
+  io_access_t *access = io_candidate(entry, txn, 1, 0);
+  if (access) io_place(entry, txn, access, 1);
+}
+
+/* A completion arrives while the line's transaction has no request. Either the
+   snoops were the requester's, or they were the bridge's and the request
+   followed without a snoop. A request whose plan is complete is preferred, and
+   the access remembers that it may have been served there. A count-mode plan
+   may still be going out when the completion leaves, so a partial one only
+   counts when the bridge's reading fails. */
+static void io_before_completion(line_entry_t *entry, home_txn_t *txn, int agent, int tag, int op,
+                                 unsigned completion) {
+  io_access_t *access;
+  if (!entry->io_queue || txn->answered != txn->snooped) return;
+  access = io_candidate(entry, txn, 1, 0);
+  if (!access) return;
+  if (request_fits(txn, agent, tag, op, completion, 1)) {
+    access->request_fit = 1;
+    return;
+  }
+  io_place(entry, txn, access, 1);
+}
+
+/* A write matched for certain lands when its transaction ends, so that every
+   later copy of the line must carry it */
+static void io_txn_ended(line_entry_t *entry, const home_txn_t *txn) {
+  io_access_t *access = io_find(entry, txn->io_id);
+  if (access && access->sure && access->op != OP_IO_READ && access->data_handle) {
+    sph_model_io_write_done((long long)entry->line, access->data_handle);
+  }
+}
+
+int sph_home_io_begin(long long line, int write, long long mask) {
+  line_entry_t *entry = lookup((uint64_t)line);
+  io_access_t *access = (io_access_t *)calloc(1, sizeof(io_access_t));
+  io_access_t **tail = &entry->io_queue;
+  if (!access) exit(2);
+  io_prune(entry);
+  access->id = ++io_ids;
+  access->op = !write ? OP_IO_READ : (uint64_t)mask == ~0ULL ? OP_IO_WRITE_FULL : OP_IO_WRITE;
+  access->start = now;
+  access->end = -1;
+  while (*tail) tail = &(*tail)->next;
+  *tail = access;
+  if (!entry->txn || entry->txn->endable) io_boundary(entry);
+  return access->id;
+}
+
+void sph_home_io_data(long long line, int id, int handle) {
+  io_access_t *access = io_find(lookup((uint64_t)line), id);
+  if (access) access->data_handle = handle;
+}
+
+/* The first beat of the access's response is out, so its transaction is over */
+void sph_home_io_end(long long line, int id) {
+  line_entry_t *entry = lookup((uint64_t)line);
+  io_access_t *access = io_find(entry, id);
+  home_txn_t *txn = entry->txn;
+  if (!access || access->end >= 0) return;
+  access->end = now;
+  if (access->placed != IO_OPEN) return;
+  if (txn && txn->kind == TXN_REQUEST && !txn->identified && !txn->failed) {
+    io_access_t *match = io_candidate(entry, txn, 0, 0);
+    if (match && (match != access || !access->eligible)) {
+      io_place(entry, txn, match, !match->eligible && !match->request_fit);
+    }
+  }
+  for (io_access_t *ahead = entry->io_queue; ahead && access->placed == IO_OPEN; ahead = ahead->next) {
+    if (ahead->placed == IO_OPEN) io_served_quietly(entry, ahead);
+  }
+}
+
+static void io_report(void) {
+  if (io_snooped || io_quiet || io_unsure) {
+    printf("sph_model: home I/O accesses: %ld matched to their snoops, %ld served without a snoop, "
+           "%ld possibly served in a request's transaction\n",
+           io_snooped, io_quiet, io_unsure);
+  }
+}
+
 
 #ifdef __cplusplus
 }

@@ -51,3 +51,6 @@ import "DPI-C" function void sph_home_expect_stray(input int agent, input longin
 import "DPI-C" function void sph_home_cover_config(input int ways, input int slots);
 import "DPI-C" function int sph_home_cover_sample(output int op, output int found, output int outcome);
 import "DPI-C" function int sph_home_cover_events();
+import "DPI-C" function int sph_home_io_begin(input longint line, input int write, input longint mask);
+import "DPI-C" function void sph_home_io_data(input longint line, input int id, input int handle);
+import "DPI-C" function void sph_home_io_end(input longint line, input int id);

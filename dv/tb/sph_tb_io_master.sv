@@ -6,6 +6,9 @@ module sph_tb_io_master
   import sph_tb_agent_pkg::sph_model_io_write_done;
   import sph_tb_agent_pkg::sph_model_io_read_begin;
   import sph_tb_agent_pkg::sph_model_io_read_check;
+  import sph_tb_agent_pkg::sph_home_io_begin;
+  import sph_tb_agent_pkg::sph_home_io_data;
+  import sph_tb_agent_pkg::sph_home_io_end;
 (
     input  logic                  clk_i,
     input  logic                  rst_ni,
@@ -69,6 +72,8 @@ module sph_tb_io_master
     longint unsigned mask;
     line_image_t     image;
     int              model_handle;
+    int              home_id;
+    bit              home_answered;
     longint          first_version;
     bit              probe;
     int unsigned     beats_done;
@@ -361,6 +366,14 @@ module sph_tb_io_master
     generation++;
   endfunction
 
+  // The first beat of a response tells the home model that the access was served
+  function automatic void home_answered(int handle);
+    io_access_c access = accesses[handle];
+    if (!access.supported || access.home_answered) return;
+    access.home_answered = 1'b1;
+    sph_home_io_end(longint'(access.line), access.home_id);
+  endfunction
+
   // Responses, checked in order per ID against the support rule and the model
 
   function automatic void take_b();
@@ -524,6 +537,7 @@ module sph_tb_io_master
       if (aw_done) begin
         automatic io_access_c access = accesses[aw_queue.pop_front()];
         access.accepted = cycle;
+        if (access.supported) access.home_id = sph_home_io_begin(longint'(access.line), 1, longint'(access.mask));
         b_wait[access.id].push_back(access.handle);
         w_queue.push_back(access.handle);
         if (trace) $display("%0d io   AW id %0d addr 0x%0h len %0d size %0d", cycle, access.id, access.addr,
@@ -532,7 +546,10 @@ module sph_tb_io_master
       if (ar_done) begin
         automatic io_access_c access = accesses[ar_queue.pop_front()];
         access.accepted = cycle;
-        if (access.supported) access.first_version = sph_model_io_read_begin(longint'(access.line));
+        if (access.supported) begin
+          access.first_version = sph_model_io_read_begin(longint'(access.line));
+          access.home_id = sph_home_io_begin(longint'(access.line), 0, 0);
+        end
         r_wait[access.id].push_back(access.handle);
         if (trace) $display("%0d io   AR id %0d addr 0x%0h len %0d size %0d", cycle, access.id, access.addr,
                             access.len, access.size);
@@ -545,11 +562,18 @@ module sph_tb_io_master
           if (w_current.supported) begin
             w_current.model_handle = sph_model_io_write_begin(longint'(w_current.line), longint'(w_current.mask),
                                                               w_current.image);
+            sph_home_io_data(longint'(w_current.line), w_current.home_id, w_current.model_handle);
             partial_writes[w_current.line].push_back(w_current.mask);
           end
           void'(w_queue.pop_front());
           w_beat = 0;
         end
+      end
+      if (bvalid_i && b_wait.exists(int'(bid_i)) && b_wait[int'(bid_i)].size() != 0) begin
+        home_answered(b_wait[int'(bid_i)][0]);
+      end
+      if (rvalid_i && r_wait.exists(int'(rid_i)) && r_wait[int'(rid_i)].size() != 0) begin
+        home_answered(r_wait[int'(rid_i)][0]);
       end
       if (bvalid_i && bready_o) take_b();
       if (rvalid_i && rready_o) take_r();
