@@ -79,6 +79,8 @@ module sph_tb_cover
   localparam int KIND_FETCH_OWNED = 1;
   localparam int KIND_UPGRADE = 2;
   localparam int KIND_ATOMIC = 4;
+  localparam int KIND_IO_READ = 5;
+  localparam int KIND_IO_WRITE = 6;
   localparam int FOUND_INVALID = 0;
   localparam int FOUND_OWNER_M = 1;
   localparam int FOUND_OWNER_O = 2;
@@ -234,6 +236,8 @@ module sph_tb_cover
       bins fetch_owned = {KIND_FETCH_OWNED};
       bins upgrade = {KIND_UPGRADE};
       bins atomic = {KIND_ATOMIC};
+      bins io_read = {KIND_IO_READ};
+      bins io_write = {KIND_IO_WRITE};
     }
     found: coverpoint cover_found {
       bins invalid = {FOUND_INVALID};
