@@ -37,6 +37,38 @@ A second line of the model checks the rest of the protocol: a transaction may
 only start on a line once the previous one could have ended, and an eviction
 must come from an agent that the directory lists.
 
+I/O accesses
+~~~~~~~~~~~~
+
+A transaction of the I/O bridge has no request on the agent links, so the I/O
+master tells the model about every supported access twice: when its address is
+accepted, and when the first beat of its response (R or B) appears. The access
+was served somewhere in between, after every access accepted before it on the
+same line. We match it in one of two ways.
+
+* A transaction on the line whose snoops carry a tracker id and that ends
+  without a completion to any agent is the bridge's, and so is one that sends
+  copy. It is matched to the oldest open access on the line whose plan it
+  fits, and every open access ahead of that one must have been served without
+  a snoop. A read plans copy to the owner. A write plans recall to the owner
+  when it leaves bytes of the line unwritten and kill otherwise, kill to each
+  sharer, and in count mode kill-all to every agent but the owner.
+* An access that no such transaction has taken by its response was served
+  between two transactions on its line. The directory must then, at some point
+  after the access was accepted, have called for no snoop: no owner for a
+  read, and nobody listed for a write.
+
+An I/O read leaves the directory as it was, and the owner keeps its state. An
+I/O write leaves it empty. When an agent's completion arrives for a
+transaction that fits both the agent's request and an open access (the access
+then served first and the request after it without a snoop), the model keeps
+the request's reading and lets the access go unmatched, and the access then
+needs no snoop-free point of its own. The model's summary counts such
+accesses as possibly served in a request's transaction. A write that is
+matched for certain lands in the model's copy of the line when its transaction
+ends, so every later fill, forward, I/O read and memory write of the line must
+carry it.
+
 Snoop filter against the caches
 -------------------------------
 
@@ -431,17 +463,15 @@ atomic-old line applies it.
 
 An I/O write lands unseen, somewhere between its last W beat and its B
 response. The model keeps it pending and applies it when data shows it
-(current content merged with up to three pending writes), or at the latest
-when B arrives. An I/O read must return the bytes of some version the line
+(current content merged with up to three pending writes), when its
+transaction is matched for certain (see the reference model above), or at the
+latest when B arrives. An I/O read must return the bytes of some version the line
 held between its AR handshake and its last R beat.
 
 The home plan treats an atomic like a recall of every copy: recall to the
 owner, kill to every sharer, the requester included, and kill-all to every
 agent but the owner in count mode. Atomic-old must carry state I and come after
-every listed holder has answered. Lines touched by I/O writes leave the home
-plan, because their snoops come from trackers with no request on the links,
-but their snoop filter entries are still compared with the caches at every
-quiet point.
+every listed holder has answered.
 
 Atomic tests
 ^^^^^^^^^^^^
@@ -540,6 +570,17 @@ exactly the bytes of an I/O write to that line.
      - Three resets with I/O accesses open. The probe transfers are not taken
        before link-up and complete after it, and the first I/O and agent
        accesses after link-up are served.
+   * - ``io_count_mode``
+     - Large build. An I/O read of a count-mode line with six sharers and no
+       owner sends no snoop, and a write then sends one kill-all to every
+       agent. With an O owner and five sharers a read sends one copy to the
+       owner, and a partial write recalls the owner and sends kill-all to
+       every other agent.
+   * - ``io_on_lost_directory``
+     - An I/O read of a line whose directory field was lost (two sharers),
+       and a partial write of another (an O owner and a sharer). Each sends
+       recover to every agent, leaves the line uncached, and memory ends with
+       the merged line.
 
 Every test ends with every cache evicting everything, after which memory must
 hold the model's current content of each line.
@@ -1234,9 +1275,11 @@ Request covergroup
 ``request_outcomes_cg`` in ``sph_tb_cover`` counts every request transaction
 that the reference model has checked to its end, by three coverpoints:
 
-* ``kind``: fetch-shared, fetch-owned, upgrade or atomic. I/O accesses are
-  left out, because the model does not follow them (see the reference model
-  above).
+* ``kind``: fetch-shared, fetch-owned, upgrade, atomic, ``io_read`` or
+  ``io_write``. An I/O access is counted once the model has matched it to its
+  transaction, or placed it between two transactions. In the second case
+  ``found`` is the directory at the last point where the access needed no
+  snoop, and the outcome is ``memory``.
 * ``found``: the directory that the decision saw, as the model reconstructs
   it. ``invalid`` is a miss or an empty entry, ``owner_m``, ``owner_o`` and
   ``owner_e`` name the owner's state when the transaction started (an owner
@@ -1268,11 +1311,12 @@ exclusion. The exclusions are:
 
 * ``presence`` in the large build, and ``pointers`` and ``count`` in the
   small build, for every kind.
-* ``upgrade`` as the outcome of a fetch-shared, a fetch-owned or an atomic,
-  because upgraded answers only an upgrade.
-* ``forward`` for an atomic, which recalls the owner and ends with atomic-old.
-* ``victim`` and ``parked`` for an atomic, which leaves its line uncached and
-  so never needs a way.
+* ``upgrade`` as the outcome of anything but an upgrade, because upgraded
+  answers only an upgrade.
+* ``forward`` for an atomic or an I/O access, for neither of which the owner
+  is asked to forward.
+* ``victim`` and ``parked`` for an atomic or an I/O access, which leaves its
+  line uncached or its directory as it was, and so never needs a way.
 
 The gate writes every bin with its count per build into
 ``coverage_bins.txt`` of the output folder.
