@@ -6,7 +6,7 @@ JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
-.PHONY: all lint test test-unit test-top elab mutants test-bugs model formal synth coverage soak clean pnr
+.PHONY: all lint test test-unit test-top elab mutants test-bugs model formal formal-full synth coverage soak clean pnr
 
 all: lint test elab
 
@@ -68,9 +68,10 @@ elab:
 model:
 	$(MAKE) -k -C model
 
-# Proofs of the ingress, the hazard unit, the done-ack table and the release
-# stage, each followed by the same properties as assertions in the simulator.
-# Every proof step runs at most three sets at once.
+# Proofs of the ingress, the hazard unit, the done-ack table, the release
+# stage and the tracker (its bound to a reduced depth), each followed by the
+# same properties as assertions in the simulator. Every proof step runs at most
+# three sets at once.
 FORMAL_OUT ?= build/formal
 
 formal:
@@ -92,7 +93,15 @@ formal:
 	formal/run prove formal/release/release.sby $(FORMAL_OUT) prove || status=1; \
 	formal/run sim release.sim $(FORMAL_OUT)/release.sim.log \
 	  $(call FORMAL_SIM,formal/release/sim.f,sph_release_sim_tb,1) || status=1; \
+	formal/run prove formal/tracker/tracker.sby $(FORMAL_OUT) invariant bounded || status=1; \
+	formal/run sim tracker.sim $(FORMAL_OUT)/tracker.sim.log \
+	  $(call FORMAL_SIM,formal/tracker/sim.f,sph_tracker_sim_tb,1) || status=1; \
 	exit $$status
+
+# The tracker's hold-time bound at the full depth, which takes longer than CI
+# allows, with the invariants it rests on (outside CI)
+formal-full:
+	formal/run prove formal/tracker/tracker.sby $(FORMAL_OUT) invariant bound
 
 SYNTH_OUT ?= build/syn
 
