@@ -12,6 +12,7 @@ rtl/common/sph_ram_sp.sv
 rtl/common/sph_ram_1r1w.sv
 rtl/front/sph_ingress_credit.sv
 rtl/front/sph_ingress_grant.sv
+rtl/front/sph_ingress_park.sv
 rtl/front/sph_ingress_lane_r.sv
 rtl/front/sph_ingress_lane_e.sv
 rtl/front/sph_ingress.sv

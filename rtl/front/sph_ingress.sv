@@ -1,12 +1,14 @@
 // Front end of the home slice. It buffers the three inbound links and returns
 // their credits, feeds requests through lane R and evictions through lane E,
-// and passes responses on to the engine. Snoop data goes to a tracker's data
+// parks requests that find no tracker, and passes responses on to the engine. Snoop data goes to a tracker's data
 // slot, or for a back-invalidation slot to its write-back entry. Retry, resend
 // and drop-ack flits leave through one control stream.
 module sph_ingress
   import sph_cfg_pkg::*;
   import sph_pkg::*;
-(
+#(
+    localparam int unsigned PARK_COUNT_W = $clog2(PARK_ENTRIES + 1)
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic link_up_i,
@@ -100,7 +102,11 @@ module sph_ingress
     output logic evict_event_o,
 
     output logic       err_valid_o,
-    output err_event_t err_o
+    output err_event_t err_o,
+
+    // Park entries holding a request, and entries kept for owed grants
+    output logic [PARK_COUNT_W-1:0] park_used_o,
+    output logic [PARK_COUNT_W-1:0] park_kept_o
 );
 
   `include "sph_assert.svh"
@@ -122,14 +128,16 @@ module sph_ingress
   logic [DAT_COUNT_W-1:0] dat_count;
   logic dat_two;
 
-  // Lanes and grants
+  // Lanes, park and grants
   logic lane_r_pop, lane_e_pop;
-  logic new_avail, res_avail, take_new, take_res;
-  tracker_t new_tracker, res_tracker;
-  logic retry_sent, io_refuse, res_use_valid, io_res_use, io_new_use;
-  agent_t res_use_agent;
-  agent_vec_t res_held;
-  logic io_res_held;
+  logic new_avail, take_new;
+  tracker_t new_tracker;
+  logic retry_sent;
+  logic park_push, park_pop, park_valid, park_room;
+  park_req_t park_push_req, park_head;
+  agent_vec_t held;
+  logic kept_use_valid;
+  agent_t kept_use_agent;
 
   logic lane_e_dat_pop;
   logic dbuf_busy;
@@ -286,17 +294,16 @@ module sph_ingress
       .wake_hid_i           (wake_hid_i),
       .new_avail_i          (new_avail),
       .new_tracker_i        (new_tracker),
-      .res_avail_i          (res_avail),
-      .res_tracker_i        (res_tracker),
       .take_new_o           (take_new),
-      .take_res_o           (take_res),
-      .io_refuse_o          (io_refuse),
-      .res_held_i           (res_held),
-      .io_res_held_i        (io_res_held),
-      .res_use_valid_o      (res_use_valid),
-      .res_use_agent_o      (res_use_agent),
-      .io_res_use_o         (io_res_use),
-      .io_new_use_o         (io_new_use),
+      .park_push_o          (park_push),
+      .park_push_req_o      (park_push_req),
+      .park_valid_i         (park_valid),
+      .park_head_i          (park_head),
+      .park_pop_o           (park_pop),
+      .park_room_i          (park_room),
+      .held_i               (held),
+      .kept_use_valid_o     (kept_use_valid),
+      .kept_use_agent_o     (kept_use_agent),
       .hz_search_valid_o    (hz_r_search_valid_o),
       .hz_search_line_o     (hz_r_search_line_o),
       .hz_busy_i            (hz_r_busy_i),
@@ -321,28 +328,35 @@ module sph_ingress
       .err_o                (r_err)
   );
 
+  sph_ingress_park u_park (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (park_push),
+      .push_req_i  (park_push_req),
+      .pop_i       (park_pop),
+      .head_valid_o(park_valid),
+      .head_o      (park_head),
+      .used_o      (park_used_o)
+  );
+
   sph_ingress_grant u_grant (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .trk_free_i     (trk_free_i),
-      .new_avail_o    (new_avail),
-      .new_tracker_o  (new_tracker),
-      .res_avail_o    (res_avail),
-      .res_tracker_o  (res_tracker),
-      .take_new_i     (take_new),
-      .take_res_i     (take_res),
-      .refuse_valid_i (retry_sent),
-      .refuse_agent_i (retry_flit.dst),
-      .io_refuse_i    (io_refuse),
-      .res_held_o     (res_held),
-      .io_res_held_o  (io_res_held),
-      .res_use_valid_i(res_use_valid),
-      .res_use_agent_i(res_use_agent),
-      .io_res_use_i   (io_res_use),
-      .io_new_use_i   (io_new_use),
-      .resend_valid_o (resend_valid),
-      .resend_agent_o (resend_agent),
-      .resend_pop_i   (ctl_load && ctl_grant[2])
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .trk_free_i      (trk_free_i),
+      .new_avail_o     (new_avail),
+      .new_tracker_o   (new_tracker),
+      .take_new_i      (take_new),
+      .park_used_i     (park_used_o),
+      .park_kept_o     (park_kept_o),
+      .park_room_o     (park_room),
+      .refuse_valid_i  (retry_sent),
+      .refuse_agent_i  (retry_flit.dst),
+      .held_o          (held),
+      .kept_use_valid_i(kept_use_valid),
+      .kept_use_agent_i(kept_use_agent),
+      .resend_valid_o  (resend_valid),
+      .resend_agent_o  (resend_agent),
+      .resend_pop_i    (ctl_load && ctl_grant[2])
   );
 
   // Eviction lane

@@ -1,37 +1,37 @@
-// Tracker picks for lane R, refusal counts and resend grants. A free tracker is
-// reserved for the next refused requester in round robin as soon as one is
-// pending, so a resent request always finds its tracker waiting. Picks are made
-// one cycle ahead from the engine's registered free flags, with our own recent
-// allocations masked until those flags show them.
+// Tracker picks for lane R, refusal counts and resend grants. A grant keeps a
+// park entry, never a tracker, and goes out whenever a refusal is owed one and
+// an entry is neither parked nor kept. Picks are made one cycle ahead from the
+// engine's registered free flags, with our own recent takes masked until those
+// flags show them.
 module sph_ingress_grant
   import sph_cfg_pkg::*;
   import sph_pkg::*;
 #(
-    parameter int unsigned RESEND_DEPTH = 4
+    parameter  int unsigned RESEND_DEPTH = 4,
+    parameter  int unsigned ENTRIES      = PARK_ENTRIES,
+    localparam int unsigned PARK_COUNT_W = $clog2(ENTRIES + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     input logic [NUM_TRACKERS-1:0] trk_free_i,
 
-    // Picks offered to lane R in cycle 1
+    // Tracker pick offered to lane R in cycle 1
     output logic     new_avail_o,
     output tracker_t new_tracker_o,
-    output logic     res_avail_o,
-    output tracker_t res_tracker_o,
     input  logic     take_new_i,
-    input  logic     take_res_i,
 
-    // Refusals and reservations
+    // Park occupancy and admission room for new requests
+    input  logic [PARK_COUNT_W-1:0] park_used_i,
+    output logic [PARK_COUNT_W-1:0] park_kept_o,
+    output logic                    park_room_o,
+
+    // Refusals and kept entries
     input  logic       refuse_valid_i,
     input  agent_t     refuse_agent_i,
-    input  logic       io_refuse_i,
-    output agent_vec_t res_held_o,
-    output logic       io_res_held_o,
-    input  logic       res_use_valid_i,
-    input  agent_t     res_use_agent_i,
-    input  logic       io_res_use_i,
-    input  logic       io_new_use_i,
+    output agent_vec_t held_o,
+    input  logic       kept_use_valid_i,
+    input  agent_t     kept_use_agent_i,
 
     // Resend flits towards the response router
     output logic   resend_valid_o,
@@ -42,12 +42,12 @@ module sph_ingress_grant
   `include "sph_assert.svh"
 
   localparam int unsigned COUNT_W = TXN_W + 1;
-  localparam int unsigned NUM_REQUESTERS = NUM_AGENTS + 1;
-  localparam int unsigned IO_INDEX = NUM_AGENTS;
-  localparam int unsigned REQ_IDX_W = $clog2(NUM_REQUESTERS);
+  localparam int unsigned OWED_W = COUNT_W + AGENT_W;
 
   typedef logic [NUM_TRACKERS-1:0] trk_vec_t;
   typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [OWED_W-1:0] owed_t;
+  typedef logic [PARK_COUNT_W-1:0] park_count_t;
 
   function automatic trk_vec_t lowest(trk_vec_t vec);
     return vec & (~vec + 1'b1);
@@ -65,49 +65,50 @@ module sph_ingress_grant
   endfunction
 
   trk_vec_t new_pick_q, new_pick_d;
-  trk_vec_t res_pick_q, res_pick_d;
-  trk_vec_t reserved_q, reserved_d;
   trk_vec_t recent_q[3];
   trk_vec_t lane_take;
-  trk_vec_t grant_take;
   trk_vec_t available;
-  trk_vec_t res_kept;
 
   count_t refused_q[NUM_AGENTS];
   count_t refused_d[NUM_AGENTS];
   count_t held_q[NUM_AGENTS];
   count_t held_d[NUM_AGENTS];
-  logic io_refused_q, io_refused_d;
-  logic io_held_q, io_held_d;
+  owed_t owed_q, owed_d;
+  park_count_t kept_q, kept_d;
+  park_count_t park_free;
 
-  logic [NUM_REQUESTERS-1:0] pending;
-  logic [NUM_REQUESTERS-1:0] rr_grant;
-  // The top index bit only selects the I/O bridge, which grant_to_io covers
+  logic [NUM_AGENTS-1:0] pending;
+  // The index alone names the agent
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [REQ_IDX_W-1:0] rr_index;
+  logic [NUM_AGENTS-1:0] rr_grant;
   /* verilator lint_on UNUSEDSIGNAL */
+  agent_t rr_index;
   logic rr_valid;
   logic grant_fire;
-  logic grant_to_io;
-  agent_t grant_agent;
 
   logic resend_full;
-  logic resend_empty;
   // Occupancy is not needed, the full flag gates the grant
   /* verilator lint_off UNUSEDSIGNAL */
+  logic resend_empty;
   logic [$clog2(RESEND_DEPTH+1)-1:0] resend_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Round robin over refused requesters
+  // Tracker pick for the next cycle
+  assign new_avail_o = (new_pick_q != '0);
+  assign new_tracker_o = encode(new_pick_q);
+  assign lane_take = take_new_i ? new_pick_q : '0;
+  assign available = trk_free_i & ~lane_take & ~recent_q[0] & ~recent_q[1] & ~recent_q[2];
+  assign new_pick_d = lowest(available);
+
+  // Round robin over agents owed a grant
   always_comb begin
     for (int a = 0; a < NUM_AGENTS; a++) begin
       pending[a] = (refused_q[a] != '0);
     end
-    pending[IO_INDEX] = io_refused_q;
   end
 
   sph_rr_arb #(
-      .N(NUM_REQUESTERS)
+      .N(NUM_AGENTS)
   ) u_grant_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -118,105 +119,71 @@ module sph_ingress_grant
       .grant_valid_o(rr_valid)
   );
 
-  // A pending refusal takes the free tracker ahead of any new request
-  assign grant_fire = rr_valid && (new_pick_q != '0) && !resend_full;
-  assign grant_to_io = rr_grant[IO_INDEX];
-  assign grant_agent = agent_t'(rr_index);
+  // Entries neither parked nor kept. Owed grants come before new requests, so
+  // a new request parks only when more entries are free than grants are owed.
+  assign park_free = park_count_t'(ENTRIES) - park_used_i - kept_q;
+  assign grant_fire = rr_valid && (park_free != '0) && !resend_full;
+  assign park_room_o = OWED_W'(park_free) > owed_q;
 
-  assign new_avail_o = (new_pick_q != '0) && !grant_fire;
-  assign new_tracker_o = encode(new_pick_q);
-  assign res_avail_o = (res_pick_q != '0);
-  assign res_tracker_o = encode(res_pick_q);
-
-  // Picks for the next cycle
-  assign lane_take = (take_new_i ? new_pick_q : '0) | (take_res_i ? res_pick_q : '0);
-  assign grant_take = grant_fire ? new_pick_q : '0;
-  assign reserved_d = (reserved_q | grant_take) & ~(take_res_i ? res_pick_q : '0);
-  assign available = trk_free_i & ~reserved_d & ~lane_take & ~recent_q[0] & ~recent_q[1] &
-      ~recent_q[2];
-  assign new_pick_d = lowest(available);
-
-  // Both reserved picks are ready before lane R decides, which only selects one
-  assign res_kept = reserved_q | grant_take;
-  assign res_pick_d = take_res_i ? lowest(res_kept & ~res_pick_q) : lowest(res_kept);
-
-  // Refusal and reservation counts
+  // Refusal and kept counts
   always_comb begin
     refused_d = refused_q;
     held_d = held_q;
-    io_refused_d = io_refused_q;
-    io_held_d = io_held_q;
+    owed_d = owed_q;
+    kept_d = kept_q;
     if (refuse_valid_i) begin
       refused_d[refuse_agent_i] = refused_d[refuse_agent_i] + 1'b1;
+      owed_d = owed_d + 1'b1;
     end
-    if (res_use_valid_i) begin
-      held_d[res_use_agent_i] = held_d[res_use_agent_i] - 1'b1;
-    end
-    if (io_refuse_i) begin
-      io_refused_d = 1'b1;
-    end
-    if (io_res_use_i) begin
-      io_held_d = 1'b0;
-    end
-    // A bridge that found a free tracker after all no longer waits for a grant
-    if (io_new_use_i) begin
-      io_refused_d = 1'b0;
+    if (kept_use_valid_i) begin
+      held_d[kept_use_agent_i] = held_d[kept_use_agent_i] - 1'b1;
+      kept_d = kept_d - 1'b1;
     end
     if (grant_fire) begin
-      if (grant_to_io) begin
-        io_refused_d = 1'b0;
-        io_held_d = 1'b1;
-      end else begin
-        for (int a = 0; a < NUM_AGENTS; a++) begin
-          if (rr_grant[a]) begin
-            refused_d[a] = refused_d[a] - 1'b1;
-            held_d[a] = held_d[a] + 1'b1;
-          end
-        end
-      end
+      refused_d[rr_index] = refused_d[rr_index] - 1'b1;
+      held_d[rr_index] = held_d[rr_index] + 1'b1;
+      owed_d = owed_d - 1'b1;
+      kept_d = kept_d + 1'b1;
     end
   end
 
   always_comb begin
     for (int a = 0; a < NUM_AGENTS; a++) begin
-      res_held_o[a] = (held_q[a] != '0);
+      held_o[a] = (held_q[a] != '0);
     end
   end
-  assign io_res_held_o = io_held_q;
+
+  assign park_kept_o = kept_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       new_pick_q <= '0;
-      res_pick_q <= '0;
-      reserved_q <= '0;
       recent_q <= '{default: '0};
       refused_q <= '{default: '0};
       held_q <= '{default: '0};
-      io_refused_q <= 1'b0;
-      io_held_q <= 1'b0;
+      owed_q <= '0;
+      kept_q <= '0;
     end else begin
       new_pick_q <= new_pick_d;
-      res_pick_q <= res_pick_d;
-      reserved_q <= reserved_d;
       recent_q[0] <= lane_take;
       recent_q[1] <= recent_q[0];
       recent_q[2] <= recent_q[1];
       refused_q <= refused_d;
       held_q <= held_d;
-      io_refused_q <= io_refused_d;
-      io_held_q <= io_held_d;
+      owed_q <= owed_d;
+      kept_q <= kept_d;
     end
   end
 
-  // Resend flits, none for the I/O bridge
+  // Resend flits
   sph_fifo #(
       .WIDTH(AGENT_W),
       .DEPTH(RESEND_DEPTH)
   ) u_resend_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (grant_fire && !grant_to_io),
-      .data_i (grant_agent),
+      .push_i (grant_fire),
+      .data_i (rr_index),
       .full_o (resend_full),
       .pop_i  (resend_pop_i),
       .data_o (resend_agent_o),
@@ -226,31 +193,29 @@ module sph_ingress_grant
 
   assign resend_valid_o = !resend_empty;
 
-`ifndef SYNTHESIS
-  // Every reservation is backed by exactly one reserved tracker
-  int unsigned held_total;
-  int unsigned reserved_total;
-
-  always_comb begin
-    held_total = io_held_q ? 1 : 0;
-    for (int a = 0; a < NUM_AGENTS; a++) begin
-      held_total += int'(held_q[a]);
-    end
-    reserved_total = $countones(reserved_q);
-  end
-
-  `SPH_ASSERT(reservations_backed_a, held_total == reserved_total, clk_i, rst_ni)
-  `SPH_ASSERT(reserved_free_a, (reserved_q & ~trk_free_i) == '0, clk_i, rst_ni)
   `SPH_ASSERT(take_new_valid_a, take_new_i |-> new_avail_o, clk_i, rst_ni)
-  `SPH_ASSERT(take_res_valid_a, take_res_i |-> res_avail_o, clk_i, rst_ni)
-  `SPH_ASSERT(res_use_held_a, res_use_valid_i |-> res_held_o[res_use_agent_i], clk_i, rst_ni)
-  `SPH_ASSERT(io_res_use_held_a, io_res_use_i |-> io_held_q, clk_i, rst_ni)
-  `SPH_ASSERT(io_new_use_not_held_a, io_new_use_i |-> !io_held_q, clk_i, rst_ni)
-  `SPH_ASSERT(io_grant_while_waiting_a, (grant_fire && grant_to_io) |-> !io_held_q, clk_i, rst_ni)
-  `SPH_ASSERT(one_take_a, !(take_new_i && take_res_i), clk_i, rst_ni)
   `SPH_ASSERT(new_pick_free_a, (new_pick_q & ~trk_free_i) == '0, clk_i, rst_ni)
   `SPH_ASSERT_ONEHOT0(new_pick_onehot_a, new_pick_q, clk_i, rst_ni)
-  `SPH_ASSERT_ONEHOT0(res_pick_onehot_a, res_pick_q, clk_i, rst_ni)
+  `SPH_ASSERT(kept_use_held_a, kept_use_valid_i |-> held_o[kept_use_agent_i], clk_i, rst_ni)
+  `SPH_ASSERT(park_within_entries_a, 32'(park_used_i) + 32'(kept_q) <= ENTRIES, clk_i, rst_ni)
+  `SPH_ASSERT(grant_only_when_owed_a, rr_valid == (owed_q != '0), clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // The totals match the per-agent counts
+  int unsigned held_total;
+  int unsigned refused_total;
+
+  always_comb begin
+    held_total = 0;
+    refused_total = 0;
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      held_total += int'(held_q[a]);
+      refused_total += int'(refused_q[a]);
+    end
+  end
+
+  `SPH_ASSERT(kept_matches_held_a, held_total == int'(kept_q), clk_i, rst_ni)
+  `SPH_ASSERT(owed_matches_refused_a, refused_total == int'(owed_q), clk_i, rst_ni)
 
   always_comb begin
     for (int a = 0; a < NUM_AGENTS; a++) begin

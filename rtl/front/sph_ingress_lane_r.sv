@@ -1,6 +1,7 @@
-// Request lane. One operation a cycle is picked in cycle 1 (woken waiter, then
-// I/O bridge, then the request link head) and either refused with a retry or
-// given a tracker and searched in the hazard unit. In cycle 2 the tracker is
+// Request lane. In cycle 1 one operation takes the lane: a woken waiter, then
+// the park head or the I/O bridge in turn, then the request link head while
+// nothing is parked. Alongside, a link head that does not go straight on is
+// parked or, with no park entry for it, refused. In cycle 2 the tracker is
 // allocated, and a request on an idle line or a woken waiter issues its lookup
 // and, for reads, its speculative memory read.
 module sph_ingress_lane_r
@@ -35,20 +36,23 @@ module sph_ingress_lane_r
     input logic wake_valid_i,
     input hid_t wake_hid_i,
 
-    // Tracker picks and reservations
-    input  logic       new_avail_i,
-    input  tracker_t   new_tracker_i,
-    input  logic       res_avail_i,
-    input  tracker_t   res_tracker_i,
-    output logic       take_new_o,
-    output logic       take_res_o,
-    output logic       io_refuse_o,
-    input  agent_vec_t res_held_i,
-    input  logic       io_res_held_i,
-    output logic       res_use_valid_o,
-    output agent_t     res_use_agent_o,
-    output logic       io_res_use_o,
-    output logic       io_new_use_o,
+    // Tracker pick
+    input  logic     new_avail_i,
+    input  tracker_t new_tracker_i,
+    output logic     take_new_o,
+
+    // Park
+    output logic      park_push_o,
+    output park_req_t park_push_req_o,
+    input  logic      park_valid_i,
+    input  park_req_t park_head_i,
+    output logic      park_pop_o,
+    input  logic      park_room_i,
+
+    // Kept entries of resend grants
+    input  agent_vec_t held_i,
+    output logic       kept_use_valid_o,
+    output agent_t     kept_use_agent_o,
 
     // Hazard unit R port
     output logic       hz_search_valid_o,
@@ -127,6 +131,31 @@ module sph_ingress_lane_r
     args.compare = flit.compare;
     return args;
   endfunction
+
+  function automatic park_req_t park_entry(req_flit_t flit);
+    park_req_t entry;
+    home_op_e op;
+    op = home_op(flit.op);
+    entry.op = op[PARK_OP_W-1:0];
+    entry.agent = flit.src;
+    entry.txn = flit.txn;
+    entry.line = flit.line;
+    entry.args = link_args(flit);
+    return entry;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The atomic arguments go their own way
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic trk_req_t park_request(park_req_t entry);
+    trk_req_t req;
+    req.op = home_op_e'({1'b0, entry.op});
+    req.agent = entry.agent;
+    req.txn = entry.txn;
+    req.line = entry.line;
+    req.io_full = 1'b0;
+    return req;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Woken waiters and the requests they carry
@@ -146,20 +175,22 @@ module sph_ingress_lane_r
   // Cycle 1 decision
   logic take_wake;
   logic search_ready;
+  logic tracker_ready;
+  logic io_first;
+  logic io_turn_q;
   logic take_io;
-  logic io_has_tracker;
-  logic link_turn;
+  logic take_park;
+  logic link_straight;
   logic link_go;
   logic link_error;
   logic link_bad;
-  logic link_reserved;
+  logic link_kept;
   logic link_resend_error;
-  logic link_take_res;
-  logic link_take_new;
+  logic link_take;
+  logic link_park;
   logic link_retry;
   logic retry_room;
   logic take_alloc;
-  tracker_t take_tracker;
   trk_req_t take_req;
   atomic_args_t take_args;
   trk_req_t woken_req;
@@ -167,7 +198,6 @@ module sph_ingress_lane_r
   // Cycle 2 state
   logic s2_alloc_q;
   logic s2_wake_q;
-  logic s2_retry_q;
   tracker_t s2_tracker_q;
   trk_req_t s2_req_q;
   atomic_args_t s2_args_q;
@@ -177,7 +207,10 @@ module sph_ingress_lane_r
   rsp_out_flit_t retry_push;
   logic retry_full;
   logic retry_empty;
+  // The full flag alone gates refusals
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [RETRY_COUNT_W-1:0] retry_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic err_valid_d;
   err_event_t err_d;
@@ -196,56 +229,63 @@ module sph_ingress_lane_r
 
   // Arbitration. A stall only holds back operations that search the hazard
   // unit, since a woken waiter already holds its entry.
-  assign io_has_tracker = io_res_held_i || new_avail_i;
   assign search_ready = lane_ready_i && !stall_i;
   assign take_wake = wake_head_valid_q && lane_ready_i;
-  assign take_io = !wake_head_valid_q && io_valid_i && io_has_tracker && search_ready;
-  assign link_turn = !wake_head_valid_q && !(io_valid_i && io_has_tracker) && head_valid_i;
+  assign tracker_ready = !wake_head_valid_q && new_avail_i && search_ready;
 
+  // Park head and bridge take turns, a take passing the turn to the other
+  assign io_first = io_valid_i && (!park_valid_i || io_turn_q);
+  assign take_io = tracker_ready && io_first;
+  assign take_park = tracker_ready && park_valid_i && !io_first;
+  assign link_straight = tracker_ready && !io_valid_i && !park_valid_i;
+
+  // Link head admission. A resend with a grant held spends its kept entry,
+  // parked or straight on, and is never refused. A resend without one is
+  // logged and handled as a new request.
   assign link_bad = !legal_request(head_i.op);
-  assign link_reserved = head_i.resend && res_held_i[head_i.src];
-  assign link_resend_error = head_i.resend && !res_held_i[head_i.src];
+  assign link_kept = head_i.resend && held_i[head_i.src];
+  assign link_resend_error = head_i.resend && !held_i[head_i.src];
   assign link_error = link_bad || link_resend_error;
-  assign link_go = link_turn && !(link_error && err_hold_i);
-  assign retry_room = (32'(retry_count) + 32'(s2_retry_q)) < RETRY_DEPTH;
+  assign link_go = head_valid_i && !link_bad && !(link_error && err_hold_i);
+  assign retry_room = !retry_full;
 
-  assign link_take_res = link_go && !link_bad && link_reserved && search_ready;
-  assign link_take_new = link_go && !link_bad && !link_reserved && new_avail_i && search_ready;
-  assign link_retry = link_go && !link_bad && !link_reserved && !new_avail_i && retry_room;
+  assign link_take = link_go && link_straight;
+  assign link_park = link_go && !link_straight && (link_kept || park_room_i);
+  assign link_retry = link_go && !link_straight && !link_kept && !park_room_i && retry_room;
 
-  assign head_pop_o = link_go && (link_bad || link_take_res || link_take_new || link_retry);
+  assign head_pop_o = (head_valid_i && link_bad && !err_hold_i) || link_take || link_park ||
+      link_retry;
   assign io_ready_o = take_io;
-  assign io_refuse_o = io_valid_i && !io_has_tracker;
-  assign io_new_use_o = take_io && !io_res_held_i;
 
-  // Tracker for the chosen operation
+  assign kept_use_valid_o = link_kept && (link_take || link_park);
+  assign kept_use_agent_o = head_i.src;
+
+  assign park_push_o = link_park;
+  assign park_push_req_o = park_entry(head_i);
+  assign park_pop_o = take_park;
+
+  // Request for the tracker
+  assign take_new_o = take_io || take_park || link_take;
+  assign take_alloc = take_new_o;
+
   always_comb begin
-    take_new_o   = 1'b0;
-    take_res_o   = 1'b0;
-    io_res_use_o = 1'b0;
     if (take_io) begin
-      take_res_o   = io_res_held_i;
-      take_new_o   = !io_res_held_i;
-      io_res_use_o = io_res_held_i;
+      take_req  = io_i;
+      take_args = '0;
+    end else if (take_park) begin
+      take_req  = park_request(park_head_i);
+      take_args = park_head_i.args;
     end else begin
-      take_res_o = link_take_res;
-      take_new_o = link_take_new;
+      take_req  = link_request(head_i);
+      take_args = link_args(head_i);
     end
   end
-
-  assign take_alloc = take_new_o || take_res_o;
-  assign take_tracker = take_res_o ? res_tracker_i : new_tracker_i;
-  assign take_req = take_io ? io_i : link_request(head_i);
-  assign take_args = take_io ? '0 : link_args(head_i);
 
   always_comb begin
     woken_req = '0;
     woken_req.op = wait_rec_q[wake_head_q].op;
     woken_req.line = wait_rec_q[wake_head_q].line;
   end
-
-  assign res_use_valid_o = link_take_res;
-  assign res_use_agent_o = head_i.src;
 
   assign hz_search_valid_o = take_alloc;
   assign hz_search_line_o = take_req.line;
@@ -295,7 +335,7 @@ module sph_ingress_lane_r
       wake_head_q <= '0;
       s2_alloc_q <= 1'b0;
       s2_wake_q <= 1'b0;
-      s2_retry_q <= 1'b0;
+      io_turn_q <= 1'b0;
     end else begin
       wake_pending_q <= wake_pending_d;
       // A held wake sets some bit, so the flag need not wait for its decode
@@ -304,7 +344,11 @@ module sph_ingress_lane_r
       wake_head_q <= wake_head_d;
       s2_alloc_q <= take_alloc;
       s2_wake_q <= take_wake;
-      s2_retry_q <= link_retry;
+      if (take_park) begin
+        io_turn_q <= 1'b1;
+      end else if (take_io) begin
+        io_turn_q <= 1'b0;
+      end
     end
   end
 
@@ -312,8 +356,8 @@ module sph_ingress_lane_r
     if (take_wake) begin
       s2_tracker_q <= wake_head_q;
       s2_req_q <= woken_req;
-    end else if (take_alloc || link_retry) begin
-      s2_tracker_q <= take_tracker;
+    end else if (take_alloc) begin
+      s2_tracker_q <= new_tracker_i;
       s2_req_q <= take_req;
     end
     if (take_alloc) begin
@@ -348,13 +392,13 @@ module sph_ingress_lane_r
   assign spec_issued_valid_o = spec_valid_o;
   assign spec_issued_tracker_o = s2_tracker_q;
 
-  // Retry flits
+  // Retry flits, queued in the cycle of the refusal
   assign retry_push = '{
           op: ROUT_RETRY,
-          dst: s2_req_q.agent,
-          txn: s2_req_q.txn,
+          dst: head_i.src,
+          txn: head_i.txn,
           hid: '0,
-          line: s2_req_q.line
+          line: head_i.line
       };
 
   sph_fifo #(
@@ -363,7 +407,7 @@ module sph_ingress_lane_r
   ) u_retry_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (s2_retry_q),
+      .push_i (link_retry),
       .data_i (retry_push),
       .full_o (retry_full),
       .pop_i  (retry_pop_i),
@@ -396,8 +440,14 @@ module sph_ingress_lane_r
     err_o <= err_d;
   end
 
-  `SPH_ASSERT(retry_no_overflow_a, !(s2_retry_q && retry_full), clk_i, rst_ni)
-  `SPH_ASSERT(one_operation_a, $onehot0({take_wake, take_io, head_pop_o}), clk_i, rst_ni)
+  `SPH_ASSERT(retry_no_overflow_a, !(link_retry && retry_full), clk_i, rst_ni)
+  `SPH_ASSERT(one_operation_a, $onehot0({take_wake, take_io, take_park, link_take}), clk_i,
+              rst_ni)
+  `SPH_ASSERT(one_link_outcome_a, $onehot0({link_take, link_park, link_retry}), clk_i, rst_ni)
+  `SPH_ASSERT(resend_never_refused_a, link_kept |-> !link_retry, clk_i, rst_ni)
+  `SPH_ASSERT(straight_only_when_empty_a, link_take |-> !park_valid_i, clk_i, rst_ni)
+  `SPH_ASSERT(park_no_idle_a, (tracker_ready && park_valid_i && !io_valid_i) |-> take_park,
+              clk_i, rst_ni)
   `SPH_ASSERT(wake_is_tracker_a, wake_valid_i |-> (wake_hid_i < hid_t'(NUM_TRACKERS)), clk_i,
               rst_ni)
   `SPH_ASSERT(wake_not_pending_a,
@@ -406,7 +456,6 @@ module sph_ingress_lane_r
   `SPH_ASSERT(wake_head_not_pending_a, !(wake_head_valid_q && wake_pending_q[wake_head_q]), clk_i,
               rst_ni)
   `SPH_ASSERT(wake_held_matches_a, wake_held_q == wake_grant_valid, clk_i, rst_ni)
-  `SPH_ASSERT(reserved_pick_ready_a, link_take_res |-> res_avail_i, clk_i, rst_ni)
   `SPH_ASSERT(lookup_ready_a, (take_wake || take_alloc) |-> lane_ready_i, clk_i, rst_ni)
   `SPH_ASSERT(stall_no_search_a, stall_i |-> !hz_search_valid_o, clk_i, rst_ni)
   `SPH_ASSERT(spec_only_on_lookup_a, spec_valid_o |-> lane_lk_valid_o, clk_i, rst_ni)

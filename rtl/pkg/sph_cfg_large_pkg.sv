@@ -6,6 +6,7 @@ package sph_cfg_pkg;
   localparam int unsigned NUM_TRACKERS = 64;
   localparam int unsigned SF_WAYS = 16;
   localparam int unsigned WB_ENTRIES = 32;
+  localparam int unsigned PARK_ENTRIES = 96;
   localparam int unsigned NUM_DONE_ACKS = 16;
   localparam int unsigned SF_BANKS = 4;
   localparam bit SF_POINTER_MODE = 1'b1;

@@ -6,6 +6,7 @@ package sph_cfg_pkg;
   localparam int unsigned NUM_TRACKERS = 16;
   localparam int unsigned SF_WAYS = 8;
   localparam int unsigned WB_ENTRIES = 16;
+  localparam int unsigned PARK_ENTRIES = 24;
   localparam int unsigned NUM_DONE_ACKS = 4;
   localparam int unsigned SF_BANKS = 2;
   localparam bit SF_POINTER_MODE = 1'b0;

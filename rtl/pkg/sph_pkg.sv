@@ -235,6 +235,18 @@ package sph_pkg;
     logic [63:0] compare;
   } atomic_args_t;
 
+  // Parked request. Agents send only the four home ops below HOP_IO_READ, so
+  // two op bits are kept, and a large-build entry fits three 64-bit columns.
+  localparam int unsigned PARK_OP_W = 2;
+
+  typedef struct packed {
+    logic [PARK_OP_W-1:0] op;
+    agent_t               agent;
+    txn_t                 txn;
+    line_addr_t           line;
+    atomic_args_t         args;
+  } park_req_t;
+
   // Snoop filter directory field
   typedef enum logic [2:0] {
     DIR_INVALID    = 3'd0,

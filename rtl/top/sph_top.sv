@@ -389,7 +389,12 @@ module sph_top
       .ctl_ready_i          (ctl_ready),
       .ctl_o                (ctl),
       .err_valid_o          (err_valid[0]),
-      .err_o                (err[0])
+      .err_o                (err[0]),
+      // The park counts are for the testbench's occupancy probe
+      /* verilator lint_off PINCONNECTEMPTY */
+      .park_used_o          (),
+      .park_kept_o          ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Hazard unit

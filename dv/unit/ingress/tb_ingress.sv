@@ -5,7 +5,7 @@ module tb_ingress;
   import sph_pkg::*;
 
   localparam int unsigned MAX_CYCLES = 400_000;
-  localparam int unsigned MAX_TXN_PER_AGENT = 6;
+  localparam int unsigned MAX_TXN_PER_AGENT = 8;
   localparam int unsigned LINK_UP_DELAY = 20;
   localparam int unsigned CLAIM_PRIORITY_CYCLES = 8;
 
@@ -298,7 +298,17 @@ module tb_ingress;
   int unsigned n_rmw, n_dropack, n_snoop, n_rsp, n_slot_writes, n_io;
   int unsigned n_claims, n_claims_busy, n_stalls, n_slot_absorb, n_slot_snoop, n_slot_dirty;
   int unsigned n_bad_snoop, n_first_done_ack_snoop, n_slot_wakes;
-  int unsigned n_atomic, n_io_read_spec, n_io_wait, n_io_late_new, n_evict_events, n_bad_op;
+  int unsigned n_atomic, n_io_read_spec, n_io_wait, n_evict_events, n_bad_op;
+  int unsigned n_parked, n_kept_parked, n_kept_straight, n_pass, n_io_turn, n_park_peak;
+
+  // Link requests in arrival order, and those passed by a later one, which
+  // must each be refused
+  int arrival_q[$];
+  bit overtaken[int];
+
+  function automatic int request_key(agent_t agent, txn_t txn);
+    return int'(agent) * (1 << TXN_W) + int'(txn);
+  endfunction
   int unsigned io_wait_cycles;
 
   function automatic cam_line_t cam(line_addr_t line);
@@ -478,8 +488,12 @@ module tb_ingress;
     return claim_in_flight && claim_in_flight_slot == i;
   endfunction
 
-  // An agent resends once it holds both a retry and a grant
+  // An agent resends once it holds both a retry and a grant, or with
+  // resend_hold set only once nothing is parked
+  bit resend_hold;
+
   function automatic void resend_retried();
+    if (resend_hold && dut.park_used_o != '0) return;
     for (int a = 0; a < NUM_AGENTS; a++) begin
       if (grants[a] == 0) continue;
       foreach (outstanding[a][txn]) begin
@@ -647,6 +661,13 @@ module tb_ingress;
       end else if (!outstanding[alloc_req.agent].exists(alloc_req.txn)) begin
         fail("allocation for no outstanding request");
       end else begin
+        int key;
+        key = request_key(alloc_req.agent, alloc_req.txn);
+        while (arrival_q.size() != 0 && arrival_q[0] != key) begin
+          overtaken[arrival_q.pop_front()] = 1'b1;
+        end
+        if (arrival_q.size() == 0) fail("allocated request never arrived");
+        else void'(arrival_q.pop_front());
         flit = outstanding[alloc_req.agent][alloc_req.txn].flit;
         if (alloc_req.line != flit.line) fail("allocated request differs from the flit");
         if (alloc_req.op == HOP_ATOMIC) begin
@@ -797,6 +818,20 @@ module tb_ingress;
           else if (outstanding[ctl.dst][ctl.txn].flit.resend) fail("resent request retried");
           else if (outstanding[ctl.dst][ctl.txn].retried) fail("request retried twice");
           else outstanding[ctl.dst][ctl.txn].retried = 1'b1;
+          begin
+            int key;
+            key = request_key(ctl.dst, ctl.txn);
+            if (overtaken.exists(key)) begin
+              overtaken.delete(key);
+            end else begin
+              foreach (arrival_q[i]) begin
+                if (arrival_q[i] == key) begin
+                  arrival_q.delete(i);
+                  break;
+                end
+              end
+            end
+          end
         end
         ROUT_RESEND: begin
           n_resend_grant++;
@@ -830,7 +865,18 @@ module tb_ingress;
     end else if (io_valid) begin
       io_wait_cycles++;
     end
-    if (dut.io_new_use && dut.u_grant.io_refused_q) n_io_late_new++;
+
+    // Arrivals and park events
+    if (req_valid && req_flit.op inside {REQ_FETCH_SHARED, REQ_FETCH_OWNED, REQ_UPGRADE, REQ_ATOMIC})
+    begin
+      arrival_q.push_back(request_key(req_flit.src, req_flit.txn));
+    end
+    if (dut.park_push) n_parked++;
+    if (dut.kept_use_valid && dut.park_push) n_kept_parked++;
+    if (dut.kept_use_valid && !dut.park_push) n_kept_straight++;
+    if (dut.u_lane_r.take_io && dut.park_valid) n_io_turn++;
+    if (int'(dut.park_used_o) > n_park_peak) n_park_peak = int'(dut.park_used_o);
+    if (int'(dut.park_used_o) + int'(dut.park_kept_o) > PARK_ENTRIES) fail("park over its size");
 
     // Protocol errors carry the agent and the line, in any order between sources
     if (err_valid) begin
@@ -926,6 +972,11 @@ module tb_ingress;
     cycle++;
   endtask
 
+  // Pass-through of a tail write into the row read ahead (RAM builds)
+  if (PARK_ENTRIES > 32) begin : gen_pass_count
+    always @(negedge clk) if (rst_n && dut.u_park.gen_ram.pass_q && dut.park_valid) n_pass++;
+  end
+
   // Reset with traffic in flight. The partners are reset with the home, so
   // every model drops its state and the credits start again from zero.
   task automatic reset_mid_traffic();
@@ -953,6 +1004,8 @@ module tb_ingress;
     rsp_expect_q.delete();
     io_q.delete();
     io_expect_q.delete();
+    arrival_q.delete();
+    overtaken.delete();
     wait_list.delete();
     evicts.delete();
     snoop_expect_q.delete();
@@ -1052,16 +1105,16 @@ module tb_ingress;
     check_errors_done();
   endtask
 
-  // After the drain no tracker may stay kept for a grant: as many requests as
-  // trackers, to different lines, all get a tracker
+  // After the drain no park entry may stay kept for a grant: as many requests
+  // as trackers and park entries, to different lines, are all served unrefused
   task automatic all_trackers_free();
     int unsigned retries_before;
     retries_before = n_retry;
     hold_min = 200;
     hold_max = 200;
-    build_pool(NUM_TRACKERS);
+    build_pool(NUM_TRACKERS + PARK_ENTRIES);
     repeat (20) step();
-    for (int i = 0; i < NUM_TRACKERS; i++) begin
+    for (int i = 0; i < NUM_TRACKERS + PARK_ENTRIES; i++) begin
       req_flit_t flit;
       agent_t agent;
       agent = agent_t'(i % NUM_AGENTS);
@@ -1077,7 +1130,45 @@ module tb_ingress;
       step();
     end
     repeat (10) step();
-    if (n_retry != retries_before) fail("a tracker stayed kept after the drain");
+    if (n_retry != retries_before) fail("a park entry stayed kept after the drain");
+    hold_min = 2;
+    hold_max = 30;
+  endtask
+
+  // Trackers and park full with long holds, then a few more requests, which
+  // are refused. Their resends wait until the park has drained, and then go
+  // straight to free trackers and give back their kept entries.
+  task automatic resend_straight_on();
+    int unsigned retries_before, straight_before;
+    retries_before = n_retry;
+    straight_before = n_kept_straight;
+    pct_send = 100;
+    pct_lane_ready = 100;
+    pct_ctl_ready = 100;
+    hold_min = 300;
+    hold_max = 300;
+    resend_hold = 1'b1;
+    build_pool(NUM_TRACKERS + PARK_ENTRIES + 4);
+    for (int i = 0; i < NUM_TRACKERS + PARK_ENTRIES + 4; i++) begin
+      req_flit_t flit;
+      agent_t agent;
+      agent = agent_t'(i % NUM_AGENTS);
+      flit = '0;
+      flit.op = REQ_FETCH_SHARED;
+      flit.src = agent;
+      flit.txn = txn_t'(next_txn[agent]++);
+      flit.line = pool[i];
+      outstanding[agent][flit.txn] = '{flit: flit, retried: 0};
+      req_send_q.push_back(flit);
+    end
+    while ((count_outstanding() != 0 || wait_list.num() != 0) && cycle < MAX_CYCLES - 1000) begin
+      step();
+    end
+    repeat (10) step();
+    if (n_retry == retries_before) fail("no request refused with trackers and park full");
+    if (n_kept_straight == straight_before) fail("no resend went straight to a tracker");
+    if (dut.park_used_o != '0 || dut.park_kept_o != '0) fail("park not empty after drain");
+    resend_hold = 1'b0;
     hold_min = 2;
     hold_max = 30;
   endtask
@@ -1144,6 +1235,7 @@ module tb_ingress;
       next_txn[a] = 0;
     end
     io_txn = 0;
+    resend_hold = 1'b0;
     io_valid = 0;
     io_req = '0;
     req_valid = 0;
@@ -1212,6 +1304,8 @@ module tb_ingress;
         fail("traffic left after drain");
       end
       if (io_q.size() != 0 || io_expect_q.size() != 0) fail("I/O request left after drain");
+      if (dut.park_used_o != '0 || dut.park_kept_o != '0) fail("park not empty after drain");
+      if (overtaken.num() != 0) fail("request overtaken by a later one and never refused");
       check_errors_done();
       $display("phase %0d done at cycle %0d", phase, cycle);
     end
@@ -1269,14 +1363,17 @@ module tb_ingress;
     end
 
     error_burst();
+    resend_straight_on();
     all_trackers_free();
 
     check_hazard_checks();
 
     $display("allocs %0d waits %0d woken %0d spec %0d retries %0d grants %0d resent %0d", n_alloc,
              n_wait, n_woken, n_spec, n_retry, n_resend_grant, n_resent);
-    $display("I/O accesses %0d (speculative reads %0d, long waits %0d, new tracker after refusal %0d)",
-             n_io, n_io_read_spec, n_io_wait, n_io_late_new);
+    $display("I/O accesses %0d (speculative reads %0d, long waits %0d, turns against the park %0d)",
+             n_io, n_io_read_spec, n_io_wait, n_io_turn);
+    $display("parked %0d (peak %0d), resends parked %0d, straight on %0d, pass-throughs %0d",
+             n_parked, n_park_peak, n_kept_parked, n_kept_straight, n_pass);
     $display("atomics %0d, unused op codes %0d, error events %0d, resets in traffic %0d", n_atomic,
              n_bad_op, n_err_events, n_resets);
     $display("absorbs %0d rmw %0d drop-acks %0d snoop data %0d responses %0d slot writes %0d",
@@ -1289,7 +1386,9 @@ module tb_ingress;
         n_rmw == 0 || n_snoop == 0 || n_io == 0 || n_claims == 0 || n_claims_busy == 0 ||
         n_stalls == 0 || n_slot_absorb == 0 || n_slot_wakes == 0 || n_slot_dirty == 0 ||
         n_bad_snoop == 0 || n_first_done_ack_snoop == 0 || n_atomic == 0 || n_io_read_spec == 0 ||
-        n_io_wait == 0 || n_bad_op == 0 || n_evict_events != n_absorb + n_rmw) begin
+        n_io_wait == 0 || n_bad_op == 0 || n_evict_events != n_absorb + n_rmw ||
+        n_parked == 0 || n_kept_parked == 0 || n_kept_straight == 0 || n_io_turn == 0 ||
+        n_park_peak != PARK_ENTRIES || (PARK_ENTRIES > 32 && n_pass == 0)) begin
       fail("a cover point was not reached");
     end
     if (req_credits != REQ_LINK_DEPTH || dat_credits != DAT_LINK_DEPTH ||
