@@ -306,6 +306,15 @@ module tb_ingress;
   int arrival_q[$];
   bit overtaken[int];
 
+  function automatic home_op_e expected_op(req_op_e op);
+    unique case (op)
+      REQ_FETCH_OWNED: return HOP_FETCH_OWNED;
+      REQ_UPGRADE:     return HOP_UPGRADE;
+      REQ_ATOMIC:      return HOP_ATOMIC;
+      default:         return HOP_FETCH_SHARED;
+    endcase
+  endfunction
+
   function automatic int request_key(agent_t agent, txn_t txn);
     return int'(agent) * (1 << TXN_W) + int'(txn);
   endfunction
@@ -669,7 +678,10 @@ module tb_ingress;
         if (arrival_q.size() == 0) fail("allocated request never arrived");
         else void'(arrival_q.pop_front());
         flit = outstanding[alloc_req.agent][alloc_req.txn].flit;
-        if (alloc_req.line != flit.line) fail("allocated request differs from the flit");
+        if (alloc_req.line != flit.line || alloc_req.op != expected_op(flit.op) ||
+            alloc_req.io_full) begin
+          fail("allocated request differs from the flit");
+        end
         if (alloc_req.op == HOP_ATOMIC) begin
           n_atomic++;
           if (alloc_args.op != flit.atomic_op || alloc_args.wide != flit.atomic_wide ||
