@@ -68,19 +68,26 @@ elab:
 model:
 	$(MAKE) -k -C model
 
-# Proofs of the ingress, the hazard unit, the done-ack table, the release
-# stage and the tracker (its bound to a reduced depth), each followed by the
-# same properties as assertions in the simulator. Every proof step runs at most
-# three sets at once.
+# Proofs of the ingress and its park, the hazard unit, the done-ack table, the
+# release stage and the tracker (its bound to a reduced depth), each followed
+# by the same properties as assertions in the simulator. Every proof step runs
+# at most three sets at once.
 FORMAL_OUT ?= build/formal
 
 formal:
 	@status=0; \
-	formal/run prove formal/ingress/ingress.sby $(FORMAL_OUT) credits grants resend || status=1; \
+	formal/run prove formal/ingress/ingress.sby $(FORMAL_OUT) credits fair resend || status=1; \
+	formal/run prove formal/ingress/ingress.sby $(FORMAL_OUT) resend_ram park park_ram || status=1; \
 	formal/run sim ingress.sim $(FORMAL_OUT)/ingress.sim.log \
 	  $(call FORMAL_SIM,formal/ingress/sim.f,sph_ingress_sim_tb,1) || status=1; \
 	formal/run sim resend.sim $(FORMAL_OUT)/resend.sim.log \
 	  $(call FORMAL_SIM,formal/ingress/sim_resend.f,sph_resend_sim_tb,1) || status=1; \
+	formal/run sim resend_ram.sim $(FORMAL_OUT)/resend_ram.sim.log \
+	  $(call FORMAL_SIM,formal/ingress/sim_resend_ram.f,sph_resend_sim_tb,1) || status=1; \
+	formal/run sim park.sim $(FORMAL_OUT)/park.sim.log \
+	  $(call FORMAL_SIM,formal/ingress/sim_park.f,sph_park_sim_tb,1) || status=1; \
+	formal/run sim park_ram.sim $(FORMAL_OUT)/park_ram.sim.log \
+	  $(call FORMAL_SIM,formal/ingress/sim_park_ram.f,sph_park_sim_tb,1) || status=1; \
 	formal/run prove formal/hazard/hazard.sby $(FORMAL_OUT) prove prove4 reach4 || status=1; \
 	formal/run prove formal/hazard/hazard.sby $(FORMAL_OUT) reach || status=1; \
 	formal/run sim hazard.sim $(FORMAL_OUT)/hazard.sim.log \

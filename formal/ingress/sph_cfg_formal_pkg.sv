@@ -1,5 +1,6 @@
 // Reduced build for the ingress proof: two agents and the I/O bridge compete
-// for two trackers, so refusals and grants happen within a few cycles.
+// for two trackers and two park entries, so refusals and grants happen within
+// a few cycles.
 package sph_cfg_pkg;
 
   localparam int unsigned BUILD_ID = 2;
@@ -7,6 +8,7 @@ package sph_cfg_pkg;
   localparam int unsigned NUM_TRACKERS = 2;
   localparam int unsigned SF_WAYS = 2;
   localparam int unsigned WB_ENTRIES = 16;
+  localparam int unsigned PARK_ENTRIES = 2;
   localparam int unsigned NUM_DONE_ACKS = 2;
   localparam int unsigned SF_BANKS = 2;
   localparam bit SF_POINTER_MODE = 1'b0;

@@ -1,4 +1,4 @@
-// Proof top for the ingress: link credits, refusals and resend grants
+// Proof top for the ingress: link credits, refusals, resend grants and the park
 module sph_ingress_formal
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -43,15 +43,9 @@ module sph_ingress_formal
 
   localparam int unsigned CREDIT_COUNT_W = 5;
   localparam int unsigned OPEN_W = 4;
-  localparam int unsigned NUM_REQUESTERS = NUM_AGENTS + 1;
-  localparam int unsigned IO_INDEX = NUM_AGENTS;
 
   // Refusals an agent may leave unanswered before it stops sending new requests
   localparam int unsigned MAX_OPEN_REFUSALS = 2;
-
-  // A grant goes out within this many cycles of a tracker turning free. The
-  // second cycle covers a tracker freed while our own take of it is still masked.
-  localparam int unsigned GRANT_DELAY = 2;
 
   typedef logic [CREDIT_COUNT_W-1:0] credit_count_t;
   typedef logic [OPEN_W-1:0] open_t;
@@ -162,7 +156,9 @@ module sph_ingress_formal
       .ctl_o                (ctl_flit),
       .evict_event_o        (),
       .err_valid_o          (),
-      .err_o                ()
+      .err_o                (),
+      .park_used_o          (),
+      .park_kept_o          ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -231,44 +227,32 @@ module sph_ingress_formal
   assign trk_free = ~busy_q;
 
   // Refusal and grant state inside the unit
-  logic [NUM_REQUESTERS-1:0] pending;
+  logic [NUM_AGENTS-1:0] pending;
   logic grant_fire;
-  logic [NUM_REQUESTERS-1:0] grant_to;
+  logic [NUM_AGENTS-1:0] grant_to;
   logic resend_full;
-  logic [NUM_TRACKERS-1:0] reserved;
-  logic [NUM_TRACKERS-1:0] reserving;
-  logic [NUM_TRACKERS-1:0] taken;
+  int unsigned park_used;
+  int unsigned park_kept;
 
   assign pending = u_ingress.u_grant.pending;
   assign grant_fire = u_ingress.u_grant.grant_fire;
   assign grant_to = grant_fire ? u_ingress.u_grant.rr_grant : '0;
   assign resend_full = u_ingress.u_grant.resend_full;
-  assign reserved = u_ingress.u_grant.reserved_q;
-  assign reserving = u_ingress.u_grant.reserved_d;
-  assign taken = u_ingress.u_grant.lane_take;
+  assign park_used = int'(u_ingress.park_used_o);
+  assign park_kept = int'(u_ingress.park_kept_o);
 
-  // Grants to others while a requester waits, and cycles a tracker has been
-  // free and unreserved
-  logic [1:0] others_q[NUM_REQUESTERS];
-  logic [2:0] idle_q[NUM_TRACKERS];
+  // Grants to others while an agent waits
+  logic [1:0] others_q[NUM_AGENTS];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       others_q <= '{default: '0};
-      idle_q <= '{default: '0};
     end else begin
-      for (int r = 0; r < NUM_REQUESTERS; r++) begin
+      for (int r = 0; r < NUM_AGENTS; r++) begin
         if (!pending[r] || grant_to[r]) begin
           others_q[r] <= '0;
         end else if (grant_fire && others_q[r] != '1) begin
           others_q[r] <= others_q[r] + 1'b1;
-        end
-      end
-      for (int t = 0; t < NUM_TRACKERS; t++) begin
-        if (!trk_free[t] || reserving[t] || taken[t]) begin
-          idle_q[t] <= '0;
-        end else if (idle_q[t] != '1) begin
-          idle_q[t] <= idle_q[t] + 1'b1;
         end
       end
     end
@@ -282,7 +266,7 @@ module sph_ingress_formal
   logic grant_unfair;
   logic grant_late;
   logic alloc_busy;
-  logic reservation_unbacked;
+  logic park_overfull;
 
   function automatic logic credits_wrong(credit_count_t partner, int unsigned buffered,
                                          int unsigned owed, int unsigned depth);
@@ -299,39 +283,34 @@ module sph_ingress_formal
   assign resend_refused = ctl_valid && ctl_flit.op == ROUT_RETRY && ctl_flit.txn[0];
   assign alloc_busy = alloc_valid && busy_q[alloc_tracker];
 
+  // An owed grant goes out in every cycle in which an entry is free and
+  // unkept and the resend queue has room
   always_comb begin
-    int unsigned held;
     grant_unfair = 1'b0;
-    for (int r = 0; r < NUM_REQUESTERS; r++) begin
-      if (pending[r] && grant_fire && !grant_to[r] && others_q[r] >= 2'(NUM_REQUESTERS - 1)) begin
+    for (int r = 0; r < NUM_AGENTS; r++) begin
+      if (pending[r] && grant_fire && !grant_to[r] && others_q[r] >= 2'(NUM_AGENTS - 1)) begin
         grant_unfair = 1'b1;
       end
     end
-    grant_late = 1'b0;
-    for (int t = 0; t < NUM_TRACKERS; t++) begin
-      if (pending != '0 && !resend_full && idle_q[t] >= 3'(GRANT_DELAY) && !grant_fire) begin
-        grant_late = 1'b1;
-      end
-    end
-    held = u_ingress.u_grant.io_held_q ? 1 : 0;
-    for (int a = 0; a < NUM_AGENTS; a++) begin
-      held += int'(u_ingress.u_grant.held_q[a]);
-    end
-    reservation_unbacked = held != int'($countones(reserved)) || (reserved & busy_q) != '0;
+    grant_late = pending != '0 && !resend_full && park_used + park_kept < PARK_ENTRIES &&
+        !grant_fire;
+    park_overfull = park_used + park_kept > PARK_ENTRIES;
   end
 
   // Events that the properties need, so that neither run passes vacuously
   logic resend_taken;
-  logic io_granted;
+  logic io_turn;
+  logic park_full;
   logic longest_wait_granted;
 
-  assign resend_taken = u_ingress.u_lane_r.link_take_res;
-  assign io_granted = grant_to[IO_INDEX];
+  assign resend_taken = u_ingress.kept_use_valid;
+  assign io_turn = u_ingress.u_lane_r.take_io && u_ingress.park_valid;
+  assign park_full = park_used + park_kept == PARK_ENTRIES && park_kept != 0;
 
   always_comb begin
     longest_wait_granted = 1'b0;
-    for (int r = 0; r < NUM_REQUESTERS; r++) begin
-      if (grant_to[r] && others_q[r] == 2'(NUM_REQUESTERS - 1)) begin
+    for (int r = 0; r < NUM_AGENTS; r++) begin
+      if (grant_to[r] && others_q[r] == 2'(NUM_AGENTS - 1)) begin
         longest_wait_granted = 1'b1;
       end
     end
@@ -389,7 +368,8 @@ module sph_ingress_formal
 
   `SPH_COVER(retry_c, retry_out, clk_i, rst_ni)
   `SPH_COVER(resend_taken_c, resend_taken, clk_i, rst_ni)
-  `SPH_COVER(io_granted_c, io_granted, clk_i, rst_ni)
+  `SPH_COVER(io_turn_c, io_turn, clk_i, rst_ni)
+  `SPH_COVER(park_full_c, park_full, clk_i, rst_ni)
   `SPH_COVER(longest_wait_granted_c, longest_wait_granted, clk_i, rst_ni)
 
   `SPH_ASSERT(req_credits_kept_a, !req_credits_wrong, clk_i, rst_ni)
@@ -401,7 +381,7 @@ module sph_ingress_formal
   `SPH_ASSERT(grant_fair_a, !grant_unfair, clk_i, rst_ni)
   `SPH_ASSERT(grant_prompt_a, !grant_late, clk_i, rst_ni)
   `SPH_ASSERT(alloc_free_tracker_a, !alloc_busy, clk_i, rst_ni)
-  `SPH_ASSERT(reservation_backed_a, !reservation_unbacked, clk_i, rst_ni)
+  `SPH_ASSERT(park_within_entries_a, !park_overfull, clk_i, rst_ni)
 
   // Partner rules
   logic req_illegal;
@@ -436,12 +416,6 @@ module sph_ingress_formal
       assert (!req_credits_wrong);
       assert (!rsp_credits_wrong);
       assert (!dat_credits_wrong);
-`endif
-`ifdef CHECK_GRANTS
-      assert (!grant_unfair);
-      assert (!grant_late);
-      assert (!alloc_busy);
-      assert (!reservation_unbacked);
 `endif
     end
   end

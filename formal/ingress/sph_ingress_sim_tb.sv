@@ -70,8 +70,9 @@ module sph_ingress_sim_tb;
   // Events seen, so that a quiet run cannot pass
   int unsigned retries = 0;
   int unsigned resends = 0;
-  int unsigned reserved_taken = 0;
-  int unsigned io_grants = 0;
+  int unsigned kept_used = 0;
+  int unsigned io_turns = 0;
+  int unsigned park_full = 0;
   int unsigned longest_waits = 0;
   int unsigned credits_returned = 0;
 
@@ -79,8 +80,9 @@ module sph_ingress_sim_tb;
     if (rst_n) begin
       if (u_harness.retry_out) retries++;
       if (u_harness.resend_out) resends++;
-      if (u_harness.resend_taken) reserved_taken++;
-      if (u_harness.io_granted) io_grants++;
+      if (u_harness.resend_taken) kept_used++;
+      if (u_harness.io_turn) io_turns++;
+      if (u_harness.park_full) park_full++;
       if (u_harness.longest_wait_granted) longest_waits++;
       if (u_harness.req_credit) credits_returned++;
     end
@@ -197,14 +199,16 @@ module sph_ingress_sim_tb;
   endtask
 
   task automatic report();
-    $display("ingress sim: %0d cycles, %0d retries, %0d resend grants, %0d resends taken,", CYCLES,
-             retries, resends, reserved_taken);
-    $display("ingress sim: %0d I/O grants, %0d grants after the longest wait, %0d request credits",
-             io_grants, longest_waits, credits_returned);
+    $display("ingress sim: %0d cycles, %0d retries, %0d resend grants, %0d kept entries used,",
+             CYCLES, retries, resends, kept_used);
+    $display("ingress sim: %0d bridge turns against the park, %0d cycles with the park full,",
+             io_turns, park_full);
+    $display("ingress sim: %0d grants after the longest wait, %0d request credits", longest_waits,
+             credits_returned);
   endtask
 
   function automatic logic events_seen();
-    return retries != 0 && resends != 0 && reserved_taken != 0 && io_grants != 0 &&
+    return retries != 0 && resends != 0 && kept_used != 0 && io_turns != 0 && park_full != 0 &&
         longest_waits != 0 && credits_returned != 0;
   endfunction
 

@@ -1,5 +1,6 @@
-// Proof top for resend grants: lane R and the grant logic, with the request
-// link reduced to its head flit and the control stream to free pops
+// Proof top for the park and resend grants: lane R, the park and the grant
+// logic, with the request link reduced to its head flit and the control
+// stream to free pops. PARK_RAM selects the park's RAM form.
 module sph_resend_formal
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -32,6 +33,13 @@ module sph_resend_formal
   localparam int unsigned MAX_OPEN_REFUSALS = 2;
   localparam int unsigned RESEND_DEPTH = 4;
 
+`ifdef PARK_RAM
+  localparam bit PARK_USE_RAM = 1'b1;
+`else
+  localparam bit PARK_USE_RAM = 1'b0;
+`endif
+  localparam int unsigned PARK_COUNT_W = $clog2(PARK_ENTRIES + 1);
+
   typedef logic [OPEN_W-1:0] open_t;
 
   `SPH_FORMAL_RESET_ONCE(clk_i, rst_ni)
@@ -56,12 +64,14 @@ module sph_resend_formal
   end
 
   logic [NUM_TRACKERS-1:0] trk_free;
-  logic new_avail, res_avail, take_new, take_res;
-  tracker_t new_tracker, res_tracker;
-  logic io_refuse, res_use_valid, io_res_use, io_new_use;
-  agent_t res_use_agent;
-  agent_vec_t res_held;
-  logic io_res_held;
+  logic new_avail, take_new;
+  tracker_t new_tracker;
+  logic park_push, park_pop, park_valid, park_room;
+  park_req_t park_push_req, park_head;
+  logic [PARK_COUNT_W-1:0] park_used, park_kept;
+  agent_vec_t held;
+  logic kept_use_valid;
+  agent_t kept_use_agent;
   logic io_ready;
   logic alloc_valid;
   tracker_t alloc_tracker;
@@ -93,17 +103,16 @@ module sph_resend_formal
       .wake_hid_i           ('0),
       .new_avail_i          (new_avail),
       .new_tracker_i        (new_tracker),
-      .res_avail_i          (res_avail),
-      .res_tracker_i        (res_tracker),
       .take_new_o           (take_new),
-      .take_res_o           (take_res),
-      .io_refuse_o          (io_refuse),
-      .res_held_i           (res_held),
-      .io_res_held_i        (io_res_held),
-      .res_use_valid_o      (res_use_valid),
-      .res_use_agent_o      (res_use_agent),
-      .io_res_use_o         (io_res_use),
-      .io_new_use_o         (io_new_use),
+      .park_push_o          (park_push),
+      .park_push_req_o      (park_push_req),
+      .park_valid_i         (park_valid),
+      .park_head_i          (park_head),
+      .park_pop_o           (park_pop),
+      .park_room_i          (park_room),
+      .held_i               (held),
+      .kept_use_valid_o     (kept_use_valid),
+      .kept_use_agent_o     (kept_use_agent),
       .hz_search_valid_o    (),
       .hz_search_line_o     (),
       .hz_busy_i            (hz_busy_i),
@@ -128,30 +137,39 @@ module sph_resend_formal
       .err_o                ()
   );
 
+  sph_ingress_park #(
+      .USE_RAM(PARK_USE_RAM)
+  ) u_park (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (park_push),
+      .push_req_i  (park_push_req),
+      .pop_i       (park_pop),
+      .head_valid_o(park_valid),
+      .head_o      (park_head),
+      .used_o      (park_used)
+  );
+
   sph_ingress_grant #(
       .RESEND_DEPTH(RESEND_DEPTH)
   ) u_grant (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .trk_free_i     (trk_free),
-      .new_avail_o    (new_avail),
-      .new_tracker_o  (new_tracker),
-      .res_avail_o    (res_avail),
-      .res_tracker_o  (res_tracker),
-      .take_new_i     (take_new),
-      .take_res_i     (take_res),
-      .refuse_valid_i (retry_out),
-      .refuse_agent_i (retry_flit.dst),
-      .io_refuse_i    (io_refuse),
-      .res_held_o     (res_held),
-      .io_res_held_o  (io_res_held),
-      .res_use_valid_i(res_use_valid),
-      .res_use_agent_i(res_use_agent),
-      .io_res_use_i   (io_res_use),
-      .io_new_use_i   (io_new_use),
-      .resend_valid_o (resend_valid),
-      .resend_agent_o (resend_agent),
-      .resend_pop_i   (resend_out)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .trk_free_i      (trk_free),
+      .new_avail_o     (new_avail),
+      .new_tracker_o   (new_tracker),
+      .take_new_i      (take_new),
+      .park_used_i     (park_used),
+      .park_kept_o     (park_kept),
+      .park_room_o     (park_room),
+      .refuse_valid_i  (retry_out),
+      .refuse_agent_i  (retry_flit.dst),
+      .held_o          (held),
+      .kept_use_valid_i(kept_use_valid),
+      .kept_use_agent_i(kept_use_agent),
+      .resend_valid_o  (resend_valid),
+      .resend_agent_o  (resend_agent),
+      .resend_pop_i    (resend_out)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -248,9 +266,6 @@ module sph_resend_formal
       if (head_valid_q && !head_q.resend && head_q.src == agent_t'(a)) begin
         open_requests++;
       end
-      if (u_lane_r.s2_retry_q && u_lane_r.s2_req_q.agent == agent_t'(a)) begin
-        open_requests++;
-      end
       for (int i = 0; i < 4; i++) begin
         rsp_out_flit_t queued_retry;
         queued_retry = rsp_out_flit_t'(u_lane_r.u_retry_fifo.mem_q[i]);
@@ -282,7 +297,7 @@ module sph_resend_formal
   endfunction
 
   always_comb begin
-    retries_stale = u_lane_r.s2_retry_q && u_lane_r.s2_req_q.txn[0];
+    retries_stale = 1'b0;
     for (int i = 0; i < 4; i++) begin
       rsp_out_flit_t queued_retry;
       queued_retry = rsp_out_flit_t'(u_lane_r.u_retry_fifo.mem_q[i]);
@@ -302,6 +317,74 @@ module sph_resend_formal
                    int'(u_grant.u_resend_fifo.count_q), RESEND_DEPTH);
   end
 
+  // Park and kept entries: a kept entry is spent only by a resend of its own
+  // agent, the park never holds more than its entries, no request passes a
+  // parked one, and an owed grant goes out while an entry is free and unkept
+  logic kept_misused;
+  logic kept_unbalanced;
+  logic park_overfull;
+  logic straight_past_park;
+  logic grant_withheld;
+  logic park_inconsistent;
+  logic [PARK_COUNT_W-1:0] park_free;
+
+  assign park_free = PARK_COUNT_W'(PARK_ENTRIES) - park_used - park_kept;
+  assign kept_misused = kept_use_valid &&
+      !(head_valid_q && head_q.resend && head_q.src == kept_use_agent);
+  assign park_overfull = int'(park_used) + int'(park_kept) > PARK_ENTRIES;
+  assign straight_past_park = u_lane_r.link_take && park_valid;
+  assign grant_withheld = u_grant.owed_q != '0 && park_free != '0 && !u_grant.resend_full &&
+      !u_grant.grant_fire;
+
+  always_comb begin
+    int unsigned held_total;
+    int unsigned refused_total;
+    held_total = 0;
+    refused_total = 0;
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      held_total += int'(u_grant.held_q[a]);
+      refused_total += int'(u_grant.refused_q[a]);
+    end
+    kept_unbalanced = held_total != int'(park_kept) || refused_total != int'(u_grant.owed_q);
+  end
+
+  assign park_inconsistent =
+      int'(u_park.used_q) > PARK_ENTRIES ||
+      u_park.head_next_q != ((int'(u_park.head_q) == PARK_ENTRIES - 1) ? '0 : u_park.head_q + 1'b1) ||
+      int'(u_park.head_q) >= PARK_ENTRIES || int'(u_park.tail_q) >= PARK_ENTRIES ||
+      (int'(u_park.head_q) + int'(u_park.used_q)) % PARK_ENTRIES != int'(u_park.tail_q);
+
+  // Grants to others while an agent waits, and trackers taken while busy
+  logic [1:0] others_q[NUM_AGENTS];
+  logic grant_unfair;
+  logic alloc_busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      others_q <= '{default: '0};
+    end else begin
+      for (int a = 0; a < NUM_AGENTS; a++) begin
+        if (!u_grant.pending[a] || (u_grant.grant_fire && u_grant.rr_grant[a])) begin
+          others_q[a] <= '0;
+        end else if (u_grant.grant_fire && others_q[a] != '1) begin
+          others_q[a] <= others_q[a] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    grant_unfair = 1'b0;
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      if (u_grant.pending[a] && u_grant.grant_fire && !u_grant.rr_grant[a] &&
+          others_q[a] >= 2'(NUM_AGENTS - 1)) begin
+        grant_unfair = 1'b1;
+      end
+    end
+  end
+
+  assign alloc_busy = alloc_valid && busy_q[alloc_tracker];
+
   // The head holds a flit as the agents send it
   logic head_malformed;
 
@@ -318,6 +401,14 @@ module sph_resend_formal
   `SPH_ASSERT(resend_never_refused_a, !resend_refused, clk_i, rst_ni)
   `SPH_ASSERT(grants_balanced_a, !grants_unbalanced, clk_i, rst_ni)
   `SPH_ASSERT(resend_head_current_a, !resend_head_stale, clk_i, rst_ni)
+  `SPH_ASSERT(kept_by_own_resend_a, !kept_misused, clk_i, rst_ni)
+  `SPH_ASSERT(kept_balanced_a, !kept_unbalanced, clk_i, rst_ni)
+  `SPH_ASSERT(park_within_entries_a, !park_overfull, clk_i, rst_ni)
+  `SPH_ASSERT(no_request_past_park_a, !straight_past_park, clk_i, rst_ni)
+  `SPH_ASSERT(grant_while_entry_free_a, !grant_withheld, clk_i, rst_ni)
+  `SPH_ASSERT(park_consistent_a, !park_inconsistent, clk_i, rst_ni)
+  `SPH_ASSERT(grant_fair_a, !grant_unfair, clk_i, rst_ni)
+  `SPH_ASSERT(alloc_free_tracker_a, !alloc_busy, clk_i, rst_ni)
 
   // Environment rules
   logic send_illegal;
@@ -352,6 +443,16 @@ module sph_resend_formal
       assert (!refusals_unbalanced);
       assert (!refusals_over);
       assert (!queues_inconsistent);
+      assert (!kept_misused);
+      assert (!kept_unbalanced);
+      assert (!park_overfull);
+      assert (!straight_past_park);
+      assert (!grant_withheld);
+      assert (!park_inconsistent);
+      assert (!alloc_busy);
+`ifdef CHECK_FAIR
+      assert (!grant_unfair);
+`endif
     end
   end
 `endif

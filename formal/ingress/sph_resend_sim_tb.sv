@@ -49,13 +49,17 @@ module sph_resend_sim_tb;
   // Events seen, so that a quiet run cannot pass
   int unsigned retries = 0;
   int unsigned resends = 0;
-  int unsigned reserved_taken = 0;
+  int unsigned kept_used = 0;
+  int unsigned kept_straight = 0;
+  int unsigned park_full = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_harness.retry_out) retries++;
       if (u_harness.resend_out) resends++;
-      if (u_harness.res_use_valid) reserved_taken++;
+      if (u_harness.kept_use_valid) kept_used++;
+      if (u_harness.kept_use_valid && !u_harness.park_push) kept_straight++;
+      if (int'(u_harness.park_used) == PARK_ENTRIES) park_full++;
     end
   end
 
@@ -125,12 +129,14 @@ module sph_resend_sim_tb;
   endtask
 
   task automatic report();
-    $display("resend sim: %0d cycles, %0d retries, %0d resend grants, %0d resends taken", CYCLES,
-             retries, resends, reserved_taken);
+    $display("resend sim: %0d cycles, %0d retries, %0d resend grants, %0d kept entries used",
+             CYCLES, retries, resends, kept_used);
+    $display("resend sim: %0d resends straight on, %0d cycles with the park full", kept_straight,
+             park_full);
   endtask
 
   function automatic logic events_seen();
-    return retries != 0 && resends != 0 && reserved_taken != 0;
+    return retries != 0 && resends != 0 && kept_used != 0 && kept_straight != 0 && park_full != 0;
   endfunction
 
 `include "sph_formal_sim_run.svh"
