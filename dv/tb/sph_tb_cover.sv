@@ -230,6 +230,24 @@ module sph_tb_cover
   logic done_ack_while_write_open;
   logic fill_after_data_credit_stall;
 
+  // Park, from the ingress occupancy probe and lane R. These are the only
+  // points that look inside the design, because a parked request is not
+  // visible at the ports.
+  logic park_full;
+  logic park_entry_kept;
+  logic park_write_into_head;
+  logic bridge_turn_against_park;
+
+  always_comb begin
+    park_full = int'(sph_tb_top.u_dut.u_ingress.park_used_o) +
+        int'(sph_tb_top.u_dut.u_ingress.park_kept_o) == PARK_ENTRIES;
+    park_entry_kept = sph_tb_top.u_dut.u_ingress.park_kept_o != '0;
+    park_write_into_head = sph_tb_top.u_dut.u_ingress.u_park.push_i &&
+        sph_tb_top.u_dut.u_ingress.u_park.tail_q == sph_tb_top.u_dut.u_ingress.u_park.head_d;
+    bridge_turn_against_park = sph_tb_top.u_dut.u_ingress.u_lane_r.take_io &&
+        sph_tb_top.u_dut.u_ingress.park_valid;
+  end
+
   covergroup request_outcomes_cg;
     kind: coverpoint cover_kind {
       bins fetch_shared = {KIND_FETCH_SHARED};
@@ -786,6 +804,10 @@ module sph_tb_cover
   forward_names_done_ack_c : cover property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) forward_names_done_ack);
   done_ack_while_write_open_c : cover property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) done_ack_while_write_open);
   fill_after_data_credit_stall_c : cover property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) fill_after_data_credit_stall);
+  park_full_c : cover property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) park_full);
+  park_entry_kept_c : cover property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) park_entry_kept);
+  park_write_into_head_c : cover property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) park_write_into_head);
+  bridge_turn_against_park_c : cover property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) bridge_turn_against_park);
 
 endmodule
 
