@@ -51,8 +51,8 @@ credit counters while it is low.
 Front end and snoop filter
 --------------------------
 
-The request lane (lane R) carries new requests, resends, woken requests and I/O
-bridge requests. The eviction lane (lane E) carries drops from the request link
+The request lane (lane R) carries new requests, resends, parked requests,
+woken requests and I/O bridge requests. The eviction lane (lane E) carries drops from the request link
 and flushes from the data link. Each lane presents at most one operation to the
 snoop filter per cycle, in cycle 2, in the order in which it passed the hazard
 unit, the eviction lane first when both pass in one cycle.
@@ -227,23 +227,18 @@ Signal (at ``sph_ingress``)                 Direction  Meaning
                                                        were dropped (slot data not in M or O).
 ==========================================  =========  ==============================================
 
-Lane R picks a woken waiter first, then the I/O bridge, then the request link
-head. The bridge's request is held on ``io_i`` until ``io_ready_o``. A bridge
-that finds no tracker is marked refused and takes its turn in the resend-grant
-round robin after the agents, with no resend flit. A bridge that finds a free
-tracker before its grant drops the refusal, so no tracker stays kept for a
-bridge that no longer waits. A speculative read goes out for a fetch, an atomic
-and an I/O read, never for an upgrade or an I/O write.
+Lane R picks a woken waiter first, then the park head or the I/O bridge, then
+the request link head while nothing is parked (see `Park`_ below). The
+bridge's request is held on ``io_i`` until ``io_ready_o``. A speculative read
+goes out for a fetch, an atomic and an I/O read, never for an upgrade or an
+I/O write.
 
 Lane R keeps one registered wake head in front of its pending wakes. The head
 is loaded whenever it is empty or taken, by round robin from the pending wakes
 when some are held, and otherwise straight from the hazard unit's wake. A woken
 waiter still looks up in the cycle after its wake, but the 64-way pick and the
 select of its wait record both end at a flop. Held wakes go first, so a held
-wake waits at most ``NUM_TRACKERS`` cycles. The reserved tracker pick of the
-resend grants is computed both with and without the tracker that lane R may
-take in the same cycle, and lane R's decision only selects between the two,
-which keeps the request link head out of the pick. The hazard unit's own wake
+wake waits at most ``NUM_TRACKERS`` cycles. The hazard unit's own wake
 queue branches on a registered flag that is set while any wake is held.
 
 The atomic fields of a request flit are registered once, in cycle 1, and leave
@@ -252,7 +247,7 @@ end. ``evict_event_o`` pulses in cycle 2 of every drop and flush, whether it
 is absorbed or becomes a read-modify-write.
 
 The ingress has three error sources: lane R (unused op codes, a resend without
-a grant), lane E (a flush whose second beat does not follow) and the snoop data
+a grant, both checked as the request is admitted), lane E (a flush whose second beat does not follow) and the snoop data
 path (an answer for a done-ack entry or an unused home id, a lone or wrong
 second beat). Each holds one event until the error output takes it. Lane E
 cannot wait but logs at most every other cycle, so it goes first. Lane R and
@@ -269,6 +264,60 @@ Signal                 Direction  Meaning
                                   valid with ``alloc_valid_o``.
 ``evict_event_o``      out        ``sph_ingress``. One pulse per drop or flush.
 =====================  =========  ===================================================
+
+Park
+~~~~
+
+A request that cannot take a tracker in its cycle waits in the park
+(``sph_ingress_park``), a queue of ``PARK_ENTRIES`` requests (96 in the large
+build, 24 in the small one) in arrival order. We decide the link head's fate
+in cycle 1 from registered state, and the head can be parked in the same cycle
+in which another operation takes lane R:
+
+* straight on, when a tracker pick is ready, lane R is free, the bridge is not
+  waiting and nothing is parked
+* into the park's tail, when it is a resend holding a grant, or when more
+  entries are free than grants are owed
+* refused with retry, otherwise (a resend holding a grant is never refused)
+
+The park head and the bridge take turns for the tracker pick. A take by either
+passes the turn to the other, so a waiting bridge access has at most one
+parked request ahead of it. When only one of them waits it goes in every
+cycle in which a tracker pick is ready and no woken waiter is due, so the park
+adds no idle cycle. For example, with trackers 3 and 5 freeing in cycles 10 and
+11 and requests A and B parked, A goes in cycle 11 and B in cycle 12, and a
+request C arriving in cycle 11 joins the tail behind B.
+
+A parked entry is ``park_req_t``: two op bits (agents send only the four home
+ops below ``HOP_IO_READ``), the agent, txn, line and atomic arguments, 192 bits
+in the large build. The large build's park is an ``sph_ram_1r1w`` of 96 rows,
+three ``fakeregfile_128x64`` macros wide. We read the head every cycle from the
+pointer it will have in the next cycle (``head_d``, which is the head or the
+entry behind it when the head is taken), so a head taken in one cycle has its
+successor ready in the next. The macro's read of a row written in the same
+cycle is undefined, so a tail write into the row being read is passed through
+a register and selected in place of the read data. This happens whenever the
+park holds no entry after the cycle's take. The small build's park is in flops
+and reads its head through a 24-way select.
+
+Grants keep park entries, never trackers. ``sph_ingress_grant`` counts each
+agent's refusals whose retry has left (owed grants) and its grants not yet
+used by a resend (kept entries), with totals of both. A grant goes out in
+every cycle in which one is owed, an entry is neither parked nor kept, and the
+resend queue has room, round robin over the agents. A resend holding a grant
+spends one kept entry whether it parks or goes straight on, and in the second
+case the entry is free at once for the next owed grant. The I/O bridge never
+takes part in refusals or grants.
+
+=====================  =========  ====================================================
+Signal                 Direction  Meaning
+=====================  =========  ====================================================
+``park_used_o``        out        ``sph_ingress``. Park entries holding a request,
+                                  ``$clog2(PARK_ENTRIES + 1)`` bits.
+``park_kept_o``        out        ``sph_ingress``. Park entries kept for owed grants,
+                                  same width. Both are left open at the top and
+                                  read by the testbench.
+=====================  =========  ====================================================
 
 Snoop filter
 ------------
@@ -1593,8 +1642,9 @@ I/O bridge
 
 ``sph_io_bridge`` is the AXI4 slave for I/O masters. It turns every supported
 access into one home transaction on the access's line (``HOP_IO_READ`` or
-``HOP_IO_WRITE``) and offers it to lane R of the ingress, where it takes its
-tracker through the resend-grant round robin like an agent. An access that is
+``HOP_IO_WRITE``) and offers it to lane R of the ingress, where it takes a
+free tracker on its turn against the park head (see `Park`_). It is never
+refused or granted. An access that is
 not supported never reaches the home. It gets SLVERR and an error event.
 
 Accesses live in ``IO_TXNS`` (4) transaction entries, and the entry number is

@@ -879,15 +879,26 @@ Done-ack ways                Two lost tags and a lost directory field in ways he
                              a shared-by-all entry.
 ===========================  ============================================================
 
-The ingress testbench checks ``alloc_args_o`` against the flit of every
-atomic, a speculative read with every lookup of a fetch, atomic or I/O read
-when the memory master can take it and none for an I/O write, the I/O
-allocations in order, and one ``evict_event_o`` per eviction. A phase with
-heavy I/O and a slow control stream makes the bridge wait for grants. An error
+The ingress testbench checks every allocation's op, line and
+``alloc_args_o`` against its flit, a speculative read with every lookup of a
+fetch, atomic or I/O read when the memory master can take it and none for an
+I/O write, the I/O allocations in order, and one ``evict_event_o`` per
+eviction. Agents keep up to 8 requests each, more than trackers and park
+entries together in both builds, so the park fills and requests are refused.
+Link requests must take trackers in the order in which they were sent, and
+every request that a later one passes must be refused. After every phase the
+park must hold nothing and keep nothing. A phase with heavy I/O and a slow
+control stream makes the bridge take turns against a full park. An error
 burst sends unused op codes, lone second beats, snoop data for a done-ack entry
 and flushes with a foreign second beat back to back, and every one must be
-logged with its agent and line. At the end as many requests as trackers must
-all get a tracker.
+logged with its agent and line. A directed part then fills the trackers and
+the park with long holds, sends four more requests, which are refused, and
+lets the agents resend only after the park has drained, so the resends go
+straight to trackers. At the end as many requests as trackers and park
+entries must all be served without a refusal. The run fails unless the park
+was full, a resend was parked, a resend went straight on, the bridge took a
+turn against the park, and in the large build a write was passed through to
+the head.
 
 One-line faults
 ---------------
@@ -1039,7 +1050,8 @@ points are worked out there from the flits and AXI handshakes. A few need to
 know which transaction an answer belongs to or what directory its decision
 saw, and those come from the reference model: when a transaction ends, the
 model raises an event that the cover module turns into a one-cycle pulse
-(marked "model" below). No point looks inside the design.
+(marked "model" below). Apart from the park's points, no point looks inside
+the design.
 
 The first table has a point for each race and corner case that the
 requirements name. The second has one for each row of the design review whose
@@ -1262,6 +1274,34 @@ A point is hit when any passing run of either build hits it.
        cycles, and a data packet starts within 4 cycles of the credit that
        makes two.
      - ``fills_stalled_on_credits``
+
+The park's points below read the ingress occupancy probe
+(``park_used_o``, ``park_kept_o``) and two lane R signals, because a parked
+request cannot be seen at the ports. They are the only points that look
+inside the design.
+
+.. list-table:: Cover points for the park
+   :header-rows: 1
+   :widths: 30 52 18
+
+   * - Cover point
+     - Hit when
+     - Test
+   * - ``sph_tb_cover.park_full_c``
+     - Every park entry holds a request or is kept for an owed grant, so a
+       new request would be refused.
+     - ``retry_resend``
+   * - ``sph_tb_cover.park_entry_kept_c``
+     - A park entry is kept for an owed grant.
+     - ``retry_resend``
+   * - ``sph_tb_cover.park_write_into_head_c``
+     - A request is parked into the entry that is read ahead as the next
+       head, because the park holds no other request after the cycle's take
+       (passed through in the large build).
+     - ``retry_resend``
+   * - ``sph_tb_cover.bridge_turn_against_park_c``
+     - The I/O bridge takes a tracker on its turn while a request is parked.
+     - ``io_random_mix``
 
 The remaining rows have no point at the ports. Rows 16, 23 and 26 are not
 cases that a run can reach (a documented limit, the macro map and the code
@@ -1520,24 +1560,32 @@ run at once.
 Ingress
 ~~~~~~~
 
-The credits and grants sets prove the whole ``sph_ingress`` with 2 agents and
-2 trackers, so the two agents and the I/O bridge compete for trackers and
-refusals come quickly. Payload that no property reads (lines, data, operands)
-is tied to zero. Wakes from the hazard unit are tied off, because they only
-take lane R cycles ahead of the link head. A resent request carries txn 1 and
-a new one txn 0, so a retry flit shows which kind of request it refuses.
+The credits set proves the whole ``sph_ingress`` with 2 agents, 2 trackers
+and 2 park entries, so the two agents and the I/O bridge compete for trackers
+and refusals come quickly. Payload that no property reads (lines, data,
+operands) is tied to zero. Wakes from the hazard unit are tied off, because
+they only take lane R cycles ahead of the link head. A resent request carries
+txn 1 and a new one txn 0, so a retry flit shows which kind of request it
+refuses.
 
-The resend set proves lane R and the grant logic (``sph_resend_formal``) with
-the request link reduced to its head flit and the control stream to free pops.
-The link buffer only delays flits and lane R reads only its head, so the head
-shows lane R every order the buffer can. The whole ingress did not finish in
-10 minutes for this set, because the proof has to count resent requests over
-every buffer slot. The same properties also run on the whole ingress in the
-simulator.
+The resend and fair sets prove lane R, the park and the grant logic
+(``sph_resend_formal``) at the same sizes, with the request link reduced to
+its head flit and the control stream to free pops. The link buffer only delays
+flits and lane R reads only its head, so the head shows lane R every order the
+buffer can. The resend_ram set is the resend set with the park in its RAM form
+(``USE_RAM``), which the large build uses. The whole ingress did not finish in
+10 minutes for these sets, because the proof has to count resent requests
+over every buffer slot. The same properties also run on the whole ingress in
+the simulator.
+
+The park and park_ram sets prove ``sph_ingress_park`` alone at 3 entries, so
+its pointers wrap at a depth that is not a power of two, in flops and in RAM
+form. The proof top numbers every request it writes in its txn field and
+checks each head taken against the number of the next to leave.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 30 58
+   :widths: 14 30 56
 
    * - Set
      - Property
@@ -1547,45 +1595,54 @@ simulator.
      - On each inbound link the credits held by the partner, the flits in the
        link buffer and the credits the slice still owes add up to the buffer
        depth of 8 at all times. No credit is lost or duplicated.
-   * - resend
+   * - resend, resend_ram
      - ``resend_never_refused``
      - No retry flit answers a resent request, so no request is refused
        twice.
-   * - resend
-     - ``grants_balanced``
-     - Each agent's reservations equal its resend flits queued (or on the
+   * - resend, resend_ram
+     - ``grants_balanced``, ``kept_balanced``
+     - Each agent's kept entries equal its resend flits queued (or on the
        control output), plus grants it holds, plus a resent request waiting
-       at the head (or in the link buffer).
-   * - resend
+       at the head, and the kept and owed totals equal the sums of the
+       per-agent counts. No grant is lost or duplicated.
+   * - resend, resend_ram
+     - ``kept_by_own_resend``
+     - A kept entry is spent only by a resent request of its own agent.
+   * - resend, resend_ram
+     - ``grant_while_entry_free``
+     - In every cycle in which a grant is owed, an entry is neither parked
+       nor kept and the resend queue has room, a grant goes out.
+   * - resend, resend_ram
+     - ``park_within_entries``, ``no_request_past_park``,
+       ``alloc_free_tracker``
+     - Parked and kept entries never exceed ``PARK_ENTRIES``, no request
+       goes straight to a tracker while one is parked, and lane R never
+       allocates a tracker in use.
+   * - resend, resend_ram
      - ``refusals_balanced``, ``refusals_in_range``, ``head_as_sent``,
        ``retries_for_new_requests``, ``queues_consistent``,
-       ``resend_head_current``
+       ``resend_head_current``, ``park_consistent``
      - Helpers that make the set 2-inductive: each agent's refusals equal
-       those the grant logic still counts plus its reservations, refusals and
+       those the grant logic still counts plus its kept entries, refusals and
        requests that may still be refused stay within 7 per agent, the head
        and the queued retries hold flits as they were sent, and the queues'
-       pointers, counts and heads agree.
-   * - grants
+       and the park's pointers, counts and heads agree.
+   * - fair
      - ``grant_fair``
-     - While a requester waits for a grant, at most ``NUM_AGENTS`` grants go
+     - While an agent waits for a grant, at most ``NUM_AGENTS`` - 1 grants go
        to the others.
-   * - grants
-     - ``grant_prompt``
-     - While a refusal is pending and the resend queue has room, a grant goes
-       out within 2 cycles of a tracker being free and unreserved. The second
-       cycle covers a tracker freed while lane R's own take of it is still
-       masked.
-   * - grants
-     - ``alloc_free_tracker``, ``reservation_backed``
-     - Lane R never allocates a tracker in use, and every reservation is
-       backed by exactly one free reserved tracker.
+   * - park, park_ram
+     - ``arrival_order``, ``count_matches``
+     - Every head taken is the oldest request written, also when a request
+       is written into the row read ahead, and the park's count matches the
+       writes less the takes.
 
-Together ``grant_fair`` and ``grant_prompt`` give the bound on a refused
-requester: its grant is at the latest the (``NUM_AGENTS`` + 1)-th grant after
-its refusal, and each grant follows an unreserved free tracker by at most 2
-cycles. If an unreserved tracker turns free at least every *T* cycles and the
-response router keeps the resend queue (4 flits) from filling, a refused
-requester is granted within (``NUM_AGENTS`` + 1)(*T* + 2) cycles.
+Together ``grant_fair`` and ``grant_while_entry_free`` give the bound on a
+refused agent: its grant is at the latest the ``NUM_AGENTS``-th grant after
+its refusal, and a grant goes out in every cycle in which an entry is free and
+unkept and the resend queue has room. With ``no_request_past_park`` and
+``arrival_order``, requests that are not refused take trackers in the order in
+which they left the request link.
 
 The environment rules are these. Partners send only with a credit in hand and
 nothing while the link is down, and link-up rises once. An agent resends only
@@ -1594,7 +1651,8 @@ refusals not yet answered by a resend sends no new request, which keeps the
 refusal counters in range. The I/O bridge holds its request until it is
 taken. The engine frees only trackers in use, and a tracker's free flag falls
 in the cycle after its allocation, as the tracker array's registered flag
-does.
+does. The park proof top writes only while the park has room and takes only
+a head that is there.
 
 Hazard unit
 ~~~~~~~~~~~
@@ -1788,15 +1846,21 @@ Results
    * - Set
      - Result
    * - ``ingress.credits``
-     - Proved, complete (abc pdr), 47 s.
-   * - ``ingress.grants``
-     - Proved, complete (abc pdr), 47 s.
-   * - ``ingress.resend``
-     - Proved, complete (k-induction, depth 3), 16 s.
-   * - ``ingress.sim``, ``resend.sim``
-     - Passed, 20,000 cycles each, with about 1,100 retries, resend grants
-       and resent requests taken in each, 513 I/O grants and 1,200 grants
-       after the longest wait on the whole ingress.
+     - Proved, complete (abc pdr), 67 s.
+   * - ``ingress.fair``
+     - Proved, complete (abc pdr), 63 s.
+   * - ``ingress.resend``, ``ingress.resend_ram``
+     - Proved, complete (k-induction, depth 3), 12 s and 16 s.
+   * - ``ingress.park``, ``ingress.park_ram``
+     - Proved, complete (abc pdr), 45 s and 52 s.
+   * - ``ingress.sim``, ``resend.sim``, ``resend_ram.sim``
+     - Passed, 20,000 cycles each, with about 1,300 to 1,400 retries, resend
+       grants and kept entries used in each, and on the whole ingress 697
+       bridge turns against the park, 12,901 cycles with the park full and
+       1,097 grants after the longest wait.
+   * - ``park.sim``, ``park_ram.sim``
+     - Passed, 20,000 cycles each, with 6,976 heads taken, 2,209 cycles full
+       and 2,420 cycles with a write and a take together.
    * - ``hazard.prove``
      - Proved at 2 trackers, complete (k-induction, depth 3), 22 s.
    * - ``hazard.prove4``
@@ -1828,8 +1892,9 @@ inserted active on a busy line, a held wake that is never cleared, and a line
 being handed off reported busy to lane E) each leave ``hazard.prove4``
 unproved, and a copy of the proof top with a wrong link helper fails
 ``link_a`` in the simulator. A done-ack table that releases a line without waiting for the
-done-ack fails ``release_after_ack`` in the proof and in the simulator, and an
+done-ack fails ``release_after_ack`` in the proof and in the simulator, an
 ingress property that flags every retry fails ``resend_never_refused_a`` in
-the simulator. Note that the proof tool stops with an internal error while it
+the simulator, and a copy of the park with its pass-through removed fails
+``arrival_order_a`` and the park's own order assertion in ``park_ram.sim``. Note that the proof tool stops with an internal error while it
 writes a trace, so a failing proof gives no waveform, and the result is read
 from the log.
