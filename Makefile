@@ -6,9 +6,13 @@ JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
-.PHONY: all lint test test-unit test-top elab mutants test-bugs model formal formal-full synth coverage soak clean pnr
+.PHONY: all lint format test test-unit test-top elab mutants test-bugs model formal formal-full synth coverage soak clean pnr
 
 all: lint test elab
+
+# Every source file of rtl/ must equal its formatted form
+FORMAT = verible-verilog-format --flagfile=rtl/verible_format.flags
+RTL_SOURCES = $(sort $(shell find rtl -name '*.sv' -o -name '*.svh'))
 
 lint:
 	@for b in $(BUILDS); do \
@@ -17,6 +21,24 @@ lint:
 	  echo "lint $$b: slang"; \
 	  slang -q -f rtl/sph_$$b.f --top sph_top || exit 1; \
 	done
+	@echo "lint: format"; \
+	command -v verible-verilog-format > /dev/null || { echo "lint: verible-verilog-format not found"; exit 1; }; \
+	formatted=$$(mktemp); \
+	status=0; \
+	for f in $(RTL_SOURCES); do \
+	  if ! $(FORMAT) $$f > $$formatted; then \
+	    echo "lint: $$f could not be formatted"; \
+	    status=1; \
+	  elif ! cmp -s $$formatted $$f; then \
+	    echo "lint: $$f differs from its formatted form (make format)"; \
+	    status=1; \
+	  fi; \
+	done; \
+	rm -f $$formatted; \
+	exit $$status
+
+format:
+	$(FORMAT) --inplace $(RTL_SOURCES)
 
 test:
 	dv/bin/run_tests --out $(OUT) --jobs $(JOBS) --builds "$(BUILDS)"
