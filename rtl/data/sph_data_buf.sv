@@ -159,7 +159,7 @@ module sph_data_buf
       if (rd_en) begin
         from_link_read_q <= from_link_q[rd_row];
       end
-      out_mw_q <= second_q ? second_mw_q : mw_grant;
+      out_mw_q   <= second_q ? second_mw_q : mw_grant;
       out_beat_q <= second_q;
       if (fill_grant) begin
         fill_prio_q <= 1'b0;

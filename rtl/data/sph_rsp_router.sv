@@ -306,8 +306,7 @@ module sph_rsp_router
   // A fill whose last beat is being written may be picked in that cycle, since
   // its first read comes a cycle later, so a missed direct start costs no
   // cycle on the link.
-  assign last_beat = (rd_last_valid_i && !direct_try) ? tracker_vec_t'(1) << rd_last_tracker_i :
-      '0;
+  assign last_beat = (rd_last_valid_i && !direct_try) ? tracker_vec_t'(1) << rd_last_tracker_i : '0;
   assign ready = waiting_q & (~slot_wait_i | last_beat);
   assign pick_load = !pick_valid_q || pick_start;
 
@@ -341,10 +340,10 @@ module sph_rsp_router
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       io_read_q <= '0;
-      named_q <= '0;
+      named_q   <= '0;
     end else if (fill_take) begin
       io_read_q[comp_i.tracker] <= (comp_i.kind == COMP_IO_READ);
-      named_q[comp_i.tracker] <= comp_named_i;
+      named_q[comp_i.tracker]   <= comp_named_i;
     end
   end
 
@@ -527,10 +526,11 @@ module sph_rsp_router
   `SPH_ASSERT(io_beats_back_to_back_a,
               (io_rd_valid_o && !io_rd_beat_o) |=> (io_rd_valid_o && io_rd_beat_o && $stable
               (io_rd_txn_o)), clk_i, rst_ni)
-  `SPH_ASSERT(
-      fill_done_with_beat_zero_a,
-      fill_done_valid_o |-> ((dat_out_valid_o && !dat_out_flit_o.beat) || (io_rd_valid_o && !io_rd_beat_o)),
-      clk_i, rst_ni)
+  // verilog_format: off
+  `SPH_ASSERT(fill_done_with_beat_zero_a,
+              fill_done_valid_o |-> ((dat_out_valid_o && !dat_out_flit_o.beat) ||
+                                     (io_rd_valid_o && !io_rd_beat_o)), clk_i, rst_ni)
+  // verilog_format: on
   `SPH_ASSERT(one_output_a, !(dat_out_valid_o && io_rd_valid_o), clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(ctl_valid_known_a, ctl_valid_i, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(comp_valid_known_a, comp_valid_i, clk_i, rst_ni)

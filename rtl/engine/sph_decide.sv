@@ -273,7 +273,7 @@ module sph_decide
       // Nothing stays cached after an atomic or I/O access, and the recovered
       // data goes to memory for an atomic or a write
       if (terms.op_atomic || terms.op_io_read || terms.op_io_write) begin
-        decision.live = '0;
+        decision.live  = '0;
         decision.grant = ST_I;
       end
       if (terms.op_atomic) begin
@@ -411,11 +411,11 @@ module sph_decide
             decision.counted = ~owner_bit;
             decision.holders_needed = live.count;
           end else begin
-            sharer_job_op = SNP_KILL;
+            sharer_job_op  = SNP_KILL;
             sharer_targets = terms.holders;
-            decision.must = terms.holders;
+            decision.must  = terms.holders;
           end
-          owner_job_op = (terms.op_io_write && terms.io_full) ? SNP_KILL : SNP_RECALL;
+          owner_job_op  = (terms.op_io_write && terms.io_full) ? SNP_KILL : SNP_RECALL;
           decision.owed = sharer_targets | owner_bit;
           decision.must = decision.must | owner_bit;
           if (live.owner_valid && owner_job_op == SNP_RECALL) begin
@@ -512,9 +512,11 @@ module sph_decide
                       clk_i, rst_ni)
   `SPH_ASSERT(early_job_a, valid_q |-> job_first_q == (!decision_o.park && decision_o.job_a_valid),
               clk_i, rst_ni)
-  `SPH_ASSERT(
-      early_read_a,
-      valid_q |-> read_first_q == (!decision_o.park && decision_o.comp_needed && decision_o.data_src == SRC_MEMORY && tracker_in_q.read_needed),
-      clk_i, rst_ni)
+  // verilog_format: off
+  `SPH_ASSERT(early_read_a,
+              valid_q |-> read_first_q == (!decision_o.park && decision_o.comp_needed &&
+                                           decision_o.data_src == SRC_MEMORY &&
+                                           tracker_in_q.read_needed), clk_i, rst_ni)
+  // verilog_format: on
 
 endmodule

@@ -84,30 +84,30 @@ module sph_done_ack
   logic       [E-1:0] has_way_q;
 
   // Offers for the next cycle
-  logic       [E-1:0]  free_next;
-  done_ack_t           next_low;
-  done_ack_t           next_high;
-  done_ack_t           next_middle;
-  logic                next_any;
-  logic                next_two;
-  logic                next_three;
-  logic                dat_offer_valid_q;
-  done_ack_t           dat_offer_q;
-  logic                rsp_offer_valid_q;
-  done_ack_t           rsp_offer_q;
-  logic                snp_offer_valid_q;
-  done_ack_t           snp_offer_q;
+  logic       [E-1:0] free_next;
+  done_ack_t          next_low;
+  done_ack_t          next_high;
+  done_ack_t          next_middle;
+  logic               next_any;
+  logic               next_two;
+  logic               next_three;
+  logic               dat_offer_valid_q;
+  done_ack_t          dat_offer_q;
+  logic               rsp_offer_valid_q;
+  done_ack_t          rsp_offer_q;
+  logic               snp_offer_valid_q;
+  done_ack_t          snp_offer_q;
 
-  logic       [E-1:0]  wr_req;
-  logic       [E-1:0]  wr_accept;
-  done_ack_t           wr_index;
-  logic       [E-1:0]  release_req;
-  logic       [E-1:0]  release_accept;
-  done_ack_t           release_index;
+  logic       [E-1:0] wr_req;
+  logic       [E-1:0] wr_accept;
+  done_ack_t          wr_index;
+  logic       [E-1:0] release_req;
+  logic       [E-1:0] release_accept;
+  done_ack_t          release_index;
 
-  logic                ack_bad;
-  logic                err_valid_q;
-  err_event_t          err_q;
+  logic               ack_bad;
+  logic               err_valid_q;
+  err_event_t         err_q;
 
   // Offers. Each link is offered its own entry, taken from the entries that
   // are free after this cycle: the data link the lowest, the snoop link the
@@ -136,7 +136,7 @@ module sph_done_ack
     for (int e = E - 1; e >= 0; e--) begin
       if (free_next[e] && done_ack_t'(e) != next_low && done_ack_t'(e) != next_high) begin
         next_middle = done_ack_t'(e);
-        next_three = 1'b1;
+        next_three  = 1'b1;
       end
     end
   end
@@ -271,8 +271,8 @@ module sph_done_ack
   );
 
   assign wr_entry_o = wr_index;
-  assign wr_line_o = line_q[wr_index];
-  assign wr_way_o = way_q[wr_index];
+  assign wr_line_o  = line_q[wr_index];
+  assign wr_way_o   = way_q[wr_index];
 
   // Line release after the give-back has entered its bank queue
   sph_engine_arb #(
@@ -332,6 +332,7 @@ module sph_done_ack
               rst_ni)
   `SPH_ASSERT(snp_offer_free_a, snp_offer_valid_q |-> state_q[snp_offer_q] == DA_FREE, clk_i,
               rst_ni)
+  // verilog_format: off
   `SPH_ASSERT(offers_differ_a,
               !((dat_offer_valid_q && snp_offer_valid_q && dat_offer_q == snp_offer_q) ||
                 (dat_offer_valid_q && rsp_offer_valid_q && dat_offer_q == rsp_offer_q) ||
@@ -340,6 +341,7 @@ module sph_done_ack
   `SPH_ASSERT(handoff_from_binder_a,
               handoff_valid_i |-> (state_q[handoff_entry_i] == DA_BOUND &&
                                    tracker_q[handoff_entry_i] == handoff_tracker_i), clk_i, rst_ni)
+  // verilog_format: on
   `SPH_ASSERT(write_done_owed_a, wr_done_i |-> state_q[wr_done_entry_i] == DA_WRITE, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(wr_stable_a, wr_valid_o, wr_ready_i, {wr_entry_o, wr_line_o, wr_way_o}, clk_i,
                      rst_ni)

@@ -24,11 +24,11 @@ module sph_snoop
     input  snp_job_t bi_job_i,
 
     // Done-ack name of a forward, chosen as it goes
-    input  logic      name_valid_i,
-    input  done_ack_t name_i,
-    output logic      name_send_o,
-    output logic      name_bind_o,
-    output tracker_t  name_tracker_o,
+    input  logic       name_valid_i,
+    input  done_ack_t  name_i,
+    output logic       name_send_o,
+    output logic       name_bind_o,
+    output tracker_t   name_tracker_o,
     output line_addr_t name_line_o,
 
     output logic      snp_valid_o,

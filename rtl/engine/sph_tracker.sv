@@ -676,10 +676,12 @@ module sph_tracker
       let_go_decode_a,
       let_go == (state_q inside {TRK_RELEASE, TRK_HANDOFF} && state_d inside {TRK_DRAIN, TRK_FREE}),
       clk_i, rst_ni)
-  `SPH_ASSERT(
-      free_is_clean_a,
-      (state_q != TRK_FREE && state_d == TRK_FREE) |-> (!read_outstanding && owed == '0 && !comp_pending_q && !fill_pending_q),
-      clk_i, rst_ni)
+  // verilog_format: off
+  `SPH_ASSERT(free_is_clean_a,
+              (state_q != TRK_FREE && state_d == TRK_FREE) |->
+                  (!read_outstanding && owed == '0 && !comp_pending_q && !fill_pending_q),
+              clk_i, rst_ni)
+  // verilog_format: on
   `SPH_ASSERT(fill_done_owed_a, fill_done_i |-> fill_pending_q, clk_i, rst_ni)
   `SPH_ASSERT(handoff_with_entry_a, (state_q == TRK_HANDOFF) |-> entry_valid, clk_i, rst_ni)
   `SPH_ASSERT(victim_outcome_when_held_a,

@@ -114,39 +114,39 @@ module sph_tracker_array
   localparam int unsigned N = NUM_TRACKERS;
 
   // Per-tracker signals
-  decide_in_t         decide_in   [N];
-  line_addr_t         line        [N];
-  dir_live_t          live        [N];
-  way_t               way         [N];
-  snp_job_t           job         [N];
-  comp_req_t          comp        [N];
-  err_event_t         err         [N];
-  txn_t               txn         [N];
-  line_modify_e       mw_modify   [N];
+  decide_in_t           decide_in       [N];
+  line_addr_t           line            [N];
+  dir_live_t            live            [N];
+  way_t                 way             [N];
+  snp_job_t             job             [N];
+  comp_req_t            comp            [N];
+  err_event_t           err             [N];
+  txn_t                 txn             [N];
+  line_modify_e         mw_modify       [N];
 
-  logic       [N-1:0] alloc_hit;
-  logic       [N-1:0] spec_hit;
-  logic       [N-1:0] lookup_hit;
-  logic       [N-1:0] absorb_hit;
-  logic       [N-1:0] rsp_hit;
-  logic       [N-1:0] data_hit;
-  logic       [N-1:0] rd_done_hit;
-  logic       [N-1:0] mw_done_hit;
-  logic       [N-1:0] wr_done_hit;
-  logic       [N-1:0] fill_done_hit;
-  logic       [N-1:0] go_hit;
-  logic       [N-1:0] refused_hit;
-  logic       [N-1:0] victim_done_hit;
-  logic       [N-1:0] wr_handoff;
-  logic       [N-1:0] way_valid;
-  logic       [N-1:0] mw_full;
-  logic       [N-1:0] io_write;
-  logic       [N-1:0] ack_named;
-  logic       [N-1:0] name_send;
-  logic       [N-1:0] bind_valid;
-  done_ack_t          bind_entry  [N];
-  logic       [N-1:0] spec_dropped;
-  done_ack_t          entry       [N];
+  logic         [N-1:0] alloc_hit;
+  logic         [N-1:0] spec_hit;
+  logic         [N-1:0] lookup_hit;
+  logic         [N-1:0] absorb_hit;
+  logic         [N-1:0] rsp_hit;
+  logic         [N-1:0] data_hit;
+  logic         [N-1:0] rd_done_hit;
+  logic         [N-1:0] mw_done_hit;
+  logic         [N-1:0] wr_done_hit;
+  logic         [N-1:0] fill_done_hit;
+  logic         [N-1:0] go_hit;
+  logic         [N-1:0] refused_hit;
+  logic         [N-1:0] victim_done_hit;
+  logic         [N-1:0] wr_handoff;
+  logic         [N-1:0] way_valid;
+  logic         [N-1:0] mw_full;
+  logic         [N-1:0] io_write;
+  logic         [N-1:0] ack_named;
+  logic         [N-1:0] name_send;
+  logic         [N-1:0] bind_valid;
+  done_ack_t            bind_entry      [N];
+  logic         [N-1:0] spec_dropped;
+  done_ack_t            entry           [N];
 
   logic [N-1:0] relk_req, relk_accept;
   logic [N-1:0] wr_req, wr_accept, wr_write;
@@ -161,67 +161,67 @@ module sph_tracker_array
   tracker_t relk_index, rd_index, mw_index, job_index, comp_index;
   tracker_t err_index;
   logic job_valid, err_grant_valid;
-  logic      job_ready;
+  logic                               job_ready;
 
-  logic      lookup_ours;
-  logic      lookup_victim;
-  sf_lookup_rsp_t decide_rsp;
-  decision_t decision;
-  logic [N-1:0] decision_hit;
-  tracker_t     decision_tracker;
-  logic         decision_victim;
-  logic         direct_job_valid;
-  snp_job_t     direct_job;
-  logic         direct_job_go;
-  logic         direct_read_valid;
-  mem_rd_t      direct_read;
-  logic         direct_read_go;
-  logic         job_stalled_q;
-  logic         rd_stalled_q;
-  logic [N-1:0] decided_bit;
-  snp_job_t     job_base;
+  logic                               lookup_ours;
+  logic                               lookup_victim;
+  sf_lookup_rsp_t                     decide_rsp;
+  decision_t                          decision;
+  logic           [            N-1:0] decision_hit;
+  tracker_t                           decision_tracker;
+  logic                               decision_victim;
+  logic                               direct_job_valid;
+  snp_job_t                           direct_job;
+  logic                               direct_job_go;
+  logic                               direct_read_valid;
+  mem_rd_t                            direct_read;
+  logic                               direct_read_go;
+  logic                               job_stalled_q;
+  logic                               rd_stalled_q;
+  logic           [            N-1:0] decided_bit;
+  snp_job_t                           job_base;
 
   // Done-ack table and hand-off
-  logic       snp_name_valid;
-  done_ack_t  snp_name;
-  logic       snp_name_send;
-  logic       snp_name_bind;
-  tracker_t   snp_name_tracker;
-  line_addr_t snp_name_line;
-  logic       dat_name_bind;
-  logic       rsp_name_bind;
-  logic       job_is_forward;
-  logic       ack_valid;
-  done_ack_t  ack_entry;
-  logic       table_wr_valid;
-  logic       table_wr_ready;
-  done_ack_t  table_wr_entry;
-  line_addr_t table_wr_line;
-  way_t       table_wr_way;
-  logic       table_wr_done;
-  done_ack_t  table_wr_done_entry;
-  logic       table_release_valid;
-  logic       table_release_ready;
-  done_ack_t  table_release_entry;
-  logic       table_err_valid;
-  err_event_t table_err;
+  logic                               snp_name_valid;
+  done_ack_t                          snp_name;
+  logic                               snp_name_send;
+  logic                               snp_name_bind;
+  tracker_t                           snp_name_tracker;
+  line_addr_t                         snp_name_line;
+  logic                               dat_name_bind;
+  logic                               rsp_name_bind;
+  logic                               job_is_forward;
+  logic                               ack_valid;
+  done_ack_t                          ack_entry;
+  logic                               table_wr_valid;
+  logic                               table_wr_ready;
+  done_ack_t                          table_wr_entry;
+  line_addr_t                         table_wr_line;
+  way_t                               table_wr_way;
+  logic                               table_wr_done;
+  done_ack_t                          table_wr_done_entry;
+  logic                               table_release_valid;
+  logic                               table_release_ready;
+  done_ack_t                          table_release_entry;
+  logic                               table_err_valid;
+  err_event_t                         table_err;
   // Occupancy is read only by the testbench
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_DONE_ACKS-1:0] done_ack_busy;
+  logic           [NUM_DONE_ACKS-1:0] done_ack_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic       handoff_grant_valid;
-  tracker_t   handoff_index;
-  logic       handoff_valid_q;
-  tracker_t   handoff_tracker_q;
-  done_ack_t  handoff_entry_q;
-  logic       handoff_way_valid_q;
-  way_t       handoff_way_q;
+  logic                               handoff_grant_valid;
+  tracker_t                           handoff_index;
+  logic                               handoff_valid_q;
+  tracker_t                           handoff_tracker_q;
+  done_ack_t                          handoff_entry_q;
+  logic                               handoff_way_valid_q;
+  way_t                               handoff_way_q;
 
   // Lookup results for trackers go through the shared decision. A miss that
   // needs a victim while a slot is free is decided as a plain miss, and the
   // tracker holds it until the slot has claimed the victim's line.
-  assign lookup_ours  = lk_rsp_valid_i && (lk_rsp_i.hid < hid_t'(N));
+  assign lookup_ours   = lk_rsp_valid_i && (lk_rsp_i.hid < hid_t'(N));
   assign lookup_victim = lk_rsp_i.need_victim && bi_slot_free_i;
 
   always_comb begin
@@ -405,45 +405,45 @@ module sph_tracker_array
   assign rsp_name_bind = rsp_name_send_i && rsp_name_valid_o;
 
   sph_done_ack u_done_ack (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .dat_name_valid_o  (dat_name_valid_o),
-      .dat_name_o        (dat_name_o),
-      .dat_bind_i        (dat_name_bind),
-      .dat_tracker_i     (dat_name_tracker_i),
-      .dat_line_i        (line[dat_name_tracker_i]),
-      .rsp_name_valid_o  (rsp_name_valid_o),
-      .rsp_name_o        (rsp_name_o),
-      .rsp_bind_i        (rsp_name_bind),
-      .rsp_tracker_i     (rsp_name_tracker_i),
-      .rsp_line_i        (line[rsp_name_tracker_i]),
-      .snp_name_valid_o  (snp_name_valid),
-      .snp_name_o        (snp_name),
-      .snp_bind_i        (snp_name_bind),
-      .snp_tracker_i     (snp_name_tracker),
-      .snp_line_i        (snp_name_line),
-      .handoff_valid_i   (handoff_valid_q),
-      .handoff_entry_i   (handoff_entry_q),
-      .handoff_tracker_i (handoff_tracker_q),
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .dat_name_valid_o   (dat_name_valid_o),
+      .dat_name_o         (dat_name_o),
+      .dat_bind_i         (dat_name_bind),
+      .dat_tracker_i      (dat_name_tracker_i),
+      .dat_line_i         (line[dat_name_tracker_i]),
+      .rsp_name_valid_o   (rsp_name_valid_o),
+      .rsp_name_o         (rsp_name_o),
+      .rsp_bind_i         (rsp_name_bind),
+      .rsp_tracker_i      (rsp_name_tracker_i),
+      .rsp_line_i         (line[rsp_name_tracker_i]),
+      .snp_name_valid_o   (snp_name_valid),
+      .snp_name_o         (snp_name),
+      .snp_bind_i         (snp_name_bind),
+      .snp_tracker_i      (snp_name_tracker),
+      .snp_line_i         (snp_name_line),
+      .handoff_valid_i    (handoff_valid_q),
+      .handoff_entry_i    (handoff_entry_q),
+      .handoff_tracker_i  (handoff_tracker_q),
       .handoff_way_valid_i(handoff_way_valid_q),
-      .handoff_way_i     (handoff_way_q),
-      .ack_valid_i       (ack_valid),
-      .ack_entry_i       (ack_entry),
-      .ack_op_i          (rsp_in_i.op),
-      .ack_agent_i       (rsp_in_i.src),
-      .wr_valid_o        (table_wr_valid),
-      .wr_ready_i        (table_wr_ready),
-      .wr_entry_o        (table_wr_entry),
-      .wr_line_o         (table_wr_line),
-      .wr_way_o          (table_wr_way),
-      .wr_done_i         (table_wr_done),
-      .wr_done_entry_i   (table_wr_done_entry),
-      .release_valid_o   (table_release_valid),
-      .release_ready_i   (table_release_ready),
-      .release_entry_o   (table_release_entry),
-      .err_valid_o       (table_err_valid),
-      .err_o             (table_err),
-      .busy_o            (done_ack_busy)
+      .handoff_way_i      (handoff_way_q),
+      .ack_valid_i        (ack_valid),
+      .ack_entry_i        (ack_entry),
+      .ack_op_i           (rsp_in_i.op),
+      .ack_agent_i        (rsp_in_i.src),
+      .wr_valid_o         (table_wr_valid),
+      .wr_ready_i         (table_wr_ready),
+      .wr_entry_o         (table_wr_entry),
+      .wr_line_o          (table_wr_line),
+      .wr_way_o           (table_wr_way),
+      .wr_done_i          (table_wr_done),
+      .wr_done_entry_i    (table_wr_done_entry),
+      .release_valid_o    (table_release_valid),
+      .release_ready_i    (table_release_ready),
+      .release_entry_o    (table_release_entry),
+      .err_valid_o        (table_err_valid),
+      .err_o              (table_err),
+      .busy_o             (done_ack_busy)
   );
 
   // Snoop filter writes and line releases
@@ -561,15 +561,15 @@ module sph_tracker_array
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       io_done_valid_q <= 1'b0;
-      io_done_txn_q <= '0;
+      io_done_txn_q   <= '0;
     end else begin
       io_done_valid_q <= mw_done_valid_i && io_write[mw_done_tracker_i];
-      io_done_txn_q <= txn[mw_done_tracker_i];
+      io_done_txn_q   <= txn[mw_done_tracker_i];
     end
   end
 
   assign io_done_valid_o = io_done_valid_q;
-  assign io_done_txn_o = io_done_txn_q;
+  assign io_done_txn_o   = io_done_txn_q;
 
   // Snoop jobs. A forward from a tracker that has not yet named its done-ack
   // target names a free entry as it is sent, or the tracker when none is free.
@@ -694,11 +694,13 @@ module sph_tracker_array
   `SPH_ASSERT(lookup_in_range_a, lk_rsp_valid_i |-> lk_rsp_i.hid < hid_t'(NUM_HOME_IDS), clk_i,
               rst_ni)
   `SPH_ASSERT_KNOWN(free_known_a, trk_free_o, clk_i, rst_ni)
+  // verilog_format: off
   `SPH_ASSERT(one_name_per_tracker_a,
               !((dat_name_send_i && rsp_name_send_i && dat_name_tracker_i == rsp_name_tracker_i) ||
                 (dat_name_send_i && snp_name_send && dat_name_tracker_i == snp_name_tracker) ||
                 (rsp_name_send_i && snp_name_send && rsp_name_tracker_i == snp_name_tracker)),
               clk_i, rst_ni)
+  // verilog_format: on
   `SPH_ASSERT(victim_lookup_for_tracker_a, (lk_rsp_valid_i && lookup_victim) |-> lookup_ours,
               clk_i, rst_ni)
   `SPH_ASSERT(handoff_not_with_release_a,

@@ -182,8 +182,9 @@ module sph_tracker_plan
   // An exact entry with more sharers than pointers is stored in count mode.
   // Once it has been written we keep only the count, so a drop absorbed
   // after the write lowers the count and the rewrite stays in count mode.
-  assign wide = SF_POINTER_MODE && (live.kind == DIR_EXACT) &&
-      (popcount_agents(live.sharers) > agent_cnt_t'(MAX_POINTERS));
+  assign wide = SF_POINTER_MODE && (live.kind == DIR_EXACT) && (popcount_agents(
+      live.sharers
+  ) > agent_cnt_t'(MAX_POINTERS));
 
   always_comb begin
     counted = live;
@@ -454,9 +455,14 @@ module sph_tracker_plan
   // Every answer is in before the entry is written
   `SPH_ASSERT(no_answer_at_write_a, written_i |-> !(owner_clear || sharer_add), clk_i, rst_ni)
   // A held miss plans no snoops but a recover broadcast
-  `SPH_ASSERT(
-      held_plan_simple_a,
-      (load && victim_i) |-> (!decision_i.job_b_valid && decision_i.counted == '0 && decision_i.owed == decision_i.must && decision_i.owed == ((decision_i.job_a_valid && decision_i.job_a_op == SNP_RECOVER) ? '1 : '0)),
-      clk_i, rst_ni)
+  // verilog_format: off
+  `SPH_ASSERT(held_plan_simple_a,
+              (load && victim_i) |->
+                  (!decision_i.job_b_valid && decision_i.counted == '0 &&
+                   decision_i.owed == decision_i.must &&
+                   decision_i.owed == ((decision_i.job_a_valid &&
+                                        decision_i.job_a_op == SNP_RECOVER) ? '1 : '0)),
+              clk_i, rst_ni)
+  // verilog_format: on
 
 endmodule

@@ -259,8 +259,9 @@ module sph_hazard
   assign r_busy = r_valid_q && ((r_bypass_q && !last_freed) || (r_live != '0));
   assign r_busy_o = r_busy;
 
-  assign append_vec = rename(r_bypass_q ? last_insert_vec : r_tail_vec, handoff_from_vec,
-                             handoff_to_vec);
+  assign append_vec = rename(
+      r_bypass_q ? last_insert_vec : r_tail_vec, handoff_from_vec, handoff_to_vec
+  );
 
   assign insert_valid = r_insert_valid_i || (r_claim_q && !r_busy);
   assign insert_hid = r_insert_valid_i ? r_insert_hid_i : r_claim_hid_q;
@@ -359,13 +360,13 @@ module sph_hazard
       end
     end else if (release_has_next) begin
       wake_valid_o = 1'b1;
-      wake_hid_o = release_next;
+      wake_hid_o   = release_next;
       if (slot_release_has_next) begin
         wake_pending_d = decode_tracker(slot_release_next);
       end
     end else if (slot_release_has_next) begin
       wake_valid_o = 1'b1;
-      wake_hid_o = slot_release_next;
+      wake_hid_o   = slot_release_next;
     end
   end
 
@@ -491,19 +492,19 @@ module sph_hazard
   logic slot_waiting;
 
   always_comb begin
-    waiter_unlinked = 1'b0;
+    waiter_unlinked   = 1'b0;
     line_without_tail = 1'b0;
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       logic linked;
       logic has_tail;
-      linked = 1'b0;
+      linked   = 1'b0;
       has_tail = 1'b0;
       for (int j = 0; j < NUM_ENTRIES; j++) begin
         linked = linked || (valid_q[j] && !tail_q[j] && next_q[j] == hid_t'(i) &&
                             line_q[j] == line_q[i]);
         has_tail = has_tail || (valid_q[j] && tail_q[j] && line_q[j] == line_q[i]);
       end
-      waiter_unlinked = waiter_unlinked || (valid_q[i] && !active_q[i] && !linked);
+      waiter_unlinked   = waiter_unlinked || (valid_q[i] && !active_q[i] && !linked);
       line_without_tail = line_without_tail || (valid_q[i] && !has_tail);
     end
   end
@@ -525,6 +526,7 @@ module sph_hazard
   `SPH_ASSERT(slot_never_waits_a, !slot_waiting, clk_i, rst_ni)
   `SPH_ASSERT(done_ack_only_by_handoff_a, done_ack_raised == handoff_to_vec, clk_i, rst_ni)
   `SPH_ASSERT(release_active_a, (freed_vec & ~(valid_q & active_q)) == '0, clk_i, rst_ni)
+  // verilog_format: off
   `SPH_ASSERT(release_kind_a,
               (release_vec & ~range_mask(0, NUM_TRACKERS) & ~DONE_ACK_MASK) == '0 &&
               (slot_release_vec & ~range_mask(SLOT_HID_BASE, DONE_ACK_HID_BASE)) == '0 &&
@@ -532,13 +534,15 @@ module sph_hazard
               (!slot_release_valid_i || slot_release_vec != '0), clk_i, rst_ni)
   `SPH_ASSERT(handoff_from_active_tracker_a,
               handoff_valid_i |-> ((handoff_from_vec & valid_q & active_q) != '0 &&
-                                   hid_is_tracker(handoff_hid_i) && (handoff_from_vec & freed_vec) == '0),
-              clk_i, rst_ni)
+                                   hid_is_tracker(handoff_hid_i) &&
+                                   (handoff_from_vec & freed_vec) == '0), clk_i, rst_ni)
   `SPH_ASSERT(handoff_to_free_done_ack_a,
-              handoff_valid_i |-> ((handoff_to_vec & ~valid_q & DONE_ACK_MASK) != '0), clk_i, rst_ni)
+              handoff_valid_i |-> ((handoff_to_vec & ~valid_q & DONE_ACK_MASK) != '0),
+              clk_i, rst_ni)
   `SPH_ASSERT(wake_active_tracker_a,
               wake_valid_o |-> ((decode(wake_hid_o) & valid_q & active_d) != '0 &&
                                 hid_is_tracker(wake_hid_o)), clk_i, rst_ni)
+  // verilog_format: on
   `SPH_ASSERT(insert_free_a, (insert_vec & valid_q) == '0 && (!insert_valid || insert_vec != '0),
               clk_i, rst_ni)
   `SPH_ASSERT(insert_not_released_a, (insert_vec & freed_vec) == '0, clk_i, rst_ni)
@@ -556,9 +560,11 @@ module sph_hazard
   `SPH_ASSERT_STABLE(claim_stable_a, claim_valid_i, claim_ready_o, {claim_hid_i, claim_line_i},
                      clk_i, rst_ni)
   `SPH_ASSERT(r_stall_honoured_a, r_stall_o |-> !r_search_valid_i, clk_i, rst_ni)
+  // verilog_format: off
   `SPH_ASSERT(claim_bound_a,
               (claim_valid_i && !claim_ready_o) [* CLAIM_PRIORITY_CYCLES] |=> claim_ready_o,
               clk_i, rst_ni)
+  // verilog_format: on
   `SPH_ASSERT(claim_done_next_a, (claim_valid_i && claim_ready_o) |=> claim_done_valid_o, clk_i,
               rst_ni)
 
@@ -594,6 +600,7 @@ module sph_hazard
     wake_held_vec[NUM_TRACKERS-1:0] = wake_pending_q;
   end
 
+  // verilog_format: off
   always_comb begin
     if (rst_ni) begin
       assume ((release_vec & ~(valid_q & active_q)) == '0);
@@ -613,7 +620,8 @@ module sph_hazard
       assume (!r_insert_valid_i || (r_insert_hid_i < hid_t'(NUM_TRACKERS) &&
                                     (decode(r_insert_hid_i) & valid_q) == '0));
       assume (!claim_valid_i ||
-              ((decode(claim_hid_i) & ~valid_q & range_mask(SLOT_HID_BASE, DONE_ACK_HID_BASE)) != '0 &&
+              ((decode(claim_hid_i) & ~valid_q &
+                range_mask(SLOT_HID_BASE, DONE_ACK_HID_BASE)) != '0 &&
                !(r_claim_q && claim_hid_i == r_claim_hid_q)));
       assume (!r_stall_o || !r_search_valid_i);
       assert (!two_active);
@@ -628,6 +636,7 @@ module sph_hazard
       assert (wake_held_q == (wake_pending_q != '0));
     end
   end
+  // verilog_format: on
 `endif
 `endif
   `undef SPH_HAZARD_CHECKS

@@ -1,8 +1,9 @@
 // Front end of the home slice. It buffers the three inbound links and returns
 // their credits, feeds requests through lane R and evictions through lane E,
-// parks requests that find no tracker, and passes responses on to the engine. Snoop data goes to a tracker's data
-// slot, or for a back-invalidation slot to its write-back entry. Retry, resend
-// and drop-ack flits leave through one control stream.
+// parks requests that find no tracker, and passes responses on to the engine.
+// Snoop data goes to a tracker's data slot, or for a back-invalidation slot to
+// its write-back entry. Retry, resend and drop-ack flits leave through one
+// control stream.
 module sph_ingress
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -415,7 +416,7 @@ module sph_ingress
 
   assign snp_to_buffer = hid_is_tracker(dat_head.hid);
   assign snp_to_wb = hid_is_slot(dat_head.hid) && dat_head.state inside {ST_M, ST_O};
-  assign snp_wb_entry = slot_wb_entry_i[slot_t'(dat_head.hid - hid_t'(SLOT_HID_BASE))];
+  assign snp_wb_entry = slot_wb_entry_i[slot_t'(dat_head.hid-hid_t'(SLOT_HID_BASE))];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

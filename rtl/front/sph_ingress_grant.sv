@@ -121,8 +121,8 @@ module sph_ingress_grant
 
   // Entries neither parked nor kept. Owed grants come before new requests, so
   // a new request parks only when more entries are free than grants are owed.
-  assign park_free = park_count_t'(ENTRIES) - park_used_i - kept_q;
-  assign grant_fire = rr_valid && (park_free != '0) && !resend_full;
+  assign park_free   = park_count_t'(ENTRIES) - park_used_i - kept_q;
+  assign grant_fire  = rr_valid && (park_free != '0) && !resend_full;
   assign park_room_o = OWED_W'(park_free) > owed_q;
 
   // Refusal and kept counts

@@ -62,13 +62,13 @@ module sph_ingress_lane_r
     output hid_t       hz_insert_hid_o,
 
     // Protocol engine
-    output logic     alloc_valid_o,
-    output tracker_t alloc_tracker_o,
+    output logic         alloc_valid_o,
+    output tracker_t     alloc_tracker_o,
     output trk_req_t     alloc_req_o,
     output atomic_args_t alloc_args_o,
     output logic         alloc_active_o,
-    output logic     spec_issued_valid_o,
-    output tracker_t spec_issued_tracker_o,
+    output logic         spec_issued_valid_o,
+    output tracker_t     spec_issued_tracker_o,
 
     // Snoop filter and memory master
     output logic       lane_lk_valid_o,
@@ -134,7 +134,7 @@ module sph_ingress_lane_r
 
   function automatic park_req_t park_entry(req_flit_t flit);
     park_req_t entry;
-    home_op_e op;
+    home_op_e  op;
     op = home_op(flit.op);
     entry.op = op[PARK_OP_W-1:0];
     entry.agent = flit.src;
@@ -441,6 +441,7 @@ module sph_ingress_lane_r
   end
 
   `SPH_ASSERT(retry_no_overflow_a, !(link_retry && retry_full), clk_i, rst_ni)
+  // verilog_format: off
   `SPH_ASSERT(one_operation_a, $onehot0({take_wake, take_io, take_park, link_take}), clk_i,
               rst_ni)
   `SPH_ASSERT(one_link_outcome_a, $onehot0({link_take, link_park, link_retry}), clk_i, rst_ni)
@@ -453,6 +454,7 @@ module sph_ingress_lane_r
   `SPH_ASSERT(wake_not_pending_a,
               wake_valid_i |-> !wake_pending_q[tracker_t'(wake_hid_i)] &&
                   !(wake_head_valid_q && wake_head_q == tracker_t'(wake_hid_i)), clk_i, rst_ni)
+  // verilog_format: on
   `SPH_ASSERT(wake_head_not_pending_a, !(wake_head_valid_q && wake_pending_q[wake_head_q]), clk_i,
               rst_ni)
   `SPH_ASSERT(wake_held_matches_a, wake_held_q == wake_grant_valid, clk_i, rst_ni)

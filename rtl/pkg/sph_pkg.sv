@@ -407,7 +407,7 @@ package sph_pkg;
 
   // Written bytes of one I/O write, read by the data path during the merge
   typedef struct packed {
-    logic [AXI_STRB_W*BEATS_PER_LINE-1:0] strobe;
+    logic [AXI_STRB_W*BEATS_PER_LINE-1:0]  strobe;
     logic [BEATS_PER_LINE-1:0][DATA_W-1:0] data;
   } io_line_t;
 

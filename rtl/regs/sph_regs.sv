@@ -130,7 +130,7 @@ module sph_regs
   inject_mask_t dir_mask_q, dir_mask_d;
 
   // Event counters
-  logic [COUNTER_W-1:0] counter_q[NUM_COUNTERS];
+  logic [COUNTER_W-1:0] counter_q  [NUM_COUNTERS];
   logic [COUNTER_W-1:0] counter_inc[NUM_COUNTERS];
 
   // Input registers. The sources drive their events late in the cycle, so

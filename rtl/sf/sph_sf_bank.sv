@@ -460,7 +460,7 @@ module sph_sf_bank
 
   assign evict_write_o = s5_valid_q && s5_write_q && !s5_victim_q;
   assign victim_done_o = s5_valid_q && s5_victim_q;
-  assign victim_rsp_o = '{hid: s5_hid_q, valid: s5_write_q, dir: s5_victim_dir_q};
+  assign victim_rsp_o  = '{hid: s5_hid_q, valid: s5_write_q, dir: s5_victim_dir_q};
 
   // Protocol errors of evictions
   logic proto_empty;
@@ -564,7 +564,7 @@ module sph_sf_bank
       fault_tag_q <= fixed_tag;
       fault_set_q <= s3_set;
     end else if (ecc_pop_i) begin
-      fault_q[fault_way] <= FAULT_NONE;
+      fault_q[fault_way]  <= FAULT_NONE;
       retire_q[fault_way] <= 1'b0;
     end
   end
@@ -619,9 +619,7 @@ module sph_sf_bank
   assign ram_addr = writing ? write_addr : read_set;
   assign write_addr = (repair_ways != '0) ? s3_set : write_set;
   // Injection goes into any write but the init sweep, and only into code word bits
-  localparam sf_word_t InjectMask = {
-    COLUMN_W'({DIR_CODE_W{1'b1}}), COLUMN_W'({TAG_CODE_W{1'b1}})
-  };
+  localparam sf_word_t InjectMask = {COLUMN_W'({DIR_CODE_W{1'b1}}), COLUMN_W'({TAG_CODE_W{1'b1}})};
 
   assign inj_match = inj_valid_i && !init_active_i && writing
       && inj_i.set == {write_addr, bank_t'(BANK)};
@@ -666,8 +664,10 @@ module sph_sf_bank
   `SPH_ASSERT(no_write_in_freeze_a, !(frozen && (write_issue || s5_valid_q)), clk_i, rst_ni)
   `SPH_ASSERT(result_known_a, !rsp_valid_o || !$isunknown(rsp_o), clk_i, rst_ni)
   `SPH_ASSERT(no_inject_in_init_a, !(init_active_i && inj_apply_o), clk_i, rst_ni)
+  // verilog_format: off
   `SPH_ASSERT(victim_reads_reserved_way_a,
               !(s3_update_done && s3_victim) || busy_i[s3_op_q.way], clk_i, rst_ni)
+  // verilog_format: on
 
   for (genvar w = 0; w < SF_WAYS; w++) begin : g_retire_check
     `SPH_ASSERT(retire_is_tag_double_a, !retire_q[w] || fault_q[w] == FAULT_TAG_DOUBLE, clk_i,

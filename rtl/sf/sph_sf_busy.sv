@@ -113,8 +113,10 @@ module sph_sf_busy
   `SPH_ASSERT(clear_hid_range_a, !clear_valid_i || int'(clear_hid_i) < NUM_HOME_IDS, clk_i, rst_ni)
   `SPH_ASSERT(no_set_and_clear_a, !(set_valid_i && clear_valid_i && set_hid_i == clear_hid_i),
               clk_i, rst_ni)
+  // verilog_format: off
   `SPH_ASSERT(handoff_to_done_ack_a, !(clear_valid_i && handoff_i) || hid_is_done_ack(handoff_to_i),
               clk_i, rst_ni)
+  // verilog_format: on
   `SPH_ASSERT(lookups_from_trackers_a, !set_valid_i || hid_is_tracker(set_hid_i), clk_i, rst_ni)
 
 endmodule

@@ -91,11 +91,11 @@ module sph_sf_pipe
   sf_op_t lane_rmw_op;
   sf_op_t relk_op;
   sf_op_t vic_op;
-  bank_t  lane_lk_bank;
-  bank_t  lane_rmw_bank;
-  bank_t  relk_bank;
-  bank_t  vic_bank;
-  bank_t  wr_bank;
+  bank_t lane_lk_bank;
+  bank_t lane_rmw_bank;
+  bank_t relk_bank;
+  bank_t vic_bank;
+  bank_t wr_bank;
 
   assign lane_lk_op = '{
           kind: OP_LOOKUP,
@@ -491,9 +491,9 @@ module sph_sf_pipe
         end
         for (int b = 0; b < SF_BANKS; b++) begin
           if (victim_done[b] && slot_of(victim_rsp[b].hid) == slot_t'(slot)) begin
-            victim_q[slot].done <= 1'b1;
+            victim_q[slot].done  <= 1'b1;
             victim_q[slot].valid <= victim_rsp[b].valid;
-            victim_q[slot].dir <= victim_rsp[b].dir;
+            victim_q[slot].dir   <= victim_rsp[b].dir;
           end
         end
       end
@@ -520,9 +520,9 @@ module sph_sf_pipe
     vic_rsp_o = '0;
     for (int slot = 0; slot < NUM_BI_SLOTS; slot++) begin
       if (victim_grant[slot]) begin
-        vic_rsp_o.hid = hid_t'(SLOT_HID_BASE + slot);
+        vic_rsp_o.hid   = hid_t'(SLOT_HID_BASE + slot);
         vic_rsp_o.valid = victim_q[slot].valid;
-        vic_rsp_o.dir = victim_q[slot].dir;
+        vic_rsp_o.dir   = victim_q[slot].dir;
       end
     end
   end
@@ -537,7 +537,9 @@ module sph_sf_pipe
     write_to_open_victim = 1'b0;
     for (int slot = 0; slot < NUM_BI_SLOTS; slot++) begin
       if (victim_q[slot].outstanding && !victim_q[slot].done && victim_q[slot].bank == wr_bank
-          && victim_q[slot].set == line_bank_set(wr_i.line) && victim_q[slot].way == wr_i.way) begin
+          && victim_q[slot].set == line_bank_set(
+              wr_i.line
+          ) && victim_q[slot].way == wr_i.way) begin
         write_to_open_victim = 1'b1;
       end
     end
@@ -605,10 +607,12 @@ module sph_sf_pipe
   `SPH_ASSERT(lane_evict_granted_a, !lane_rmw_valid_i || lane_allowed_q, clk_i, rst_ni)
   `SPH_ASSERT_ONEHOT0(one_result_a, rsp_valid, clk_i, rst_ni)
   `SPH_ASSERT_ONEHOT0(one_lookup_read_a, lookup_grant, clk_i, rst_ni)
-  `SPH_ASSERT(
-      write_to_reserved_way_a,
-      !(wr_fire && wr_i.write && clear_found) || (clear_bank == wr_bank && clear_bank_set == line_bank_set(
-      wr_i.line) && clear_way == wr_i.way), clk_i, rst_ni)
+  // verilog_format: off
+  `SPH_ASSERT(write_to_reserved_way_a,
+              !(wr_fire && wr_i.write && clear_found) ||
+                  (clear_bank == wr_bank && clear_bank_set == line_bank_set(wr_i.line) &&
+                   clear_way == wr_i.way), clk_i, rst_ni)
+  // verilog_format: on
   `SPH_ASSERT_STABLE(relk_stable_a, relk_valid_i, relk_ready_o, relk_i, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(wr_stable_a, wr_valid_i, wr_ready_o, wr_i, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(inj_stable_a, inj_valid_i, inj_ready_o, inj_i, clk_i, rst_ni)
@@ -653,7 +657,7 @@ module sph_sf_pipe
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lane_lost_q <= 1'b0;
+      lane_lost_q   <= 1'b0;
       others_lost_q <= 1'b0;
       last_replay_q <= '0;
       for (int b = 0; b < SF_BANKS; b++) begin
@@ -662,7 +666,7 @@ module sph_sf_pipe
       end
     end else begin
       if (!replay_issued_q) begin
-        lane_lost_q <= lane_loses;
+        lane_lost_q   <= lane_loses;
         others_lost_q <= others_lose;
       end
       if (replay_valid) begin
@@ -685,8 +689,10 @@ module sph_sf_pipe
 
   `SPH_ASSERT(lane_not_passed_twice_a, !(lane_loses && lane_lost_q), clk_i, rst_ni)
   `SPH_ASSERT(others_not_passed_twice_a, !(others_lose && others_lost_q), clk_i, rst_ni)
+  // verilog_format: off
   `SPH_ASSERT(replay_tie_to_other_bank_a,
               $countones(replay_req) < 2 || (replay_grant & last_replay_q) == '0, clk_i, rst_ni)
+  // verilog_format: on
 
   for (genvar b = 0; b < SF_BANKS; b++) begin : g_fairness
     `SPH_ASSERT(lookup_pass_limit_a, lookup_passed_q[b] <= LOOKUP_PASS_LIMIT, clk_i, rst_ni)
