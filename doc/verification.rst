@@ -946,6 +946,26 @@ that top, each with its own parameters. A proof that fails, times out after
      - The lookup result sets ``wake_latched_q`` again before any state that
        reads it, so its value at the tracker's release is never seen.
 
+Two faults that survive their test are waived, which is the most the table
+allows. A waived row still runs in ``make mutants`` and is reported as waived.
+
+.. list-table:: Faults waived
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Row
+     - Why no test sees it
+   * - M43
+     - An eviction counts only for an agent whose bit is already set, and the
+       bit is read again only for a holder answer from that agent. After its
+       own eviction an agent that keeps the rules always answers with no copy.
+   * - M49
+     - The reset value of ``lane_passed_q`` is read only in the first cycle
+       after reset. The init sweep then keeps every bank off the lookup port,
+       so the lane has no competitor and both values give the same grant and
+       the same next value. No miter is run because ``sph_sf_pipe`` holds the
+       directory arrays, which are far too large for the proof.
+
 Deliberate test bugs
 --------------------
 
