@@ -11,7 +11,8 @@ module sph_sf_init
 
   `include "sph_assert.svh"
 
-bank_set_t set_q;
+  // Sweep state
+  bank_set_t set_q;
   logic active_q;
   logic done_q;
 
