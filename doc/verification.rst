@@ -908,8 +908,9 @@ each with the old and new text of the line and the test that must fail on
 it. ``dv/bin/mutants draw`` picks the lines with ``shuf`` over the units and
 the fault from a fixed list of operators. A row leaves the table only when
 its copy does not build or its line is gone, and a line whose text was
-rewritten counts as gone. Its replacement is drawn in the same unit under a
-new number, and numbers are never reused.
+rewritten counts as gone. Its replacement is drawn in the same unit and of
+the same kind, control or data, under a new number (for a control row,
+``dv/bin/mutants draw 1 SEED_NAME sf control``). Numbers are never reused.
 
 A fault that no test can see is proved equivalent instead, and its row names
 the proof in its last column. ``miter sph_bi_engine`` means that the
