@@ -2,14 +2,16 @@
 
 const
   NUM_AGENTS: 3;
-  -- the second line is kept only as its hold on the done-ack entries
-  NUM_LINES: 1;
+  NUM_LINES: 2;
   MAX_POINTERS: 1;
-  -- fewer trackers than agents, so that requests get refused
+  -- trackers and park entries together fewer than the requests that can be
+  -- out, so that requests get parked and refused
   NUM_TRACKERS: 2;
+  PARK_ENTRIES: 1;
   NUM_ENTRIES: 1;
-  -- true: the other line holds every entry, so completions name their tracker
-  OTHER_LINE_HOLDS_ENTRIES: false;
+  -- agent transactions in flight at once over all lines, 0 for no limit
+  MAX_IN_FLIGHT: 0;
+  ATOMICS: false;
 
 type
   Agent: scalarset(NUM_AGENTS);
@@ -17,16 +19,18 @@ type
   Entry: scalarset(NUM_ENTRIES);
   AgentCount: 0 .. NUM_AGENTS;
   TrackerCount: 0 .. NUM_TRACKERS;
+  ParkCount: 0 .. PARK_ENTRIES;
   QueueIndex: 0 .. NUM_AGENTS - 1;
 
   CacheState: enum { I, S, E, O, M };
-  Pending: enum { NOTHING, FETCHING_SHARED, FETCHING_OWNED, UPGRADING, EVICTING };
+  Pending: enum { NOTHING, FETCHING_SHARED, FETCHING_OWNED, UPGRADING, EVICTING, ATOMIC_PENDING };
 
   Op: enum {
     FETCH_SHARED, FETCH_OWNED, UPGRADE, DROP, FLUSH,
     FORWARD_SHARED, FORWARD_OWNED, KILL, KILL_ALL, RECALL,
     SNOOP_ACK, FORWARD_DONE, SNOOP_DATA,
-    UPGRADED, DROP_ACK, RETRY, FILL, FORWARD
+    UPGRADED, DROP_ACK, RETRY, FILL, FORWARD,
+    ATOMIC, ATOMIC_OLD
   };
 
   -- The done-ack name chosen when the completion or forward is sent
@@ -66,7 +70,7 @@ type
   end;
 
   Phase: enum { LOOKUP, ACTIVE };
-  Plan: enum { PLAN_FORWARD, PLAN_FILL, PLAN_UPGRADE };
+  Plan: enum { PLAN_FORWARD, PLAN_FILL, PLAN_UPGRADE, PLAN_ATOMIC };
   Source: enum { SOURCE_MEMORY, SOURCE_FLUSH, SOURCE_SNOOP };
   Speculation: enum { SPEC_NONE, SPEC_PENDING, SPEC_RETURNED };
 
@@ -97,7 +101,6 @@ type
 
   DoneEntry: record
     busy: boolean;
-    other: boolean;
     line: Line;
     requester: Agent;
     acked: boolean;
@@ -107,6 +110,12 @@ type
   Waiter: record
     op: Op;
     agent: Agent;
+  end;
+
+  Parked: record
+    op: Op;
+    agent: Agent;
+    line: Line;
   end;
 
   HomeLine: record
@@ -128,11 +137,14 @@ var
   done_link: array [Agent] of array [Line] of Name;
   snoop_link: array [Agent] of array [Line] of Message;
   response_link: array [Agent] of array [Line] of Message;
-  grants_in_flight: array [Agent] of TrackerCount;
-  grants_held: array [Agent] of TrackerCount;
+  grants_in_flight: array [Agent] of 0 .. NUM_LINES;
+  grants_held: array [Agent] of 0 .. NUM_LINES;
   retries_owed: array [Agent] of 0 .. NUM_LINES;
-  reserved: array [Agent] of TrackerCount;
+  kept: array [Agent] of ParkCount;
+  park: array [0 .. PARK_ENTRIES - 1] of Parked;
+  park_length: ParkCount;
   trackers_used: TrackerCount;
+  late_reads: TrackerCount;
   entries: array [Entry] of DoneEntry;
 
 -- Directory helpers
@@ -360,22 +372,25 @@ end;
 
 -- Done-ack naming
 
--- A free entry if there is one, else the tracker itself
-procedure NameCompletion(l: Line);
+-- Each link is offered at most one entry a cycle, so a message may name its
+-- tracker even while an entry is free. The caller chooses.
+function EntryFree(): boolean;
+begin
+  return exists e: Entry do !entries[e].busy end;
+end;
+
+procedure NameCompletion(l: Line; use_entry: boolean);
 var
   found: boolean;
 begin
   alias t: home[l].tracker do
     assert isundefined(t.name.kind) "second name for one transaction";
-    -- each run reaches only one of the two names
-    cover "completion names an entry" OTHER_LINE_HOLDS_ENTRIES | exists e: Entry do !entries[e].busy end;
-    cover "completion names its tracker" !OTHER_LINE_HOLDS_ENTRIES | forall e: Entry do entries[e].busy end;
     found := false;
     for e: Entry do
-      if !found & !entries[e].busy then
+      if use_entry & !found & !entries[e].busy then
+        cover "completion names an entry" true;
         found := true;
         entries[e].busy := true;
-        entries[e].other := false;
         entries[e].line := l;
         entries[e].requester := t.requester;
         entries[e].acked := false;
@@ -385,6 +400,9 @@ begin
       end;
     end;
     if !found then
+      cover "completion names its tracker" true;
+      cover "other line holds the entry"
+        NUM_LINES = 1 | exists e: Entry do entries[e].busy & entries[e].line != l end;
       t.name.kind := NAME_TRACKER;
     end;
   end;
@@ -407,20 +425,32 @@ begin
   return true;
 end;
 
-function ReservedTotal(): TrackerCount;
+-- Park entries holding a request or kept for a grant, and optionally those
+-- that owed grants will take
+function ParkClaims(with_owed: boolean): 0 .. PARK_ENTRIES + NUM_AGENTS * NUM_LINES;
 var
-  n: TrackerCount;
+  n: 0 .. PARK_ENTRIES + NUM_AGENTS * NUM_LINES;
 begin
-  n := 0;
+  n := park_length;
   for a: Agent do
-    n := n + reserved[a];
+    n := n + kept[a];
+    if with_owed then
+      n := n + retries_owed[a];
+    end;
   end;
   return n;
 end;
 
-function RetriesPending(): boolean;
+-- The slice keeps a free park entry for an owed grant in the cycle it frees,
+-- so a new request finds an entry only beyond those the owed grants will take.
+function ParkRoomForNew(): boolean;
 begin
-  return exists a: Agent do retries_owed[a] > 0 end;
+  return ParkClaims(true) < PARK_ENTRIES;
+end;
+
+function TrackerFree(): boolean;
+begin
+  return trackers_used < NUM_TRACKERS;
 end;
 
 procedure Activate(l: Line; op: Op; a: Agent);
@@ -442,7 +472,7 @@ begin
     t.started := false;
     t.written := false;
     t.done := false;
-    if op = FETCH_SHARED | op = FETCH_OWNED then
+    if op = FETCH_SHARED | op = FETCH_OWNED | op = ATOMIC then
       t.spec := SPEC_PENDING;
       t.spec_fresh := home[l].memory_fresh;
     else
@@ -451,13 +481,40 @@ begin
   end;
 end;
 
--- A speculative read still out is taken as returned here. The RTL keeps
--- such a tracker until its read is back, which only delays a grant, and
--- modeling it ran past the time limit.
+-- A request that takes a tracker passes the hazard unit and waits behind the
+-- line's active transaction if there is one
+procedure Admit(l: Line; op: Op; a: Agent);
+begin
+  assert TrackerFree() "admitted without a free tracker";
+  trackers_used := trackers_used + 1;
+  if home[l].busy then
+    home[l].queue[home[l].queue_length].op := op;
+    home[l].queue[home[l].queue_length].agent := a;
+    home[l].queue_length := home[l].queue_length + 1;
+  else
+    Activate(l, op, a);
+  end;
+end;
+
+procedure ParkRequest(l: Line; op: Op; a: Agent);
+begin
+  assert park_length < PARK_ENTRIES "park overflow";
+  park[park_length].op := op;
+  park[park_length].agent := a;
+  park[park_length].line := l;
+  park_length := park_length + 1;
+end;
+
+-- A tracker whose speculative read is still out stays in use until the read
+-- returns. Its data is dropped, so only the count of such trackers is kept.
 procedure FreeTracker(l: Line);
 begin
-  cover "speculative read outlives its line" home[l].tracker.spec = SPEC_PENDING;
-  trackers_used := trackers_used - 1;
+  if home[l].tracker.spec = SPEC_PENDING then
+    cover "speculative read outlives its line" true;
+    late_reads := late_reads + 1;
+  else
+    trackers_used := trackers_used - 1;
+  end;
   undefine home[l].tracker;
 end;
 
@@ -493,7 +550,7 @@ var
   e: Entry;
 begin
   e := home[l].tracker.name.entry;
-  assert entries[e].busy & !entries[e].other "hand-off to an entry it does not own";
+  assert entries[e].busy "hand-off to a free entry";
   assert entries[e].line = l "hand-off to another line's entry";
   entries[e].handed := true;
   FreeTracker(l);
@@ -521,221 +578,6 @@ begin
       end;
     end;
     return true;
-  end;
-end;
-
-procedure TryFinish(l: Line);
-var
-  fresh: boolean;
-  grant: CacheState;
-begin
-  alias t: home[l].tracker do
-    if t.phase != ACTIVE then
-      return;
-    end;
-    if !t.completed & AnswersIn(l) then
-      if t.plan = PLAN_UPGRADE then
-        t.completion.op := UPGRADED;
-        MakeExclusive(t.live, t.requester);
-        t.completed := true;
-      elsif t.plan = PLAN_FILL & !(t.source = SOURCE_MEMORY & t.spec = SPEC_PENDING) then
-        if t.source != SOURCE_MEMORY then
-          fresh := t.source_fresh;
-        elsif t.spec = SPEC_RETURNED then
-          fresh := t.spec_fresh;
-        else
-          fresh := home[l].memory_fresh;
-        end;
-        if t.op = FETCH_SHARED then
-          if HasHolders(t.live) then
-            grant := S;
-            AddSharer(t.live, t.requester);
-          else
-            grant := E;
-            MakeExclusive(t.live, t.requester);
-          end;
-        else
-          grant := M;
-          MakeExclusive(t.live, t.requester);
-        end;
-        t.completion.op := FILL;
-        t.completion.state := grant;
-        t.completion.fresh := fresh;
-        t.completed := true;
-      end;
-    end;
-
-    -- the entry is written once the outcome is final
-    if t.completed & !t.written & NoneOwed(l) then
-      home[l].dir := Encode(t.live);
-      cover "count mode entered" home[l].dir.kind = DIR_COUNT;
-      cover "entry written before the completion starts" !t.started;
-      t.written := true;
-    end;
-
-    -- hand-off only after the completion has started and so has its name
-    if t.written & t.started then
-      if t.name.kind = NAME_ENTRY then
-        HandOff(l);
-      elsif t.done then
-        FreeTracker(l);
-        ReleaseLine(l);
-      end;
-    end;
-  end;
-end;
-
-procedure Decide(l: Line);
-var
-  r: Agent;
-begin
-  alias t: home[l].tracker do
-    r := t.requester;
-    t.live := Decode(home[l].dir);
-
-    -- evictions absorbed before the lookup
-    for a: Agent do
-      if t.early_evict[a] then
-        cover "eviction absorbed before the lookup" true;
-        assert Listed(t.live, a) "early eviction from an unlisted agent";
-        RemoveAgent(t.live, a);
-        t.early_evict[a] := false;
-      end;
-    end;
-    assert DirMatches(t.live, l) "directory disagrees with the caches at lookup";
-    t.phase := ACTIVE;
-
-    if t.op = FETCH_SHARED then
-      if t.live.owner_valid then
-        assert t.live.owner != r "fetch-shared from the owner";
-        t.plan := PLAN_FORWARD;
-        t.completed := true;
-        t.started := true;
-        NameCompletion(l);
-        SendSnoop(t.live.owner, l, FORWARD_SHARED);
-        AddSharer(t.live, r);
-      else
-        t.plan := PLAN_FILL;
-      end;
-
-    elsif t.op = UPGRADE & IsOwner(t.live, r) then
-      t.plan := PLAN_UPGRADE;
-      if t.live.kind = DIR_COUNT then
-        cover "owner upgrades in count mode" true;
-        t.counting := true;
-        t.holders_needed := t.live.count;
-        t.holders_seen := 0;
-        for a: Agent do
-          if a != r then
-            SendSnoop(a, l, KILL_ALL);
-          end;
-        end;
-      else
-        for a: Agent do
-          if t.live.sharers[a] then
-            SendSnoop(a, l, KILL);
-          end;
-        end;
-      end;
-
-    elsif t.op = UPGRADE & t.live.kind = DIR_EXACT & t.live.sharers[r] then
-      t.plan := PLAN_UPGRADE;
-      for a: Agent do
-        if a != r & (t.live.sharers[a] | IsOwner(t.live, a)) then
-          SendSnoop(a, l, KILL);
-        end;
-      end;
-
-    elsif t.live.kind = DIR_EXACT & t.live.owner_valid & SharerCount(t.live) = 0 then
-      cover "upgrade served as a full miss" t.op = UPGRADE;
-      assert t.live.owner != r "full miss from the owner";
-      t.plan := PLAN_FORWARD;
-      t.completed := true;
-      t.started := true;
-      NameCompletion(l);
-      SendSnoop(t.live.owner, l, FORWARD_OWNED);
-      MakeExclusive(t.live, r);
-
-    else
-      t.plan := PLAN_FILL;
-      if t.live.owner_valid then
-        assert t.live.owner != r "full miss from the owner";
-        SendSnoop(t.live.owner, l, RECALL);
-      end;
-      if t.live.kind = DIR_COUNT then
-        t.counting := true;
-        t.holders_needed := t.live.count;
-        t.holders_seen := 0;
-        cover "upgrader snooped by its own kill-all" t.op = UPGRADE;
-        for a: Agent do
-          if !IsOwner(t.live, a) & (a != r | t.op = UPGRADE) then
-            SendSnoop(a, l, KILL_ALL);
-          end;
-        end;
-      else
-        for a: Agent do
-          if t.live.sharers[a] then
-            assert a != r "full miss from a listed sharer";
-            SendSnoop(a, l, KILL);
-          end;
-        end;
-      end;
-    end;
-
-    TryFinish(l);
-  end;
-end;
-
-procedure Evict(a: Agent; l: Line; m: Message);
-var
-  live: Directory;
-begin
-  Respond(a, l, DROP_ACK);
-  if m.op = FLUSH then
-    home[l].memory_fresh := m.fresh;
-  end;
-
-  -- a line held by its done-ack entry is final, so it is treated as idle
-  if !home[l].busy | home[l].handed then
-    cover "eviction meets a handed-off line" OTHER_LINE_HOLDS_ENTRIES | home[l].busy;
-    cover "requester evicts after its hand-off"
-      OTHER_LINE_HOLDS_ENTRIES | exists e: Entry do
-        entries[e].busy & !entries[e].other & entries[e].line = l
-        & entries[e].requester = a & !entries[e].acked
-      end;
-    assert Listed(home[l].dir, a) "eviction from an unlisted agent";
-    live := Decode(home[l].dir);
-    RemoveAgent(live, a);
-    home[l].dir := Encode(live);
-  else
-    alias t: home[l].tracker do
-      if m.op = FLUSH then
-        t.source := SOURCE_FLUSH;
-        t.source_fresh := m.fresh;
-      end;
-      if t.phase = LOOKUP then
-        t.early_evict[a] := true;
-      elsif Owed(l, a) then
-        t.evicted_owing[a] := true;
-        cover "eviction crosses a forward" t.snoop[a] = FORWARD_SHARED | t.snoop[a] = FORWARD_OWNED;
-        cover "eviction crosses a recall" t.snoop[a] = RECALL;
-        if t.snoop[a] = KILL_ALL then
-          cover "eviction counted as a holder answer" true;
-          t.holders_seen := t.holders_seen + 1;
-          assert t.holders_seen <= t.holders_needed "more holders than counted";
-        end;
-      else
-        cover "requester evicts before its done-ack" a = t.requester & !t.done;
-        assert Listed(t.live, a) "absorbed eviction from an unlisted agent";
-        RemoveAgent(t.live, a);
-        -- after the entry write the tracker writes it again
-        if t.written then
-          cover "eviction rewrites a written entry" true;
-          home[l].dir := Encode(t.live);
-        end;
-      end;
-      TryFinish(l);
-    end;
   end;
 end;
 
@@ -773,6 +615,269 @@ begin
       if home[l].tracker.completion.op = FILL then
         home[l].tracker.completion.fresh := false;
       end;
+    end;
+  end;
+end;
+
+procedure TryFinish(l: Line);
+var
+  fresh: boolean;
+  grant: CacheState;
+begin
+  alias t: home[l].tracker do
+    if t.phase != ACTIVE then
+      return;
+    end;
+    if !t.completed & AnswersIn(l) then
+      if t.plan = PLAN_UPGRADE then
+        t.completion.op := UPGRADED;
+        MakeExclusive(t.live, t.requester);
+        t.completed := true;
+      elsif (t.plan = PLAN_FILL | t.plan = PLAN_ATOMIC)
+            & !(t.source = SOURCE_MEMORY & t.spec = SPEC_PENDING) then
+        if t.source != SOURCE_MEMORY then
+          fresh := t.source_fresh;
+        elsif t.spec = SPEC_RETURNED then
+          fresh := t.spec_fresh;
+        else
+          fresh := home[l].memory_fresh;
+        end;
+        if t.plan = PLAN_ATOMIC then
+          assert fresh "atomic on a stale value";
+          assert cache[t.requester][l].state = I "atomic requester keeps a copy";
+          -- the new value goes to memory, and every other version is stale
+          Store(t.requester, l);
+          home[l].memory_fresh := true;
+          t.live.kind := DIR_EXACT;
+          t.live.owner_valid := false;
+          undefine t.live.owner;
+          for a: Agent do
+            t.live.sharers[a] := false;
+          end;
+          undefine t.live.count;
+          t.completion.op := ATOMIC_OLD;
+          t.completed := true;
+        else
+          if t.op = FETCH_SHARED then
+            if HasHolders(t.live) then
+              grant := S;
+              AddSharer(t.live, t.requester);
+            else
+              grant := E;
+              MakeExclusive(t.live, t.requester);
+            end;
+          else
+            grant := M;
+            MakeExclusive(t.live, t.requester);
+          end;
+          t.completion.op := FILL;
+          t.completion.state := grant;
+          t.completion.fresh := fresh;
+          t.completed := true;
+        end;
+      end;
+    end;
+
+    -- the entry is written once the outcome is final and the name is out
+    if t.completed & t.started & !t.written & NoneOwed(l) then
+      home[l].dir := Encode(t.live);
+      cover "count mode entered" home[l].dir.kind = DIR_COUNT;
+      t.written := true;
+    end;
+
+    -- hand-off only after the completion has started and so has its name
+    if t.written & t.started then
+      if t.name.kind = NAME_ENTRY then
+        HandOff(l);
+      elsif t.done then
+        FreeTracker(l);
+        ReleaseLine(l);
+      end;
+    end;
+  end;
+end;
+
+procedure CountHolders(l: Line);
+begin
+  alias t: home[l].tracker do
+    t.counting := true;
+    t.holders_needed := t.live.count;
+    t.holders_seen := 0;
+  end;
+end;
+
+procedure KillSharers(l: Line);
+begin
+  for a: Agent do
+    if home[l].tracker.live.sharers[a] then
+      SendSnoop(a, l, KILL);
+    end;
+  end;
+end;
+
+procedure Decide(l: Line; use_entry: boolean);
+var
+  r: Agent;
+begin
+  alias t: home[l].tracker do
+    r := t.requester;
+    t.live := Decode(home[l].dir);
+
+    -- evictions absorbed before the lookup
+    for a: Agent do
+      if t.early_evict[a] then
+        cover "eviction absorbed before the lookup" true;
+        assert Listed(t.live, a) "early eviction from an unlisted agent";
+        RemoveAgent(t.live, a);
+        t.early_evict[a] := false;
+      end;
+    end;
+    assert DirMatches(t.live, l) "directory disagrees with the caches at lookup";
+    t.phase := ACTIVE;
+
+    -- runs without atomics count these as reached
+    cover "atomic recalls the requester's own copy" !ATOMICS | (t.op = ATOMIC & Listed(t.live, r));
+    cover "atomic in count mode" !ATOMICS | (t.op = ATOMIC & t.live.kind = DIR_COUNT);
+
+    -- an atomic recalls every copy, the requester's own included
+    if t.op = ATOMIC then
+      t.plan := PLAN_ATOMIC;
+      if t.live.owner_valid then
+        SendSnoop(t.live.owner, l, RECALL);
+      end;
+      if t.live.kind = DIR_COUNT then
+        CountHolders(l);
+        for a: Agent do
+          if !IsOwner(t.live, a) then
+            SendSnoop(a, l, KILL_ALL);
+          end;
+        end;
+      else
+        KillSharers(l);
+      end;
+
+    elsif t.op = FETCH_SHARED then
+      if t.live.owner_valid then
+        assert t.live.owner != r "fetch-shared from the owner";
+        t.plan := PLAN_FORWARD;
+        t.completed := true;
+        t.started := true;
+        NameCompletion(l, use_entry);
+        SendSnoop(t.live.owner, l, FORWARD_SHARED);
+        AddSharer(t.live, r);
+      else
+        t.plan := PLAN_FILL;
+      end;
+
+    elsif t.op = UPGRADE & IsOwner(t.live, r) then
+      t.plan := PLAN_UPGRADE;
+      if t.live.kind = DIR_COUNT then
+        cover "owner upgrades in count mode" true;
+        CountHolders(l);
+        for a: Agent do
+          if a != r then
+            SendSnoop(a, l, KILL_ALL);
+          end;
+        end;
+      else
+        KillSharers(l);
+      end;
+
+    elsif t.op = UPGRADE & t.live.kind = DIR_EXACT & t.live.sharers[r] then
+      t.plan := PLAN_UPGRADE;
+      for a: Agent do
+        if a != r & (t.live.sharers[a] | IsOwner(t.live, a)) then
+          SendSnoop(a, l, KILL);
+        end;
+      end;
+
+    elsif t.live.kind = DIR_EXACT & t.live.owner_valid & SharerCount(t.live) = 0 then
+      cover "upgrade served as a full miss" t.op = UPGRADE;
+      assert t.live.owner != r "full miss from the owner";
+      t.plan := PLAN_FORWARD;
+      t.completed := true;
+      t.started := true;
+      NameCompletion(l, use_entry);
+      SendSnoop(t.live.owner, l, FORWARD_OWNED);
+      MakeExclusive(t.live, r);
+
+    else
+      t.plan := PLAN_FILL;
+      if t.live.owner_valid then
+        assert t.live.owner != r "full miss from the owner";
+        SendSnoop(t.live.owner, l, RECALL);
+      end;
+      if t.live.kind = DIR_COUNT then
+        CountHolders(l);
+        cover "upgrader snooped by its own kill-all" t.op = UPGRADE;
+        for a: Agent do
+          if !IsOwner(t.live, a) & (a != r | t.op = UPGRADE) then
+            SendSnoop(a, l, KILL_ALL);
+          end;
+        end;
+      else
+        for a: Agent do
+          if t.live.sharers[a] then
+            assert a != r "full miss from a listed sharer";
+            SendSnoop(a, l, KILL);
+          end;
+        end;
+      end;
+    end;
+
+    TryFinish(l);
+  end;
+end;
+
+procedure Evict(a: Agent; l: Line; m: Message);
+var
+  live: Directory;
+begin
+  Respond(a, l, DROP_ACK);
+  if m.op = FLUSH then
+    home[l].memory_fresh := m.fresh;
+  end;
+
+  -- a line held by its done-ack entry is final, so it is treated as idle
+  if !home[l].busy | home[l].handed then
+    cover "eviction meets a handed-off line" home[l].busy;
+    cover "requester evicts after its hand-off"
+      exists e: Entry do
+        entries[e].busy & entries[e].line = l
+        & entries[e].requester = a & !entries[e].acked
+      end;
+    assert Listed(home[l].dir, a) "eviction from an unlisted agent";
+    live := Decode(home[l].dir);
+    RemoveAgent(live, a);
+    home[l].dir := Encode(live);
+  else
+    alias t: home[l].tracker do
+      if m.op = FLUSH then
+        t.source := SOURCE_FLUSH;
+        t.source_fresh := m.fresh;
+      end;
+      if t.phase = LOOKUP then
+        t.early_evict[a] := true;
+      elsif Owed(l, a) then
+        t.evicted_owing[a] := true;
+        cover "eviction crosses a forward" t.snoop[a] = FORWARD_SHARED | t.snoop[a] = FORWARD_OWNED;
+        cover "eviction crosses a recall" t.snoop[a] = RECALL;
+        if t.snoop[a] = KILL_ALL then
+          cover "eviction counted as a holder answer" true;
+          t.holders_seen := t.holders_seen + 1;
+          assert t.holders_seen <= t.holders_needed "more holders than counted";
+        end;
+      else
+        cover "requester evicts before its done-ack" a = t.requester & !t.done;
+        assert Listed(t.live, a) "absorbed eviction from an unlisted agent";
+        RemoveAgent(t.live, a);
+        -- after the entry write the tracker writes it again
+        if t.written then
+          cover "eviction rewrites a written entry" true;
+          home[l].dir := Encode(t.live);
+        end;
+      end;
+      TryFinish(l);
     end;
   end;
 end;
@@ -821,11 +926,30 @@ begin
   end;
 end;
 
+function InFlightRoom(): boolean;
+var
+  n: 0 .. NUM_AGENTS * NUM_LINES;
+begin
+  if MAX_IN_FLIGHT = 0 then
+    return true;
+  end;
+  n := 0;
+  for a: Agent do
+    for l: Line do
+      if cache[a][l].pending != NOTHING then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n < MAX_IN_FLIGHT;
+end;
+
 function RequestOp(p: Pending): Op;
 begin
   switch p
   case FETCHING_SHARED: return FETCH_SHARED;
   case FETCHING_OWNED: return FETCH_OWNED;
+  case ATOMIC_PENDING: return ATOMIC;
   else return UPGRADE;
   end;
 end;
@@ -840,6 +964,8 @@ begin
   undefine response_link;
   undefine done_link;
   undefine entries;
+  undefine park;
+  park_length := 0;
   for a: Agent do
     for l: Line do
       cache[a][l].state := I;
@@ -850,7 +976,7 @@ begin
     grants_in_flight[a] := 0;
     grants_held[a] := 0;
     retries_owed[a] := 0;
-    reserved[a] := 0;
+    kept[a] := 0;
   end;
   for l: Line do
     home[l].dir.kind := DIR_INVALID;
@@ -864,12 +990,10 @@ begin
     home[l].queue_length := 0;
   end;
   for e: Entry do
-    entries[e].busy := OTHER_LINE_HOLDS_ENTRIES;
-    if OTHER_LINE_HOLDS_ENTRIES then
-      entries[e].other := true;
-    end;
+    entries[e].busy := false;
   end;
   trackers_used := 0;
+  late_reads := 0;
 end;
 
 ruleset a: Agent; l: Line do
@@ -878,7 +1002,7 @@ ruleset a: Agent; l: Line do
     -- Agent requests
 
     rule "fetch shared"
-      c.state = I & c.pending = NOTHING
+      c.state = I & c.pending = NOTHING & InFlightRoom()
     ==>
     begin
       c.pending := FETCHING_SHARED;
@@ -886,7 +1010,7 @@ ruleset a: Agent; l: Line do
     end;
 
     rule "fetch owned"
-      c.state = I & c.pending = NOTHING
+      c.state = I & c.pending = NOTHING & InFlightRoom()
     ==>
     begin
       c.pending := FETCHING_OWNED;
@@ -894,7 +1018,7 @@ ruleset a: Agent; l: Line do
     end;
 
     rule "upgrade"
-      (c.state = S | c.state = O) & c.pending = NOTHING
+      (c.state = S | c.state = O) & c.pending = NOTHING & InFlightRoom()
     ==>
     begin
       c.pending := UPGRADING;
@@ -902,7 +1026,7 @@ ruleset a: Agent; l: Line do
     end;
 
     rule "drop"
-      (c.state = S | c.state = E) & c.pending = NOTHING
+      (c.state = S | c.state = E) & c.pending = NOTHING & InFlightRoom()
     ==>
     begin
       SendRequest(a, l, DROP, false);
@@ -913,7 +1037,7 @@ ruleset a: Agent; l: Line do
     end;
 
     rule "flush"
-      (c.state = O | c.state = M) & c.pending = NOTHING
+      (c.state = O | c.state = M) & c.pending = NOTHING & InFlightRoom()
     ==>
     begin
       SendRequest(a, l, FLUSH, false);
@@ -922,6 +1046,14 @@ ruleset a: Agent; l: Line do
       c.state := I;
       undefine c.fresh;
       c.pending := EVICTING;
+    end;
+
+    rule "atomic"
+      ATOMICS & c.pending = NOTHING & InFlightRoom()
+    ==>
+    begin
+      c.pending := ATOMIC_PENDING;
+      SendRequest(a, l, ATOMIC, false);
     end;
 
     rule "store"
@@ -999,9 +1131,18 @@ ruleset a: Agent; l: Line do
         c.fresh := m.fresh;
         c.pending := NOTHING;
         SendDone(a, l, m.name);
+      case ATOMIC_OLD:
+        assert c.pending = ATOMIC_PENDING "atomic-old without an atomic";
+        assert !c.refused "atomic-old for a refused request";
+        assert c.state = I "atomic-old for a holder";
+        c.pending := NOTHING;
+        SendDone(a, l, m.name);
       case RETRY:
         assert (c.pending = FETCHING_SHARED | c.pending = FETCHING_OWNED
-                | c.pending = UPGRADING) & !c.refused "retry without a request";
+                | c.pending = UPGRADING | c.pending = ATOMIC_PENDING)
+               & !c.refused "retry without a request";
+        cover "agent refused on both lines"
+          NUM_LINES = 1 | exists k: Line do k != l & cache[a][k].refused end;
         c.refused := true;
       else
         error "unexpected response";
@@ -1020,23 +1161,28 @@ ruleset a: Agent; l: Line do
       undefine request_link[a][l];
       if m.op = DROP | m.op = FLUSH then
         Evict(a, l, m);
-      elsif !m.resent & (trackers_used + ReservedTotal() >= NUM_TRACKERS | RetriesPending()) then
+      elsif m.resent then
+        -- the kept entry is spent whether the request parks or goes on
+        assert kept[a] > 0 "resend without a kept park entry";
+        kept[a] := kept[a] - 1;
+        if park_length = 0 & TrackerFree() then
+          cover "resent request goes straight on" true;
+          Admit(l, m.op, a);
+        else
+          cover "resent request joins the park" true;
+          ParkRequest(l, m.op, a);
+        end;
+      elsif park_length = 0 & TrackerFree() then
+        Admit(l, m.op, a);
+      elsif ParkRoomForNew() then
+        cover "request parked" true;
+        ParkRequest(l, m.op, a);
+      else
         Respond(a, l, RETRY);
         retries_owed[a] := retries_owed[a] + 1;
         cover "request refused" true;
-      else
-        if m.resent then
-          assert reserved[a] > 0 "resend without a reserved tracker";
-          reserved[a] := reserved[a] - 1;
-        end;
-        trackers_used := trackers_used + 1;
-        if home[l].busy then
-          home[l].queue[home[l].queue_length].op := m.op;
-          home[l].queue[home[l].queue_length].agent := a;
-          home[l].queue_length := home[l].queue_length + 1;
-        else
-          Activate(l, m.op, a);
-        end;
+        cover "request refused while the other line holds a tracker"
+          NUM_LINES = 1 | exists k: Line do k != l & home[k].busy end;
       end;
     end;
 
@@ -1109,10 +1255,10 @@ ruleset a: Agent; l: Line do
     begin
       n := done_link[a][l];
       undefine done_link[a][l];
-      cover "early done-ack recorded" OTHER_LINE_HOLDS_ENTRIES | (n.kind = NAME_ENTRY & !home[l].handed);
+      cover "early done-ack recorded" n.kind = NAME_ENTRY & !home[l].handed;
       if n.kind = NAME_ENTRY then
         alias d: entries[n.entry] do
-          assert d.busy & !d.other "done-ack for an entry it does not own";
+          assert d.busy "done-ack for a free entry";
           assert d.line = l & d.requester = a & !d.acked "done-ack for another transaction";
           d.acked := true;
           if d.handed then
@@ -1133,15 +1279,32 @@ ruleset a: Agent; l: Line do
   end;
 end;
 
--- Credit grants for refused requests, in any order over agents
+-- The park's head takes the next free tracker
+
+rule "parked request takes a tracker"
+  park_length > 0 & TrackerFree()
+==>
+begin
+  cover "parked request goes on behind a busy line" home[park[0].line].busy;
+  Admit(park[0].line, park[0].op, park[0].agent);
+  for i: 0 .. PARK_ENTRIES - 1 do
+    if i + 1 < PARK_ENTRIES then
+      park[i] := park[i + 1];
+    end;
+  end;
+  undefine park[PARK_ENTRIES - 1];
+  park_length := park_length - 1;
+end;
+
+-- Resend grants keep a park entry, in any order over agents
 
 ruleset a: Agent do
   rule "grant resend"
-    retries_owed[a] > 0 & trackers_used + ReservedTotal() < NUM_TRACKERS
+    retries_owed[a] > 0 & ParkClaims(false) < PARK_ENTRIES
   ==>
   begin
     retries_owed[a] := retries_owed[a] - 1;
-    reserved[a] := reserved[a] + 1;
+    kept[a] := kept[a] + 1;
     grants_in_flight[a] := grants_in_flight[a] + 1;
   end;
 
@@ -1156,22 +1319,24 @@ ruleset a: Agent do
   end;
 end;
 
-ruleset l: Line do
+ruleset l: Line; use_entry: boolean do
   rule "lookup and decide"
     home[l].busy & !home[l].handed & home[l].tracker.phase = LOOKUP
+    & (use_entry -> EntryFree())
   ==>
   begin
-    Decide(l);
+    Decide(l, use_entry);
   end;
 
   rule "completion starts on its link"
     home[l].busy & !home[l].handed & home[l].tracker.phase = ACTIVE
     & home[l].tracker.completed & !home[l].tracker.started
+    & (use_entry -> EntryFree())
   ==>
   begin
     alias t: home[l].tracker do
       if isundefined(t.name.kind) then
-        NameCompletion(l);
+        NameCompletion(l, use_entry);
       end;
       assert isundefined(response_link[t.requester][l].op) "response slot taken";
       response_link[t.requester][l] := t.completion;
@@ -1181,7 +1346,9 @@ ruleset l: Line do
     end;
     TryFinish(l);
   end;
+end;
 
+ruleset l: Line do
   rule "speculative read returns"
     home[l].busy & !home[l].handed & home[l].tracker.spec = SPEC_PENDING
   ==>
@@ -1192,6 +1359,14 @@ ruleset l: Line do
       & (home[l].tracker.source != SOURCE_MEMORY | home[l].tracker.plan = PLAN_FORWARD);
     TryFinish(l);
   end;
+end;
+
+rule "late speculative read returns"
+  late_reads > 0
+==>
+begin
+  late_reads := late_reads - 1;
+  trackers_used := trackers_used - 1;
 end;
 
 -- Properties
@@ -1231,4 +1406,6 @@ liveness "every transaction can complete"
         cache[a][l].pending = NOTHING & !cache[a][l].refused
       end
   end
-  & forall e: Entry do !entries[e].busy | entries[e].other end;
+  & forall e: Entry do !entries[e].busy end
+  & trackers_used = 0
+  & park_length = 0;
