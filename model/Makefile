@@ -2,13 +2,28 @@
 
 BUILD ?= ../build/model
 RUMUR ?= rumur
-# Two checker threads; unpacked states run about twice as fast in 0.5 GB
+# Two checker threads; unpacked states run about twice as fast
 RUMUR_FLAGS ?= --threads 2 --pack-state off
 CC ?= cc
 MODEL_CFLAGS := -O2 -mcx16
-MODELS := protocol protocol_table_full sf_pipe sf_pipe_done_ack sf_pipe_memory
-# A checker that runs longer than this fails, and its model must be cut down
+MODELS := protocol_one_line protocol_in_flight sf_pipe sf_pipe_done_ack sf_pipe_memory protocol
+
+# Wall-clock limits in seconds. A checker that reaches its limit fails. With
+# code generation and compiling, the whole target ends within two and a half
+# hours.
 MODEL_LIMIT ?= 300
+ONE_LINE_LIMIT ?= 900
+IN_FLIGHT_LIMIT ?= 4200
+FULL_LIMIT ?= 1800
+# rumur has no hard memory cap of its own, so the shell caps every checker
+# (in KiB, 10 GiB)
+MODEL_MEMORY ?= 10485760
+
+limit = $(or $(if $(filter protocol_one_line,$(1)),$(ONE_LINE_LIMIT)),$(if $(filter protocol_in_flight,$(1)),$(IN_FLIGHT_LIMIT)),$(if $(filter protocol,$(1)),$(FULL_LIMIT)),$(MODEL_LIMIT))
+
+# What an unfinished run leaves out, printed with its result
+LEFT_OUT := every state past those explored, and the liveness check and \
+  cover points, which are judged only once every state is known
 
 .PHONY: all clean rumur $(MODELS:%=run-%)
 .SECONDARY: $(MODELS:%=$(BUILD)/%.c)
@@ -24,10 +39,16 @@ $(BUILD):
 $(BUILD)/%.c: %.m | rumur $(BUILD)
 	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
 
-# The message model again, with the other line holding the done-ack table
-$(BUILD)/protocol_table_full.m: protocol.m | $(BUILD)
-	sed 's/^  OTHER_LINE_HOLDS_ENTRIES: false;/  OTHER_LINE_HOLDS_ENTRIES: true;/' $< > $@
-	grep -q '^  OTHER_LINE_HOLDS_ENTRIES: true;' $@
+# protocol.m holds two lines with no limit. The one-line run, which adds
+# atomics, and the two-line run come from it, both with at most two agent
+# transactions in flight.
+$(BUILD)/protocol_one_line.m: protocol.m | $(BUILD)
+	sed 's/^  NUM_LINES: 2;/  NUM_LINES: 1;/; s/^  ATOMICS: false;/  ATOMICS: true;/; s/^  MAX_IN_FLIGHT: 0;/  MAX_IN_FLIGHT: 2;/' $< > $@
+	grep -q '^  NUM_LINES: 1;' $@ && grep -q '^  ATOMICS: true;' $@ && grep -q '^  MAX_IN_FLIGHT: 2;' $@
+
+$(BUILD)/protocol_in_flight.m: protocol.m | $(BUILD)
+	sed 's/^  MAX_IN_FLIGHT: 0;/  MAX_IN_FLIGHT: 2;/' $< > $@
+	grep -q '^  MAX_IN_FLIGHT: 2;' $@
 
 # The pipeline model again, once with completions held for their done-ack
 # and once with write-backs and speculative reads, both without errors
@@ -46,25 +67,36 @@ $(BUILD)/%: $(BUILD)/%.c
 	$(CC) $(MODEL_CFLAGS) -o $@ $< -lpthread
 
 # A model passes only when the checker exits cleanly and says so; rumur
-# reports a deadlock as an error.
+# reports a deadlock as an error. A checker stopped by its time or memory
+# limit fails and says how far it got.
 $(MODELS:%=run-%): run-%: $(BUILD)/%
 	@echo "checking $*"
 	@start=$$(date +%s); \
-	timeout $(MODEL_LIMIT) $(BUILD)/$* > $(BUILD)/$*.log 2>&1; status=$$?; \
+	( ulimit -v $(MODEL_MEMORY); \
+	  /usr/bin/time -f '%M' -o $(BUILD)/$*.mem \
+	    timeout $(call limit,$*) stdbuf -oL $(BUILD)/$* > $(BUILD)/$*.log 2>&1 ); status=$$?; \
 	end=$$(date +%s); \
-	grep -E "^\s+[0-9]+ states" $(BUILD)/$*.log | tail -n 1; \
-	echo "$*: $$((end - start)) s"; \
-	if [ $$status -eq 124 ]; then \
-	  echo "$*: FAILED, past $(MODEL_LIMIT) s"; \
-	  exit 1; \
+	memory=$$(tail -n 1 $(BUILD)/$*.mem); \
+	echo "$*: $$((end - start)) s, peak memory $$((memory / 1024)) MiB"; \
+	if grep -q "No error found" $(BUILD)/$*.log && [ $$status -eq 0 ]; then \
+	  grep -E "^\s+[0-9]+ states" $(BUILD)/$*.log | tail -n 1; \
+	  echo "$*: passed"; \
+	  exit 0; \
 	fi; \
-	if [ $$status -ne 0 ] || ! grep -q "No error found" $(BUILD)/$*.log; then \
+	explored=$$(grep -oE "[0-9]+ states explored" $(BUILD)/$*.log | tail -n 1); \
+	if grep -q "out of memory" $(BUILD)/$*.log; then \
+	  echo "$*: FAILED, not finished: out of memory at $(MODEL_MEMORY) KiB after $$explored"; \
+	elif [ $$status -eq 124 ]; then \
+	  echo "$*: FAILED, not finished: past $(call limit,$*) s after $$explored"; \
+	else \
 	  grep -A 2 "error trace for" $(BUILD)/$*.log; \
 	  echo "$*: FAILED, trace in $(BUILD)/$*.log"; \
 	  exit 1; \
 	fi; \
-	echo "$*: passed"
+	echo "$*: left out: $(LEFT_OUT)"; \
+	exit 1
 
 clean:
 	rm -f $(MODELS:%=$(BUILD)/%) $(MODELS:%=$(BUILD)/%.c) $(MODELS:%=$(BUILD)/%.log) \
-	  $(BUILD)/protocol_table_full.m $(BUILD)/sf_pipe_done_ack.m $(BUILD)/sf_pipe_memory.m
+	  $(MODELS:%=$(BUILD)/%.mem) $(BUILD)/protocol_one_line.m $(BUILD)/protocol_in_flight.m \
+	  $(BUILD)/sf_pipe_done_ack.m $(BUILD)/sf_pipe_memory.m
