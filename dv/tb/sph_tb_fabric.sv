@@ -263,8 +263,12 @@ module sph_tb_fabric
     return chosen;
   endfunction
 
+  // A packet held back by a per-opcode delay has left the endpoint buffer and
+  // holds none of the home's credits. Counting it would let a test that slows
+  // one message stall every other message on the link.
   function automatic int occupancy(channel_e channel);
-    int flits = pool[channel].size();
+    int flits = 0;
+    foreach (pool[channel][i]) flits += int'(extra_delay[channel][pool[channel][i].op] == 0);
     if (channel == CH_DAT_OUT) begin
       flits = 2 * flits + int'(home_dat_half);
       for (int a = 0; a < NUM_PORTS; a++) begin
