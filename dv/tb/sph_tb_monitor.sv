@@ -401,7 +401,10 @@ module sph_tb_monitor
             if (!requests.exists(key) || requests[key].retries == 0) begin
               $error("monitor: agent %0d txn %0d resent without a retry", req_flit_i.src, req_flit_i.txn);
             end else begin
+              // The resend is the arrival that the slice orders, so the
+              // requests served ahead of it are counted from here
               requests[key].last_arrival = cycle;
+              requests[key].served_before = served.exists(line) ? served[line] : 0;
               in_home++;
             end
           end else begin

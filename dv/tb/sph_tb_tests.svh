@@ -13,6 +13,7 @@ localparam int TAG_SHIFT = SF_INDEX_W + sph_cfg_pkg::SLICE_BITS;
 bit          port_probe_on = 1'b0;
 longint      probe_cycles;
 longint      request_flits;
+longint      response_flits;
 longint      read_beats;
 longint      data_flits;
 longint      read_idle_due;
@@ -20,13 +21,16 @@ longint      data_idle_waiting;
 longint      write_slots_sum;
 int          write_slots_peak;
 int          write_slots_now;
-longint      read_line_of_id[int];
-bit          fill_ready[longint];
+int          request_of_tracker[int];
+int          request_of_read[int];
+bit          request_forwarded[int];
+bit          fill_owed[int];
 
 function automatic void start_port_probe();
   port_probe_on = 1'b1;
   probe_cycles = 0;
   request_flits = 0;
+  response_flits = 0;
   read_beats = 0;
   data_flits = 0;
   read_idle_due = 0;
@@ -35,42 +39,75 @@ function automatic void start_port_probe();
   write_slots_peak = 0;
 endfunction
 
-// A line is waiting for its fill once its memory data is in and a request for
-// it has no completion yet. A forward or any completion of the line ends that.
+// A fill is owed once the memory data of a request's read is in, the request
+// has no completion yet and no forward was sent for it. Reads whose data will
+// be dropped, such as the speculative read of a forwarded request, owe nothing.
 always @(posedge clk) begin
   if (!rst_n) begin
-    read_line_of_id.delete();
-    fill_ready.delete();
+    request_of_tracker.delete();
+    request_of_read.delete();
+    request_forwarded.delete();
+    fill_owed.delete();
     write_slots_now = 0;
   end else begin
-    if (arvalid && arready) read_line_of_id[int'(arid)] = longint'(araddr >> LINE_OFFSET_W);
-    if (rvalid && rready && rlast && read_line_of_id.exists(int'(rid))) begin
-      longint line;
-      line = read_line_of_id[int'(rid)];
-      if (u_monitor.uncompleted_on_line(line) > 0) fill_ready[line] = 1'b1;
+    int key;
+`ifndef SPH_NETLIST
+    if (u_dut.u_ingress.alloc_valid_o === 1'b1) begin
+      request_of_tracker[int'(u_dut.u_ingress.alloc_tracker_o)] =
+          u_dut.u_ingress.alloc_req_o.op inside {HOP_IO_READ, HOP_IO_WRITE} ? -1 :
+          int'(u_dut.u_ingress.alloc_req_o.agent) * 256 + int'(u_dut.u_ingress.alloc_req_o.txn);
     end
-    if (dat_out_valid && dat_out_flit.beat == 1'b0 && fill_ready.exists(longint'(dat_out_flit.line))) begin
-      fill_ready.delete(longint'(dat_out_flit.line));
+`endif
+    if (arvalid && arready) begin
+      request_of_read[int'(arid)] = request_of_tracker.exists(int'(arid)) ? request_of_tracker[int'(arid)] : -1;
     end
-    if (fill_ready.num() != 0) begin
-      longint served_lines[$];
-      foreach (fill_ready[line]) begin
-        if (u_monitor.uncompleted_on_line(line) == 0) served_lines.push_back(line);
+    if (snp_valid && snp_flit.op inside {SNP_FWD_SHARED, SNP_FWD_OWNED}) begin
+      request_forwarded[int'(snp_flit.requester) * 256 + int'(snp_flit.requester_txn)] = 1'b1;
+    end
+    if (rvalid && rready && rlast && request_of_read.exists(int'(rid))) begin
+      key = request_of_read[int'(rid)];
+      if (key >= 0 && !request_forwarded.exists(key) && u_monitor.requests.exists(key) &&
+          !u_monitor.requests[key].completed) begin
+        fill_owed[key] = 1'b1;
       end
-      foreach (served_lines[i]) fill_ready.delete(served_lines[i]);
+    end
+    if (fill_owed.num() != 0 || request_forwarded.num() != 0) begin
+      int finished[$];
+      foreach (fill_owed[k]) begin
+        if (!u_monitor.requests.exists(k) || u_monitor.requests[k].completed) finished.push_back(k);
+      end
+      foreach (finished[i]) fill_owed.delete(finished[i]);
+      finished.delete();
+      foreach (request_forwarded[k]) begin
+        if (!u_monitor.requests.exists(k) || u_monitor.requests[k].completed) finished.push_back(k);
+      end
+      foreach (finished[i]) request_forwarded.delete(finished[i]);
     end
     if (awvalid && awready) write_slots_now++;
     if (bvalid && bready) write_slots_now--;
     if (port_probe_on) begin
       probe_cycles++;
       request_flits += longint'(req_valid);
+      response_flits += longint'(rsp_out_valid);
       read_beats += longint'(rvalid && rready);
       data_flits += longint'(dat_out_valid);
       if (!(rvalid && rready) && u_mem.read_due()) read_idle_due++;
-      if (!dat_out_valid && fill_ready.num() != 0) data_idle_waiting++;
+      if (!dat_out_valid && fill_owed.num() != 0) data_idle_waiting++;
       write_slots_sum += longint'(write_slots_now);
       if (write_slots_now > write_slots_peak) write_slots_peak = write_slots_now;
     end
+  end
+end
+
+// Retries of the hammered line
+longint      hammer_line = -1;
+int unsigned hammer_line_retries = 0;
+bit          hammer_background_on = 1'b0;
+int unsigned hammer_background_sent = 0;
+
+always @(posedge clk) begin
+  if (rst_n && rsp_out_valid && rsp_out_flit.op == ROUT_RETRY && longint'(rsp_out_flit.line) == hammer_line) begin
+    hammer_line_retries++;
   end
 end
 
@@ -298,6 +335,12 @@ class TopTests;
           $sformatf("home holds inbound credits at the end (%s)", u_fabric.credit_text()));
     sph_model_report();
     check(sph_model_errors() == 0, $sformatf("%0d reference model errors", sph_model_errors()));
+    foreach (passed_over[key]) $display("%s: agent %0d txn %0d was passed and never refused", test_name, key / 256,
+                                        key % 256);
+    check(passed_over.num() == 0, "requests took trackers out of arrival order");
+    check(park_used == 0 && park_kept == 0,
+          $sformatf("park holds %0d requests and keeps %0d entries at the end", park_used, park_kept));
+    $display("%s: %0d requests took trackers in arrival order", test_name, allocations_in_order);
     $display("%s: %0d requests, %0d retries, %0d grants, %0d snoops, %0d checks, %0d cycles",
              test_name, u_monitor.requests_seen, u_monitor.retries_seen, u_monitor.grants_seen,
              u_monitor.snoops_seen, checks_done, cycle);
@@ -395,21 +438,41 @@ class TopTests;
     end
   endtask
 
+  // Every agent on one line. With +BACKGROUND=n the test also keeps cold
+  // fetches outstanding, so that the slice holds n more requests than its
+  // trackers and park, and hammering requests are refused too.
   static task test_hammer_one_line();
     int cycles = plusarg_int("CYCLES", 20000);
+    int background = plusarg_int("BACKGROUND", 0);
     u_fabric.configure(random_fabric(8));
     u_mem.configure(random_memory());
     u_monitor.hammer_check = 1'b1;
+    hammer_line = line_of(4, 0);
+    hammer_background_on = background > 0;
     for (int a = 0; a < NUM_PORTS; a++) begin
       knobs[a] = random_knobs(4, 1);
-      knobs[a].max_outstanding = 1;
+      knobs[a].max_outstanding = background > 0 ? 64 : 1;
       knobs[a].think_max = 2;
       knobs[a].pct_load = 50;
       knobs[a].pct_store = 40;
       knobs[a].pct_evict = 10;
       command(a, CMD_CONFIGURE);
     end
+    if (background > 0) begin
+      fork
+        while (hammer_background_on) begin
+          if (u_monitor.requests.num() < int'(sph_cfg_pkg::NUM_TRACKERS + PARK_SIZE) + background) begin
+            longint line = line_of(5, hammer_background_sent);
+            u_mem.slow_line(line, 200);
+            command(hammer_background_sent % NUM_PORTS, CMD_START_LOAD, line);
+            hammer_background_sent++;
+          end
+          @(posedge clk);
+        end
+      join_none
+    end
     repeat (cycles) @(posedge clk);
+    hammer_background_on = 1'b0;
     traffic_off();
     wait_all_idle();
     $display("%s: %0d requests, at most %0d served ahead of one, at most %0d retries of one", test_name,
@@ -418,6 +481,11 @@ class TopTests;
     check(u_monitor.max_retries <= 1, "a request was retried twice");
     for (int a = 0; a < NUM_PORTS; a++) begin
       check(agent_loads[a] + agent_stores[a] > 0, $sformatf("agent %0d made no progress", a));
+    end
+    if (background > 0) begin
+      $display("%s: %0d background fetches, %0d retries in all, %0d of them on the hammered line", test_name,
+               hammer_background_sent, u_monitor.retries_seen, hammer_line_retries);
+      check(hammer_line_retries > 0, "no hammering request was refused");
     end
   endtask
 
@@ -451,7 +519,7 @@ class TopTests;
     repeat (plusarg_int("CYCLES", 6000)) @(posedge clk);
   endtask
 
-  // Trackers all busy behind slow memory, so requests are refused
+  // Trackers and the park full behind slow memory, so requests are refused
   static task overload(int cycles, int unsigned latency);
     mem_knobs_t mem_knobs = mem_default_knobs();
     mem_knobs.fixed = 1'b1;
@@ -460,7 +528,7 @@ class TopTests;
     u_fabric.configure(random_fabric(4));
     for (int a = 0; a < NUM_PORTS; a++) begin
       knobs[a] = random_knobs(7 + a, 4096);
-      knobs[a].max_outstanding = 64 / NUM_PORTS + 6;
+      knobs[a].max_outstanding = (sph_cfg_pkg::NUM_TRACKERS + PARK_SIZE) / NUM_PORTS + 6;
       knobs[a].pct_load = 70;
       knobs[a].pct_store = 30;
       knobs[a].pct_evict = 0;
@@ -590,28 +658,36 @@ class TopTests;
              real'(wb_sum) / real'(occupancy_samples), wb_peak, sph_cfg_pkg::WB_ENTRIES);
     $display("%s: %0d fills and forwards named a done-ack entry, %0d their tracker", test_name,
              completions_to_done_ack, completions_to_tracker);
+    $display("%s: parked requests %0.1f mean, %0d peak of %0d, park full or kept in %0d cycles", test_name,
+             real'(park_sum) / real'(occupancy_samples), park_peak, PARK_SIZE, park_full_cycles);
     $display("%s: %0.1f cycles from request to completion without retry, %0d retries in %0d cycles",
              test_name, real'(u_monitor.service_sum) / real'(u_monitor.service_count),
              u_monitor.window_retries, window);
     $display("%s: AXI read data %0.3f beats per cycle, idle in %0d cycles while memory had data due", test_name,
              real'(read_beats) / real'(probe_cycles), read_idle_due);
-    $display("%s: outbound data link %0.3f flits per cycle, idle in %0d cycles while fills waited", test_name,
+    $display("%s: outbound data link %0.3f flits per cycle, idle in %0d cycles while owed fills waited", test_name,
              real'(data_flits) / real'(probe_cycles), data_idle_waiting);
-    $display("%s: request link %0.3f flits per cycle", test_name, real'(request_flits) / real'(probe_cycles));
+    $display("%s: request link %0.3f flits per cycle, response link out %0.3f flits per cycle", test_name,
+             real'(request_flits) / real'(probe_cycles), real'(response_flits) / real'(probe_cycles));
     $display("%s: AXI write slots in use %0.1f mean, %0d peak", test_name,
              real'(write_slots_sum) / real'(probe_cycles), write_slots_peak);
-    if (targeted) check(rate >= 0.5, $sformatf("%0.3f requests per cycle, below the 0.5 target", rate));
+    $display("%s: %0d retries and %0d resend grants over the whole run", test_name, u_monitor.retries_seen,
+             u_monitor.grants_seen);
+    if (targeted) begin
+      check(rate >= 0.5, $sformatf("%0.3f requests per cycle, below the 0.5 target", rate));
+      check(u_monitor.retries_seen == 0, $sformatf("%0d requests were refused", u_monitor.retries_seen));
+    end
   endtask
 
-  // Two requests per agent plus one more on four agents keeps every tracker busy.
-  // More load than that turns into retries, which crowd the request link.
+  // Four requests per agent fit in the trackers and the park. The large build
+  // has the target, and the small build's run is a figure.
   static task test_throughput_uniform();
-    run_throughput(plusarg_int("OUTSTANDING", 2), plusarg_int("EXTRA", 4), 1'b1);
+    run_throughput(plusarg_int("OUTSTANDING", 4), plusarg_int("EXTRA", 0), sph_cfg_pkg::BUILD_ID == 0);
   endtask
 
-  // Every agent allowed four requests, for the rate and retries under overload
+  // Eight requests per agent overflow the park, so nearly every request is refused once
   static task test_throughput_overload();
-    run_throughput(4, 0, 1'b0);
+    run_throughput(plusarg_int("OUTSTANDING", 8), 0, 1'b0);
   endtask
 
   // Races
@@ -1897,6 +1973,7 @@ bit   test_known;
 `include "sph_tb_tests_io.svh"
 `include "sph_tb_tests_count.svh"
 `include "sph_tb_tests_data.svh"
+`include "sph_tb_tests_park.svh"
 
 initial begin
   @(tests_start);

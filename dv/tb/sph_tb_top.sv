@@ -7,6 +7,9 @@ module sph_tb_top;
 
   localparam int unsigned NUM_PORTS = sph_cfg_pkg::NUM_AGENTS;
   localparam int unsigned STRIDE = 1 << sph_cfg_pkg::SLICE_BITS;
+  // Park entries as the specification gives them, so that a package with
+  // another size fails the park tests
+  localparam int unsigned PARK_SIZE = sph_cfg_pkg::BUILD_ID == 0 ? 96 : 24;
 
   // Clock and reset
   logic   clk = 1'b0;
@@ -644,6 +647,9 @@ module sph_tb_top;
     wb_peak = 0;
     completions_to_done_ack = 0;
     completions_to_tracker = 0;
+    park_sum = 0;
+    park_peak = 0;
+    park_full_cycles = 0;
   endfunction
 
   always @(posedge clk) begin
@@ -690,6 +696,125 @@ module sph_tb_top;
         if (busy > trackers_peak) trackers_peak = busy;
         if (done_ack_named.num() > done_ack_peak) done_ack_peak = done_ack_named.num();
         if (wb_busy > wb_peak) wb_peak = wb_busy;
+      end
+    end
+  end
+
+  // Requests take trackers in the order they arrived on the request link. One
+  // that a later request passed must have been refused, so it waits here for
+  // its retry until the end of the test.
+  int          arrival_queue[$];
+  bit          passed_over[int];
+  int unsigned allocations_in_order;
+
+  function automatic int arrival_index(int key);
+    foreach (arrival_queue[i]) begin
+      if (arrival_queue[i] == key) return i;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arrival_queue.delete();
+      passed_over.delete();
+    end else begin
+      int key;
+      int index;
+      if (req_valid && !junk && req_flit.op inside {REQ_FETCH_SHARED, REQ_FETCH_OWNED, REQ_UPGRADE, REQ_ATOMIC}) begin
+        arrival_queue.push_back(int'(req_flit.src) * 256 + int'(req_flit.txn));
+      end
+`ifndef SPH_NETLIST
+      if (u_dut.u_ingress.alloc_valid_o === 1'b1 &&
+          !(u_dut.u_ingress.alloc_req_o.op inside {HOP_IO_READ, HOP_IO_WRITE})) begin
+        key = int'(u_dut.u_ingress.alloc_req_o.agent) * 256 + int'(u_dut.u_ingress.alloc_req_o.txn);
+        index = arrival_index(key);
+        if (passed_over.exists(key)) begin
+          $error("agent %0d txn %0d took tracker %0d after later requests had taken theirs", key / 256, key % 256,
+                 u_dut.u_ingress.alloc_tracker_o);
+          passed_over.delete(key);
+        end else if (index < 0) begin
+          $error("tracker %0d taken by agent %0d txn %0d, which is not waiting for one",
+                 u_dut.u_ingress.alloc_tracker_o, key / 256, key % 256);
+        end else begin
+          for (int i = 0; i < index; i++) passed_over[arrival_queue.pop_front()] = 1'b1;
+          void'(arrival_queue.pop_front());
+          allocations_in_order++;
+        end
+      end
+`endif
+      if (rsp_out_valid && rsp_out_flit.op == ROUT_RETRY) begin
+        key = int'(rsp_out_flit.dst) * 256 + int'(rsp_out_flit.txn);
+        index = arrival_index(key);
+        if (passed_over.exists(key)) passed_over.delete(key);
+        else if (index >= 0) arrival_queue.delete(index);
+      end
+    end
+  end
+
+  // Park counts from the ingress ports, and the longest run of cycles in which
+  // requests were parked and a tracker stood free, but none was taken
+  int unsigned park_used;
+  int unsigned park_kept;
+  bit          park_idle_check = 1'b0;
+  int unsigned park_idle_run;
+  int unsigned park_idle_longest;
+  longint      park_sum;
+  int unsigned park_peak;
+  int unsigned park_full_cycles;
+
+  always_comb begin
+`ifndef SPH_NETLIST
+    park_used = int'(u_dut.u_ingress.park_used_o);
+    park_kept = int'(u_dut.u_ingress.park_kept_o);
+`else
+    park_used = 0;
+    park_kept = 0;
+`endif
+  end
+
+  // A tracker's free flag is registered and stays up for a few cycles after
+  // the ingress takes it, so a tracker counts as free only when no allocation
+  // named it in the last three cycles
+  int unsigned claimed_for[int];
+  int unsigned trackers_unclaimed;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      park_idle_run <= 0;
+      claimed_for.delete();
+    end else begin
+      int unsigned unclaimed;
+      int settled[$];
+      bit allocating;
+      unclaimed = 0;
+      allocating = 1'b0;
+      foreach (claimed_for[t]) begin
+        if (claimed_for[t] <= 1) settled.push_back(t);
+        else claimed_for[t]--;
+      end
+      foreach (settled[i]) claimed_for.delete(settled[i]);
+`ifndef SPH_NETLIST
+      allocating = u_dut.u_ingress.alloc_valid_o === 1'b1;
+      if (allocating) claimed_for[int'(u_dut.u_ingress.alloc_tracker_o)] = 3;
+      for (int t = 0; t < int'(sph_cfg_pkg::NUM_TRACKERS); t++) begin
+        if (u_dut.u_tracker_array.trk_free_o[t] === 1'b1 && !claimed_for.exists(t)) unclaimed++;
+      end
+`endif
+      trackers_unclaimed = unclaimed;
+      if (park_used + park_kept > PARK_SIZE) begin
+        $error("park holds %0d requests and keeps %0d entries, more than its %0d", park_used, park_kept, PARK_SIZE);
+      end
+      if (park_used != 0 && unclaimed != 0 && !allocating) begin
+        park_idle_run <= park_idle_run + 1;
+        if (park_idle_check && park_idle_run + 1 > park_idle_longest) park_idle_longest = park_idle_run + 1;
+      end else begin
+        park_idle_run <= 0;
+      end
+      if (occupancy_on) begin
+        park_sum += longint'(park_used);
+        if (park_used > park_peak) park_peak = park_used;
+        if (park_used + park_kept == PARK_SIZE) park_full_cycles++;
       end
     end
   end

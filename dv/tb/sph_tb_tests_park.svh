@@ -1,0 +1,489 @@
+// Park and retry tests, included in sph_tb_tests.svh
+
+// Requests as they reach the slice, with the park's fill at that moment
+typedef struct {
+  int     agent;
+  int     txn;
+  int     op;
+  longint line;
+  bit     resend;
+  int     parked;
+  int     kept;
+  longint cycle;
+} arrival_t;
+
+arrival_t    park_arrivals[$];
+bit          park_log_on = 1'b0;
+longint      park_reads[$];
+bit          park_read_seen[longint];
+int unsigned resends_parked;
+int unsigned resends_straight;
+int unsigned io_answers_park_full;
+
+// The I/O loop of park_io_bridge_loop runs in a process of its own
+bit          io_loop_on;
+bit          io_loop_running;
+int unsigned io_loop_done;
+int unsigned io_loop_failed;
+bit          park_trace = $test$plusargs("PARK_TRACE");
+
+always @(posedge clk) begin
+`ifndef SPH_NETLIST
+  if (rst_n && park_trace && (park_used != 0 || park_kept != 0)) begin
+    $display("%0d park %0d parked, %0d kept, %0d trackers free and unclaimed, allocation %0d", cycle, park_used,
+             park_kept, trackers_unclaimed, u_dut.u_ingress.alloc_valid_o);
+  end
+`endif
+  if (rst_n && park_log_on) begin
+    if (req_valid && !junk && req_flit.op != REQ_DROP) begin
+      park_arrivals.push_back('{agent: int'(req_flit.src), txn: int'(req_flit.txn), op: int'(req_flit.op),
+                                line: longint'(req_flit.line), resend: req_flit.resend, parked: int'(park_used),
+                                kept: int'(park_kept), cycle: cycle});
+      if (req_flit.resend && park_used != 0) resends_parked++;
+      if (req_flit.resend && park_used == 0 && trackers_busy < sph_cfg_pkg::NUM_TRACKERS) resends_straight++;
+    end
+
+    // First memory read of each line, in order
+    if (arvalid && arready && !park_read_seen.exists(longint'(araddr >> LINE_OFFSET_W))) begin
+      park_read_seen[longint'(araddr >> LINE_OFFSET_W)] = 1'b1;
+      park_reads.push_back(longint'(araddr >> LINE_OFFSET_W));
+    end
+
+    if (park_used + park_kept == PARK_SIZE &&
+        ((io_bvalid && io_bready) || (io_rvalid && io_rready && io_rlast))) begin
+      io_answers_park_full++;
+    end
+  end
+end
+
+class ParkTests extends DataTests;
+
+  static function int trackers();
+    return int'(sph_cfg_pkg::NUM_TRACKERS);
+  endfunction
+
+  // Fixed fabric delay and memory latency, so that trackers free when a test expects
+  static task park_setup(int delay, int unsigned latency);
+    fabric_knobs_t fabric_knobs = fabric_default_knobs();
+    mem_knobs_t mem_knobs = mem_default_knobs();
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      fabric_knobs.delay_min[c] = delay;
+      fabric_knobs.delay_max[c] = delay;
+    end
+    fabric_knobs.rsp_credit_limit = 31;
+    u_fabric.configure(fabric_knobs);
+    mem_knobs.fixed = 1'b1;
+    mem_knobs.fixed_latency = latency;
+    u_mem.configure(mem_knobs);
+    park_arrivals.delete();
+    park_reads.delete();
+    park_read_seen.delete();
+    resends_parked = 0;
+    resends_straight = 0;
+    io_answers_park_full = 0;
+    park_log_on = 1'b1;
+  endtask
+
+  static task wait_park(int used, int timeout = 4000);
+    int waited = 0;
+    while (park_used < used) begin
+      @(posedge clk);
+      waited++;
+      if (waited > timeout) begin
+        $fatal(1, "%s: park holds %0d requests after %0d cycles, expected %0d", test_name, park_used, waited, used);
+      end
+    end
+  endtask
+
+  static task wait_retries(int count, int timeout = 4000);
+    int waited = 0;
+    while (u_monitor.retries_seen < count) begin
+      @(posedge clk);
+      waited++;
+      if (waited > timeout) begin
+        $fatal(1, "%s: %0d retries after %0d cycles, expected %0d", test_name, u_monitor.retries_seen, waited, count);
+      end
+    end
+  endtask
+
+  // Agents that take part in directed load. The last one stays idle, so that a
+  // test can send flits of its own through that port.
+  static function int loader(int index);
+    return index % (NUM_PORTS - 1);
+  endfunction
+
+  // Every tracker busy with a cold fetch-shared whose memory data comes back
+  // hold + spacing * k cycles late
+  static task fill_trackers(int region, int unsigned hold, int unsigned spacing = 0);
+    int waited = 0;
+    for (int k = 0; k < trackers(); k++) begin
+      u_mem.slow_line(line_of(region, k), hold + spacing * k);
+      command(loader(k), CMD_START_LOAD, line_of(region, k));
+    end
+    while (trackers_busy < trackers()) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 2000) $fatal(1, "%s: %0d trackers busy after %0d cycles", test_name, trackers_busy, waited);
+    end
+  endtask
+
+  // Cold fetches from the loaders, every third one a fetch-owned
+  static task send_fetches(int region, int first, int count);
+    for (int k = first; k < first + count; k++) begin
+      command(loader(k), k % 3 == 2 ? CMD_START_STORE : CMD_START_LOAD, line_of(region, k));
+    end
+  endtask
+
+  static function bit in_region(longint line, int region);
+    return line >= line_of(region, 0) && line < line_of(region + 1, 0);
+  endfunction
+
+  // Tests
+
+  // Every tracker busy, then requests park and must take trackers in arrival
+  // order, the later arrivals behind them, and no tracker may stand idle
+  static task test_park_arrival_order();
+    int parked = int'(PARK_SIZE) - 4;
+    int later = 8;
+    longint expected[$];
+    int reads_from;
+    park_setup(2, 20);
+    fill_trackers(80, 300);
+    send_fetches(81, 0, parked);
+    wait_park(parked);
+    check(u_monitor.retries_seen == 0, "a request was refused while the park had room");
+    check(park_reads.size() == trackers(), $sformatf("%0d memory reads while only the trackers' lines may be read",
+                                                    park_reads.size()));
+
+    // The trackers free one a cycle. New requests that arrive meanwhile join the park's tail.
+    park_idle_longest = 0;
+    park_idle_check = 1'b1;
+    while (trackers_busy == trackers()) @(posedge clk);
+    send_fetches(82, 0, later);
+    wait_all_idle();
+    park_idle_check = 1'b0;
+
+    foreach (park_arrivals[i]) begin
+      if (in_region(park_arrivals[i].line, 81) || in_region(park_arrivals[i].line, 82)) begin
+        expected.push_back(park_arrivals[i].line);
+      end
+    end
+    reads_from = trackers();
+    check(park_reads.size() == reads_from + expected.size(),
+          $sformatf("%0d memory reads, expected %0d", park_reads.size(), reads_from + expected.size()));
+    foreach (expected[i]) begin
+      check(park_reads[reads_from+i] == expected[i],
+            $sformatf("memory read %0d is of line 0x%0h, the request that arrived %0d-th was for 0x%0h", i,
+                      park_reads[reads_from+i], i, expected[i]));
+    end
+    $display("%s: %0d requests parked, %0d more arrived during the drain, at most %0d cycles in a row without an allocation while a tracker was free and requests parked",
+             test_name, parked, later, park_idle_longest);
+    check(park_idle_longest <= 2, $sformatf("no tracker taken for %0d cycles while one was free and requests parked",
+                                            park_idle_longest));
+    check(u_monitor.retries_seen == 0, "a request was refused");
+  endtask
+
+  // A drop and a flush of lines whose requests are parked act as for idle lines
+  static task test_park_evict_parked_line();
+    longint flushed = line_of(83, 1);
+    longint dropped = line_of(83, 2);
+    int owner = 0;
+    int requester = 1;
+    int dropper = 2;
+    int sharer = 3;
+    int parked_before;
+    park_setup(2, 20);
+    agent_op(owner, CMD_STORE, flushed);
+    agent_op(dropper, CMD_LOAD, dropped);
+    agent_op(sharer, CMD_LOAD, dropped);
+    wait_quiet();
+    clear_snoop_log();
+
+    fill_trackers(80, 300);
+    command(requester, CMD_START_LOAD, flushed);
+    command(requester, CMD_START_STORE, dropped);
+    wait_park(2);
+    parked_before = park_used;
+    agent_op(owner, CMD_EVICT, flushed);
+    agent_op(dropper, CMD_EVICT, dropped);
+    check(park_used == parked_before && trackers_busy == trackers(),
+          "the evictions were not acknowledged while the requests for their lines were parked");
+
+    wait_all_idle();
+    expect_state(requester, flushed, ST_E);
+    expect_state(requester, dropped, ST_M);
+    expect_state(sharer, dropped, ST_I);
+    check(snoops_on_line(flushed) == 0, "the flushed line was snooped after its only owner had flushed it");
+    check(snoops_on_line(dropped) == 1 && snoops_on(dropped, SNP_KILL, sharer) == 1,
+          "only the sharer that kept its copy is killed");
+    check(u_monitor.retries_seen == 0, "a request was refused");
+  endtask
+
+  // Atomics on one line park behind busy trackers and run in arrival order
+  static task test_park_atomic();
+    longint line = line_of(84, 1);
+    int owner = 0;
+    int count = NUM_PORTS > 5 ? 4 : NUM_PORTS - 2;
+    longint version;
+    longint unsigned earlier;
+    int order[$];
+    park_setup(2, 20);
+    io_setup();
+    agent_op(owner, CMD_STORE, line);
+    get_version(owner, line, version);
+    earlier = operand_value(model_line(line, version), 6, 1'b1);
+
+    fill_trackers(80, 300);
+    for (int a = 1; a <= count; a++) begin
+      command_t entry;
+      entry.op = CMD_ATOMIC;
+      entry.line = line;
+      entry.args = make_args(ATOMIC_ADD, 1'b1, 6, 1);
+      commands[a].push_back(entry);
+    end
+    wait_park(count);
+    for (int a = 1; a <= count; a++) wait_agent(a);
+
+    foreach (park_arrivals[i]) begin
+      if (park_arrivals[i].line == line && park_arrivals[i].op == int'(REQ_ATOMIC)) order.push_back(park_arrivals[i].agent);
+    end
+    check(order.size() == count, $sformatf("%0d atomics arrived, expected %0d", order.size(), count));
+    foreach (order[k]) begin
+      check(agent_atomic_old[order[k]] == earlier + longint'(k),
+            $sformatf("atomic %0d in arrival order (agent %0d) saw 0x%0h, expected 0x%0h", k, order[k],
+                      agent_atomic_old[order[k]], earlier + longint'(k)));
+    end
+    check(snoops_on(line, SNP_RECALL, owner) == 1, "the owner is recalled once");
+    expect_uncached(line);
+    check(current_field(line, 6, 1'b1) == earlier + longint'(count), "sum after the parked adds");
+    check(u_monitor.retries_seen == 0, "a request was refused");
+  endtask
+
+  // Reset with the park full and grants owed, and in a second round with
+  // entries kept for grants that are held in the fabric
+  static task test_park_reset_grants_owed();
+    int extra = 8;
+    for (int round = 0; round < 2; round++) begin
+      int base = 100 + 10 * round;
+      int retries_before = u_monitor.retries_seen;
+      int grants_before = u_monitor.grants_seen;
+      park_setup(4, 20);
+      fill_trackers(base, round == 0 ? 3000 : 400);
+      send_fetches(base + 1, 0, int'(PARK_SIZE));
+      wait_park(int'(PARK_SIZE));
+      if (round == 1) u_fabric.hold_op(CH_RSP_OUT, int'(ROUT_RESEND));
+      send_fetches(base + 2, 0, extra);
+      wait_retries(retries_before + extra);
+      if (round == 1) begin
+        int waited = 0;
+        while (park_kept < extra) begin
+          @(posedge clk);
+          waited++;
+          if (waited > 4000) $fatal(1, "%s: %0d entries kept after %0d cycles", test_name, park_kept, waited);
+        end
+      end
+      $display("%s: reset with %0d requests parked, %0d entries kept and %0d grants sent of %0d owed", test_name,
+               park_used, park_kept, u_monitor.grants_seen - grants_before, u_monitor.retries_seen - retries_before);
+      check(park_used > 0, "no request parked at the reset");
+
+      reset_all(4 + 3 * round, 1'b1);
+      check(park_used == 0 && park_kept == 0,
+            $sformatf("park holds %0d requests and keeps %0d entries after reset", park_used, park_kept));
+      u_fabric.clear_hooks();
+      traffic_off();
+
+      // First access after link-up, then no stale grant may follow
+      command(round, CMD_LOAD, line_of(base + 3, 1));
+      wait_link_up();
+      wait_agent(round);
+      expect_held(round, line_of(base + 3, 1));
+      retries_before = u_monitor.retries_seen;
+      grants_before = u_monitor.grants_seen;
+      repeat (200) @(posedge clk);
+      check(u_monitor.grants_seen == grants_before && u_monitor.retries_seen == retries_before,
+            "a retry or grant left after the reset");
+    end
+
+    // The park and its grants work again
+    begin
+      int retries_before = u_monitor.retries_seen;
+      park_setup(4, 20);
+      fill_trackers(130, 200);
+      send_fetches(131, 0, int'(PARK_SIZE) + extra);
+      wait_all_idle();
+      check(u_monitor.retries_seen > retries_before, "no request was refused in the last round");
+    end
+  endtask
+
+  // The I/O bridge is served with the trackers and the park full and grants
+  // owed, and it leaves no entry kept behind it
+  static task test_park_io_bridge_loop();
+    int cycles = plusarg_int("CYCLES", NUM_PORTS > 8 ? 3000 : 4000);
+    park_setup(4, 200);
+    io_setup();
+    for (int a = 0; a < NUM_PORTS; a++) begin
+      knobs[a] = random_knobs(140 + a, 4096);
+      knobs[a].max_outstanding = (trackers() + int'(PARK_SIZE)) / NUM_PORTS + 4;
+      knobs[a].pct_load = 70;
+      knobs[a].pct_store = 30;
+      knobs[a].pct_evict = 0;
+      knobs[a].think_max = 0;
+      knobs[a].capacity = 64;
+      command(a, CMD_CONFIGURE);
+    end
+    io_loop_on = 1'b1;
+    io_loop_running = 1'b1;
+    io_loop_done = 0;
+    io_loop_failed = 0;
+    fork
+      begin
+        while (io_loop_on) begin
+          int handle = u_io.post_random(line_of(139, io_loop_done % 8), io_loop_done % 4, 50, 0);
+          u_io.wait_done(handle, 20000);
+          if (!u_io.accesses.exists(handle) || !u_io.accesses[handle].done) io_loop_failed++;
+          else if (u_io.accesses[handle].resp != 2'b00) io_loop_failed++;
+          io_loop_done++;
+        end
+        io_loop_running = 1'b0;
+      end
+    join_none
+    repeat (cycles) @(posedge clk);
+    io_loop_on = 1'b0;
+    while (io_loop_running) @(posedge clk);
+    traffic_off();
+    wait_all_idle();
+    u_io.wait_idle();
+    $display("%s: %0d I/O accesses done, %0d I/O answers while the park was full, %0d retries, %0d grants", test_name,
+             io_loop_done, io_answers_park_full, u_monitor.retries_seen, u_monitor.grants_seen);
+    check(io_loop_failed == 0, $sformatf("%0d I/O accesses not answered OKAY", io_loop_failed));
+    check(u_monitor.retries_seen > 0, "the park never filled");
+    check(io_answers_park_full > 0, "no I/O access was served while the park was full");
+    check(io_loop_done >= 8, "too few I/O accesses to mean anything");
+  endtask
+
+  // More refused requests than park entries, so that grants are still owed when
+  // the park has drained and resends go straight to free trackers
+  static task test_park_grant_after_drain();
+    int extra = int'(PARK_SIZE) + 4;
+    int hold = 2 * (trackers() + int'(PARK_SIZE) + extra) + 200;
+    park_setup(4, 20);
+    fill_trackers(80, hold);
+    send_fetches(81, 0, int'(PARK_SIZE));
+    wait_park(int'(PARK_SIZE));
+
+    // Grants reach their agents late, once the park has drained and trackers are free
+    u_fabric.delay_op(CH_RSP_OUT, int'(ROUT_RESEND), 400);
+    send_fetches(82, 0, extra);
+    wait_retries(extra, hold);
+    check(trackers_busy == trackers(), "a tracker freed before every extra request had been refused");
+    wait_all_idle();
+    u_fabric.clear_hooks();
+    $display("%s: %0d retries, %0d grants, %0d resends went straight to a tracker and %0d parked", test_name,
+             u_monitor.retries_seen, u_monitor.grants_seen, resends_straight, resends_parked);
+    check(u_monitor.retries_seen == extra, $sformatf("%0d retries, expected %0d", u_monitor.retries_seen, extra));
+    check(resends_straight > 0, "no resend went straight to a tracker");
+  endtask
+
+  // Requests arrive one at a time at the park's edge, so that a request is
+  // written as the only parked one is read ahead or leaves
+  static task test_park_one_entry_read_ahead();
+    int cycles = plusarg_int("CYCLES", NUM_PORTS > 8 ? 2500 : 4000);
+    int sent = 0;
+    int base;
+    int edge_arrivals = 0;
+    int empty_arrivals = 0;
+    park_setup(1, 100);
+    base = u_monitor.requests_seen;
+    for (int c = 0; c < cycles; c++) begin
+      int in_flight = sent - (u_monitor.requests_seen - base);
+      if (int'(park_used) + in_flight < 2) begin
+        command(loader(sent), sent % 4 == 3 ? CMD_START_STORE : CMD_START_LOAD, line_of(86, sent));
+        sent++;
+      end
+      @(posedge clk);
+    end
+    wait_all_idle();
+    foreach (park_arrivals[i]) begin
+      if (park_arrivals[i].parked == 1) edge_arrivals++;
+      if (park_arrivals[i].parked == 0) empty_arrivals++;
+    end
+    $display("%s: %0d requests, %0d arrived with one request parked and %0d with none", test_name, sent,
+             edge_arrivals, empty_arrivals);
+    check(edge_arrivals >= 20, "too few requests arrived with exactly one request parked");
+    check(u_monitor.retries_seen == 0, "a request was refused");
+  endtask
+
+  // Refused requests resend while requests are still parked, so the resends
+  // park in their kept entries. A resend without a grant parks as well, as a
+  // new request, and is logged.
+  static task test_park_resend_parks();
+    int extra = 8;
+    longint stray_line = line_of(87, 1);
+    int key;
+    packet_t fill;
+    bit bad;
+    longint unsigned version;
+    int waited = 0;
+    park_setup(4, 20);
+    fill_trackers(80, 300, 6);
+    send_fetches(81, 0, int'(PARK_SIZE));
+    wait_park(int'(PARK_SIZE));
+    send_fetches(82, 0, extra);
+    wait_retries(extra);
+
+    // Wait until every grant is out and the park has room with requests still
+    // parked. An entry that frees while a grant is owed is kept at once.
+    while (!(u_monitor.grants_seen == u_monitor.retries_seen && park_used + park_kept < PARK_SIZE &&
+             park_used > 2)) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 6000) $fatal(1, "%s: no room in the park while requests were parked", test_name);
+    end
+    expect_log_empty("before the resend without a grant");
+    key = u_monitor.request_key(PHANTOM, 230);
+    u_monitor.requests[key] = '{agent: PHANTOM, op: int'(REQ_FETCH_SHARED), line: stray_line,
+                                first_arrival: u_monitor.cycle, last_arrival: u_monitor.cycle, retries: 1,
+                                completed: 1'b0, completion: 0, hid: -1, served_before: 0};
+    u_fabric.hold(CH_DAT_OUT, PHANTOM);
+    send_request_flit(PHANTOM, int'(REQ_FETCH_SHARED), 230, 1'b1, stray_line);
+    swallow(CH_DAT_OUT, PHANTOM, stray_line, int'(DOUT_FILL), fill, "fill of the resend without a grant");
+    u_fabric.release_hold(CH_DAT_OUT, PHANTOM);
+    version = sph_tb_agent_pkg::pattern_decode(stray_line, fill.dat_out[0].data, fill.dat_out[1].data, bad);
+    check(!bad, "the resend without a grant got a bad fill");
+    sph_model_check_data(PHANTOM, stray_line, longint'(version));
+    sph_model_set_state(PHANTOM, stray_line, int'(fill.dat_out[0].state));
+    send_response_flit(PHANTOM, RIN_DONE_ACK, int'(fill.dat_out[0].hid), ST_I);
+    expect_protocol_record("resend without a grant", PHANTOM, stray_line);
+
+    wait_all_idle();
+    foreach (park_arrivals[i]) begin
+      if (park_arrivals[i].line == stray_line) begin
+        check(park_arrivals[i].parked > 0, "the resend without a grant found the park empty");
+      end
+    end
+    $display("%s: %0d retries, %0d resends parked, %0d went straight to a tracker", test_name, u_monitor.retries_seen,
+             resends_parked, resends_straight);
+    foreach (park_arrivals[i]) begin
+      if (park_arrivals[i].line == stray_line) begin
+        $display("%s: the resend without a grant arrived at cycle %0d with %0d parked and %0d kept", test_name,
+                 park_arrivals[i].cycle, park_arrivals[i].parked, park_arrivals[i].kept);
+      end
+    end
+    check(u_monitor.retries_seen == extra, $sformatf("%0d retries, expected %0d", u_monitor.retries_seen, extra));
+    check(resends_parked > 0, "no resend parked");
+    wait_link_quiet();
+    phantom_drop(stray_line, 231);
+    sph_model_set_state(PHANTOM, stray_line, int'(ST_I));
+    expect_log_empty("at the end");
+  endtask
+
+endclass
+
+`SPH_TB_TEST("park_arrival_order", ParkTests::test_park_arrival_order())
+`SPH_TB_TEST("park_evict_parked_line", ParkTests::test_park_evict_parked_line())
+`SPH_TB_TEST("park_atomic", ParkTests::test_park_atomic())
+`SPH_TB_TEST("park_reset_grants_owed", ParkTests::test_park_reset_grants_owed())
+`SPH_TB_TEST("park_io_bridge_loop", begin ParkTests::test_park_io_bridge_loop(); u_io.wait_idle(); u_io.forget_done(); end)
+`SPH_TB_TEST("park_grant_after_drain", ParkTests::test_park_grant_after_drain())
+`SPH_TB_TEST("park_one_entry_read_ahead", ParkTests::test_park_one_entry_read_ahead())
+`SPH_TB_TEST("park_resend_parks", ParkTests::test_park_resend_parks())
