@@ -6,9 +6,11 @@ they could show with a failing case is listed below with its fix and the test
 or run that covers it. Rows 1 to 26 come from the first review and rows 27 to
 32 from the second, whose fixes are the protocol decisions that the interface
 specification states. Rows 33 to 36 come from the review of the tracker
-hand-off to the done-ack table, and rows 37 to 41 from the review of naming
-done-ack entries at send and of the deeper write-back buffer. The protocol model and the SF pipeline model
-are the two Murphi models run by ``make model``.
+hand-off to the done-ack table, rows 37 to 41 from the review of naming
+done-ack entries at send and of the deeper write-back buffer, and rows 42 to
+46 from the review of the park, which holds requests that find no tracker
+instead of refusing them. The protocol model and the SF pipeline model are the
+two Murphi models run by ``make model``.
 
 .. list-table::
    :header-rows: 1
@@ -362,3 +364,64 @@ are the two Murphi models run by ``make model``.
        memory beats have their own array in the data buffer, so RREADY never
        drops for lack of space.
      - ``throughput_uniform``
+   * - 42
+     - The I/O bridge is refused under load and joins the grant round robin.
+       A park entry that frees is kept for its grant, but the bridge then
+       takes a tracker straight from its input and never writes the entry.
+       Each such access leaks one entry, and once all are kept every request
+       from an agent is refused for ever.
+     - serious
+     - The bridge takes no part in retries and grants. It is never refused or
+       granted, holds its access at the request lane and takes a free tracker
+       on its turn against the park's head. This replaces the fix of row 20.
+     - ``park_io_bridge_loop`` (I/O reads and writes in a loop with the
+       trackers and the park full, the kept count back to zero at the end)
+   * - 43
+     - Four requests per agent exactly fill 64 trackers and 64 park entries.
+       Trackers that outlive their completion push the count over, one grant
+       is owed, and from then on every freed entry goes to grants and every
+       new request is refused, so the retry collapse returns at four per
+       agent. The response link, which then carries a retry, a grant and a
+       drop-ack per request, was not budgeted.
+     - serious
+     - The park has 96 entries in the large build and 24 in the small one.
+       The throughput run at four per agent fails on any retry, and the
+       collapse past five per agent is reported at eight per agent with both
+       link loads.
+     - ``throughput_uniform`` (no retry allowed), ``throughput_overload``
+   * - 44
+     - A grant is sent only when a park entry frees. A resend that goes
+       straight to a tracker leaves its kept entry free without a freeing
+       event, and if the park then stays empty an owed grant is never sent,
+       so that agent's request waits for ever.
+     - serious
+     - A grant goes out whenever one is owed and an entry is neither holding a
+       request nor kept.
+     - ``park_grant_after_drain`` (more refusals than park entries, resends
+       straight to free trackers, every grant sent)
+   * - 45
+     - With one request parked, the tail write and the read-ahead of the next
+       head hit one row of the one-read one-write array, and the head read
+       returns the old request, so one request is served twice and another
+       is lost.
+     - serious
+     - A request written into the row that is being read ahead is passed
+       through to the head.
+     - ``park_one_entry_read_ahead`` (requests kept at the park's edge, each
+       served once and checked by the reference model)
+   * - 46
+     - The request lane logs a resend without a grant as a protocol error,
+       but a resend that leaves the park has already spent its grant. The
+       specification also still said that a resent request always gets a
+       tracker.
+     - serious
+     - The check moves to park admission, and the specification's retry
+       rules and its table of meeting operations describe the park.
+     - ``protocol_errors``, ``park_resend_parks`` (resends that park with
+       and without a grant)
+
+The review of the park also replaced the claim that a freed tracker is taken by
+a parked request in the next cycle at the latest. A woken request or the
+bridge's turn may take the request lane first, so the rule is now that the park
+adds no idle cycle of its own. ``park_arrival_order`` measures the longest run
+of cycles with requests parked and a tracker free.

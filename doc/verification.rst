@@ -136,6 +136,14 @@ Checks in every test
   done-ack carries it back.
 * A fill, upgraded or atomic-old names a tracker or a done-ack entry, and so
   does every done-ack.
+* Requests take trackers in the order in which they arrived on the request
+  link. The testbench queues each request flit as it arrives and matches it
+  with the ingress's ``alloc_valid_o`` and ``alloc_req_o``. A request that a
+  later one passed must be refused, so it waits for its retry, and one still
+  waiting at the end fails the test. I/O accesses are left out, because the
+  bridge takes turns with the park's head.
+* The park never holds and keeps more than ``PARK_ENTRIES`` entries together,
+  and it is empty with no entry kept at the end.
 * Memory writes of a line carry data that the slice took in on its data link
   (flush or snoop-data), in the order it took it in. Superseded versions may
   be skipped. This check is off for tests that use atomics or the I/O bridge,
@@ -214,11 +222,15 @@ Tracker hand-off
        while its own done-ack is held, early and 30 cycles later. A later
        writer must snoop nobody.
 
-``throughput_uniform`` now also prints the mean and peak of trackers in use
+``throughput_uniform`` runs the throughput conditions of the specification
+with every agent allowed four requests outstanding. On the large build it
+fails below 0.5 requests a cycle and on any retry, and on the small build it
+only reports. Besides the rate it prints the mean and peak of trackers in use
 (from ``trk_free_o`` of the tracker array), done-ack entries named and not yet
-acknowledged (from the links), and write-back entries in use (allocations at
-the memory master's ``wb_alloc`` and ``mw`` ports, frees at B). The figures
-below are counted at the slice's ports over the measured window.
+acknowledged (from the links), write-back entries in use (allocations at the
+memory master's ``wb_alloc`` and ``mw`` ports, frees at B), and parked
+requests (from the ingress's ``park_used_o``). The figures below are counted
+at the slice's ports over the measured window.
 
 .. list-table:: Port figures of the throughput runs
    :header-rows: 1
@@ -229,17 +241,25 @@ below are counted at the slice's ports over the measured window.
    * - AXI read data idle while memory had data due
      - cycles without an R handshake in which the memory model held read
        data whose latency had passed, so only RREADY could stop it
-   * - Outbound data link idle while fills waited
-     - cycles without a flit on the outbound data link in which some line had
-       its memory data back and a request for it had no completion yet
+   * - Outbound data link idle while owed fills waited
+     - cycles without a flit on the outbound data link in which a request had
+       its memory read's data back (the read is matched to the request by its
+       ARID and the tracker the request took), had no completion yet, and had
+       no forward sent for it. The speculative read of a forwarded request
+       owes no fill, and neither does a read of a line whose request is still
+       waiting behind another. A forward that finds no copy, after which the
+       slice does fill, is not counted.
    * - Request-link flits per cycle
      - request flits (new, resent and clean evictions) over the window
+   * - Response-link flits per cycle
+     - outbound response flits (drop-acks, upgraded, retries and grants)
+       over the window
    * - AXI write slots in use
      - AW handshakes minus B handshakes, sampled every cycle
 
-``throughput_overload`` runs the same traffic with every agent allowed four
-requests outstanding instead of two (three on four agents). It reports its
-rate and retries and has no target.
+``throughput_overload`` runs the same traffic with eight requests per agent,
+more than the trackers and the park hold, so that most requests are refused
+once. It reports its rate, retries and both link loads and has no target.
 
 Data sources, done-ack names and the write-back buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -316,6 +336,85 @@ hold-time bounds, and the write delay is part of the memory term.
        unanswered (400 extra cycles, and behind 16 other writes in the second
        round). Two flushes of the line must be open at once, and memory must
        end with the second.
+
+Park, retries and grants
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Most park tests hold every tracker with cold fetches whose memory data comes
+back 300 cycles late, then send further fetches from all agents but the last,
+whose port stays free for hand-made flits. They use a fixed fabric delay and a
+fixed memory latency. The retry tests give the agents more requests than the
+trackers and the park hold together: ``(NUM_TRACKERS + PARK_ENTRIES) /
+NUM_AGENTS + 6`` each, with no think time and memory 100 or 300 cycles away.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``park_arrival_order``
+     - ``PARK_ENTRIES`` - 4 fetches park behind full trackers without a retry
+       or a memory read. Eight more arrive while the park drains. The first
+       memory reads of the parked and later lines must come in arrival order.
+       A tracker counts as free from its ``trk_free_o`` once no allocation has
+       named it for three cycles, and no more than 2 cycles in a row may pass
+       without an allocation while one is free and requests are parked.
+   * - ``park_evict_parked_line``
+     - An M owner flushes, and one of two sharers drops, a line whose request
+       is parked. Both get their drop-acks while the requests are still
+       parked. The fetch-shared then gets E with the flushed data and snoops
+       nobody, and the fetch-owned kills only the sharer that kept its copy.
+   * - ``park_atomic``
+     - Adds of 1 from four agents (two in the small build) to a line held in
+       M elsewhere park behind full trackers. The old values must rise by one
+       in arrival order, the owner is recalled once, and the line ends
+       uncached with the sum.
+   * - ``park_reset_grants_owed``
+     - Reset with the park full and eight grants owed, then with eight
+       entries kept for grants held in the fabric. The park is empty after
+       reset, the first access after link-up is served, no retry or grant
+       leaves in the next 200 cycles, and a last round refuses and grants
+       again.
+   * - ``park_io_bridge_loop``
+     - Agents keep more requests outstanding than trackers and park entries
+       (memory 200 cycles away) while the I/O master runs reads and writes on
+       eight lines in a loop. I/O accesses must be answered OKAY, some while
+       the park is full, and the agents' grants must match their retries
+       with no entry kept at the end.
+   * - ``park_grant_after_drain``
+     - The trackers and the park are full and ``PARK_ENTRIES`` + 4 more
+       fetches are refused. Each must be retried once and granted once, and
+       some resends must go straight to a free tracker after the park has
+       drained.
+   * - ``park_one_entry_read_ahead``
+     - Requests are sent whenever fewer than two are parked or on their way,
+       with memory 100 cycles away, so that the park holds zero to two
+       requests while every tracker is busy. At least 20 requests must arrive
+       with exactly one parked, and every request is served once with data
+       the reference model accepts.
+   * - ``park_resend_parks``
+     - Trackers free one every 6 cycles, so the resends of eight refused
+       fetches arrive while requests are still parked and must park in their
+       kept entries with no error logged. A resend without a grant from the
+       free port then parks as a new request, is served, and is logged once
+       as a protocol error.
+   * - ``hammer_one_line`` (``+BACKGROUND``)
+     - Every agent hammers one line while the test keeps cold fetches
+       outstanding, so that the slice holds ``+BACKGROUND`` more requests
+       than its trackers and park together. Hammering requests must be
+       refused too, none more than once, and none may wait behind more than
+       ``NUM_AGENTS`` - 1 requests that arrived before it. For a resent
+       request the count starts at the resend.
+   * - ``retry_resend``
+     - The retry load above with memory 300 cycles away. Every refused
+       request is retried once and granted once.
+   * - ``resend_before_retry``
+     - The same with memory 100 cycles away and every retry delayed by 600
+       cycles in the fabric, so that grants reach their agents first. A
+       delayed retry holds no response-link credit (it has left the
+       endpoint's buffer), because a held credit would let the slow retries
+       stop every other response.
 
 Count mode with five readers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1234,9 +1333,9 @@ A point is hit when any passing run of either build hits it.
        requester answered the recover with a copy (model).
      - ``recover_pending_writer``
    * - ``sph_tb_cover.io_served_while_grants_owed_c``
-     - 20
+     - 20, 42
      - An I/O response leaves while resend grants are owed to agents.
-     - ``io_random_mix``
+     - ``park_io_bridge_loop``
    * - ``sph_tb_cover.error_log_overflow_c``
      - 22
      - An APB read of ``ERR_LOG_STATUS`` returns a nonzero ``OVERFLOW``.
