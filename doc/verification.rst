@@ -389,8 +389,9 @@ NUM_AGENTS + 6`` each, with no think time and memory 100 or 300 cycles away.
        drained.
    * - ``park_one_entry_read_ahead``
      - Requests are sent whenever fewer than two are parked or on their way,
-       with memory 100 cycles away, so that the park holds zero to two
-       requests while every tracker is busy. At least 20 requests must arrive
+       with memory 300 cycles away in the large build and 100 in the small
+       one, so that the park holds zero to two requests while every tracker
+       is busy. At least 20 requests must arrive
        with exactly one parked, and every request is served once with data
        the reference model accepts.
    * - ``park_resend_parks``

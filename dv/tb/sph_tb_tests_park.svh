@@ -385,14 +385,15 @@ class ParkTests extends DataTests;
   endtask
 
   // Requests arrive one at a time at the park's edge, so that a request is
-  // written as the only parked one is read ahead or leaves
+  // written as the only parked one is read ahead or leaves. Memory is slow
+  // enough that trackers free more slowly than this loop can send.
   static task test_park_one_entry_read_ahead();
     int cycles = plusarg_int("CYCLES", NUM_PORTS > 8 ? 2500 : 4000);
     int sent = 0;
     int base;
     int edge_arrivals = 0;
     int empty_arrivals = 0;
-    park_setup(1, 100);
+    park_setup(1, NUM_PORTS > 8 ? 300 : 100);
     base = u_monitor.requests_seen;
     for (int c = 0; c < cycles; c++) begin
       int in_flight = sent - (u_monitor.requests_seen - base);
