@@ -385,9 +385,8 @@ two Murphi models run by ``make model``.
        drop-ack per request, was not budgeted.
      - serious
      - The park has 96 entries in the large build and 24 in the small one.
-       The throughput run at four per agent fails on any retry, and the
-       collapse past five per agent is reported at eight per agent with both
-       link loads.
+       The throughput run at four per agent fails on any retry, and a run
+       at eight per agent is reported with its retries and both link loads.
      - ``throughput_uniform`` (no retry allowed), ``throughput_overload``
    * - 44
      - A grant is sent only when a park entry frees. A resend that goes

@@ -257,9 +257,10 @@ at the slice's ports over the measured window.
    * - AXI write slots in use
      - AW handshakes minus B handshakes, sampled every cycle
 
-``throughput_overload`` runs the same traffic with eight requests per agent,
-more than the trackers and the park hold, so that most requests are refused
-once. It reports its rate, retries and both link loads and has no target.
+``throughput_overload`` runs the same traffic with eight transactions per
+agent (256 in all, evictions included), more than the trackers and the park
+hold together. It reports its rate, retries and both link loads and has no
+target. Its ``four_each_a`` run keeps the earlier load of four per agent.
 
 Data sources, done-ack names and the write-back buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
