@@ -319,6 +319,7 @@ module tb_ingress;
     return int'(agent) * (1 << TXN_W) + int'(txn);
   endfunction
   int unsigned io_wait_cycles;
+  int unsigned io_park_ahead;
 
   function automatic cam_line_t cam(line_addr_t line);
     return line[LINE_ADDR_W-1:SLICE_BITS];
@@ -870,7 +871,13 @@ module tb_ingress;
       endcase
     end
 
+    // A waiting bridge access lets at most one parked request go first
+    if (io_valid && dut.u_lane_r.take_park) begin
+      io_park_ahead++;
+      if (io_park_ahead > 1) fail("bridge access waited behind a second parked request");
+    end
     if (io_valid && io_ready) begin
+      io_park_ahead = 0;
       io_expect_q.push_back(io_q.pop_front());
       if (io_wait_cycles > 20) n_io_wait++;
       io_wait_cycles = 0;
@@ -1016,6 +1023,7 @@ module tb_ingress;
     rsp_expect_q.delete();
     io_q.delete();
     io_expect_q.delete();
+    io_park_ahead = 0;
     arrival_q.delete();
     overtaken.delete();
     wait_list.delete();
@@ -1117,6 +1125,36 @@ module tb_ingress;
     check_errors_done();
   endtask
 
+  // Requests to different lines, one per agent in turn
+  function automatic void send_spread(int unsigned count, req_op_e op);
+    build_pool(count);
+    for (int i = 0; i < count; i++) begin
+      req_flit_t flit;
+      agent_t agent;
+      agent = agent_t'(i % NUM_AGENTS);
+      flit = '0;
+      flit.op = op;
+      flit.src = agent;
+      flit.txn = txn_t'(next_txn[agent]++);
+      flit.line = pool[i];
+      outstanding[agent][flit.txn] = '{flit: flit, retried: 0};
+      req_send_q.push_back(flit);
+    end
+  endfunction
+
+  // More requests than trackers and park entries, with long holds, and
+  // resends held back while anything is parked
+  function automatic void overfill(int unsigned hold_low, int unsigned hold_high,
+                                   int unsigned extra);
+    pct_send = 100;
+    pct_lane_ready = 100;
+    pct_ctl_ready = 100;
+    hold_min = hold_low;
+    hold_max = hold_high;
+    resend_hold = 1'b1;
+    send_spread(NUM_TRACKERS + PARK_ENTRIES + extra, REQ_FETCH_SHARED);
+  endfunction
+
   // After the drain no park entry may stay kept for a grant: as many requests
   // as trackers and park entries, to different lines, are all served unrefused
   task automatic all_trackers_free();
@@ -1124,20 +1162,8 @@ module tb_ingress;
     retries_before = n_retry;
     hold_min = 200;
     hold_max = 200;
-    build_pool(NUM_TRACKERS + PARK_ENTRIES);
     repeat (20) step();
-    for (int i = 0; i < NUM_TRACKERS + PARK_ENTRIES; i++) begin
-      req_flit_t flit;
-      agent_t agent;
-      agent = agent_t'(i % NUM_AGENTS);
-      flit = '0;
-      flit.op = REQ_FETCH_OWNED;
-      flit.src = agent;
-      flit.txn = txn_t'(next_txn[agent]++);
-      flit.line = pool[i];
-      outstanding[agent][flit.txn] = '{flit: flit, retried: 0};
-      req_send_q.push_back(flit);
-    end
+    send_spread(NUM_TRACKERS + PARK_ENTRIES, REQ_FETCH_OWNED);
     while ((count_outstanding() != 0 || wait_list.num() != 0) && cycle < MAX_CYCLES - 1000) begin
       step();
     end
@@ -1154,25 +1180,7 @@ module tb_ingress;
     int unsigned retries_before, straight_before;
     retries_before = n_retry;
     straight_before = n_kept_straight;
-    pct_send = 100;
-    pct_lane_ready = 100;
-    pct_ctl_ready = 100;
-    hold_min = 300;
-    hold_max = 300;
-    resend_hold = 1'b1;
-    build_pool(NUM_TRACKERS + PARK_ENTRIES + 4);
-    for (int i = 0; i < NUM_TRACKERS + PARK_ENTRIES + 4; i++) begin
-      req_flit_t flit;
-      agent_t agent;
-      agent = agent_t'(i % NUM_AGENTS);
-      flit = '0;
-      flit.op = REQ_FETCH_SHARED;
-      flit.src = agent;
-      flit.txn = txn_t'(next_txn[agent]++);
-      flit.line = pool[i];
-      outstanding[agent][flit.txn] = '{flit: flit, retried: 0};
-      req_send_q.push_back(flit);
-    end
+    overfill(300, 300, 4);
     while ((count_outstanding() != 0 || wait_list.num() != 0) && cycle < MAX_CYCLES - 1000) begin
       step();
     end
@@ -1183,6 +1191,76 @@ module tb_ingress;
     resend_hold = 1'b0;
     hold_min = 2;
     hold_max = 30;
+  endtask
+
+  // One request at a quiet front end, from the cycle it is on the link to its
+  // allocation. It must go straight on.
+  task automatic lone_request(output int unsigned latency);
+    req_flit_t flit;
+    int unsigned parked_before, sent_cycle;
+    bit sent;
+    parked_before = n_parked;
+    pct_send = 100;
+    pct_lane_ready = 100;
+    flit = '0;
+    flit.op = REQ_FETCH_SHARED;
+    flit.src = '0;
+    flit.txn = txn_t'(next_txn[0]++);
+    flit.line = pool[0];
+    outstanding[0][flit.txn] = '{flit: flit, retried: 0};
+    req_send_q.push_back(flit);
+    sent = 1'b0;
+    sent_cycle = 0;
+    latency = 0;
+    while (outstanding[0].exists(flit.txn) && cycle < MAX_CYCLES - 1000) begin
+      step();
+      if (!sent && req_valid && req_flit.src == flit.src && req_flit.txn == flit.txn) begin
+        sent = 1'b1;
+        sent_cycle = cycle - 1;
+      end
+    end
+    latency = cycle - 1 - sent_cycle;
+    if (n_parked != parked_before) fail("a request at a quiet front end was parked");
+    while (wait_list.num() != 0 && cycle < MAX_CYCLES - 1000) step();
+  endtask
+
+  // Reset while requests are parked, grants are owed and entries are kept.
+  // Nothing of it may survive: no grant or retry comes out afterwards, and a
+  // request sent with the first credit back goes on as at a quiet front end.
+  task automatic reset_with_park_full();
+    int unsigned quiet_latency, first_latency, waited, retries_before;
+    lone_request(quiet_latency);
+    overfill(150, 250, 8);
+    waited = 0;
+    while (!(dut.park_used_o != '0 && dut.park_kept_o != '0 && dut.u_grant.owed_q != '0) &&
+           waited < 5000) begin
+      step();
+      waited++;
+    end
+    if (waited >= 5000) fail("park never held requests with grants owed and entries kept");
+    $display("reset with %0d parked, %0d kept, %0d grants owed", dut.park_used_o,
+             dut.park_kept_o, dut.u_grant.owed_q);
+    reset_mid_traffic();
+    resend_hold = 1'b0;
+    hold_min = 2;
+    hold_max = 30;
+    if (dut.park_used_o != '0 || dut.park_kept_o != '0 || dut.u_grant.owed_q != '0) begin
+      fail("park or grant counts survived the reset");
+    end
+    retries_before = n_retry;
+    build_pool(6);
+    lone_request(first_latency);
+    repeat (20) step();
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      if (grants[a] != 0) fail($sformatf("agent %0d got a grant from before the reset", a));
+    end
+    if (n_retry != retries_before) fail("a retry came out after the reset");
+    if (first_latency != quiet_latency) begin
+      fail($sformatf("first request after the reset took %0d cycles, %0d at a quiet front end",
+                     first_latency, quiet_latency));
+    end
+    $display("request latency %0d cycles quiet, %0d first after the reset", quiet_latency,
+             first_latency);
   endtask
 
   // The hazard unit's link check must flag a broken wait list. It is run on a
@@ -1219,6 +1297,7 @@ module tb_ingress;
     errors = 0;
     cycle = 0;
     io_wait_cycles = 0;
+    io_park_ahead = 0;
     n_err_events = 0;
     n_resets = 0;
     req_credits = 0;
@@ -1377,6 +1456,7 @@ module tb_ingress;
     error_burst();
     resend_straight_on();
     all_trackers_free();
+    reset_with_park_full();
 
     check_hazard_checks();
 
