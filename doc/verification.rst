@@ -999,7 +999,17 @@ straight to trackers. At the end as many requests as trackers and park
 entries must all be served without a refusal. The run fails unless the park
 was full, a resend was parked, a resend went straight on, the bridge took a
 turn against the park, and in the large build a write was passed through to
-the head.
+the head. A waiting bridge access may see at most one parked request go ahead
+of it.
+
+Last, the trackers and the park are filled again until requests are parked,
+grants are owed and an entry is kept, and the front end is reset with its
+partners. The park and grant counts must then read zero, no retry or grant
+may come out, and a request sent with the first credit after the reset must
+reach its allocation in as many cycles as one sent to a quiet front end (two
+cycles from the link). The testbench builds the park from the simulation
+models of its register-file macros, as synthesis does in the large build, so
+the read-ahead and the pass-through run in the form that is taped out.
 
 One-line faults
 ---------------
