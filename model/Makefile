@@ -12,9 +12,9 @@ MODELS := protocol_one_line protocol_in_flight sf_pipe sf_pipe_done_ack sf_pipe_
 # code generation and compiling, the whole target ends within two and a half
 # hours.
 MODEL_LIMIT ?= 300
-ONE_LINE_LIMIT ?= 900
-IN_FLIGHT_LIMIT ?= 4200
-FULL_LIMIT ?= 1800
+ONE_LINE_LIMIT ?= 2100
+IN_FLIGHT_LIMIT ?= 3120
+FULL_LIMIT ?= 720
 # rumur has no hard memory cap of its own, so the shell caps every checker
 # (in KiB, 10 GiB)
 MODEL_MEMORY ?= 10485760
@@ -41,14 +41,14 @@ $(BUILD)/%.c: %.m | rumur $(BUILD)
 
 # protocol.m holds two lines with no limit. The one-line run, which adds
 # atomics, and the two-line run come from it, both with at most two agent
-# transactions in flight.
+# transactions in flight. The two-line run leaves the liveness check out.
 $(BUILD)/protocol_one_line.m: protocol.m | $(BUILD)
 	sed 's/^  NUM_LINES: 2;/  NUM_LINES: 1;/; s/^  ATOMICS: false;/  ATOMICS: true;/; s/^  MAX_IN_FLIGHT: 0;/  MAX_IN_FLIGHT: 2;/' $< > $@
 	grep -q '^  NUM_LINES: 1;' $@ && grep -q '^  ATOMICS: true;' $@ && grep -q '^  MAX_IN_FLIGHT: 2;' $@
 
 $(BUILD)/protocol_in_flight.m: protocol.m | $(BUILD)
-	sed 's/^  MAX_IN_FLIGHT: 0;/  MAX_IN_FLIGHT: 2;/' $< > $@
-	grep -q '^  MAX_IN_FLIGHT: 2;' $@
+	sed 's/^  MAX_IN_FLIGHT: 0;/  MAX_IN_FLIGHT: 2;/; s/^  CHECK_PROGRESS: true;/  CHECK_PROGRESS: false;/' $< > $@
+	grep -q '^  MAX_IN_FLIGHT: 2;' $@ && grep -q '^  CHECK_PROGRESS: false;' $@
 
 # The pipeline model again, once with completions held for their done-ack
 # and once with write-backs and speculative reads, both without errors

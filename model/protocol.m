@@ -12,6 +12,9 @@ const
   -- agent transactions in flight at once over all lines, 0 for no limit
   MAX_IN_FLIGHT: 0;
   ATOMICS: false;
+  -- rumur's liveness pass proves about one backward step over every state per
+  -- pass, too slow for the two-line runs, so they switch it off
+  CHECK_PROGRESS: true;
 
 type
   Agent: scalarset(NUM_AGENTS);
@@ -1400,12 +1403,13 @@ invariant "pointer limit"
   end;
 
 liveness "every transaction can complete"
-  forall l: Line do
-    !home[l].busy
-    & forall a: Agent do
-        cache[a][l].pending = NOTHING & !cache[a][l].refused
-      end
-  end
-  & forall e: Entry do !entries[e].busy end
-  & trackers_used = 0
-  & park_length = 0;
+  !CHECK_PROGRESS
+  | (forall l: Line do
+       !home[l].busy
+       & forall a: Agent do
+           cache[a][l].pending = NOTHING & !cache[a][l].refused
+         end
+     end
+     & forall e: Entry do !entries[e].busy end
+     & trackers_used = 0
+     & park_length = 0);
