@@ -418,6 +418,23 @@ NUM_AGENTS + 6`` each, with no think time and memory 100 or 300 cycles away.
        endpoint's buffer), because a held credit would let the slow retries
        stop every other response.
 
+Before the park, the small build's ``resend_before_retry`` failed its check
+that some grant reaches its agent ahead of the retry (0 of 162 did). The cause
+was in the testbench's fabric, not in the slice. The fabric counted a retry
+that it held back for 600 cycles as a flit in the agent's buffer, so each one
+kept one of the 16 response-link credits that the fabric hands the slice. The
+first sixteen retries then held every credit, and a grant, like any other
+response, could leave only when a delayed retry had been delivered and its
+credit had come back. In that run no grant left early enough to overtake its
+own agent's retry. Whether one could at all depended on the run's timing,
+which is why an unrelated testbench change had turned the result. A credit
+stands for a place in the endpoint's buffer, and a held-back packet has left
+that buffer, so the fabric now returns the credit at once. With the same seed
+on the last tree before the park, the old fabric gives 0 of 162 grants ahead
+of their retries and the new one 16 of 809. On the tree with the park the run
+passes with either fabric (77 of 169 and 638 of 686), because the park leaves
+far fewer retries to hold the credits.
+
 Count mode with five readers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
