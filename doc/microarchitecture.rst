@@ -1300,6 +1300,12 @@ the decision treats it as nobody. Agent 0 is snooped like any other holder.
      - memory write with ``MODIFY_IO`` and ``txn``, then ``io_done``, then the
        entry is written invalid. No done-ack.
 
+An I/O read writes its entry only when an eviction changed it. A drop that
+the tracker absorbs in its deciding cycle is taken out of the loaded entry one
+cycle later, so that drop also sets the write as it is absorbed. Without this,
+a drop that met an I/O read's decision left the dropped agent in the stored
+entry, and the next fetch-owned on the line killed an agent that held no copy.
+
 When there is no sharer to kill, the owner's snoop becomes the first job. It
 then takes the direct path and leaves in cycle 6 like the first snoop of a fetch.
 

@@ -932,6 +932,47 @@ class IoTests extends ErrorTests;
     drain_caches();
   endtask
 
+  // An I/O read waits behind a read whose done-ack is held, and a sharer
+  // drops a few cycles after that done-ack is let go. Over the offsets the
+  // drop meets the line before, during and after the I/O read's decision,
+  // and the entry must lose the sharer every time.
+  static task test_io_read_drop_at_decision();
+    int first = 1;
+    int sharer = 2;
+    int blocker = 3;
+    int writer = 4;
+    io_setup();
+    for (int offset = 0; offset < 24; offset++) begin
+      longint line = line_of(48, offset);
+      int handle;
+
+      agent_op(first, CMD_LOAD, line);
+      agent_op(sharer, CMD_LOAD, line);
+      wait_quiet();
+      u_fabric.hold(CH_RSP_IN, blocker);
+      command(blocker, CMD_START_LOAD, line);
+      wait_pending(CH_RSP_IN, blocker, -1, int'(RIN_DONE_ACK), "done-ack in the fabric");
+      handle = u_io.post_read(0, line << LINE_OFFSET_W, 1, 5, IO_INCR);
+      repeat (40) @(posedge clk);
+      check(!u_io.is_done(handle), "the I/O read did not wait for the held done-ack");
+
+      u_fabric.release_hold(CH_RSP_IN, blocker);
+      repeat (offset) @(posedge clk);
+      command(sharer, CMD_EVICT, line);
+      u_io.wait_done(handle);
+      check(u_io.accesses[handle].resp == IO_OKAY, "the I/O read was refused");
+      command(blocker, CMD_WAIT_IDLE);
+      wait_quiet();
+      expect_state(sharer, line, ST_I);
+
+      clear_watch(line);
+      agent_op(writer, CMD_STORE, line);
+      check(snoops_to(sharer) == 0, $sformatf("drop %0d cycles after the release: the write snooped agent %0d",
+                                              offset, sharer));
+    end
+    u_io.forget_done();
+  endtask
+
 endclass
 
 // Test selection
@@ -951,3 +992,4 @@ endclass
 `SPH_TB_TEST("io_count_mode", begin IoTests::test_io_count_mode(); u_io.wait_idle(); u_io.forget_done(); end)
 `SPH_TB_TEST("io_on_lost_directory", begin IoTests::test_io_on_lost_directory(); u_io.wait_idle(); u_io.forget_done(); end)
 `SPH_TB_TEST("io_reset_mid_traffic", begin IoTests::test_io_reset_mid_traffic(); u_io.wait_idle(); u_io.forget_done(); end)
+`SPH_TB_TEST("io_read_drop_at_decision", begin IoTests::test_io_read_drop_at_decision(); u_io.wait_idle(); u_io.forget_done(); end)

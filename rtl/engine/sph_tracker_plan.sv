@@ -336,7 +336,10 @@ module sph_tracker_plan
           !(live.owner_valid && !owner_clear && live.owner == evict_agent_i);
     end
 
-    if (write_entry_i) begin
+    // A drop in the deciding cycle is only taken out of the entry a cycle
+    // later, and an I/O read plans no write of its own, so the drop must set
+    // the write here or the stored entry keeps the dropped agent.
+    if (write_entry_i || (load && remove_i && !unlisted)) begin
       write_entry_d = 1'b1;
     end
 
