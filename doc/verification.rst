@@ -29,9 +29,20 @@ slot must recall the owner and kill exactly the victim's sharers.
 We cannot see when a transaction decides, so an eviction that was not yet
 acknowledged when the previous transaction ended may or may not be in the
 decision. The model accepts either, trying every such set (up to ten
-evictions, beyond which the transaction is counted as unchecked). For the same
-reason an entry whose sharer count passed four only between the completion and
-the end of its transaction may be stored in either form.
+evictions, beyond which the transaction is counted as unchecked).
+
+An entry in the large build enters count mode once it lists a fifth sharer,
+either at the decision (the requester of a shared fill) or at an old owner's
+forward-done S, and a later drop only lowers the count. An eviction seen after
+a transaction's first snoop or completion came after its decision, so it
+cannot keep the entry out of count mode. The model therefore expects count
+mode when the decision's sharers, with every uncertain eviction applied and
+the requester added, number more than four. It accepts either form when the
+fifth sharer rests on an eviction that may have come before the decision, or
+on a forward-done S seen less than 8 cycles after a drop, and it expects the
+exact form otherwise. For example, with four sharers and no owner, a
+fetch-shared whose fill is sent and a drop that arrives after it leave count
+mode with a count of four.
 
 A second line of the model checks the rest of the protocol: a transaction may
 only start on a line once the previous one could have ended, and an eviction

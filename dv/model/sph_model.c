@@ -751,7 +751,8 @@ typedef struct home_txn {
   unsigned completion;
   int done_ack;
   int endable;
-  int max_sharers;
+  uint64_t became_sharer;
+  int64_t became_cycle;
   int granted_exclusive;
   int failed;
   int recover;
@@ -1086,14 +1087,44 @@ static void txn_check(line_entry_t *entry, home_txn_t *txn, int final, const cha
   }
 }
 
-/* Mode of the stored entry once the transaction has written it */
+/* Cycles by which a drop seen at the port may still be applied ahead of an
+   answer seen earlier */
+#define DROP_SKEW 8
+
+/* Mode of the stored entry once the transaction has written it. The entry
+   enters count mode as soon as it lists a fifth sharer, at the decision (the
+   requester of a shared fill) or at an old owner's forward-done S, and a later
+   drop only lowers the count. Every drop seen after the transaction's first
+   snoop or completion came after its decision. Drops seen before may have come
+   before it, and so may a drop seen just after an answer. */
 static int mode_after(const home_txn_t *txn, const line_entry_t *entry) {
   int sharers = popcount64(entry->home.sharers);
+  uint64_t listed = txn->start.sharers;
+  uint64_t maybe = 0;
+  int dropped_before_add = 0;
+  int low;
+  int high;
   if (!home_pointer_mode || sharers == 0) return MODE_EXACT;
   if (sharers > home_max_pointers) return MODE_COUNT;
   if (txn->kind == TXN_SLOT || txn->granted_exclusive) return MODE_EXACT;
   if (txn->mode_before != MODE_EXACT) return txn->mode_before;
-  return txn->max_sharers > home_max_pointers ? MODE_EITHER : MODE_EXACT;
+
+  if (txn->completion & (C_FILL_S | C_FWD_S)) listed |= BIT(txn->agent);
+  for (int e = 0; e < txn->ev_count; e++) {
+    if (txn->ev_role[e] == ROLE_SHARER) maybe |= BIT(txn->ev_agent[e]);
+  }
+  if (txn->became_sharer && entry->evictions) {
+    const eviction_log_t *log = entry->evictions;
+    for (int e = 0; e < log->count; e++) {
+      if (log->arrived[e] >= txn->first_cycle && log->arrived[e] < txn->became_cycle + DROP_SKEW) {
+        dropped_before_add = 1;
+      }
+    }
+  }
+  low = popcount64(dropped_before_add ? listed : (listed | txn->became_sharer));
+  high = popcount64(listed | maybe | txn->became_sharer);
+  if (low > home_max_pointers) return MODE_COUNT;
+  return high > home_max_pointers ? MODE_EITHER : MODE_EXACT;
 }
 
 /* A transaction can end once it has everything the slice waits for. The
@@ -1102,10 +1133,6 @@ static void txn_update(line_entry_t *entry) {
   home_txn_t *txn = entry->txn;
   int endable;
   if (!txn) return;
-  if (txn->completion) {
-    int sharers = popcount64(entry->home.sharers);
-    if (sharers > txn->max_sharers) txn->max_sharers = sharers;
-  }
   endable = (txn->answered == txn->snooped);
   if (txn->kind == TXN_REQUEST) {
     endable = endable && txn->identified && (txn->op >= OP_IO_READ || (txn->completion && txn->done_ack));
@@ -1360,6 +1387,8 @@ void sph_home_answer(int agent, int hid, int kind, int state) {
   } else if (op == SNP_FWD_SHARED && state == STATE_S) {
     dir_remove(&entry->home, agent);
     entry->home.sharers |= BIT(agent);
+    txn->became_sharer |= BIT(agent);
+    txn->became_cycle = now;
   } else if (op != SNP_COPY) {
     dir_remove(&entry->home, agent);
   }
