@@ -1145,14 +1145,21 @@ hand-off. The hand-off port is registered like the release port, and the
 tracker is freed right after it, or once its memory read has returned.
 
 An eviction absorbed after the write and before the hand-off is applied by
-writing the entry again with the same hand-off fields. When the first write
-put the entry in count mode (a fifth sharer in the large build), the tracker
-keeps only the count from that write on, so a later drop lowers the count and
-the entry stays in count mode until an exclusive owner is installed. A
-hand-off granted in the cycle in which the tracker absorbs an eviction is
+writing the entry again with the same hand-off fields. A hand-off granted in the cycle in which the tracker absorbs an eviction is
 dropped, and the tracker writes again and asks again. From the cycle of
 ``handoff_valid_o`` on, the hazard unit treats the line as idle for evictions,
 so every eviction is applied by exactly one side.
+
+In the large build the tracker's live entry is a presence vector while it
+lists up to four sharers. Once it lists a fifth (the requester of a shared
+fill at the decision, or an old owner that answers forward-done S), the entry
+has entered count mode, and from the next cycle on the tracker keeps only the
+count. A drop absorbed after that lowers the count, and the entry stays in
+count mode until an exclusive owner is installed or the count reaches zero.
+We used to switch to the count only at the first snoop filter write. A drop
+absorbed between the decision and that write then left four sharers, and the
+entry was written with four pointers where the specification has count mode
+with a count of four, so the next writer sent kills instead of kill-all.
 
 An entry releases the line once it has both the hand-off and the done-ack,
 in either order. A done-ack that arrives early (a forward-done overtaken by

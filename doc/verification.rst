@@ -460,6 +460,19 @@ agent writes the line. The write must go out as kill-all to every agent but
 the writer and complete after exactly four holder answers, every other agent
 must end in I, and a following read must snoop only the new owner.
 
+``count_mode_drop_after_decision`` runs on both builds. Four agents share a
+line, and a fifth reads it from a memory that answers after exactly 200
+cycles. One of the four drops its copy 176 to 207 cycles after that read went
+out, one offset per round over 32 rounds, so the drop meets the tracker
+before its entry is written, in the cycles around the write, and after the
+fill. A writer must then complete after exactly four holder answers, and in
+the large build its snoops must be kill-all to every other agent. In the last
+round an M owner and four sharers hold a line, and the forward snoop of a
+fifth reader is held in the fabric while a sharer drops. The writer must then
+recall the owner, and in the large build send kill-all to every agent but the
+owner and itself. The small build runs the same steps and must kill exactly
+the holders of its presence vector.
+
 Registers, errors and recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -179,9 +179,9 @@ module sph_tracker_plan
   // entry in the next cycle, and every reader sees the entry with it applied
   assign live = deferred_q ? dir_remove(live_q, deferred_agent_q) : live_q;
 
-  // An exact entry with more sharers than pointers is stored in count mode.
-  // Once it has been written we keep only the count, so a drop absorbed
-  // after the write lowers the count and the rewrite stays in count mode.
+  // An exact entry that lists more sharers than pointers has entered count
+  // mode. We keep only the count from the next cycle on, so a drop absorbed
+  // after the decision lowers the count and the entry stays in count mode.
   assign wide = SF_POINTER_MODE && (live.kind == DIR_EXACT) && (popcount_agents(
       live.sharers
   ) > agent_cnt_t'(MAX_POINTERS));
@@ -307,7 +307,7 @@ module sph_tracker_plan
     // No answer can arrive in the deciding cycle, so the answers change only
     // the entry already held, and the decision's entry goes straight into the
     // register.
-    answered = (written_i && wide) ? counted : live;
+    answered = wide ? counted : live;
     if (owner_clear) begin
       answered.owner_valid = 1'b0;
     end
