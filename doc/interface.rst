@@ -1135,6 +1135,14 @@ Multiprocessor" (section 2.1), where the owning cache keeps the count and
 replacements send decrement notices. Here the count lives in the directory,
 and drops play the part of those notices.
 
+A fetch-shared lists its requester from the decision, and an old owner that
+answers forward-done S is listed from that answer. For example, with agents 0
+to 3 sharing a line and agent 4 sending fetch-shared, the entry is in count
+mode with a count of five from the decision. A drop from agent 0 absorbed after
+the decision lowers the count to four and the entry stays in count mode, so the
+next fetch-owned sends kill-all. The same drop absorbed before the decision is
+applied to the lookup result, and the entry ends with four sharer pointers.
+
 In count mode the slice cannot tell which agents hold S, so an invalidation goes
 out as kill-all to every agent except the owner and, for a fetch-owned, the
 requester. All targets answer, and only holders
