@@ -78,13 +78,13 @@ module sph_ingress_grant
   park_count_t park_free;
 
   logic [NUM_AGENTS-1:0] pending;
-  // The index alone names the agent
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_AGENTS-1:0] rr_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
   agent_t rr_index;
   logic rr_valid;
   logic grant_fire;
+  logic [NUM_AGENTS-1:0] grant_one;
+  logic [NUM_AGENTS-1:0] refuse_one;
+  logic [NUM_AGENTS-1:0] kept_use_one;
 
   logic resend_full;
   // Occupancy is not needed, the full flag gates the grant
@@ -125,23 +125,43 @@ module sph_ingress_grant
   assign grant_fire  = rr_valid && (park_free != '0) && !resend_full;
   assign park_room_o = OWED_W'(park_free) > owed_q;
 
-  // Refusal and kept counts
+  // Refusal and kept counts. Each agent's counts step on their own one-hot
+  // enables, so the arbiter's grant only selects a precomputed neighbour.
+  // Indexing the counts by the winner put a 32-way mux and an adder behind
+  // the arbiter.
+  function automatic count_t step(count_t count, logic up, logic down);
+    count_t result;
+    unique case ({
+      up, down
+    })
+      2'b10:   result = count + 1'b1;
+      2'b01:   result = count - 1'b1;
+      default: result = count;
+    endcase
+    return result;
+  endfunction
+
+  assign grant_one = grant_fire ? rr_grant : '0;
+
   always_comb begin
-    refused_d = refused_q;
-    held_d = held_q;
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      refuse_one[a] = refuse_valid_i && (refuse_agent_i == agent_t'(a));
+      kept_use_one[a] = kept_use_valid_i && (kept_use_agent_i == agent_t'(a));
+      refused_d[a] = step(refused_q[a], refuse_one[a], grant_one[a]);
+      held_d[a] = step(held_q[a], grant_one[a], kept_use_one[a]);
+    end
+  end
+
+  always_comb begin
     owed_d = owed_q;
     kept_d = kept_q;
     if (refuse_valid_i) begin
-      refused_d[refuse_agent_i] = refused_d[refuse_agent_i] + 1'b1;
       owed_d = owed_d + 1'b1;
     end
     if (kept_use_valid_i) begin
-      held_d[kept_use_agent_i] = held_d[kept_use_agent_i] - 1'b1;
       kept_d = kept_d - 1'b1;
     end
     if (grant_fire) begin
-      refused_d[rr_index] = refused_d[rr_index] - 1'b1;
-      held_d[rr_index] = held_d[rr_index] + 1'b1;
       owed_d = owed_d - 1'b1;
       kept_d = kept_d + 1'b1;
     end

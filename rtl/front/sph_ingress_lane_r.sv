@@ -158,9 +158,29 @@ module sph_ingress_lane_r
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // At least two bits set, by a tree of (any, two) pairs
+  function automatic logic two_or_more(logic [NUM_TRACKERS-1:0] vec);
+    logic [NUM_TRACKERS-1:0] any;
+    logic [NUM_TRACKERS-1:0] two;
+    any = vec;
+    two = '0;
+    for (int width = NUM_TRACKERS; width > 1; width = (width + 1) >> 1) begin
+      for (int i = 0; i < (width >> 1); i++) begin
+        two[i] = two[2*i] || two[2*i+1] || (any[2*i] && any[2*i+1]);
+        any[i] = any[2*i] || any[2*i+1];
+      end
+      if (width[0]) begin
+        two[width>>1] = two[width-1];
+        any[width>>1] = any[width-1];
+      end
+    end
+    return two[0];
+  endfunction
+
   // Woken waiters and the requests they carry
   logic [NUM_TRACKERS-1:0] wake_pending_q, wake_pending_d;
   logic [NUM_TRACKERS-1:0] wake_kept;
+  logic wake_kept_any;
   logic wake_held_q;
   logic [NUM_TRACKERS-1:0] wake_grant;
   tracker_t wake_grant_index;
@@ -308,6 +328,11 @@ module sph_ingress_lane_r
     end
   end
 
+  // Something stays pending after a pick from the pending set exactly when it
+  // held two or more. Counting from the flops keeps the 64-way arbiter off
+  // this path.
+  assign wake_kept_any = wake_from_pending ? two_or_more(wake_pending_q) : (wake_pending_q != '0);
+
   always_comb begin
     wake_head_valid_d = wake_head_valid_q && !take_wake;
     wake_head_d = wake_head_q;
@@ -339,7 +364,7 @@ module sph_ingress_lane_r
     end else begin
       wake_pending_q <= wake_pending_d;
       // A held wake sets some bit, so the flag need not wait for its decode
-      wake_held_q <= (wake_kept != '0) || (wake_valid_i && !wake_direct);
+      wake_held_q <= wake_kept_any || (wake_valid_i && !wake_direct);
       wake_head_valid_q <= wake_head_valid_d;
       wake_head_q <= wake_head_d;
       s2_alloc_q <= take_alloc;
