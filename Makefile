@@ -128,9 +128,12 @@ formal:
 	exit $$status
 
 # The tracker's hold-time bound at the full depth, which takes longer than CI
-# allows, with the invariants it rests on (outside CI)
+# allows, with the invariants it rests on and its covers (outside CI)
 formal-full:
-	formal/run prove formal/tracker/tracker.sby $(FORMAL_OUT) invariant bound
+	@status=0; \
+	formal/run prove formal/tracker/tracker.sby $(FORMAL_OUT) invariant reach || status=1; \
+	formal/run prove formal/tracker/tracker.sby $(FORMAL_OUT) bound || status=1; \
+	exit $$status
 
 SYNTH_OUT ?= build/syn
 

@@ -6,7 +6,7 @@ package sph_tb_bound_pkg;
   // Latencies of a tracker's neighbours, each the largest allowed
   typedef struct packed {
     cycles_t snoop;         // S, snoop answer after its job is taken
-    cycles_t memory_read;   // M, read data after the read is taken
+    cycles_t memory_read;   // R, read data after the read is taken
     cycles_t memory_write;  // W, write done after the write is taken
     cycles_t accept;        // A, a port takes a request or finishes a started one
     cycles_t done_ack;      // D, done-ack after the completion or forward starts

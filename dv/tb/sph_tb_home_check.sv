@@ -3,6 +3,7 @@ module sph_tb_home_check
   import sph_cfg_pkg::*;
   import sph_pkg::*;
   import sph_tb_pkg::*;
+  import sph_tb_bound_pkg::*;
   import sph_tb_agent_pkg::sph_home_sf_begin;
   import sph_tb_agent_pkg::sph_home_sf_entry;
   import sph_tb_agent_pkg::sph_home_sf_end;
@@ -288,8 +289,22 @@ module sph_tb_home_check
     return line_hold() + memory_latency;
   endfunction
 
-  function automatic longint tracker_bound(int ahead);
-    return longint'(ahead + 1) * line_hold() + slot_bound() + memory_latency;
+  // What a tracker's neighbours may take, as the tracker check and its proof
+  // count them. Its lookup waits for every transaction ahead on the line and a
+  // victim slot, a wake or a victim waits for one slot, a port may wait behind
+  // every queued write, the snoop queue and a credit round trip. A read waits
+  // for every write-back of its line that is pending when it is taken, and
+  // each of those waits on AXI for the one before it.
+  function automatic terms_t tracker_terms_for(int ahead);
+    terms_t terms;
+    terms.snoop = cycles_t'(snoop_queue() + 4 * fabric_delay + 16);
+    terms.memory_read = cycles_t'((WB_ENTRIES + 1) * memory_latency);
+    terms.memory_write = cycles_t'(memory_latency + 16);
+    terms.accept = cycles_t'(16 + 2 * (NUM_TRACKERS + NUM_SLOTS) + snoop_queue() + 2 * fabric_delay);
+    terms.done_ack = cycles_t'(done_ack_bound());
+    terms.lookup = cycles_t'(longint'(ahead + 1) * line_hold() + memory_latency);
+    terms.victim = cycles_t'(slot_bound());
+    return terms;
   endfunction
 
   function automatic longint done_ack_bound();
@@ -311,6 +326,12 @@ module sph_tb_home_check
     end
     return 1'b0;
   endfunction
+
+  // Read by the tracker check bound into every tracker
+  terms_t tracker_terms[NUM_TRACKERS];
+  logic   held_now;
+
+  always_comb held_now = fabric_held();
 
   typedef struct {
     bit     busy;
@@ -361,6 +382,7 @@ module sph_tb_home_check
         if (trackers[tracker].ahead < 0) trackers[tracker].ahead = 0;
       end
       for (int t = 0; t < NUM_TRACKERS; t++) begin
+        tracker_terms[t] = tracker_terms_for(trackers[t].ahead);
         if (sph_tb_top.u_dut.u_tracker_array.trk_free_o[t]) begin
           trackers[t].busy = 1'b0;
           trackers[t].age = 0;
@@ -369,7 +391,6 @@ module sph_tb_home_check
           trackers[t].busy = 1'b1;
           if (!held) trackers[t].age++;
           if (trackers[t].age > max_tracker_age) max_tracker_age = trackers[t].age;
-          if (over_bound(trackers[t], tracker_bound(trackers[t].ahead), "tracker", t)) trackers[t].reported = 1'b1;
         end
       end
 
@@ -419,7 +440,8 @@ module sph_tb_home_check
 
   final begin
     $display("home check: %0d snoop filter sweeps, %0d error-state entries skipped; longest holds %0d (tracker), %0d (slot), %0d (done-ack entry); bounds at 0 ahead %0d, %0d, %0d (fabric %0d, memory %0d, snoop credits %0d)",
-             sweeps, error_entries, max_tracker_age, max_slot_age, max_done_ack_age, tracker_bound(0),
+             sweeps, error_entries, max_tracker_age, max_slot_age, max_done_ack_age,
+             tracker_bound(tracker_terms_for(0), NUM_AGENTS, 0),
              slot_bound(), done_ack_bound(), fabric_delay, memory_latency, snoop_credits);
   end
 

@@ -4,3 +4,5 @@
 -f rtl/sph_large.f
 -f dv/tb/tb_files.f
 dv/tb/sph_tb_cover.sv
+dv/tb/sph_tb_tracker_check.sv
+dv/tb/sph_tb_tracker_bind.sv
