@@ -2069,16 +2069,16 @@ largest value the partners have shown since reset, and cycles in which a
 partner withholds packets or credits do not count. The testbench checks every
 entry against the bound for its own settings.
 
-.. list-table:: Terms
+.. list-table:: Slice terms
    :header-rows: 1
    :widths: 12 88
 
    * - Term
      - Value
-   * - *A*, *T*, *S*
+   * - *N*, *T*, *B*
      - agents, trackers and back-invalidation slots of the build
    * - *F*
-     - fabric delay: the largest packet delay of any channel plus *A* + 4
+     - fabric delay: the largest packet delay of any channel plus *N* + 4
        cycles of queueing on the link to the slice, divided by the agents'
        accept probability, plus 16
    * - *M*
@@ -2089,10 +2089,10 @@ entry against the bound for its own settings.
      - snoop credits given to the slice
    * - *Q*
      - snoop flits that can wait ahead of and including a transaction's own,
-       (*T* + *S*) *A*, drained at one flit a cycle, or *C* per *F* + 2 cycles
-       when credits are short: *Q* = (*T* + *S*) *A* max(1, (*F* + 2) / *C*)
+       (*T* + *B*) *N*, drained at one flit a cycle, or *C* per *F* + 2 cycles
+       when credits are short: *Q* = (*T* + *B*) *N* max(1, (*F* + 2) / *C*)
    * - *H*
-     - one transaction's hold on its line: 16 + 2(*T* + *S*) + *Q* + 4\ *F* +
+     - one transaction's hold on its line: 16 + 2(*T* + *B*) + *Q* + 4\ *F* +
        3\ *M* (lookup behind every queued write, the snoop queue, snoop and
        answer each way plus a held answer's eviction round trip, a memory
        read that waits behind a write-back, and the copy of an atomic's or I/O
@@ -2108,8 +2108,7 @@ entry against the bound for its own settings.
    * - Entry
      - Bound in cycles
    * - Tracker
-     - (*n* + 1) *H* + (*H* + *M*) + *M*: every transaction ahead and its own,
-       one victim slot on the line, and the tail of its speculative read
+     - the tracker bound below, with the tracker terms of the slice
    * - Back-invalidation slot
      - *H* + *M*, from the accepted claim to the release (the dirty victim's
        write to memory included)
@@ -2117,7 +2116,66 @@ entry against the bound for its own settings.
      - 3\ *F* + 16, from the hand-off to the release (forward or completion
        out, done-ack back)
 
+A tracker's bound is built from what its neighbours inside the slice take.
+Each tracker term is the longest wait of one kind, counted from the cycle in
+which the tracker asks or the event starts, to the cycle of the answer.
+
+.. list-table:: Tracker terms
+   :header-rows: 1
+   :widths: 8 52 40
+
+   * - Term
+     - Wait
+     - In the slice
+   * - *S*
+     - a snoop answer (acknowledgment, forward-done or snoop data), from the
+       snoop unit taking the job
+     - *Q* + 4\ *F* + 16
+   * - *R*
+     - memory read data in the tracker's slot, from the read being taken. A
+       read waits for every write-back of its line that is pending when it is
+       taken, and each of those waits on AXI for the one before it.
+     - (*E* + 1) *M*, with *E* write-back buffer entries
+   * - *W*
+     - the line of an atomic or I/O write copied into the write-back buffer,
+       from the copy being taken
+     - *M* + 16
+   * - *A*
+     - the router, the snoop unit, the memory master or the snoop-filter
+       write port taking a request, a taken snoop-filter write being done, a
+       completion or forward starting on its link, and a fill's last beat
+       being read
+     - 16 + 2(*T* + *B*) + *Q* + 2\ *F*
+   * - *D*
+     - the requester's done-ack to the tracker, from the completion or forward
+       that names the tracker starting on its link
+     - 3\ *F* + 16
+   * - *L*
+     - the lookup result, from the allocation or from a relook being taken
+     - (*n* + 1) *H* + *M*
+   * - *V*
+     - a wake after a parked lookup, the slot's claim or refusal after a held
+       miss, and the victim read after the claim
+     - *H* + *M*
+
+A tracker allocated in cycle *t* is free by cycle *t* + *P* (*L* + 2\ *V* +
+3\ *A* + 4) + *L* + 2\ *V* + *S* + 2\ *R* + *W* + *D* + 9\ *A* + *N* (2\ *A* + 2)
++ 14, where *P* is the number of its lookups that end in a park or a refusal
+and *N* is the number of agents. The first term covers each lookup that ends
+in a park or refusal, up to the next relook. The rest covers the last lookup
+and its run: the victim claim and read, two snoop jobs and their answers, a
+memory read that waits for one already in flight, the completion with its
+done-ack, the memory and snoop-filter writes, the release, and one rewrite or
+repeated release for each agent's absorbed eviction. The bound holds when
+every snoop answer that the plan waits for comes once and every eviction
+absorbed while the tracker holds its line comes from a different agent. A
+fill from memory starts on its link behind its read data, so
+cycles with a read of the tracker in flight do not count toward *A* for the
+start of a completion or its last beat.
+
 For example, the small build with the default fabric (delay 1, accept always,
 16 credits) and memory (10 to 40 cycles) gives *F* = 29, *M* = 88, *Q* = 310
-and *H* = 746, so a tracker with no request ahead must free within 1668
-cycles, a slot within 834 and a done-ack entry within 103.
+and *H* = 746. The tracker terms are then *S* = 442, *R* = 1,496,
+*W* = 104, *A* = 424, *D* = 103 and *L* = *V* = 834 with no request ahead, so
+a tracker that is never parked must free within 16,773 cycles, a slot within
+834 and a done-ack entry within 103.

@@ -1399,8 +1399,9 @@ An atomic whose data comes from memory does three memory steps in a row: its
 read, which may wait behind a write-back of its line, and its copy into the
 write-back buffer, which may wait for a free entry. Its hold on the line is
 therefore up to *H* + *M*, one *M* more than the *H* of the specification's
-Hold-time bounds. The tracker bound for an atomic becomes (*n* + 1) *H* +
-(*H* + *M*) + 2\ *M*. I/O reads and writes stay within *H*.
+Hold-time bounds. The specification's tracker bound covers it with its read
+behind a read in flight (2\ *M*) and its write-back copy (*W*). I/O reads and
+writes stay within *H*.
 
 Structure
 ^^^^^^^^^

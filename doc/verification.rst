@@ -1709,8 +1709,8 @@ lines are not counted.
 Formal properties
 -----------------
 
-We prove four units with SymbiYosys at reduced sizes: the ingress, the hazard
-unit, the done-ack table and the release stage. Each proof top wraps the unit, drives it from free
+We prove five units with SymbiYosys at reduced sizes: the ingress, the hazard
+unit, the done-ack table, the release stage and one tracker. Each proof top wraps the unit, drives it from free
 inputs that only the environment rules below restrict, and keeps a small model
 of what its ports have seen. The properties are written twice in the proof
 top, as immediate assertions for the proof and as concurrent assertions for
@@ -1722,7 +1722,8 @@ assertion fires or if an event that a property needs never happened.
 each with its result and time. A set is a complete proof unless it is marked
 as a cover or a bounded check. Most complete proofs use abc pdr. The resend
 set and both hazard sets use k-induction (smtbmc) with the helper properties
-given below.
+given below. The tracker's bound is a bounded check that the tracker's
+invariants make complete, as its section explains.
 A cover set passes only if every cover statement is reached, which shows that
 the corner a property is about is not shut out by an assumption. The target
 fails on anything but a proven result, a reached cover or a passing run: an
@@ -2005,9 +2006,123 @@ way and directory payloads are tied to zero, because no property reads them.
 
 Both bounds are tight: the proof fails with either one cycle lower, and the
 simulator run reaches both. This is the part of a tracker's hold time that
-the release stage owns. The whole tracker bound of the interface
-specification (Hold-time bounds) is not proved, and the top-level tests check
-it per test.
+the release stage owns.
+
+Tracker
+~~~~~~~
+
+The tracker set proves the tracker bound of the interface specification
+(Hold-time bounds) on one ``sph_tracker`` with its plan, answer collection,
+data slot, name, victim, absorb and error submodules. The build is cut to 3
+agents in pointer mode, 2 trackers and 2 done-ack entries. Three agents are
+the fewest with which a plan snoops an owner and a sharer apart from the
+requester, and pointer mode lets a count-mode entry and a kill-all plan reach
+the tracker. Every input of the tracker is free. What restricts them is the
+tracker check (``dv/tb/sph_tb_tracker_check.sv``), a module of rules about
+the tracker's neighbours. The proof assumes its rules, and the top-level
+testbench binds the same module into every tracker (``sph_tb_tracker_bind.sv``)
+and asserts them there, with the slice's values of the terms. So every
+top-level test shows that the real neighbours keep the rules the proof
+relies on.
+
+.. list-table:: Rules of the tracker check
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Assertion
+     - Rule
+   * - ``free_quiet_a``, ``alloc_a``
+     - A free tracker sees nothing but its next allocation, with a valid
+       operation, and its speculative read.
+   * - ``spec_read_a``
+     - The speculative read is issued at the allocation or before the first
+       lookup result, never while a read is in flight.
+   * - ``lookup_a``
+     - A lookup result comes only while the tracker waits for one, within *L*
+       of the allocation or of the relook being taken.
+   * - ``legal_plan_a``
+     - The plan owes an answer from exactly the agents its jobs snoop, each
+       agent in one job. Must and counted answers are owed ones, and a
+       snooped owner is owed. A forward goes to the snooped owner alone and
+       needs no completion. Each request gets its own kind of completion (a
+       fill or a forward for a fetch, an upgrade only for a fetch-owned or
+       upgrade, the old value for an atomic, the line for an I/O read, none
+       for an I/O write), and a completion with data has memory or a recall as
+       its source. A held miss snoops nobody, or every agent with a recover.
+   * - ``wake_a``
+     - After a park or a refusal, the line's bank wakes within *V*, unless it
+       woke since the lookup.
+   * - ``victim_outcome_a``, ``victim_read_a``
+     - The slot claims or refuses once, only for a held miss, within *V*, and
+       after a claim the victim read is done once, within *V*.
+   * - ``relook_a``, ``job_a``, ``completion_a``, ``read_a``,
+       ``memory_write_a``, ``sf_write_a``, ``release_a``, ``handoff_a``
+     - A port takes a request only when the tracker asks, and within *A*. The
+       snoop unit and the memory master may also take the first job and read
+       in the deciding cycle. One read and one snoop-filter write are in
+       flight at a time.
+   * - ``answer_a``
+     - Each snooped agent answers once, after its job was taken and within
+       *S*, on the response or the data link but not both.
+   * - ``name_a``, ``done_ack_a``, ``fill_a``
+     - The first completion or forward that owes a name starts on its link
+       within *A*, and a fill's last beat is read within *A* of its start (or
+       of its taking, for an I/O read). Cycles with a memory read of the
+       tracker in flight do not count. A done-ack comes once, only after a
+       start that named the tracker itself, within *D*.
+   * - ``read_done_a``, ``memory_write_done_a``, ``sf_write_done_a``
+     - Each taken read, memory write and snoop-filter write is done once,
+       within *R*, *W* and *A*.
+   * - ``eviction_a``
+     - Evictions reach the tracker only while it holds its line, at most one
+       from each agent, because an agent that dropped its copy cannot get
+       another while the line is busy.
+   * - ``error_port_a``
+     - An error record is taken only when offered.
+   * - ``frees_in_bound_a``
+     - The tracker is free by its allocation plus the tracker bound, with
+       the number of its parks and refusals so far.
+
+The proof cuts a tracker's life into segments, one for each lookup. A
+segment starts at the allocation or at a relook being taken. A segment whose
+lookup ends in a park or a refusal ends at the next relook taken, and must
+take at most the round term *L* + 2\ *V* + 3\ *A* + 4 of the bound. The last
+segment ends when the tracker is free and must take at most the rest of the
+bound. The sum of the segments is the bound, whatever the number of parks.
+
+Two sets make the proof. The ``invariant`` set (abc pdr, complete, from
+reset) proves that a free tracker's control state is its reset state and the
+check owes it nothing, that at every relook nothing is planned, snooped,
+named, completed or written, and that the check's request and read agree with
+the tracker's. Requests, ways, plan fields, answer counts and the error record
+are left out, because each is loaded before it is used or does not act on the
+tracker's progress. The ``bound`` set (smtbmc with yices) then starts from any
+state that these invariants allow in the first cycle of a segment, with every
+register the invariants leave out free, and checks both segment bounds. At the
+proof's terms (*S* = 2, *R* = 2, *W* = 1, *A* = 1, *D* = 2, *L* = 1, *V* = 1,
+*N* = 3) the last segment's bound is 47 cycles and the round's is 10, so a
+depth of 49 covers every whole segment from its first cycle. Every segment of
+every tracker starts in a state that the bounded run starts from, so the bound
+holds for every transaction, not only the first.
+
+The proof is at one set of terms. The formula is the sum of the waits along
+the tracker's longest chain, and the proof shows that no path through the
+tracker is longer than it at these values. The ``reach`` set (covers, depth
+40) shows that the rules leave the long paths open: a last segment that frees
+after 35 cycles, a round of 8 or more cycles, a recover answered by all three
+agents, a kill-all that waits for counted holders, and a rewrite of the entry
+after an absorbed eviction.
+
+The full depth takes about 5 minutes, more than CI allows. ``make formal``
+therefore runs the ``invariant`` set and the ``bounded`` set, which is the same
+check to depth 30. That depth holds every round whole, so the round term is
+proved there, but it follows a last segment only to its 30th cycle.
+``make formal-full`` runs ``invariant``, ``reach`` and the full ``bound``
+outside CI. In CI a tracker that hangs is still caught by the simulator run and
+by ``frees_in_bound_a`` in every top-level test. The simulator run drives the
+proof top with random legal neighbours for 20,000 cycles, with two parks or
+refusals at most per transaction, and fails if a rule or a bound assertion
+fires or if a park, a refusal, a held miss or a rewrite never happened.
 
 Results
 ~~~~~~~
@@ -2056,9 +2171,22 @@ Results
    * - ``release.sim``
      - Passed, 20,000 cycles, longest write wait 11 and longest release wait
        3, both at their bounds.
+   * - ``tracker.invariant``
+     - Proved, complete (abc pdr), 49 s.
+   * - ``tracker.bounded``
+     - No failure to depth 30, 56 s.
+   * - ``tracker.sim``
+     - Passed, 20,000 cycles with 1,369 transactions, 340 parks, 63
+       refusals, 210 held misses and 25 rewrites, longest hold 29 cycles
+       against its bound of 67.
+   * - ``tracker.bound`` (``make formal-full``)
+     - No failure to depth 49, which holds every segment whole, 466 s.
+   * - ``tracker.reach`` (``make formal-full``)
+     - Every cover reached, the longest last segment at step 35, 77 s.
 
 The times above are from one run. The whole target took 2.5 to 4.5 minutes
-in our runs on a shared machine. We checked that the properties can fail. A copy of the hazard proof top with the wake bound set
+in our runs on a shared machine, before the tracker sets, which add about a
+minute with both of them running at once. We checked that the properties can fail. A copy of the hazard proof top with the wake bound set
 to zero fails in the simulator with ``wake_bound_a`` and is left unproved by
 the induction. Three faults planted in a copy of the hazard unit (a request
 inserted active on a busy line, a held wake that is never cleared, and a line
@@ -2067,7 +2195,10 @@ unproved, and a copy of the proof top with a wrong link helper fails
 ``link_a`` in the simulator. A done-ack table that releases a line without waiting for the
 done-ack fails ``release_after_ack`` in the proof and in the simulator, an
 ingress property that flags every retry fails ``resend_never_refused_a`` in
-the simulator, and a copy of the park with its pass-through removed fails
-``arrival_order_a`` and the park's own order assertion in ``park_ram.sim``. Note that the proof tool stops with an internal error while it
+the simulator, a copy of the park with its pass-through removed fails
+``arrival_order_a`` and the park's own order assertion in ``park_ram.sim``,
+and a copy of the tracker that forgets a wake latched before its park fails
+``round_bound_a`` in the simulator and in ``tracker.bounded`` at step 11.
+Note that the proof tool stops with an internal error while it
 writes a trace, so a failing proof gives no waveform, and the result is read
 from the log.
