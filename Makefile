@@ -128,11 +128,16 @@ formal:
 	exit $$status
 
 # The tracker's hold-time bound at the full depth, which takes longer than CI
-# allows, with the invariants it rests on and its covers (outside CI)
+# allows, with the invariants it rests on and its covers (outside CI). A last
+# segment at the proof's terms is 47 cycles, so the bounded run needs 48 steps.
+TRACKER_DEPTH_NEEDED = 48
+
 formal-full:
 	@status=0; \
 	formal/run prove formal/tracker/tracker.sby $(FORMAL_OUT) invariant reach || status=1; \
 	formal/run prove formal/tracker/tracker.sby $(FORMAL_OUT) bound || status=1; \
+	formal/run complete formal/tracker/tracker.sby $(FORMAL_OUT) invariant bound \
+	  $(TRACKER_DEPTH_NEEDED) || status=1; \
 	exit $$status
 
 SYNTH_OUT ?= build/syn
