@@ -327,9 +327,12 @@ module sph_tb_home_check
     return 1'b0;
   endfunction
 
-  // Read by the tracker check bound into every tracker
+  // Read by the tracker check bound into every tracker. A test that sends
+  // unasked answers on purpose names their agent in stray_agent, because the
+  // tracker drops them and logs an error where the proof assumes none arrive.
   terms_t tracker_terms[NUM_TRACKERS];
   logic   held_now;
+  int     stray_agent = -1;
 
   always_comb held_now = fabric_held();
 

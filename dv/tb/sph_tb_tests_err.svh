@@ -1153,6 +1153,7 @@ class ErrorTests extends TopTests;
 
     // An answer and a done-ack to a tracker that asked the phantom for neither,
     // while the tracker waits for a held kill
+    u_home_check.stray_agent = PHANTOM;
     agent_op(a, CMD_LOAD, busy_line);
     agent_op(c, CMD_LOAD, busy_line);
     settle();

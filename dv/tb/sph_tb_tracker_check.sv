@@ -13,6 +13,8 @@ module sph_tb_tracker_check
     // Cycles that count toward the latencies and the hold, and the latencies
     input logic   count_i,
     input terms_t terms_i,
+    // The response link's agent may answer or done-ack unasked
+    input logic   strays_i,
 
     input logic      alloc_valid_i,
     input trk_req_t  alloc_req_i,
@@ -254,7 +256,7 @@ module sph_tb_tracker_check
         job_req_i && !job_accept_i && due(job_age_q, terms_i.accept);
 
     // Every snooped agent answers once, on the response or the data link
-    broken[R_ANSWER] = answer_rsp && !owing_q[rsp_agent_i] ||
+    broken[R_ANSWER] = answer_rsp && !owing_q[rsp_agent_i] && !strays_i ||
         snoop_data_valid_i && !owing_q[snoop_data_agent_i] ||
         answer_rsp && snoop_data_valid_i && rsp_agent_i == snoop_data_agent_i;
     for (int a = 0; a < NUM_AGENTS; a++) begin
@@ -268,7 +270,7 @@ module sph_tb_tracker_check
     // A completion or forward starts on its link, naming an entry or the tracker
     broken[R_NAME] = name_send_i && !(name_due_q && !named_q) || bind_valid_i && !name_send_i ||
         name_due_q && !named_q && !name_send_i && due(name_age_q, terms_i.accept);
-    broken[R_DONE_ACK] = rsp_valid_i && rsp_op_i == RIN_DONE_ACK && !ack_due_q ||
+    broken[R_DONE_ACK] = !strays_i && rsp_valid_i && rsp_op_i == RIN_DONE_ACK && !ack_due_q ||
         ack_due_q && !(rsp_valid_i && rsp_op_i == RIN_DONE_ACK) && due(ack_age_q, terms_i.done_ack);
     broken[R_COMP] = comp_accept_i && !comp_req_i ||
         comp_req_i && !comp_accept_i && due(comp_age_q, terms_i.accept);

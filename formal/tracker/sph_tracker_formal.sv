@@ -175,6 +175,7 @@ module sph_tracker_formal
       .rst_ni            (rst_ni),
       .count_i           (1'b1),
       .terms_i           (TERMS),
+      .strays_i          (1'b0),
       .alloc_valid_i     (alloc_valid_i),
       .alloc_req_i       (alloc_req_i),
       .spec_issued_i     (spec_issued_i),
@@ -182,7 +183,7 @@ module sph_tracker_formal
       .lookup_valid_i    (lookup_valid_i),
       .lookup_victim_i   (lookup_victim_i),
       .decision_i        (decision_i),
-      .wake_i            (u_dut.wake_now),
+      .wake_i            (wake_i[line_bank(line)]),
       .absorb_valid_i    (absorb_valid_i),
       .absorb_agent_i    (absorb_agent_i),
       .rsp_valid_i       (rsp_valid_i),
@@ -271,8 +272,9 @@ module sph_tracker_formal
       u_check.comp_age_q == '0 && u_check.rd_age_q == '0 && u_check.mw_age_q == '0 &&
       u_check.wr_age_q == '0 && u_check.release_age_q == '0 && u_check.handoff_age_q == '0;
 
-  // At a relook nothing has been planned, snooped, completed or written that
-  // the next lookup could still be waiting for
+  // The state decode is one-hot, so a relook is asked for only in the relook
+  // state. At a relook nothing has been planned, snooped, completed or
+  // written that the next lookup could still be waiting for
   logic relook_clean;
   logic relook_idle;
 
@@ -387,6 +389,7 @@ module sph_tracker_formal
     if (rst_ni) begin
       assume (agents_known);
       assume (broken == '0);
+      assert ($countones(u_dut.in_state_q) == 1 && u_dut.in_state_q[u_dut.state_q]);
       assert (!free || (clean && idle));
       assert (int'(u_dut.state_q) != 5 || (relook_clean && relook_idle));
       assert (consistent);

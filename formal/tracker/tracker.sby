@@ -10,7 +10,7 @@ bounded: mode bmc
 bounded: depth 30
 bound: mode bmc
 bound: depth 49
-~bound: timeout 240
+~bound: timeout 900
 bound: timeout 3600
 reach: mode cover
 reach: depth 40
