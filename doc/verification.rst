@@ -2023,7 +2023,18 @@ the tracker's neighbours. The proof assumes its rules, and the top-level
 testbench binds the same module into every tracker (``sph_tb_tracker_bind.sv``)
 and asserts them there, with the slice's values of the terms. So every
 top-level test shows that the real neighbours keep the rules the proof
-relies on.
+relies on. The check reads the tracker's ports, with two exceptions. The
+wake it waits for is the bit of ``wake_i`` for the bank of ``line_o``, and
+the cycle in which the line is let go is taken from the tracker's own
+``let_go`` decode, because an eviction absorbed in that cycle can cancel the
+release and no port shows which one happened.
+
+The proof assumes that agents keep the protocol. ``protocol_errors`` breaks
+it on purpose with a snoop answer and a done-ack that nobody asked for. The
+tracker drops both and logs an error, but the answer and done-ack rules would
+fire, so that test names the sending agent to the check and its unasked
+answers and done-acks are let through. The proof does not cover a tracker
+that receives them.
 
 .. list-table:: Rules of the tracker check
    :header-rows: 1
@@ -2086,12 +2097,14 @@ relies on.
 The proof cuts a tracker's life into segments, one for each lookup. A
 segment starts at the allocation or at a relook being taken. A segment whose
 lookup ends in a park or a refusal ends at the next relook taken, and must
-take at most the round term *L* + 2\ *V* + 3\ *A* + 4 of the bound. The last
+take at most the bracketed round term that the bound counts *P* times. The last
 segment ends when the tracker is free and must take at most the rest of the
 bound. The sum of the segments is the bound, whatever the number of parks.
 
 Two sets make the proof. The ``invariant`` set (abc pdr, complete, from
-reset) proves that a free tracker's control state is its reset state and the
+reset) proves that the state decode is one-hot, so that a relook is asked
+for only in the relook state, that a free tracker's control state is its
+reset state and the
 check owes it nothing, that at every relook nothing is planned, snooped,
 named, completed or written, and that the check's request and read agree with
 the tracker's. Requests, ways, plan fields, answer counts and the error record
@@ -2100,25 +2113,32 @@ tracker's progress. The ``bound`` set (smtbmc with yices) then starts from any
 state that these invariants allow in the first cycle of a segment, with every
 register the invariants leave out free, and checks both segment bounds. At the
 proof's terms (*S* = 2, *R* = 2, *W* = 1, *A* = 1, *D* = 2, *L* = 1, *V* = 1,
-*N* = 3) the last segment's bound is 47 cycles and the round's is 10, so a
-depth of 49 covers every whole segment from its first cycle. Every segment of
-every tracker starts in a state that the bounded run starts from, so the bound
-holds for every transaction, not only the first.
+*N* = 3) the last segment's bound is 47 cycles and the round's is 10. A
+last segment that is still busy in its 47th cycle fails ``run_bound_a`` in
+step 47, and a round cannot end later than that, so 48 steps hold every
+segment whole and the set runs 49. Every segment of every tracker starts in a
+state that the bounded run starts from, so the bound holds for every
+transaction, not only the first.
 
 The proof is at one set of terms. The formula is the sum of the waits along
 the tracker's longest chain, and the proof shows that no path through the
-tracker is longer than it at these values. The ``reach`` set (covers, depth
+tracker is longer than it at these values. It does not show that the formula
+holds for larger terms, where two waits that overlap at these values might
+add up. The top-level tests check it at the slice's terms. The ``reach`` set (covers, depth
 40) shows that the rules leave the long paths open: a last segment that frees
 after 35 cycles, a round of 8 or more cycles, a recover answered by all three
 agents, a kill-all that waits for counted holders, and a rewrite of the entry
 after an absorbed eviction.
 
-The full depth takes about 5 minutes, more than CI allows. ``make formal``
-therefore runs the ``invariant`` set and the ``bounded`` set, which is the same
-check to depth 30. That depth holds every round whole, so the round term is
+The full depth took about 8 minutes on a quiet machine and did not finish in
+an hour on a loaded one, more than CI allows. ``make formal`` therefore runs
+the ``invariant`` set and the ``bounded`` set, which is the same check to
+depth 30. That depth holds every round whole, so the round term is
 proved there, but it follows a last segment only to its 30th cycle.
 ``make formal-full`` runs ``invariant``, ``reach`` and the full ``bound``
-outside CI. In CI a tracker that hangs is still caught by the simulator run and
+outside CI, and then prints one line for the tracker, "complete proof", only
+if ``invariant`` was proved by abc pdr and ``bound`` passed at 48 steps or
+more. The sets stop after 15 minutes, and the full ``bound`` after an hour. In CI a tracker that hangs is still caught by the simulator run and
 by ``frees_in_bound_a`` in every top-level test. The simulator run drives the
 proof top with random legal neighbours for 20,000 cycles, with two parks or
 refusals at most per transaction, and fails if a rule or a bound assertion
@@ -2172,17 +2192,23 @@ Results
      - Passed, 20,000 cycles, longest write wait 11 and longest release wait
        3, both at their bounds.
    * - ``tracker.invariant``
-     - Proved, complete (abc pdr), 49 s.
+     - Proved, complete (abc pdr), 574 s on a loaded machine.
    * - ``tracker.bounded``
-     - No failure to depth 30, 56 s.
+     - No failure to depth 30, 295 s on a loaded machine.
    * - ``tracker.sim``
      - Passed, 20,000 cycles with 1,369 transactions, 340 parks, 63
        refusals, 210 held misses and 25 rewrites, longest hold 29 cycles
        against its bound of 67.
    * - ``tracker.bound`` (``make formal-full``)
-     - No failure to depth 49, which holds every segment whole, 466 s.
+     - Not finished. No failure to step 46, then stopped at the one-hour
+       limit while the solver worked on step 47, on a loaded machine. An
+       earlier tree with the same tracker logic and proof properties passed
+       depth 49, which holds every segment whole, in 466 s.
    * - ``tracker.reach`` (``make formal-full``)
-     - Every cover reached, the longest last segment at step 35, 77 s.
+     - Not finished. On a loaded machine all five covers were reached, the
+       longest last segment at step 35 after 13 minutes, and the set then
+       stopped at its 15-minute limit without a result. On the earlier tree
+       the set passed in 77 s.
 
 The times above are from one run. The whole target took 2.5 to 4.5 minutes
 in our runs on a shared machine, before the tracker sets, which add about a
