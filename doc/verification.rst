@@ -2192,9 +2192,9 @@ Results
      - Passed, 20,000 cycles, longest write wait 11 and longest release wait
        3, both at their bounds.
    * - ``tracker.invariant``
-     - Proved, complete (abc pdr), 574 s on a loaded machine.
+     - Proved, complete (abc pdr), 551 s on a loaded machine.
    * - ``tracker.bounded``
-     - No failure to depth 30, 295 s on a loaded machine.
+     - No failure to depth 30, 835 s on a loaded machine.
    * - ``tracker.sim``
      - Passed, 20,000 cycles with 1,369 transactions, 340 parks, 63
        refusals, 210 held misses and 25 rewrites, longest hold 29 cycles
@@ -2211,8 +2211,9 @@ Results
        the set passed in 77 s.
 
 The times above are from one run. The whole target took 2.5 to 4.5 minutes
-in our runs on a shared machine, before the tracker sets, which add about a
-minute with both of them running at once. We checked that the properties can fail. A copy of the hazard proof top with the wake bound set
+in our runs on a shared machine, before the tracker sets. Those add about a
+minute on a quiet machine and 14 minutes on a loaded one, with both sets
+running at once. We checked that the properties can fail. A copy of the hazard proof top with the wake bound set
 to zero fails in the simulator with ``wake_bound_a`` and is left unproved by
 the induction. Three faults planted in a copy of the hazard unit (a request
 inserted active on a busy line, a held wake that is never cleared, and a line
