@@ -1646,7 +1646,10 @@ line is in the write-back buffer.
 
 The bridge holds at most one transaction per line, and starts the
 transactions of a line in the order it accepted their addresses, an AW before
-an AR accepted in the same cycle. Writes with the same ID are
+an AR accepted in the same cycle. A read can start once its address is taken,
+and a write once its last beat is taken. A started transaction joins the
+line's order like an agent's request (see `When operations meet`_), so it
+waits behind at most one transaction of each agent. Writes with the same ID are
 issued one after the other, each starting once the previous one's response
 condition holds, so a polling agent sees them in order. Responses with the same
 ID come back in order, and there is no order between IDs. Across slices the

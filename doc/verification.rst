@@ -707,7 +707,14 @@ exactly the bytes of an I/O write to that line.
      - Every agent and the I/O port on one line. The I/O port counts as one
        more requester, so each request may find at most ``NUM_AGENTS`` others
        served ahead of it, and the port's accesses must number at least the
-       transactions served on the line divided by ``NUM_AGENTS`` + 1.
+       transactions served on the line divided by ``NUM_AGENTS`` + 1. For an
+       I/O access the count runs from its last handshake to its first
+       response beat, as derived below.
+   * - ``io_hammer_long_bursts``
+     - The same load, with the I/O port writing and reading the whole line in
+       64 one-byte beats by turns and agents that do not evict. The count
+       between the handshakes must stay within ``NUM_AGENTS``, and the test
+       also reports the count from the post to the last beat.
    * - ``io_reset_mid_traffic``
      - Three resets with I/O accesses open. The probe transfers are not taken
        before link-up and complete after it, and the first I/O and agent
@@ -726,6 +733,43 @@ exactly the bytes of an I/O write to that line.
 
 Every test ends with every cache evicting everything, after which memory must
 hold the model's current content of each line.
+
+The bound for an I/O access follows from the specification's rules. The
+bridge starts a read once it has its address and a write once it has its last
+beat, and the transaction joins the line's order when it passes the hazard
+unit. Requests on a line are served first in first out in that order, an agent
+has at most one transaction per line in flight (agent rule 1), and the bridge
+holds one transaction per line. When the access joins, the line's active
+transaction and its waiters therefore hold at most one request of each agent.
+An active transaction whose completion has already gone out is not counted
+again, and one whose completion is still to come leaves its agent with no other
+request. Either way at most ``NUM_AGENTS`` completions fall between the join
+and the access's own service (8 in the small build, 32 in the large), and a
+transaction behind the access cannot complete before the access releases the
+line.
+
+The testbench cannot see the join or the release, so it counts the
+completions on the line from the access's last handshake (AR, or the last W
+beat) to its first response beat (the first R beat, or B). Both ends are close
+to the slice's own. A transaction completed just after the handshake is
+counted, and its agent could queue again ahead of the access. That takes at
+least four cycles from the completion (two fabric crossings of at least one
+cycle each and two ingress cycles), and with a free tracker, as in these tests,
+the bridge offers the access to the request lane two cycles after a write's
+last beat and three after a read's address, and there it goes ahead of any
+request from the link. At the other end the first response beat leaves a few
+cycles after the release, while the next transaction on the line needs a
+lookup, its snoops or its fill and a fabric crossing before its completion is
+seen.
+
+The test first counted from the cycle the access was posted to the master to
+its last beat. That adds a write's W beats at the front and a read's R beats at
+the end, up to 64 cycles each. Transactions served while a write's beats come
+in are counted, and their agents queue again ahead of the write. Transactions
+served while a read's beats go out are behind the read. Either way the count
+can pass ``NUM_AGENTS`` with the slice in order. ``io_hammer_long_bursts``
+uses 64-beat writes and reads so that both happen often, checks the count
+between the handshakes and reports the old count as well.
 
 Results
 -------
@@ -746,7 +790,8 @@ that fail are in ``dv/known_failures.txt`` and in the known-issues list.
        12.6 (16 peak of 16).
    * - ``io_hammer_one_line`` (small)
      - With the coverage counters, on the tree before the write-back buffer
-       grew, an I/O access was served after 9 others against the limit of 8.
+       grew, an I/O access was counted after 9 others against the limit of 8.
+       The test's count was at fault, as derived above.
 
 With the progress floors derived from the wait-list and bridge rules, the
 large build's ``io_hammer_one_line`` finished 4 I/O accesses among 111

@@ -81,6 +81,8 @@ module sph_tb_io_master
     logic [1:0]      resp;
     longint          posted;
     longint          accepted;
+    longint          all_in;
+    longint          first_response;
     longint          finished;
   endclass
 
@@ -385,6 +387,7 @@ module sph_tb_io_master
       return;
     end
     access = accesses[b_wait[id].pop_front()];
+    access.first_response = cycle;
     expected = access.supported ? RESP_OKAY : RESP_SLVERR;
     if (bresp_i != expected) begin
       errors_seen++;
@@ -419,6 +422,7 @@ module sph_tb_io_master
       return;
     end
     access = accesses[r_wait[id][0]];
+    if (access.beats_done == 0) access.first_response = cycle;
     expected = access.supported ? RESP_OKAY : RESP_SLVERR;
     if (rresp_i != expected) begin
       errors_seen++;
@@ -546,6 +550,7 @@ module sph_tb_io_master
       if (ar_done) begin
         automatic io_access_c access = accesses[ar_queue.pop_front()];
         access.accepted = cycle;
+        access.all_in = cycle;
         if (access.supported) begin
           access.first_version = sph_model_io_read_begin(longint'(access.line));
           access.home_id = sph_home_io_begin(longint'(access.line), 0, 0);
@@ -559,6 +564,7 @@ module sph_tb_io_master
         if (wlast_o != (w_beat == w_current.len)) $error("I/O master: WLAST wrong");
         w_beat++;
         if (w_beat > w_current.len) begin
+          w_current.all_in = cycle;
           if (w_current.supported) begin
             w_current.model_handle = sph_model_io_write_begin(longint'(w_current.line), longint'(w_current.mask),
                                                               w_current.image);

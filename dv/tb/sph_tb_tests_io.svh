@@ -802,11 +802,18 @@ class IoTests extends ErrorTests;
     drain_caches();
   endtask
 
-  // Every agent and the I/O port on one line, so each may find NUM_AGENTS others ahead
-  static task test_io_hammer_one_line();
+  // Every agent and the I/O port on one line, so each may find NUM_AGENTS
+  // others ahead. An I/O access joins the line's order only once the bridge
+  // has its address and every write beat, and it leaves at its first response
+  // beat, so it is charged with what is served between those two handshakes.
+  // Counted from the post to the last beat, a long write or read would also be
+  // charged with transactions that were served while its beats moved, some of
+  // them behind it.
+  static task io_hammer(bit long_bursts);
     int cycles = plusarg_int("CYCLES", NUM_PORTS > 8 ? 6000 : 10000);
     longint line = line_of(4, 0);
     longint worst = 0;
+    longint worst_posted = 0;
     int unsigned accesses = 0;
     longint served_before;
     longint served;
@@ -821,8 +828,8 @@ class IoTests extends ErrorTests;
       knobs[a].max_outstanding = 1;
       knobs[a].think_max = 2;
       knobs[a].pct_load = 50;
-      knobs[a].pct_store = 40;
-      knobs[a].pct_evict = 10;
+      knobs[a].pct_store = long_bursts ? 50 : 40;
+      knobs[a].pct_evict = long_bursts ? 0 : 10;
       command(a, CMD_CONFIGURE);
     end
     served_before = u_monitor.served_on(line);
@@ -833,18 +840,37 @@ class IoTests extends ErrorTests;
         io_hammer_on = 1'b0;
       end
       while (io_hammer_on) begin
-        longint earlier = u_monitor.served_on(line);
+        longint posted = u_monitor.served_on(line);
+        longint earlier;
+        longint ahead;
         int handle;
         longint unsigned addr;
         int unsigned len;
         int unsigned size;
-        u_io.random_shape(line, addr, len, size);
-        if ($urandom_range(1, 0)) handle = u_io.post_write($urandom_range(3, 0), addr, len, size, IO_INCR, random_line(), '1);
-        else handle = u_io.post_read($urandom_range(3, 0), addr, len, size, IO_INCR);
+
+        // Long bursts are 64 one-byte beats, the longest supported. Writes
+        // and reads take turns, a read leaves the line with its owner, and
+        // agents that never evict keep forwards going while the beats move.
+        if (long_bursts && accesses % 2 == 1) begin
+          handle = u_io.post_write($urandom_range(3, 0), line << LINE_OFFSET_W, 63, 0, IO_INCR, random_line(), '1);
+        end else if (long_bursts) begin
+          handle = u_io.post_read($urandom_range(3, 0), line << LINE_OFFSET_W, 63, 0, IO_INCR);
+        end else begin
+          u_io.random_shape(line, addr, len, size);
+          if ($urandom_range(1, 0)) handle = u_io.post_write($urandom_range(3, 0), addr, len, size, IO_INCR, random_line(), '1);
+          else handle = u_io.post_read($urandom_range(3, 0), addr, len, size, IO_INCR);
+        end
+        for (int waited = 0; u_io.accesses[handle].all_in == 0; waited++) begin
+          if (waited > 20000) $fatal(1, "%s: I/O access %0d not taken after %0d cycles", test_name, handle, waited);
+          @(posedge clk);
+        end
+        earlier = u_monitor.served_on(line);
+        while (u_io.accesses[handle].first_response == 0 && !u_io.is_done(handle)) @(posedge clk);
+        ahead = u_monitor.served_on(line) - earlier;
         u_io.wait_done(handle);
-        if (u_monitor.served_on(line) - earlier > worst) worst = u_monitor.served_on(line) - earlier;
-        check(u_monitor.served_on(line) - earlier <= NUM_PORTS,
-              $sformatf("I/O access served after %0d others", u_monitor.served_on(line) - earlier));
+        if (ahead > worst) worst = ahead;
+        if (u_monitor.served_on(line) - posted > worst_posted) worst_posted = u_monitor.served_on(line) - posted;
+        check(ahead <= NUM_PORTS, $sformatf("I/O access served after %0d others", ahead));
         u_monitor.io_served(line);
         accesses++;
       end
@@ -853,8 +879,9 @@ class IoTests extends ErrorTests;
     u_io.wait_idle();
     traffic_off();
     wait_all_idle();
-    $display("%s: %0d I/O accesses, at most %0d served ahead of one, %0d agent requests, at most %0d ahead, %0d retries",
-             test_name, accesses, worst, u_monitor.requests_seen, u_monitor.max_served_ahead, u_monitor.max_retries);
+    $display("%s: %0d I/O accesses, at most %0d served ahead of one (%0d from its post to its last beat), %0d agent requests, at most %0d ahead, %0d retries",
+             test_name, accesses, worst, worst_posted, u_monitor.requests_seen, u_monitor.max_served_ahead,
+             u_monitor.max_retries);
     check(u_monitor.max_retries <= 1, "a request was retried twice");
 
     // Progress floor. The port posts its next access in the cycle the last one
@@ -862,14 +889,23 @@ class IoTests extends ErrorTests;
     // each waits behind at most NUM_AGENTS others on the line (the I/O port is
     // one more requester in the line's wait list). Of every NUM_AGENTS + 1
     // transactions served on the line while the port runs, its own included,
-    // at least one is therefore an I/O access.
+    // at least one is therefore an I/O access. A long burst spends most of its
+    // time moving beats rather than waiting at the slice, so it gets no floor.
     floor = (served + NUM_PORTS) / (NUM_PORTS + 1);
     $display("%s: %0d transactions served on the line, floor %0d I/O accesses", test_name, served, floor);
-    check(accesses >= floor, $sformatf("%0d I/O accesses, the floor is %0d", accesses, floor));
+    if (!long_bursts) check(accesses >= floor, $sformatf("%0d I/O accesses, the floor is %0d", accesses, floor));
     for (int a = 0; a < NUM_PORTS; a++) begin
       check(agent_loads[a] + agent_stores[a] > 0, $sformatf("agent %0d made no progress", a));
     end
     drain_caches();
+  endtask
+
+  static task test_io_hammer_one_line();
+    io_hammer(1'b0);
+  endtask
+
+  static task test_io_hammer_long_bursts();
+    io_hammer(1'b1);
   endtask
 
   // Reset with I/O accesses open, a transfer offered in the first cycle after it
@@ -991,5 +1027,6 @@ endclass
 `SPH_TB_TEST("io_hammer_one_line", begin IoTests::test_io_hammer_one_line(); u_io.wait_idle(); u_io.forget_done(); end)
 `SPH_TB_TEST("io_count_mode", begin IoTests::test_io_count_mode(); u_io.wait_idle(); u_io.forget_done(); end)
 `SPH_TB_TEST("io_on_lost_directory", begin IoTests::test_io_on_lost_directory(); u_io.wait_idle(); u_io.forget_done(); end)
+`SPH_TB_TEST("io_hammer_long_bursts", begin IoTests::test_io_hammer_long_bursts(); u_io.wait_idle(); u_io.forget_done(); end)
 `SPH_TB_TEST("io_reset_mid_traffic", begin IoTests::test_io_reset_mid_traffic(); u_io.wait_idle(); u_io.forget_done(); end)
 `SPH_TB_TEST("io_read_drop_at_decision", begin IoTests::test_io_read_drop_at_decision(); u_io.wait_idle(); u_io.forget_done(); end)
