@@ -730,6 +730,13 @@ exactly the bytes of an I/O write to that line.
        and a partial write of another (an O owner and a sharer). Each sends
        recover to every agent, leaves the line uncached, and memory ends with
        the merged line.
+   * - ``io_read_drop_at_decision``
+     - A whole-line I/O read waits behind a read whose done-ack is held. Two
+       agents share the line, and one of them drops 0 to 23 cycles after the
+       done-ack is let go, so over the 24 rounds the drop meets the line
+       before, during and after the I/O read's decision. The read is answered
+       OKAY, the quiet-point check must find the dropped agent unlisted, and a
+       following write must not snoop it.
 
 Every test ends with every cache evicting everything, after which memory must
 hold the model's current content of each line.
@@ -791,7 +798,7 @@ that fail are in ``dv/known_failures.txt`` and in the known-issues list.
    * - ``io_hammer_one_line`` (small)
      - With the coverage counters, on the tree before the write-back buffer
        grew, an I/O access was counted after 9 others against the limit of 8.
-       The test's count was at fault, as derived above.
+       The test's count was at fault (see `Traced soak failures`_).
 
 With the progress floors derived from the wait-list and bridge rules, the
 large build's ``io_hammer_one_line`` finished 4 I/O accesses among 111
@@ -832,6 +839,68 @@ simulator's random initial values, which the runner passes as
 round by round, so a soak that is stopped early has run every test about
 equally often. The known-failure list names only the listed runs, so every
 failed soak run fails the target.
+
+Traced soak failures
+~~~~~~~~~~~~~~~~~~~~
+
+Three soak failures were traced to their causes. Each now has a directed test
+on both builds, listed in ``dv/tests.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 16 14
+
+   * - Run
+     - Cause
+     - Fixed in
+     - Directed test
+   * - ``axi_error_responses`` (large, ``random_errors_a_stimulus_1``)
+     - A fetch-shared listed a fifth sharer at its decision, and a drop that
+       reached the slice before the fill was absorbed after the entry was
+       written, so the slice stored count mode with a count of four. That is
+       the specification's rule. The model expected four pointers, because it
+       put an entry in count mode only when more than four sharers were left
+       after the completion. A drop absorbed after the decision but before
+       the tracker's first write made the RTL store four pointers, which
+       breaks the same rule.
+     - reference model and RTL
+     - ``count_mode_drop_after_decision``
+   * - ``io_reset_mid_traffic`` (small, ``three_resets_a_stimulus_8``)
+     - A drop met an I/O read in the cycle of its decision. The tracker took
+       the agent out of its live entry but did not mark the entry for writing,
+       and an I/O read writes only what evictions changed, so the stored entry
+       kept the agent and the next fetch-owned killed it.
+     - RTL
+     - ``io_read_drop_at_decision``
+   * - ``io_hammer_one_line`` (small, earlier trees)
+     - The test counted from the cycle the access was posted to the master to
+       its last beat. A write joins the line's order only after its last W
+       beat, and a read's R beats leave after the line is released, so the
+       count also held transactions served while the beats moved. The count
+       now runs from the last handshake to the first response beat.
+     - testbench
+     - ``io_hammer_long_bursts``
+
+The directed tests were run on the tree before their fixes with
+``dv/bin/run_tests`` (seed names as in ``dv/tests.txt``).
+``count_mode_drop_after_decision`` fails in the large build in its first
+round, where the writer sent four kills and no kill-all, and
+``io_read_drop_at_decision`` fails in both builds at a drop 7 cycles after the
+release, where the write snooped the dropped agent. The two soak seeds no
+longer meet their cases since requests park, and they pass with and without
+the fixes. The large build's ``random_mix`` run on ``pool_4_short_delay``
+meets the count-mode boundary instead. It failed before the model's fix, with
+kill-all sent for an upgrade while the model held four sharer pointers, and it
+passes after.
+
+For ``io_hammer_one_line`` we ran the small build on 32 stimulus seeds
+(``all_agents_io_stimulus_1`` to ``_32``, seeds 212001 to 212032), once
+without and once with the coverage counters. All 64 runs pass, and no I/O
+access found more than 8 transactions served between its handshakes. Counted
+from the post to the last beat, as before, the count reaches 9 on seeds 14, 22
+and 28 without the counters and on seeds 7 and 31 with them.
+``io_hammer_long_bursts`` on the small build counts at most 8 between the
+handshakes and 10 the old way.
 
 Unit testbenches
 ----------------
