@@ -5,50 +5,57 @@ We check the coherence protocol with two Murphi models in ``model/``. The
 first one follows the messages between three caching agents and the home. The
 second one follows the snoop-filter pipeline cycle by cycle. Both run under
 rumur, and ``make model`` (or ``make -C model``) generates their checkers,
-compiles them with ``-O2 -mcx16`` and fails unless each run ends with no
-error and no deadlock within five minutes. Each model runs with more than one
-setting of its constants, because no single run of everything fits in that
-time. The message model runs once with a free done-ack table and once with a
-table that another line holds. The pipeline model runs once with
-correctable errors, once with completions held for their done-ack, and once
-with write-backs and speculative reads. Generated files and logs go to
-``build/model/``.
+compiles them with ``-O2 -mcx16``, runs each on two threads with its memory
+capped at 10 GiB, and fails unless each run ends with no error, no deadlock
+and every cover point reached within its time limit. rumur has no hard memory
+cap of its own, so the cap is a shell limit, and a checker that reaches it
+stops with "out of memory". The runs go one after another, and the whole
+target ends within two and a half hours.
+
+The message model has two lines. We run it three times: on one line with
+atomics added and at most two agent transactions in flight, on two lines with
+at most two transactions in flight, and on two lines with no limit on the
+traffic. Only the one-line run finishes. Each two-line run stops at its time
+limit (3,120 s and 720 s), and the target then fails and prints how many
+states were explored and what is left out. The bounded two-line run also
+switches the progress check (the liveness property) off, because rumur proves
+it one backward step over every state per pass, which on one line took about
+as long as the search itself. The pipeline model runs once with correctable errors, once with
+completions held for their done-ack, and once with write-backs and
+speculative reads. Generated files and logs go to ``build/model/``.
 
 .. list-table:: Results of ``make model``
    :header-rows: 1
-   :widths: 34 14 14 38
+   :widths: 30 13 10 11 36
 
    * - Run
      - States
      - Time
+     - Memory
      - Result
-   * - ``protocol`` (done-ack table free)
-     - 1,511,020
-     - 102 s
-     - no error, no deadlock, liveness holds
-   * - ``protocol_table_full`` (table held by the other line)
-     - 1,662,439
-     - 104 s
-     - no error, no deadlock, liveness holds
+   * - ``protocol_one_line`` (one line with atomics, at most two
+       transactions in flight)
+     - 4,690,603
+     - 379 s
+     - 499 MiB
+     - no error, no deadlock, every cover point reached, liveness holds
+   * - ``protocol_in_flight`` (two lines, at most two transactions in
+       flight)
+     - 40,290,000 explored
+     - 3,122 s
+     - 6,528 MiB
+     - stopped at its limit with about 11 million states queued, no error in
+       the states explored
    * - ``sf_pipe`` (correctable errors and scrubs)
      - 1,348,034
-     - 233 s
-     - no error, no deadlock
-   * - ``sf_pipe_done_ack`` (ways held for the done-ack)
-     - 819,098
-     - 136 s
-     - no error, no deadlock
-   * - ``sf_pipe_memory`` (write-backs and reads)
-     - 1,030,292
-     - 173 s
+     - 195 s
+     - 142 MiB
      - no error, no deadlock
 
-The figures come from ``make model`` on commit 99f743b, on a machine shared
-with other jobs (load average about 35 on 8 cores). The times are the
-checkers' own, without code generation and compilation. In the first run on
-that machine the message model still kept a tracker in use for a late
-speculative read, and both of its runs went past 300 s, so we cut that as
-described under Left out and ran the two message runs again.
+The figures come from ``make model`` on commit fe71032, on a machine shared
+with other jobs (load average about 35 on 8 cores). The times are wall-clock
+times of the checkers alone, without code generation and compiling, and the
+memory is the peak resident size.
 
 Message model
 -------------
@@ -56,15 +63,18 @@ Message model
 Contents
 ~~~~~~~~
 
-The model holds three agents (a scalarset, so symmetric states are merged) and
-one line of its own. Each agent keeps its cache state (M, O, E, S or I),
-whether its copy is the latest version, its pending transaction (fetch-shared,
-fetch-owned, upgrade or an eviction), a held snoop answer, and its refused and
-granted requests. The home keeps the directory entry with the pointer limit
-lowered to one, so a second sharer puts the entry in count mode. It keeps one
-active transaction per line with a FIFO of waiters, two trackers shared by
-active and waiting requests, the retry and resend bookkeeping, memory, and a
-done-ack table of one entry.
+The model holds three agents and two lines, both scalarsets, so states that
+differ only by a renaming of agents or of lines are merged. Each agent keeps,
+per line, its cache state (M, O, E, S or I), whether its copy is the latest
+version, its pending transaction (fetch-shared, fetch-owned, upgrade, atomic
+or an eviction), a held snoop answer, and its refused and granted requests.
+Grants are counted per agent, so a grant may be spent on a
+refused request of either line. The home keeps, per line, the directory entry
+with the pointer limit lowered to one (a second sharer puts the entry in count
+mode), memory, and one active transaction with a FIFO of waiters. The two
+lines share two trackers, which serve active and waiting requests, a park of
+one entry, the retry and resend bookkeeping, and a done-ack table of one
+entry.
 
 The links give no ordering at all. Because no agent ever has two messages of
 one kind in flight for one line, we hold every link as one slot per agent, line
@@ -94,27 +104,46 @@ eviction can arrive in between. The rules are those of the specification:
   an answer, the agent ends unlisted, the eviction counts as one holder answer
   in count mode, and the data source waits for the agent's own answer.
   Otherwise it edits the live state.
-* Fetch-shared and fetch-owned start a speculative read. Its data is dropped
-  when flush or snoop data is the source or the owner forwards.
+* Fetch-shared, fetch-owned and atomics start a speculative read. Its data is
+  dropped when flush or snoop data is the source or the owner forwards.
+* An atomic, which an agent may send from any state, recalls the owner and
+  kills every sharer, the requester included, or sends kill-all to every
+  agent but the owner in count mode. Once the answers are in it takes the
+  owner's or flush data, or memory data, writes the new value to memory and
+  sends atomic-old, which the requester acknowledges like a fill. The entry is
+  written empty. Atomics are in the one-line run only.
 
 The tracker hand-off follows the specification step by step. A completion
 that the router has taken (fill or upgraded) starts on its link in a later
-step of its own, and only then is its done-ack name chosen: the free entry if
-there is one, otherwise the tracker. A forward names its entry when the snoop
-is sent, and the owner copies the name into its data. The tracker writes the
-directory entry once the completion is taken and every snoop answer is in.
-It hands the line to its entry once the entry is written and the completion
-has started. A tracker that named itself keeps the line until its done-ack
+step of its own, and only then is its done-ack name chosen. A forward names
+its entry when the snoop is sent, and the owner copies the name into its data.
+Each link is offered at most one entry a cycle, so a message may name its
+tracker even while an entry is free. The model therefore lets every message
+take the free entry or name its tracker, which covers the offers of every
+table size. The tracker writes the directory entry once every snoop answer is
+in and its completion has started, and hands the line to its entry in the
+same step. A tracker that named itself keeps the line until its done-ack
 arrives. A done-ack that reaches its entry before the hand-off is recorded,
 and the line is released when both are in. Releasing the line wakes the
 oldest waiter. When a forwarded owner answers with no copy, the home fill
-replaces the forward and carries the forward's name.
+replaces the forward and carries the forward's name. A tracker whose
+speculative read is still out when it lets its line go stays in use until the
+read returns, so it can keep a request of the other line parked or refused.
+
+Requests take trackers in the order they arrive. A request goes straight to
+a free tracker only while the park is empty, and otherwise joins the park's
+tail, whose head takes the next tracker that frees. A request is refused only
+when every park entry holds a request or is kept for a grant. The slice keeps
+a freed entry for an owed grant in the same cycle, so the model lets a new
+request park only while the free entries outnumber the grants still owed.
+Which agent gets the next grant is left free. A resent request spends its
+kept entry and goes straight on if the park is empty and a tracker is free,
+and joins the park otherwise.
 
 Agents answer every snoop once, from their current stable state, and hold the
 answer while their own eviction waits for its drop-ack. A refused agent
 resends only when it holds both a retry and a resend grant, in either arrival
-order, and the home reserves a tracker for every grant it sends. An agent
-echoes the name of its completion in its done-ack.
+order. An agent echoes the name of its completion in its done-ack.
 
 A copy's data is a single bit that says whether it is the latest version. A
 store by the M holder clears that bit in memory, in the tracker's speculative
@@ -129,7 +158,8 @@ Check                                       How
 ==========================================  =============================================
 Single writer or many readers               invariant over all agents
 Every load returns the last write           invariant: every valid copy is the latest
-                                            version
+                                            version, and an atomic works on the latest
+                                            version (assertion)
 Directory and count match the caches        invariant on every idle line and every line
                                             held by its done-ack entry, assertion at every
                                             decision (an eviction or a data completion
@@ -145,55 +175,58 @@ Done-ack reaches its own transaction        assertion at every done-ack: an entr
 Unexpected messages                         assertion in every receive rule (drop-ack
                                             without an eviction, upgraded without a copy,
                                             data for a holder, an answer nobody waits for)
-Every transaction can complete              liveness: from every state a state with the
-                                            line idle, nothing pending and no entry held
-                                            by the line is reachable
+Every transaction can complete              liveness: from every state a state with
+                                            every line idle, nothing pending, no entry
+                                            held, every tracker free and the park empty
+                                            is reachable
 Deadlock                                    rumur's default check
 ==========================================  =============================================
 
 The model also carries cover points, so a run fails if one of the races below
-is never reached. A run reaches all of them: count mode entered, an eviction
-absorbed before the lookup, an owner upgrading in count mode, an upgrade
-served as a full miss, an upgrader snooped by its own kill-all, an eviction
-crossing a forward and crossing a recall, an eviction counted as a holder
-answer, the requester evicting before its done-ack, a snoop overtaken by its
-drop-ack, a snoop meeting a pending upgrade, a held snoop answer, a refused
-request, a grant arriving before its retry, a dropped speculative read, a
-speculative read still out when its line is let go, an entry written before its
-completion starts, an eviction rewriting a written entry, and a home fill
-replacing a forward. The run with a free table also reaches a completion that
-names an entry, an early done-ack, an eviction meeting a handed-off line and
-a requester evicting after the hand-off. The run with a full table reaches a
-completion that names its tracker. Each of these points counts as reached in
-the run that cannot reach it.
+is never reached. The one-line run, the only one that finishes, reaches all
+of them: count mode entered, an eviction absorbed before the lookup, an owner
+upgrading in count mode, an upgrade served as a full miss, an upgrader
+snooped by its own kill-all, an eviction crossing a forward and crossing a
+recall, an eviction counted as a holder answer, the requester evicting before
+its done-ack, a snoop overtaken by its drop-ack, a snoop meeting a pending
+upgrade, a held snoop answer, a refused request, a grant arriving before its
+retry, a parked request, a parked request going on behind a busy line, a
+resent request going straight on and one joining the park, a dropped
+speculative read, a speculative read still out when its line is let go, an
+eviction rewriting a written entry, a home fill replacing a forward, a
+completion that names an entry, a completion that names its tracker, an early
+done-ack, an eviction meeting a handed-off line, a requester evicting after
+the hand-off, an atomic recalling the requester's own copy and an atomic in
+count mode. Three points need the second line: a request refused while the
+other line holds a tracker, an agent refused on both lines at once, and a
+completion that names its tracker while the other line holds the entry. The
+one-line run counts them as reached, and the two-line runs stop before their
+cover points are judged, so these three have not been seen reached.
 
 Left out
 ~~~~~~~~
 
-* The second line with agents of its own. With two lines the checker had
-  explored 2.4 million states after six minutes with its queue still growing,
-  even with at most two agent transactions in flight. One line with a second
-  line that takes and frees done-ack entries at any time had explored 3.2
-  million states after 260 s, also still growing. The lines share nothing in
-  the home but the trackers, the done-ack table and each agent's grants. We
-  therefore run the one line twice, with the table free and with the table
-  held by the other line. A transaction's name is chosen once and every later
-  step depends only on that name, and the previous transaction on a line has
-  no message left in flight when the next one starts, so a table that changes
-  hands between transactions adds nothing. What we lose is an agent holding
-  refused requests for two lines at once and trackers held by the other line's
-  requests.
-* Atomics, I/O reads and writes, the copy snoop, recovery after a lost
-  directory field (shared-by-all and retired entries) and back-invalidation.
-  We did not try recovery, because a recover broadcast adds an answer from
-  every agent.
+* Three or more agent transactions in flight at once (requests, refused and
+  parked ones included, and evictions, over both lines). The two-line run
+  with no limit checks them only in the states it explores before its limit.
+* Every state of two lines beyond those explored. Neither two-line run
+  finishes, so their deadlock check covers only the states explored, and
+  their cover points are never judged.
+* The progress check on two lines. Only deadlock, where no rule can fire,
+  is checked there, so a request that waits for ever while other traffic
+  goes on is found only on one line.
+* Atomics on two lines. They are checked on one line.
+* A park of more than one entry, so a request never parks behind another
+  parked request, and a request never parks in the cycle a tracker frees.
+* I/O reads and writes, the copy snoop, recovery after a lost directory field
+  (shared-by-all and retired entries) and back-invalidation. The I/O bridge is
+  a requester outside the agent scalarset with retries and grants of its own,
+  and a recover broadcast adds an answer from every agent, so each would add a
+  run of its own.
 * Memory writes and their responses. A write-back is in memory once the home
   takes it, so no hand-off waits for a write response.
-* A tracker whose speculative read is still out when it lets its line go.
-  The RTL keeps it in use until the read returns, and the model frees it at
-  once. This only delays a grant. With it the run explored 3.6 million
-  states and took 269 s on a quiet machine and more than 300 s on a loaded
-  one, and without it 1.5 million states in 102 s.
+* A woken request that issues no speculative read. The specification lets
+  the slice issue one or not, and the model always does.
 * Link credits, link-up, resets, SECDED and memory errors.
 * The round robin over agents with retries owed. Grants go to any such agent,
   which covers every order the round robin can produce.
@@ -215,11 +248,16 @@ Decisions
 * A speculative read captures memory as it is when the read is issued, which
   is the oldest data it could return.
 * When a forwarder answers with no copy in count mode, the fill grants S.
-* New requests are refused while any refused request is still owed a grant,
-  so a freed tracker goes to a refused request before any new one.
+* A park entry that frees while a grant is owed is kept for the grant, so a
+  refused request gets an entry before any new one. Trackers are never kept.
 * The router taking a completion and the completion starting on its link are
-  two steps. The entry write may fall between them, and an eviction that
-  arrives there is absorbed and written again.
+  two steps, and the entry is written only after the start, because until then
+  the tracker does not know which name the requester will use. An eviction
+  absorbed before the write edits the live state.
+* The entry write and the hand-off to a done-ack entry are one step. In the
+  RTL an eviction can meet the tracker between them and is written again by
+  the tracker. It leaves the same entry as an eviction that meets the
+  handed-off line, which the model does check.
 * A line held by its done-ack entry is checked against the caches like an
   idle line. Its fill may still be on the way, so a data completion in flight
   counts as a copy. An eviction that meets such a line updates the entry as
@@ -451,7 +489,9 @@ Checking the checks
 -------------------
 
 To see that the checks can fail, we ran each model once with one rule of the
-design taken out. Every run but the scrub guard's found the fault.
+design taken out. Every run but the scrub guard's found the fault. The
+message model runs were made on its one-line form, before the second line
+and the park were added, and have not been repeated since.
 
 .. list-table::
    :header-rows: 1
