@@ -1893,10 +1893,11 @@ static int request_fits(home_txn_t *txn, int agent, int tag, int op, unsigned co
   return fits;
 }
 
-/* The access a transaction can belong to. The bridge starts a line's accesses
-   in the order it accepted them, so every open access ahead of the match must
-   have been served earlier without a snoop. */
-static io_access_t *io_candidate(const line_entry_t *entry, home_txn_t *txn, int final, int reads_only) {
+/* The access a transaction can belong to, up to last if given. The bridge
+   starts a line's accesses in the order it accepted them, so every open access
+   ahead of the match must have been served earlier without a snoop. */
+static io_access_t *io_candidate(const line_entry_t *entry, home_txn_t *txn, int final, int reads_only,
+                                 const io_access_t *last) {
   for (io_access_t *access = entry->io_queue; access; access = access->next) {
     int open = access->placed == IO_OPEN;
     int movable = access->placed >= IO_QUIET && access->end >= txn->first_cycle;
@@ -1905,6 +1906,7 @@ static io_access_t *io_candidate(const line_entry_t *entry, home_txn_t *txn, int
       return access;
     }
     if (open && !access->eligible && !access->request_fit) return NULL;
+    if (access == last) return NULL;
   }
   return NULL;
 }
@@ -1947,9 +1949,14 @@ static void io_served_quietly(line_entry_t *entry, io_access_t *access) {
                     "I/O write answered without the snoops its directory calls for", detail);
 }
 
+/* The match is sure only if no other transaction could have been the access's
+   or that of an open access ahead of it */
 static void io_place(line_entry_t *entry, home_txn_t *txn, io_access_t *access, int sure) {
+  if (access->request_fit) sure = 0;
   for (io_access_t *ahead = entry->io_queue; ahead && ahead != access; ahead = ahead->next) {
-    if (ahead->placed == IO_OPEN) io_served_quietly(entry, ahead);
+    if (ahead->placed != IO_OPEN) continue;
+    if (!ahead->eligible) sure = 0;
+    io_served_quietly(entry, ahead);
   }
   if (access->placed == IO_QUIET) io_quiet--;
   if (access->placed == IO_UNSURE && access->request_fit) io_unsure--;
@@ -1966,7 +1973,7 @@ static void io_place(line_entry_t *entry, home_txn_t *txn, io_access_t *access, 
 
 /* Only the bridge asks an owner for a copy */
 static void io_copy(line_entry_t *entry, home_txn_t *txn) {
-  io_access_t *access = io_candidate(entry, txn, 0, 1);
+  io_access_t *access = io_candidate(entry, txn, 0, 1, NULL);
   char detail[96];
   if (access) {
     io_place(entry, txn, access, 1);
@@ -1980,7 +1987,7 @@ static void io_copy(line_entry_t *entry, home_txn_t *txn) {
 /* A request transaction cannot end without its completion, so one that ends
    without it was the bridge's */
 static void io_claim(line_entry_t *entry, home_txn_t *txn) {
-  io_access_t *access = io_candidate(entry, txn, 1, 0);
+  io_access_t *access = io_candidate(entry, txn, 1, 0, NULL);
   if (access) io_place(entry, txn, access, 1);
 }
 
@@ -1994,7 +2001,7 @@ static void io_before_completion(line_entry_t *entry, home_txn_t *txn, int agent
                                  unsigned completion) {
   io_access_t *access;
   if (!entry->io_queue || txn->answered != txn->snooped) return;
-  access = io_candidate(entry, txn, 1, 0);
+  access = io_candidate(entry, txn, 1, 0, NULL);
   if (!access) return;
   if (request_fits(txn, agent, tag, op, completion, 1)) {
     access->request_fit = 1;
@@ -2033,7 +2040,10 @@ void sph_home_io_data(long long line, int id, int handle) {
   if (access) access->data_handle = handle;
 }
 
-/* The first beat of the access's response is out, so its transaction is over */
+/* The first beat of the access's response is out, so its transaction is over,
+   and so are those of the open accesses ahead of it. The line's transaction can
+   be one of theirs, but nothing yet shows that it is not an agent's request
+   when the access could also have gone without a snoop. */
 void sph_home_io_end(long long line, int id) {
   line_entry_t *entry = lookup((uint64_t)line);
   io_access_t *access = io_find(entry, id);
@@ -2042,10 +2052,8 @@ void sph_home_io_end(long long line, int id) {
   access->end = now;
   if (access->placed != IO_OPEN) return;
   if (txn && txn->kind == TXN_REQUEST && !txn->identified && !txn->failed) {
-    io_access_t *match = io_candidate(entry, txn, 0, 0);
-    if (match && (match != access || !access->eligible)) {
-      io_place(entry, txn, match, !match->eligible && !match->request_fit);
-    }
+    io_access_t *match = io_candidate(entry, txn, 0, 0, access);
+    if (match && !match->eligible) io_place(entry, txn, match, 1);
   }
   for (io_access_t *ahead = entry->io_queue; ahead && access->placed == IO_OPEN; ahead = ahead->next) {
     if (ahead->placed == IO_OPEN) io_served_quietly(entry, ahead);
