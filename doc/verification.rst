@@ -75,10 +75,13 @@ transaction that fits both the agent's request and an open access (the access
 then served first and the request after it without a snoop), the model keeps
 the request's reading and lets the access go unmatched, and the access then
 needs no snoop-free point of its own. The model's summary counts such
-accesses as possibly served in a request's transaction. A write that is
-matched for certain lands in the model's copy of the line when its transaction
-ends, so every later fill, forward, I/O read and memory write of the line must
-carry it.
+accesses as possibly served in a request's transaction. A match is certain
+when no other transaction on the line could have been the access's, or that
+of an open access ahead of it. A write matched for certain lands in the
+model's copy of the line when its transaction ends, so every later fill,
+forward, I/O read and memory write of the line must carry it. The response of
+one access settles only that access and the open ones ahead of it, because
+the transaction under way may still belong to an agent's request.
 
 Snoop filter against the caches
 -------------------------------
@@ -348,6 +351,12 @@ hold-time bounds, and the write delay is part of the memory term.
        unanswered (400 extra cycles, and behind 16 other writes in the second
        round). Two flushes of the line must be open at once, and memory must
        end with the second.
+   * - ``io_read_absorbs_drop``
+     - A sharer drops its copy 0 to 9 cycles after an I/O read's memory read
+       went out (memory answers after 200 cycles), and, in a second round,
+       while the O owner's copy answer is held in the fabric. The read's
+       tracker absorbs the drop. At the next quiet point the snoop filter must
+       not list the sharer, and a later writer must not kill it.
 
 Park, retries and grants
 ~~~~~~~~~~~~~~~~~~~~~~~~

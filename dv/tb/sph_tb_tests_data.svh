@@ -304,6 +304,58 @@ class DataTests extends IoTests;
     u_io.forget_done();
   endtask
 
+  // A sharer drops its copy while an I/O read of the line waits for its data,
+  // so the read's tracker absorbs the drop. In round 0 the read waits for
+  // memory, in round 1 for an O owner's copy, held in the fabric. The snoop
+  // filter must no longer list the sharer, and a later writer must not kill it.
+  static task test_io_read_absorbs_drop();
+    int owner = 3;
+    int sharer = 2;
+    int other = 5 % NUM_PORTS;
+    int writer = 1;
+    io_setup();
+    steady_timing(1, 200);
+    for (int round = 0; round < 2; round++) begin
+      for (int delay = 0; delay < 4; delay++) begin
+        longint line = line_of(64, 8 * round + delay + 1);
+        int handle;
+        int unsigned reads_before;
+        longint read_seen;
+
+        if (round == 0) begin
+          agent_op(sharer, CMD_LOAD, line);
+          agent_op(other, CMD_LOAD, line);
+        end else begin
+          agent_op(owner, CMD_STORE, line);
+          agent_op(sharer, CMD_LOAD, line);
+          u_fabric.hold_op(CH_DAT_IN, int'(DIN_SNOOP_DATA));
+        end
+        wait_quiet();
+        clear_snoop_log();
+        reads_before = u_mem.reads_accepted;
+        handle = u_io.post_read(0, line << LINE_OFFSET_W, 1, 5, IO_INCR);
+        wait_new_read(line, reads_before, read_seen, "memory read of the I/O read");
+        if (round == 1) wait_pending(CH_DAT_IN, owner, line, int'(DIN_SNOOP_DATA), "copy answer in the fabric");
+        repeat (3 * delay) @(posedge clk);
+        command(sharer, CMD_START_EVICT, line);
+        if (round == 1) begin
+          repeat (20) @(posedge clk);
+          u_fabric.release_op(CH_DAT_IN, int'(DIN_SNOOP_DATA));
+        end
+        u_io.wait_done(handle);
+        check(u_io.accesses[handle].resp == IO_OKAY, $sformatf("round %0d: I/O read answered SLVERR", round));
+        wait_quiet();
+        expect_state(sharer, line, ST_I);
+        agent_op(writer, CMD_STORE, line);
+        check(snoops_on(line, SNP_KILL, sharer) == 0,
+              $sformatf("round %0d, drop %0d cycles after the read: the dropped sharer was killed again", round,
+                        3 * delay));
+        u_io.forget_done();
+      end
+    end
+    drain_caches();
+  endtask
+
   // Memory sends the two beats of a read back to back or up to three cycles apart
   static task test_stale_fill_window();
     int unsigned latency = 40;
@@ -778,6 +830,7 @@ class DataTests extends IoTests;
 endclass
 
 `SPH_TB_TEST("stale_fill_window", DataTests::test_stale_fill_window())
+`SPH_TB_TEST("io_read_absorbs_drop", DataTests::test_io_read_absorbs_drop())
 `SPH_TB_TEST("forward_name_kept", DataTests::test_forward_name_kept())
 `SPH_TB_TEST("victim_reserved_entry_unused", DataTests::test_victim_reserved_entry_unused())
 `SPH_TB_TEST("upgrade_grant_credits_withheld", DataTests::test_upgrade_grant_credits_withheld())
