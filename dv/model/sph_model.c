@@ -209,6 +209,7 @@ long long sph_model_word(long long line, long long version, int word) {
 
 typedef struct special_version {
   int64_t version;
+  int64_t io_accepted;
   uint64_t word[LINE_WORDS];
   struct special_version *next;
 } special_version_t;
@@ -217,6 +218,7 @@ typedef struct special_version {
    and its atomic-old line */
 typedef struct io_write {
   int handle;
+  int64_t accepted;
   uint64_t strobe;
   uint64_t word[LINE_WORDS];
   int atomic;
@@ -283,6 +285,7 @@ static int64_t content_install(line_entry_t *entry, const uint64_t word[]) {
   s = (special_version_t *)calloc(1, sizeof(special_version_t));
   if (!s) exit(2);
   s->version = entry->version;
+  s->io_accepted = -1;
   memcpy(s->word, word, sizeof(s->word));
   s->next = entry->special;
   entry->special = s;
@@ -355,10 +358,10 @@ static void pending_clear(line_entry_t *entry) {
 /* I/O writes land unseen, so data that shows the current content merged with
    up to MAX_CHAIN pending writes is evidence that they have landed */
 static int chain_search(line_entry_t *entry, const uint64_t base[], const uint64_t seen[], uint64_t mask,
-                        io_write_t *chain[], int depth, int with_atomics) {
+                        io_write_t *chain[], int depth, int with_atomics, int64_t accepted_by) {
   for (io_write_t *write = entry->pending; write; write = write->next) {
     uint64_t merged[LINE_WORDS];
-    int used = write->atomic && !with_atomics;
+    int used = (write->atomic && !with_atomics) || (accepted_by >= 0 && write->accepted > accepted_by);
     for (int d = 0; d < depth; d++) used |= chain[d] == write;
     if (used) continue;
     memcpy(merged, base, sizeof(merged));
@@ -369,25 +372,56 @@ static int chain_search(line_entry_t *entry, const uint64_t base[], const uint64
     chain[depth] = write;
     if (masked_equal(merged, seen, mask)) return depth + 1;
     if (depth + 1 < MAX_CHAIN) {
-      int found = chain_search(entry, merged, seen, mask, chain, depth + 1, with_atomics);
+      int found = chain_search(entry, merged, seen, mask, chain, depth + 1, with_atomics, accepted_by);
       if (found) return found;
     }
   }
   return 0;
 }
 
-static int pending_landed(line_entry_t *entry, const uint64_t seen[], uint64_t mask) {
+/* An I/O write that lands tags the version it makes with its acceptance cycle */
+static void io_write_land_one(line_entry_t *entry, io_write_t *write) {
+  uint64_t content[LINE_WORDS];
+  int64_t before = entry->version;
+  content_of(entry, entry->version, content);
+  merge_write(content, write);
+  content_install(entry, content);
+  if (entry->version != before && !write->atomic) {
+    special_version_t *s = (special_version_t *)special_find(entry, entry->version);
+    if (s) s->io_accepted = write->accepted;
+  }
+  pending_unlink(entry, write);
+}
+
+/* The bridge serves a line's writes in the order it accepted them, so every
+   pending I/O write accepted earlier has landed before this one */
+static void io_write_land(line_entry_t *entry, io_write_t *write) {
+  while (!write->atomic && write->accepted >= 0) {
+    io_write_t *earliest = NULL;
+    for (io_write_t *other = entry->pending; other; other = other->next) {
+      if (other == write || other->atomic || other->accepted < 0 || other->accepted >= write->accepted) continue;
+      if (!earliest || other->accepted < earliest->accepted) earliest = other;
+    }
+    if (!earliest) break;
+    io_write_land_one(entry, earliest);
+  }
+  io_write_land_one(entry, write);
+}
+
+static int pending_landed(line_entry_t *entry, const uint64_t seen[], uint64_t mask, int64_t accepted_by) {
   io_write_t *chain[MAX_CHAIN];
+  int handles[MAX_CHAIN];
   uint64_t current[LINE_WORDS];
   int length;
   if (!entry->pending) return 0;
   content_of(entry, entry->version, current);
-  length = chain_search(entry, current, seen, mask, chain, 0, 0);
+  length = chain_search(entry, current, seen, mask, chain, 0, 0, accepted_by);
+  for (int d = 0; d < length; d++) handles[d] = chain[d]->handle;
+
+  /* Landing one write can land earlier ones of the chain with it */
   for (int d = 0; d < length; d++) {
-    content_of(entry, entry->version, current);
-    merge_write(current, chain[d]);
-    content_install(entry, current);
-    pending_unlink(entry, chain[d]);
+    io_write_t *write = pending_find(entry, handles[d]);
+    if (write) io_write_land(entry, write);
   }
   return length > 0;
 }
@@ -398,7 +432,7 @@ static int64_t identify_current(line_entry_t *entry, const uint64_t seen[]) {
   uint64_t content[LINE_WORDS];
   content_of(entry, entry->version, content);
   if (!memcmp(content, seen, sizeof(content))) return entry->version;
-  if (pending_landed(entry, seen, ~0ULL)) return entry->version;
+  if (pending_landed(entry, seen, ~0ULL, -1)) return entry->version;
   return -1;
 }
 
@@ -444,6 +478,7 @@ int sph_model_atomic_begin(long long line, int op, int wide, int unit, long long
   io_write_t **tail = &entry->pending;
   if (!write) exit(2);
   write->handle = ++io_handles;
+  write->accepted = -1;
   write->atomic = 1;
   write->op = op;
   write->wide = wide;
@@ -498,6 +533,7 @@ int sph_model_io_write_begin(long long line, long long strobe, const uint32_t *d
   if (!write) exit(2);
   io_writes++;
   write->handle = ++io_handles;
+  write->accepted = -1;
   write->strobe = (uint64_t)strobe;
   words_of(data, write->word);
   while (*tail) tail = &(*tail)->next;
@@ -507,16 +543,8 @@ int sph_model_io_write_begin(long long line, long long strobe, const uint32_t *d
 
 void sph_model_io_write_done(long long line, int handle) {
   line_entry_t *entry = lookup((uint64_t)line);
-  for (io_write_t *write = entry->pending; write; write = write->next) {
-    if (write->handle == handle) {
-      uint64_t content[LINE_WORDS];
-      content_of(entry, entry->version, content);
-      merge_write(content, write);
-      content_install(entry, content);
-      pending_unlink(entry, write);
-      return;
-    }
-  }
+  io_write_t *write = pending_find(entry, handle);
+  if (write) io_write_land(entry, write);
 }
 
 long long sph_model_io_read_begin(long long line) {
@@ -524,19 +552,31 @@ long long sph_model_io_read_begin(long long line) {
   return lookup((uint64_t)line)->version;
 }
 
-/* The read bytes must be one content the line held since the read was accepted */
-int sph_model_io_read_check(long long line, long long first, long long mask, const uint32_t *data) {
+static int64_t io_accepted_at(const line_entry_t *entry, int id);
+
+/* The read bytes must be one content the line held since the read was
+   accepted. The bridge serves a line's accesses in the order it accepted
+   them, so the read cannot show an I/O write accepted after it, nor any
+   version that came after such a write. */
+int sph_model_io_read_check(long long line, long long first, int id, long long mask, const uint32_t *data) {
   line_entry_t *entry = lookup((uint64_t)line);
   uint64_t seen[LINE_WORDS];
   uint64_t content[LINE_WORDS];
   char expected[64];
+  int64_t accepted = io_accepted_at(entry, id);
+  int64_t last = entry->version;
   words_of(data, seen);
-  for (int64_t version = entry->version; version >= first && version >= 0; version--) {
+  if (accepted >= 0) {
+    for (const special_version_t *s = entry->special; s; s = s->next) {
+      if (s->io_accepted > accepted && s->version >= first && s->version <= last) last = s->version - 1;
+    }
+  }
+  for (int64_t version = last; version >= first && version >= 0; version--) {
     content_of(entry, version, content);
     if (masked_equal(content, seen, (uint64_t)mask)) return 0;
   }
-  if (pending_landed(entry, seen, (uint64_t)mask)) return 0;
-  snprintf(expected, sizeof(expected), "a version from %lld to %lld", first, (long long)entry->version);
+  if (last == entry->version && pending_landed(entry, seen, (uint64_t)mask, accepted)) return 0;
+  snprintf(expected, sizeof(expected), "a version from %lld to %lld", first, (long long)last);
   violation(-1, (uint64_t)line, "I/O read data", expected, "other bytes");
   return 1;
 }
@@ -558,7 +598,7 @@ void sph_model_mem_line(long long line, const uint32_t *data) {
     /* The result of an atomic whose atomic-old line is still on its way.
        Memory takes the version once the atomic-old line applies it. */
     content_of(entry, entry->version, current);
-    if (chain_search(entry, current, seen, ~0ULL, chain, 0, 1)) {
+    if (chain_search(entry, current, seen, ~0ULL, chain, 0, 1, -1)) {
       entry->mem_pending = 1;
       memcpy(entry->mem_content, seen, sizeof(seen));
       mem_writes++;
@@ -2036,8 +2076,18 @@ int sph_home_io_begin(long long line, int write, long long mask) {
 }
 
 void sph_home_io_data(long long line, int id, int handle) {
-  io_access_t *access = io_find(lookup((uint64_t)line), id);
-  if (access) access->data_handle = handle;
+  line_entry_t *entry = lookup((uint64_t)line);
+  io_access_t *access = io_find(entry, id);
+  io_write_t *write = pending_find(entry, handle);
+  if (!access) return;
+  access->data_handle = handle;
+  if (write) write->accepted = access->start;
+}
+
+/* Acceptance cycle of an access, -1 once it is forgotten */
+static int64_t io_accepted_at(const line_entry_t *entry, int id) {
+  io_access_t *access = io_find(entry, id);
+  return access ? access->start : -1;
 }
 
 /* The first beat of the access's response is out, so its transaction is over,

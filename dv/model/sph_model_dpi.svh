@@ -17,8 +17,8 @@ import "DPI-C" function int sph_model_atomic(input int agent, input longint line
 import "DPI-C" function int sph_model_io_write_begin(input longint line, input longint strobe, input bit [511:0] data);
 import "DPI-C" function void sph_model_io_write_done(input longint line, input int handle);
 import "DPI-C" function longint sph_model_io_read_begin(input longint line);
-import "DPI-C" function int sph_model_io_read_check(input longint line, input longint first, input longint mask,
-                                                    input bit [511:0] data);
+import "DPI-C" function int sph_model_io_read_check(input longint line, input longint first, input int id,
+                                                    input longint mask, input bit [511:0] data);
 import "DPI-C" function int sph_model_errors();
 import "DPI-C" function void sph_model_report();
 import "DPI-C" function int sph_model_check_idle();

@@ -451,8 +451,8 @@ module sph_tb_io_master
       void'(r_wait[id].pop_front());
       if (access.supported) begin
         if ($isunknown(access.image)) $error("I/O master: read ID %0d addr 0x%0h returned unknown data", id, access.addr);
-        else void'(sph_model_io_read_check(longint'(access.line), access.first_version, longint'(access.mask),
-                                           access.image));
+        else void'(sph_model_io_read_check(longint'(access.line), access.first_version, access.home_id,
+                                           longint'(access.mask), access.image));
         reads_done++;
       end else begin
         refused_done++;
