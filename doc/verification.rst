@@ -83,6 +83,27 @@ forward, I/O read and memory write of the line must carry it. The response of
 one access settles only that access and the open ones ahead of it, because
 the transaction under way may still belong to an agent's request.
 
+The data at the I/O port is checked against the model's copy of the line. A
+supported write is held as pending bytes and strobes from its last W beat. It
+lands, merged into the line's current content, when its response arrives or
+its transaction is matched for certain, or earlier when a fill, forward, I/O
+read or memory write of the line shows its bytes. Every pending write to the
+line that was accepted before it lands first, since the bridge serves a line's
+accesses in acceptance order. A read must return, on the bytes it covers, a
+content that the line held between the read's acceptance and its last beat.
+It must not show a write accepted after it, nor any content that followed
+such a write. Every memory write of the line must carry a content the model
+knows (the current one, the current one with pending writes merged in, or an
+older one allowed by the write order), and a memory write with partial
+strobes must write exactly the bytes of an I/O write to a line that no cache
+owned. At the end of every test the caches give back their lines, and memory
+must then hold the current content of each line, I/O writes included.
+
+These checks run in every test, because the I/O master reports every
+supported access, and the probe read after each reset is one. For example,
+``io_random_mix`` checks each random read against the writes of six IDs and
+the agents' stores to the same pool of lines.
+
 Snoop filter against the caches
 -------------------------------
 
