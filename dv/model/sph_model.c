@@ -2103,7 +2103,13 @@ void sph_home_io_end(long long line, int id) {
   if (access->placed != IO_OPEN) return;
   if (txn && txn->kind == TXN_REQUEST && !txn->identified && !txn->failed) {
     io_access_t *match = io_candidate(entry, txn, 0, 0, access);
-    if (match && !match->eligible) io_place(entry, txn, match, 1);
+
+    /* An access that needed a snoop and got none here was served after the
+       line's transaction ended, and one that ends with no completion is the
+       bridge's */
+    if (match && (!match->eligible || (!access->eligible && !access->request_fit))) {
+      io_place(entry, txn, match, !match->eligible);
+    }
   }
   for (io_access_t *ahead = entry->io_queue; ahead && access->placed == IO_OPEN; ahead = ahead->next) {
     if (ahead->placed == IO_OPEN) io_served_quietly(entry, ahead);
