@@ -1663,8 +1663,16 @@ void sph_home_cover_config(int ways, int slots) {
   cover_slots = slots;
 }
 
+/* I/O classes as the covergroup sees them, for the summary */
+static long io_found_count[2][8];
+static long io_outcome_count[2][6];
+
 static void cover_push(int op, int found, int outcome) {
   int tail;
+  if ((op == OP_IO_READ || op == OP_IO_WRITE) && found >= 0 && found < 8 && outcome >= 0 && outcome < 6) {
+    io_found_count[op == OP_IO_WRITE][found]++;
+    io_outcome_count[op == OP_IO_WRITE][outcome]++;
+  }
   if (cover_count == COVER_QUEUE) {
     cover_dropped++;
     return;
@@ -2117,10 +2125,20 @@ void sph_home_io_end(long long line, int id) {
 }
 
 static void io_report(void) {
+  static const char *found_names[8] = {"invalid", "owner_m", "owner_o", "owner_e",
+                                       "pointers", "count", "presence", "shared_all"};
+  static const char *outcome_names[6] = {"memory", "recalled", "forward", "upgrade", "victim", "parked"};
   if (io_snooped || io_quiet || io_unsure) {
     printf("sph_model: home I/O accesses: %ld matched to their snoops, %ld served without a snoop, "
            "%ld possibly served in a request's transaction\n",
            io_snooped, io_quiet, io_unsure);
+  }
+  for (int kind = 0; kind < 2; kind++) {
+    printf("sph_model: I/O %s by directory found:", kind ? "writes" : "reads");
+    for (int f = 0; f < 8; f++) printf(" %s %ld", found_names[f], io_found_count[kind][f]);
+    printf(", by outcome:");
+    for (int o = 0; o < 6; o++) printf(" %s %ld", outcome_names[o], io_outcome_count[kind][o]);
+    printf("\n");
   }
 }
 
