@@ -81,7 +81,11 @@ of an open access ahead of it. A write matched for certain lands in the
 model's copy of the line when its transaction ends, so every later fill,
 forward, I/O read and memory write of the line must carry it. The response of
 one access settles only that access and the open ones ahead of it, because
-the transaction under way may still belong to an agent's request.
+the transaction under way may still belong to an agent's request. The
+exception is an access that needed a snoop and got none from that
+transaction. It can only have been served after the transaction ended, and a
+transaction that ends without a completion is the bridge's, so the
+transaction is matched at once.
 
 The data at the I/O port is checked against the model's copy of the line. A
 supported write is held as pending bytes and strobes from its last W beat. It
