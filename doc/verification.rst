@@ -106,7 +106,9 @@ must then hold the current content of each line, I/O writes included.
 These checks run in every test, because the I/O master reports every
 supported access, and the probe read after each reset is one. For example,
 ``io_random_mix`` checks each random read against the writes of six IDs and
-the agents' stores to the same pool of lines.
+the agents' stores to the same pool of lines. The model's summary gives the
+I/O reads and writes by the directory found and by outcome, the same classes
+that the request covergroup counts for them.
 
 Snoop filter against the caches
 -------------------------------
