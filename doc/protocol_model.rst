@@ -19,10 +19,11 @@ traffic. Only the one-line run finishes. Each two-line run stops at its time
 limit (3,120 s and 720 s), and the target then fails and prints how many
 states were explored and what is left out. The bounded two-line run also
 switches the progress check (the liveness property) off, because rumur proves
-it one backward step over every state per pass, which on one line took about
-as long as the search itself. The pipeline model runs once with correctable errors, once with
-completions held for their done-ack, and once with write-backs and
-speculative reads. Generated files and logs go to ``build/model/``.
+it one backward step over every state per pass. On one line that took 169
+passes and about 170 s after a search of about 210 s. The pipeline model runs
+once with correctable errors, once with completions held for their done-ack,
+and once with write-backs and speculative reads. Generated files and logs go
+to ``build/model/``.
 
 .. list-table:: Results of ``make model``
    :header-rows: 1
@@ -50,6 +51,16 @@ speculative reads. Generated files and logs go to ``build/model/``.
      - 1,348,034
      - 195 s
      - 142 MiB
+     - no error, no deadlock
+   * - ``sf_pipe_done_ack`` (ways held for the done-ack)
+     - 819,098
+     - 102 s
+     - 98 MiB
+     - no error, no deadlock
+   * - ``sf_pipe_memory`` (write-backs and reads)
+     - 1,030,292
+     - 143 s
+     - 113 MiB
      - no error, no deadlock
 
 The figures come from ``make model`` on commit fe71032, on a machine shared
