@@ -68,13 +68,14 @@ $(BUILD)/%: $(BUILD)/%.c
 
 # A model passes only when the checker exits cleanly and says so; rumur
 # reports a deadlock as an error. A checker stopped by its time or memory
-# limit fails and says how far it got.
+# limit fails and says how far it got. The checker is kept in make's process
+# group, so that stopping make stops the checker as well.
 $(MODELS:%=run-%): run-%: $(BUILD)/%
 	@echo "checking $*"
 	@start=$$(date +%s); \
 	( ulimit -v $(MODEL_MEMORY); \
 	  /usr/bin/time -f '%M' -o $(BUILD)/$*.mem \
-	    timeout $(call limit,$*) stdbuf -oL $(BUILD)/$* > $(BUILD)/$*.log 2>&1 ); status=$$?; \
+	    timeout --foreground $(call limit,$*) stdbuf -oL $(BUILD)/$* > $(BUILD)/$*.log 2>&1 ); status=$$?; \
 	end=$$(date +%s); \
 	memory=$$(tail -n 1 $(BUILD)/$*.mem); \
 	echo "$*: $$((end - start)) s, peak memory $$((memory / 1024)) MiB"; \
