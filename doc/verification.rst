@@ -448,6 +448,11 @@ NUM_AGENTS + 6`` each, with no think time and memory 100 or 300 cycles away.
        kept entries with no error logged. A resend without a grant from the
        free port then parks as a new request, is served, and is logged once
        as a protocol error.
+   * - ``park_stray_resend_refused``
+     - With every tracker busy and every park entry full, the free port sends
+       a resend for which it holds no grant. It is refused like a new request
+       and logged once as a protocol error. Its grant follows, the proper
+       resend is filled, and no other request is refused.
    * - ``hammer_one_line`` (``+BACKGROUND``)
      - Every agent hammers one line while the test keeps cold fetches
        outstanding, so that the slice holds ``+BACKGROUND`` more requests

@@ -478,6 +478,86 @@ class ParkTests extends DataTests;
     expect_log_empty("at the end");
   endtask
 
+  // A resend without a grant that finds the park full is refused as a new
+  // request would be, is logged, and is served after its own retry and grant
+  static task test_park_stray_resend_refused();
+    longint stray_line = line_of(88, 1);
+    int key;
+    int txn = 232;
+    int waited = 0;
+    int found;
+    packet_t packet;
+    packet_t fill;
+    state_e fill_state;
+    bit bad;
+    longint unsigned version;
+    park_setup(4, 20);
+    fill_trackers(80, 400);
+    send_fetches(81, 0, int'(PARK_SIZE));
+    wait_park(int'(PARK_SIZE));
+    check(park_used + park_kept == PARK_SIZE, "the park is not full before the stray resend");
+    expect_log_empty("before the resend without a grant");
+
+    // The monitor takes a resend only after a retry, so the stray one is
+    // entered as retried and set back once it has arrived
+    key = u_monitor.request_key(PHANTOM, txn);
+    u_monitor.requests[key] = '{agent: PHANTOM, op: int'(REQ_FETCH_SHARED), line: stray_line,
+                                first_arrival: -1, last_arrival: -1, retries: 1,
+                                completed: 1'b0, completion: 0, hid: -1, served_before: 0};
+    u_fabric.hold(CH_RSP_OUT, PHANTOM);
+    u_fabric.hold(CH_DAT_OUT, PHANTOM);
+    send_request_flit(PHANTOM, int'(REQ_FETCH_SHARED), txn, 1'b1, stray_line);
+    while (u_monitor.requests[key].last_arrival < 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 200) $fatal(1, "%s: the resend without a grant did not arrive", test_name);
+    end
+    u_monitor.requests[key].retries = 0;
+    u_monitor.requests[key].first_arrival = u_monitor.requests[key].last_arrival;
+    swallow(CH_RSP_OUT, PHANTOM, stray_line, int'(ROUT_RETRY), packet, "retry of the resend without a grant");
+    check(u_monitor.retries_seen == 1, $sformatf("%0d retries, only the resend without a grant may be refused",
+                                                u_monitor.retries_seen));
+    expect_protocol_record("resend without a grant", PHANTOM, stray_line);
+
+    // Its grant, then a proper resend
+    waited = 0;
+    found = -1;
+    while (found < 0) begin
+      foreach (u_fabric.pool[CH_RSP_OUT][i]) begin
+        if (found < 0 && u_fabric.pool[CH_RSP_OUT][i].dst == PHANTOM &&
+            u_fabric.pool[CH_RSP_OUT][i].op == int'(ROUT_RESEND)) begin
+          found = i;
+        end
+      end
+      if (found < 0) begin
+        @(posedge clk);
+        waited++;
+        if (waited > 4000) $fatal(1, "%s: no resend grant for the refused stray resend", test_name);
+      end
+    end
+    u_fabric.pool[CH_RSP_OUT].delete(found);
+    u_fabric.release_hold(CH_RSP_OUT, PHANTOM);
+    send_request_flit(PHANTOM, int'(REQ_FETCH_SHARED), txn, 1'b1, stray_line);
+    swallow(CH_DAT_OUT, PHANTOM, stray_line, int'(DOUT_FILL), fill, "fill of the granted resend");
+    u_fabric.release_hold(CH_DAT_OUT, PHANTOM);
+    version = sph_tb_agent_pkg::pattern_decode(stray_line, fill.dat_out[0].data, fill.dat_out[1].data, bad);
+    check(!bad, "the granted resend got a bad fill");
+    sph_model_check_data(PHANTOM, stray_line, longint'(version));
+    sph_model_set_state(PHANTOM, stray_line, int'(fill.dat_out[0].state));
+    send_response_flit(PHANTOM, RIN_DONE_ACK, int'(fill.dat_out[0].hid), ST_I);
+
+    wait_all_idle();
+    fill_state = state_e'(fill.dat_out[0].state);
+    $display("%s: %0d retries and %0d grants, the granted resend was filled in %s", test_name,
+             u_monitor.retries_seen, u_monitor.grants_seen, fill_state.name());
+    check(u_monitor.retries_seen == 1 && u_monitor.grants_seen == 1,
+          $sformatf("%0d retries and %0d grants, expected one of each", u_monitor.retries_seen, u_monitor.grants_seen));
+    wait_link_quiet();
+    phantom_drop(stray_line, txn + 1);
+    sph_model_set_state(PHANTOM, stray_line, int'(ST_I));
+    expect_log_empty("at the end");
+  endtask
+
 endclass
 
 `SPH_TB_TEST("park_arrival_order", ParkTests::test_park_arrival_order())
@@ -488,3 +568,4 @@ endclass
 `SPH_TB_TEST("park_grant_after_drain", ParkTests::test_park_grant_after_drain())
 `SPH_TB_TEST("park_one_entry_read_ahead", ParkTests::test_park_one_entry_read_ahead())
 `SPH_TB_TEST("park_resend_parks", ParkTests::test_park_resend_parks())
+`SPH_TB_TEST("park_stray_resend_refused", ParkTests::test_park_stray_resend_refused())
