@@ -62,7 +62,9 @@ always @(posedge clk) begin
       request_of_read[int'(arid)] = request_of_tracker.exists(int'(arid)) ? request_of_tracker[int'(arid)] : -1;
     end
     if (snp_valid && snp_flit.op inside {SNP_FWD_SHARED, SNP_FWD_OWNED}) begin
-      request_forwarded[int'(snp_flit.requester) * 256 + int'(snp_flit.requester_txn)] = 1'b1;
+      key = int'(snp_flit.requester) * 256 + int'(snp_flit.requester_txn);
+      request_forwarded[key] = 1'b1;
+      if (fill_owed.exists(key)) fill_owed.delete(key);
     end
     if (rvalid && rready && rlast && request_of_read.exists(int'(rid))) begin
       key = request_of_read[int'(rid)];
