@@ -47,6 +47,12 @@ to ``build/model/``.
      - 6,528 MiB
      - stopped at its limit with about 11 million states queued, no error in
        the states explored
+   * - ``protocol`` (two lines, no limit on the traffic)
+     - 12,340,000 explored
+     - 720 s
+     - 2,000 MiB
+     - stopped at its limit with about 5 million states queued, no error in
+       the states explored
    * - ``sf_pipe`` (correctable errors and scrubs)
      - 1,348,034
      - 195 s
@@ -218,8 +224,9 @@ Left out
 ~~~~~~~~
 
 * Three or more agent transactions in flight at once (requests, refused and
-  parked ones included, and evictions, over both lines). The two-line run
-  with no limit checks them only in the states it explores before its limit.
+  parked ones included, and evictions), on one line as on two. Only the
+  two-line run with no limit has them, and only in the states it explores
+  before its limit.
 * Every state of two lines beyond those explored. Neither two-line run
   finishes, so their deadlock check covers only the states explored, and
   their cover points are never judged.
