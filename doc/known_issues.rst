@@ -10,38 +10,32 @@ measured it.
    :header-rows: 1
    :widths: 45 55
 
-   * - Issue
-     - Reason
-   * - ``throughput_uniform`` on the large build reaches 0.490 requests
-       per cycle against the 0.5 target (``make coverage``, listed in
-       ``dv/known_failures.txt``). The outbound
-       data link carries 0.980 flits per cycle and sat idle in 161 of 8,000
-       cycles while fills waited. AXI read data runs at 0.981 beats per cycle
-       and is never held back. The best figure, 0.491, came from a soak seed
-       (``make soak``).
-     - Done-ack names are now chosen when a completion or forward starts on
-       its link, the write-back buffer has 32 entries with at most 16 writes
-       on AXI, and memory beats have their own array, so AXI read data is
-       never held back. Every fill and forward now names a done-ack entry
-       (5.4 of 16 in use), and 54.7 of 64 trackers are in use. At 0.5
-       requests a cycle the outbound data link must be busy in every cycle,
-       so its idle cycles while fills wait are what is left. With two
-       requests allowed per agent by the test's traffic definition and a
-       111-cycle request-to-completion time, the agents also have little
-       slack. Earlier attempts reached 0.475 and 0.477.
-   * - Synthesis misses 2083 ps before repair by 166.4 ps on the large build
-       and by 164.6 ps on the small one. The estimate after repair meets it by
-       43.1 ps and 9.6 ps (``make synth``).
+   * - Synthesis of the small build misses 2083 ps after repair by 22.5 ps, in
+       the atomic ALU's low-word add (``make synth``). Before repair the large
+       build misses by 232.9 ps and the small one by 184.3 ps. The large
+       build's estimate after repair meets it by 69.6 ps.
      - Two rounds of RTL fixes moved the tracker's live entry and absorb
        cause, the write-back buffer's entry offers, the engine's reservation
-       port, the snoop-filter pipeline's input and the APB outputs behind
-       registers. Still open: a back-invalidation slot's snoop job into the
-       snoop queue (small), the decision's terms into a tracker's holder
-       count and the victim read into the engine's events (large), the
-       memory master's read wait and release, and the atomic ALU's add. A
-       register stage in front of a normal read's write-back compare was
-       built and held back, because it put a read without a speculative read
-       on AR in cycle 7, past the 6-cycle limit for the first memory read.
+       port, the snoop-filter pipeline's input, the APB outputs and the
+       park's grant counts behind registers or one-hot enables. Still open:
+       the engine's go signal into a tracker's holder count, the deferred
+       agent into the live entry, the memory master's read wait and release,
+       lane R's wake head, the response router's header address and the
+       atomic ALU (``syn/README.rst``). A register stage in front of a normal
+       read's write-back compare was built and held back, because it put a
+       read without a speculative read on AR in cycle 7, past the 6-cycle
+       limit for the first memory read. The small build met the estimate on
+       the previous revision (+9.6 ps) with the same ALU, and figures of
+       untouched paths move by 40 to 100 ps between runs.
+   * - The small build's layout misses hold by 4.9 ps at the slow corner and
+       by 0.3 ps at the fast corner, so ``make pnr`` fails. Setup, routing,
+       DRC, equivalence and the gate-level tests pass.
+     - Both paths are on ports (``dat_in_flit_i`` into the data link's input
+       FIFO, ``rsp_out_flit_o`` from the response router). The hold repair
+       keeps a 20 ps margin, which routing lost, and the launch clock of the
+       fast-corner path arrives about 220 ps before the port clock, so the
+       clock tree's skew is suspected. It has not been worked out. The
+       previous revision's layout held +9.0 ps and +12.4 ps.
    * - The equivalence proof of the routed netlist matches registers freely
        and runs with the checker's control rule off (``make pnr``).
      - With the rule on, the checker gave no answer, because the reset
@@ -51,41 +45,48 @@ measured it.
        the routed one (``make pnr``).
      - They check function and the exit from reset from unknown state, not
        timing, which the layout's own timing covers.
-   * - The small build's ``resend_before_retry`` fails its check that some
-       resend grant reaches its agent ahead of the delayed retry (0 of 162
-       came first), and so do 11 of its 16 soak runs (``make test``,
-       ``make soak``, listed in ``dv/known_failures.txt``). Under the coverage
-       counters the same seed passes.
-     - The RTL is the same as when the run last passed. Bisection puts the
-       change at the testbench commit that added the request covergroup and
-       the new cover points, which changes no stimulus on purpose, so the
-       check depends on the run's timing. The cause has not been worked out.
-   * - In the small build's ``io_hammer_one_line``, an I/O access was seen
-       served after 10 other transactions against the ordering bound of 8
-       (soak run ``all_agents_io_stimulus_6``), and after 9 under the coverage
-       counters on an earlier tree (``make soak``, ``make coverage``).
-     - The count may include forwards that are charged when their data
-       reaches the requester rather than when the slice serves them, but this
-       has not been worked out.
-   * - ``make soak`` on this revision: 563 of 592 runs pass. Of the 29 that
-       fail, 16 are ``throughput_uniform`` (0.489 to 0.491) and 11 are the
-       small build's ``resend_before_retry``, both listed above. The other
-       two are single seeds: ``axi_error_responses`` (large,
-       ``random_errors_a_stimulus_1``), where the slice sends kill-all while
-       the reference model holds four sharer pointers and no owner, and
-       ``io_reset_mid_traffic`` (small, ``three_resets_a_stimulus_8``), where
-       the slice also kills an agent that the model does not list.
-     - Neither has been traced. The first is the count-mode boundary of a
-       drop around a tracker's first write, where the model and the slice
-       may disagree on which form the stored entry took. The second runs I/O
-       accesses, whose lines the model's home plan does not follow.
-   * - The reference model's home plan leaves out lines written by the I/O
-       bridge, so snoops sent for I/O accesses are checked only by the
-       directed I/O tests, and the request covergroup has no I/O accesses.
-       Their snoop filter entries are still compared with the caches at every
-       quiet point.
-     - I/O transactions have no request on the agent links for the model to
-       follow. Feeding the bridge's requests to the model is the next step.
+   * - ``make model`` fails, because neither run of the protocol model with
+       three agents and two lines finishes within its limit. The run with at
+       most two transactions in flight stopped after 40,290,000 states
+       (3,122 s, 6.5 GiB), the run with no limit on the traffic after
+       12,340,000 (720 s, 2.0 GiB), both with no error and states still
+       queued. The one-line run and the three pipeline runs pass.
+     - The two-line runs check safety and deadlock only in the states
+       explored, and no progress check runs on two lines, because rumur's
+       liveness pass over tens of millions of states outlasts the limit.
+       Cover points that need the second line are not judged, three or more
+       transactions in flight on one line with atomics are not checked, and
+       the model's park has one entry (``doc/protocol_model.rst``). The runs
+       were cut to end within the working day, well short of the three hours
+       and 16 GB the specification allows.
+   * - The tracker's hold-time bound is proved at one set of small terms
+       (S = 2, R = 2, W = 1, A = 1, D = 2, L = 1, V = 1, 3 agents) and with
+       no protocol errors (``make formal-full``).
+     - Nothing proves the formula for larger terms, where overlapping waits
+       might add up, and the top-level tests check it only at the slice's
+       terms. The bound is also loose: the longest hold in the top-level
+       tests was 2,224 cycles against a bound of 812,655, so the simulation
+       check would miss a tracker that is slow without hanging.
+   * - The proof of the grant fairness (``ingress.fair``) took 223 s of its
+       240 s limit under a load of about 40, and timed out in one run at a
+       load of 35 (``make formal``).
+     - It took 63 s in this revision's CI run, at a load of about 20. A
+       time-out fails ``make formal``.
+   * - A resend from an agent that holds a grant, with an unused op code, is
+       dropped and its kept park entry stays kept until reset.
+     - The specification does not say what happens to the grant in this
+       case. Each such protocol error costs one park entry.
+   * - A resend that arrives before its grant left the slice is not logged
+       as a protocol error.
+     - Grants are counted when queued, not when sent. Only an agent that
+       breaks the protocol can show it.
+   * - ``throughput_overload`` (eight requests per agent) reaches 0.500
+       requests a cycle with all of its 461 retries in the warm-up, so the
+       park is never overloaded in steady state (``make coverage``).
+     - The agents' eight-transaction limit includes evictions, and the slice
+       held about 106 requests. The rest are thought to wait outside the
+       slice for the request link (0.87 flits a cycle), which has not been
+       confirmed.
    * - The covergroup's ``victim`` and ``parked`` outcomes are inferred at the
        ports.
      - The ports do not say which lookup took a victim, so each victim is
@@ -100,45 +101,50 @@ measured it.
      - The replay reads the set again after the queued writes, and by then
        the way holds the new entry. Only a busy way can be written in that
        window, and errors in busy ways are only logged anyway.
-   * - The hazard unit is proved complete at 2 trackers, and at 4 trackers
-       only checked to depth 7, which does not reach the claim bound
-       (``make formal``).
-     - The 4-tracker complete proof did not finish in 15 minutes, and the
-       bounded check grows about threefold per step. Cover properties show
-       that the claim bound and the stall are reached at both sizes, so the
-       2-tracker proof covers them.
-   * - No proof shows that a tracker frees within the specification's
-       hold-time bound. The release stage's share and the done-ack table's
-       release bound are proved (``make formal``), and every top-level test
-       checks the bound per tracker in simulation.
-     - A proof of the whole tracker needs a model of the decision, the snoop
-       answers and memory, and did not fit this work.
    * - The resend proof reduces the request link to its head flit
        (``make formal``).
      - On the whole ingress it did not finish in 10 minutes. The same
        properties pass in the simulator on the whole ingress.
-   * - The protocol model checks one line twice, once with the done-ack
-       table free and once with it held by another line, and frees a tracker
-       whose speculative read is still out. The pipeline model checks errors,
-       held done-ack ways and write-backs with reads in three runs, so a
-       scrub of a held way is not checked (``make model``).
-     - Two full lines, or all features in one pipeline run, take the checker
-       past five minutes (``doc/protocol_model.rst``).
-   * - Fault M43 is waived, and M26 is proved equivalent only at
-       ``sph_tracker``'s default ``ID`` (``make mutants``).
-     - Only an agent that breaks the agent rules could show M43. ``ID`` sets
+   * - The large build's park runs on the register-file macro models only in
+       the ingress unit testbench. The top-level tests use the RAM wrapper's
+       behavioural model.
+     - The unit testbench fails at cycle 72 with the pass-through removed, so
+       the macro form is exercised where the read-ahead matters.
+   * - Faults M43 and M49 are waived, which is the most the mutant rules
+       allow, and M26 is proved equivalent only at ``sph_tracker``'s default
+       ``ID`` (``make mutants``).
+     - Only an agent that breaks the agent rules could show M43. The reset
+       value of ``lane_passed_q`` (M49) is read only in the first cycle after
+       reset, while the init sweep keeps every bank off the lookup port, and
+       no miter can be built around the directory arrays. ``ID`` sets
        constant output fields alone, so the other instances are alike.
-   * - ``sph_tracker_array`` has about 608 lines that are not comments, and
-       ``sph_tracker`` about 589, at the limit of about 600 lines of logic.
-     - The tracker's plan and live entry, absorbed evictions, victim claim
+   * - After formatting, ``sph_tracker_array`` has 649 lines that are neither
+       comments nor blank, ``sph_tracker`` 634, ``sph_sf_pipe`` 630 and
+       ``sph_sf_bank`` 602, past the guide of about 600 lines of logic.
+       ``sph_top`` has 814, nearly all instance connections.
+     - The counts include declarations, one port per line and assertions.
+       The tracker's plan and live entry, absorbed evictions, victim claim
        and error record are modules of their own. The array's decision and
        arbiters are the next candidates to move out.
-   * - Sixteen files of ``rtl/`` differ from Verible's default formatting
-       (``verible-verilog-format --verify``), thirteen of them already before
-       this revision.
-     - Reformatting moves and rewraps lines that rows of ``dv/mutants.tsv``
-       name, so it is to be done in one change together with following those
-       rows.
+   * - ``make soak`` on this revision: 605 of 608 runs pass. Two large-build
+       ``throughput_uniform`` seeds miss the 0.5 target
+       (``uniform_a_stimulus_5`` at 0.499, ``uniform_a_stimulus_8`` just under
+       0.500). Every other figure of the large build's throughput run meets
+       it on its own seed in ``make coverage``.
+     - At 0.5 requests a cycle the AXI read data channel must carry a beat in
+       every cycle, and these seeds carried 0.996 and 0.999 beats a cycle with
+       62 of 64 trackers busy on average. The slice never held R back while
+       memory had data due, so reads were not issued early enough on these
+       seeds to keep R full. The design has no margin at this target.
+   * - The third soak failure, ``io_backpressure`` on the small build
+       (``held_a_stimulus_3``), is a fault of the reference model. Three I/O
+       reads of one line were accepted while R was held. The first was
+       served from memory with no snoop and the other two each got their copy
+       snoop, but the model gave the first copy to the oldest open read and
+       never moved it, so the last read was left with none (``make soak``).
+     - The slice answered correctly and every data check passed. The model's
+       matching of copy snoops to I/O reads is not yet fixed, and the case
+       has no directed test.
 
 The plan left the points below open, and the interface specification settles
 them as follows.
@@ -161,8 +167,8 @@ them as follows.
        and ``line`` fields are not used.
      - Grants and retries cross on the network, so a grant cannot name the
        request reliably.
-   * - While grants are owed, freed trackers go to them first and new
-       requests are retried.
+   * - While grants are owed, freed park entries go to them first, and a new
+       request that finds every entry full or kept is retried.
      - Otherwise new requests could starve a refused one, breaking the
        one-retry bound.
    * - A request with ``resend`` set and no grant outstanding is logged and

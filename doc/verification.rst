@@ -2347,28 +2347,25 @@ Results
      - Passed, 20,000 cycles, longest write wait 11 and longest release wait
        3, both at their bounds.
    * - ``tracker.invariant``
-     - Proved, complete (abc pdr), 551 s on a loaded machine.
+     - Proved, complete (abc pdr), 32 s.
    * - ``tracker.bounded``
-     - No failure to depth 30, 835 s on a loaded machine.
+     - No failure to depth 30, 37 s.
    * - ``tracker.sim``
-     - Passed, 20,000 cycles with 1,369 transactions, 340 parks, 63
-       refusals, 210 held misses and 25 rewrites, longest hold 29 cycles
+     - Passed, 20,000 cycles with 1,388 transactions, 313 parks, 51
+       refusals, 202 held misses and 45 rewrites, longest hold 29 cycles
        against its bound of 67.
    * - ``tracker.bound`` (``make formal-full``)
-     - Not finished. No failure to step 46, then stopped at the one-hour
-       limit while the solver worked on step 47, on a loaded machine. An
-       earlier tree with the same tracker logic and proof properties passed
-       depth 49, which holds every segment whole, in 466 s.
+     - No failure to depth 49, which holds every segment whole (48 needed),
+       205 s. With ``tracker.invariant`` proved, the target prints the
+       complete proof.
    * - ``tracker.reach`` (``make formal-full``)
-     - Not finished. On a loaded machine all five covers were reached, the
-       longest last segment at step 35 after 13 minutes, and the set then
-       stopped at its 15-minute limit without a result. On the earlier tree
-       the set passed in 77 s.
+     - All five covers reached within depth 40, 44 s.
 
-The times above are from one run. The whole target took 2.5 to 4.5 minutes
-in our runs on a shared machine, before the tracker sets. Those add about a
-minute on a quiet machine and 14 minutes on a loaded one, with both sets
-running at once. We checked that the properties can fail. A copy of the hazard proof top with the wake bound set
+The tracker sets' figures come from the CI run and a ``make formal-full``
+run of this revision, the others from one earlier run of the same proofs.
+In the CI run the whole ``make formal`` target took 360 s, and
+``make formal-full`` took 249 s. On a heavily loaded machine the tracker sets
+took up to 14 minutes. We checked that the properties can fail. A copy of the hazard proof top with the wake bound set
 to zero fails in the simulator with ``wake_bound_a`` and is left unproved by
 the induction. Three faults planted in a copy of the hazard unit (a request
 inserted active on a busy line, a held wake that is never cleared, and a line
