@@ -1759,9 +1759,11 @@ Results
 
 The cover points and cross bins below come from a run of every top-level
 test with the coverage counters (``dv/bin/run_tests --only top --coverage``,
-both builds), with the gate run on its data: all 43 cover points were hit,
-and all 88 cross bins that can occur (44 per build), with none of the 24
-excluded bins hit. Most points are hit by several tests besides the one named
+both builds), with the gate run on its data. In this revision's CI run all
+47 cover points were hit, and all 122 cross bins that can occur, with none of
+the 46 excluded bins hit, and the totals were 631 of 631 lines and 1,251 of
+1,256 branches. The per-unit table above and the cross tables below come from
+an earlier run, before I/O accesses joined the crosses. Most points are hit by several tests besides the one named
 in the tables. Only ``fill_after_data_credit_stall_c`` was hit in one build
 alone (327 times in the small build's ``fills_stalled_on_credits``), and
 ``kill_all_to_every_agent_c`` and ``broadcast_outlives_completion_c`` can

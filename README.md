@@ -15,7 +15,7 @@ software have an AXI4 slave and an APB4 port.
                   │            └── back-invalidation slots ◄─────┘          │                         ▲
                   ├── flushes, speculative reads ──► memory AXI master ◄────┘ (write-back buffer)      │
                   └── snoop and flush data ────────► data buffer ◄──────────────────────────────────────┘
-  AXI slave ──► I/O bridge ──► lane R        written bytes ──► memory master (atomic ALU, line merge)
+  AXI slave ──► I/O bridge ──► lane R, park  written bytes ──► memory master (atomic ALU, line merge)
   APB ──► registers, error log, interrupt ◄── error and counter events of every unit; injection ──► snoop filter
 ```
 
@@ -33,8 +33,12 @@ Two builds come from one source set:
   presence-vector modes.
 - Speculative memory reads for hazard-free requests, dropped when an owner
   forwards or a flush supplies the data.
-- Per-line wait lists in arrival order, retry with resend grants, and the
-  race handling of the specification (evictions crossing snoops, lost upgrades,
+- A park of 96 requests (large) or 24 (small) that holds, in arrival order,
+  requests that find no free tracker, so that an agent sees only a longer
+  latency. A request is refused only when the park is full, and then gets
+  exactly one resend grant, which keeps a park entry for its resend.
+- Per-line wait lists in arrival order and the race handling of the
+  specification (evictions crossing snoops, lost upgrades,
   snoops meeting pending requests, evictions absorbed before the lookup).
 - Banked snoop filter with SECDED on tag and directory words, replay on a
   nonzero syndrome, scrub writes and an init sweep.
@@ -80,10 +84,12 @@ Two builds come from one source set:
 ## Building and testing
 
 ```
-make lint     # Verilator -Wall and slang on both builds
+make lint     # Verilator -Wall and slang on both builds, and the RTL's formatting
+make format   # format rtl/ with the settings in rtl/verible_format.flags
 make test     # unit and top-level testbenches of both builds in Verilator
 make elab     # synthesis read: no latch, loop, undriven or multiply driven net
-make formal   # ingress, hazard, done-ack and release proofs, and the same properties in the simulator
+make formal   # ingress and park, hazard, done-ack, release and tracker proofs, and the same properties in the simulator
+make formal-full  # the tracker's hold-time bound at full depth (outside CI)
 make mutants  # one-line RTL faults of dv/mutants.tsv against their tests
 make coverage # make test with coverage counters, then the coverage gate
 make model    # protocol and snoop-filter pipeline models (outside CI)
@@ -103,63 +109,66 @@ are kept in `tools/`.
 
 ## Measured results
 
-Figures from runs of this revision's RTL (commit `Keep a written count-mode
-entry in count form, so a later drop lowers the count`, and the documentation
-commits after it). Each names the make target that measured it.
+Each figure names the make target that measured it. The RTL has not changed
+since revision a1f4341. `make synth` and `make pnr` ran on a1f4341, and CI
+(`make formal`, `make mutants`, `make coverage`) and `make soak` ran on
+d23b473, which adds testbench and document commits only. `make model` ran on
+fe71032, the last change to the models' rules.
 
 | Figure | Target | Measured | Target run |
 |---|---|---|---|
 | Request to speculative memory read, idle slice | 3 cycles | 3 cycles, both builds | `make coverage` (`latency_idle`) |
 | Request to first snoop or memory read, idle slice | 6 cycles | 6 cycles, both builds | `make coverage` (`latency_idle`) |
-| Every agent on one line for 20,000 cycles | at most agents - 1 ahead, one retry | 31 ahead (large), 7 (small), no retry, also with fetch-owned only | `make coverage` (`hammer_one_line`, `hammer_fetch_owned`) |
-| Every agent and the I/O port on one line | at most agents ahead | 32 ahead (large), 8 (small), and the I/O floors derived from the wait-list rules met | `make coverage` (`io_hammer_one_line`) |
-| Sustained requests, large build, F = 4, 100-cycle memory | 0.5 per cycle | 0.490 per cycle (missed): outbound data link 0.980 flits per cycle and idle 161 of 8,000 cycles while fills waited, AXI read data 0.981 beats per cycle and never held back, 54.7 of 64 trackers, 5.4 of 16 done-ack entries, 12.6 of 16 AXI write slots, 0.859 request-link flits per cycle | `make coverage` (`throughput_uniform`) |
-| The same traffic with four requests per agent | none (figure) | 0.326 per cycle, 2,552 retries in 8,000 cycles, 0.888 request-link flits per cycle | `make coverage` (`throughput_overload`) |
+| Every agent on one line for 20,000 cycles | at most agents - 1 ahead, one retry | 31 ahead (large), 7 (small), no retry; with background traffic that fills the park, at most one retry of any request; also with fetch-owned only | `make coverage` (`hammer_one_line`, `hammer_fetch_owned`) |
+| Every agent and the I/O port on one line | at most agents ahead | 32 ahead (large), 8 (small), counted from an access's last handshake to its first response beat, and the I/O floors derived from the wait-list rules met | `make coverage` (`io_hammer_one_line`, `io_hammer_long_bursts`) |
+| Sustained requests, large build, F = 4, four requests per agent, 100-cycle memory | 0.5 per cycle, no retry | 0.500 per cycle, no retry: AXI read data and the outbound data link 1.000 a cycle, idle in no cycle while memory data or owed fills waited, 62.5 of 64 trackers, 52.8 requests parked (peak 55 of 96), request link 0.867 and response link 0.500 flits per cycle | `make coverage` (`throughput_uniform`) |
+| The same traffic with eight requests per agent | none (figure) | 0.500 per cycle, no retry in the 8,000 measured cycles and 428 in the warm-up, 43.1 requests parked (peak 69 of 96), request link 0.871 and response link 0.497 flits per cycle | `make coverage` (`throughput_overload`) |
+| The same traffic on the small build, four per agent | none (figure) | 0.145 per cycle, no retry, 15.6 of 16 trackers, 12.7 requests parked (peak 16 of 24), data link 0.290 flits per cycle | `make coverage` (`throughput_uniform`) |
 | 32 readers, then one writer | exactly the counted answers | 32 holder answers of 32 kill-all snoops | `make coverage` (`count_mode_overflow`) |
-| Five readers, two drops, then one writer | count mode past four, exactly the counted answers | the write after exactly 4 holder answers | `make coverage` (`count_mode_five_readers`) |
-| Victims under load, both builds | no data lost, write-backs in order | passes, also at slices 1 to 3 | `make coverage` (`victim_under_load`) |
-| Atomic counters hit by every agent | exact totals | exact, 168 atomics (large) and 173 (small) | `make coverage` (`atomic_counter`) |
+| Victims under load, both builds | no data lost, write-backs in order | passes, also at slice 3 (large) | `make coverage` (`victim_under_load`) |
+| Atomic counters hit by every agent | exact totals | exact, 178 atomics (large) and 171 (small) | `make coverage` (`atomic_counter`) |
 | I/O write sequences seen by a polling agent | in order | in order, 40 rounds, both builds | `make coverage` (`io_ordering`) |
 | Injected errors | each reaches the log | single, directory double and tag double errors logged with their fields, both builds | `make coverage` (`sf_error_recovery`) |
-| Tests | all pass but the listed | 197 runs pass, 1 listed failure (`throughput_uniform`) | `make coverage` |
-| Line and branch coverage of `rtl/` | 90 % each | 100 % of 601 lines, 99.7 % of 1,246 branches | `make coverage` |
-| Test plan cover points and request crosses | every point and possible bin | 43 of 43 points, 88 of 88 bins (24 excluded with reasons) | `make coverage` |
-| Random tests on 16 further seeds each | all pass but the listed | 563 of 592 runs pass; the 29 failures are listed in `doc/known_issues.rst` | `make soak` |
-| Proofs | proved | complete proofs of the ingress credits, grants and resends, the hazard unit at 2 trackers, the done-ack table at 3 entries and the release stage; the hazard unit at 4 trackers to depth 7; every property also run in the simulator | `make formal` |
-| Protocol and pipeline models | no error or deadlock | all five runs pass, 0.8 to 1.7 million states each, within 102 to 233 s | `make model` |
-| One-line RTL faults | every fault caught, proved or waived | 32 caught, 4 proved equivalent, 1 waived of 37 | `make mutants` |
-| Setup slack at 2083 ps, slow corner, before repair | 0 ps or more | -166.4 ps large, -164.6 ps small (missed) | `make synth` |
-| Setup slack at 2083 ps, synthesis estimate after repair | 0 ps or more | +43.1 ps large, +9.6 ps small | `make synth` |
-| Small build layout, slow corner (WC) | no negative slack | setup +82.7 ps, hold +9.0 ps | `make pnr` |
-| Small build layout, fast corner (BC) | no negative slack | setup +519.5 ps, hold +12.4 ps | `make pnr` |
-| Small build layout | all nets routed, no DRC violation | 0 unrouted nets, 0 router DRC violations, 141,858 um2, 68.0 % utilization, 260,051 cells, 51 macros | `make pnr` |
+| Tests | all pass but the listed | 230 of 231 runs pass; the large build's `stale_fill_window` passed the runner's 900 s wall-clock limit under the coverage counters, so this CI run failed (`doc/known_issues.rst`) | `make coverage` |
+| Line and branch coverage of `rtl/` | 90 % each | 100 % of 631 lines, 99.6 % of 1,256 branches | `make coverage` |
+| Test plan cover points and request crosses | every point and possible bin | 47 of 47 points, 122 of 122 bins (46 excluded with reasons) | `make coverage` |
+| Random tests on 16 further seeds each | all pass but the listed | 605 of 608 runs pass. Two `throughput_uniform` seeds reach 0.499 and just under 0.500, and one small-build `io_backpressure` seed meets a fault of the reference model's I/O matching (`doc/known_issues.rst`) | `make soak` |
+| Proofs | proved | complete proofs of the ingress and its park (credits, grants, resends, arrival order, kept entries, owed grants, fairness), the hazard unit at 2 and 4 trackers, the done-ack table at 3 entries, the release stage and the tracker's invariants; the tracker's hold-time bound checked to depth 30; every property also run in the simulator | `make formal` |
+| Tracker hold-time bound at full depth | proved | complete: the tracker's invariants proved, and every segment held whole at depth 49 of the 48 needed, in 249 s | `make formal-full` |
+| Protocol model, three agents and two lines | no error or deadlock | not finished: 40,290,000 states with at most two transactions in flight (3,122 s, 6.5 GiB) and 12,340,000 with no limit (720 s, 2.0 GiB) explored with no error; the one-line run with atomics passes (4,690,603 states, 379 s) | `make model` |
+| Snoop-filter pipeline model | no error or deadlock | three runs pass, 0.8 to 1.3 million states each, within 102 to 195 s | `make model` |
+| One-line RTL faults | every fault caught, proved or waived | 31 caught, 4 proved equivalent, 2 waived of 37 | `make mutants` |
+| Setup slack at 2083 ps, slow corner, before repair | 0 ps or more | -232.9 ps large, -184.3 ps small (missed) | `make synth` |
+| Setup slack at 2083 ps, synthesis estimate after repair | 0 ps or more | +69.6 ps large, -22.5 ps small (missed) | `make synth` |
+| Small build layout, slow corner (WC) | no negative slack | setup +134.4 ps, hold -4.9 ps (missed) | `make pnr` |
+| Small build layout, fast corner (BC) | no negative slack | setup +594.3 ps, hold -0.3 ps (missed) | `make pnr` |
+| Small build layout | all nets routed, no DRC violation | 0 unrouted nets, 0 router DRC violations, 144,136 um2, 68.0 % utilization, 274,238 cells, 51 macros | `make pnr` |
 | Routed netlist of the small build | equal to its RTL | equivalent | `make pnr` |
 | Synthesized netlist of the small build from X | one top-level test, control outputs known | `smoke` and a 3,000-cycle `random_mix` pass with the reference model, every control output known out of reset | `make pnr` |
 
-`make model` ran on the commit that last changed the models (`Free a tracker
-at its release in the protocol model ...`), on a loaded machine. The large build is synthesized and timed by `make synth` and not
-placed. CI from a fresh clone took 34 minutes on a loaded machine (lint 45 s,
-elab 3 s, formal 166 s, mutants 382 s, coverage 1,419 s).
+The machine was shared with other jobs during every run (load average 8 to
+35 on 8 cores), so run times are long. CI from a fresh clone took 83 minutes, far past its half-hour aim (lint 63 s, elab 4 s, formal 360 s, mutants 1,196 s, coverage about 3,380 s), and failed only on the run named above.
+`make pnr` took 63 minutes and `make synth` 42 minutes for both builds.
 
 Cells, flops and macros by top-level instance after synthesis (`make synth`).
 The large build's trackers and snoop-filter pipeline hold 59 % of its cells,
-because each of the 64 trackers keeps its request, plan and live directory
-entry in flops.
+because each of the 64 trackers keeps its request, plan and live entry in
+flops.
 
 | Instance | Large cells | Large flops | Large macros | Small cells | Small flops | Small macros |
 |---|---|---|---|---|---|---|
-| `sph_top` glue | 34,115 | 0 | 0 | 8,613 | 0 | 0 |
-| `u_tracker_array` | 201,486 | 33,096 | 0 | 28,458 | 5,363 | 0 |
-| `u_sf_pipe` | 103,973 | 11,422 | 128 | 30,415 | 4,278 | 32 |
-| `u_mem_axi` | 78,072 | 13,692 | 8 | 44,053 | 9,643 | 7 |
-| `u_ingress` | 41,245 | 10,896 | 0 | 27,628 | 7,740 | 0 |
-| `u_hazard` | 26,837 | 4,555 | 0 | 7,600 | 1,314 | 0 |
-| `u_io_bridge` | 12,824 | 3,161 | 0 | 12,988 | 3,161 | 0 |
-| `u_rsp_router` | 7,454 | 1,287 | 2 | 6,599 | 2,080 | 0 |
-| `u_regs` | 6,444 | 1,353 | 0 | 6,256 | 1,319 | 0 |
-| `u_bi_engine` | 5,782 | 1,035 | 0 | 2,440 | 624 | 0 |
-| `u_data_buf` | 970 | 142 | 8 | 563 | 44 | 12 |
+| `sph_top` glue | 35,403 | 0 | 0 | 8,872 | 0 | 0 |
+| `u_tracker_array` | 202,129 | 33,096 | 0 | 28,314 | 5,363 | 0 |
+| `u_sf_pipe` | 103,481 | 11,422 | 128 | 30,273 | 4,278 | 32 |
+| `u_mem_axi` | 79,025 | 13,692 | 8 | 43,830 | 9,643 | 7 |
+| `u_ingress` | 40,327 | 11,007 | 3 | 43,815 | 12,302 | 0 |
+| `u_hazard` | 26,617 | 4,555 | 0 | 7,542 | 1,314 | 0 |
+| `u_io_bridge` | 12,870 | 3,161 | 0 | 12,976 | 3,161 | 0 |
+| `u_rsp_router` | 7,362 | 1,287 | 2 | 7,123 | 2,080 | 0 |
+| `u_regs` | 6,408 | 1,353 | 0 | 6,297 | 1,319 | 0 |
+| `u_bi_engine` | 5,750 | 1,035 | 0 | 2,510 | 624 | 0 |
+| `u_data_buf` | 972 | 142 | 8 | 570 | 44 | 12 |
 | `u_rst_sync` | 3 | 2 | 0 | 3 | 2 | 0 |
-| Total | 519,205 | 80,641 | 146 | 175,616 | 35,568 | 51 |
+| Total | 520,347 | 80,752 | 149 | 192,125 | 40,130 | 51 |
 
 Known issues and missed targets are listed in `doc/known_issues.rst`.
