@@ -125,6 +125,7 @@ fe71032, the last change to the models' rules.
 | The same traffic with eight requests per agent | none (figure) | 0.500 per cycle, no retry in the 8,000 measured cycles and 428 in the warm-up, 43.1 requests parked (peak 69 of 96), request link 0.871 and response link 0.497 flits per cycle | `make coverage` (`throughput_overload`) |
 | The same traffic on the small build, four per agent | none (figure) | 0.145 per cycle, no retry, 15.6 of 16 trackers, 12.7 requests parked (peak 16 of 24), data link 0.290 flits per cycle | `make coverage` (`throughput_uniform`) |
 | 32 readers, then one writer | exactly the counted answers | 32 holder answers of 32 kill-all snoops | `make coverage` (`count_mode_overflow`) |
+| Five readers, two drops, then one writer | count mode past four, exactly the counted answers | the write after exactly 4 holder answers of 31 kill-all snoops | `make coverage` (`count_mode_five_readers`) |
 | Victims under load, both builds | no data lost, write-backs in order | passes, also at slice 3 (large) | `make coverage` (`victim_under_load`) |
 | Atomic counters hit by every agent | exact totals | exact, 178 atomics (large) and 171 (small) | `make coverage` (`atomic_counter`) |
 | I/O write sequences seen by a polling agent | in order | in order, 40 rounds, both builds | `make coverage` (`io_ordering`) |
