@@ -158,6 +158,8 @@ module sph_bi_slot
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .load_i          (load),
+      .go_i            (1'b0),
+      .go_owed_i       (1'b0),
       .owed_i          (recall_targets | other_targets),
       .must_i          ('0),
       .counted_i       ('0),

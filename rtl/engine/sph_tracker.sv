@@ -182,7 +182,6 @@ module sph_tracker
   logic       recall_empty;
 
   logic       deciding;
-  logic       before_plan;
   logic       waiting;
   logic       recover_planned;
   logic       req_io;
@@ -216,7 +215,6 @@ module sph_tracker
                     in_state_q[TRK_GIVE_BACK_WAIT] || in_state_q[TRK_PARK] ||
                     in_state_q[TRK_RELOOK] || in_state_q[TRK_VICTIM]) &&
       !(deciding && !decision_i.park && !lookup_victim_i);
-  assign before_plan = waiting && !go_now;
 
   assign req_io = req_q.op inside {HOP_IO_READ, HOP_IO_WRITE};
   assign sf_skip = !way_valid;
@@ -252,7 +250,8 @@ module sph_tracker
       .rsp_error_o       (rsp_error),
       .data_error_o      (data_error),
       .absorb_valid_i    (absorb_valid_i),
-      .evict_valid_i     (absorb_valid_i && !before_plan),
+      // The collector counts nothing at a go, so an eviction then is left out
+      .evict_valid_i     (absorb_valid_i && !waiting),
       .evict_agent_i     (absorb_agent_i),
       .evicted_owed_i    (evicted_owed),
       .evict_owes_o      (evict_owes),
@@ -423,11 +422,10 @@ module sph_tracker
 
       // The miss is decided but nothing leaves until the slot has claimed the
       // victim's line. A refusal gives the way back as a parked lookup does.
+      // The go comes late and is applied last, below
       TRK_VICTIM: begin
         wake_latched_d = wake_latched_q || wake_now;
-        if (go_now) begin
-          state_d = TRK_RUN;
-        end else if (refused_now) begin
+        if (refused_now) begin
           state_d = TRK_GIVE_BACK;
         end
       end
@@ -556,6 +554,11 @@ module sph_tracker
 
     in_state_d = '0;
     in_state_d[state_d] = 1'b1;
+    if (in_state_q[TRK_VICTIM] && go_now) begin
+      state_d = TRK_RUN;
+      in_state_d = '0;
+      in_state_d[TRK_RUN] = 1'b1;
+    end
 
     // Free clears every flag for the next request
     if (slot_clear) begin

@@ -90,7 +90,13 @@ module sph_tracker_plan
   dir_live_t counted;
   logic wide;
   logic deferred_q;
-  agent_t deferred_agent_q;
+  // Kind and owner as loaded
+  /* verilator lint_off UNUSEDSIGNAL */
+  dir_live_t removed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic removed_owner_valid_q;
+  agent_vec_t removed_sharers_q;
+  agent_cnt_t removed_count_q;
 
   // Plan
   logic job_a_valid_q, job_a_valid_d;
@@ -155,11 +161,13 @@ module sph_tracker_plan
   sph_snoop_collect u_collect (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .load_i          (collect_load),
-      .owed_i          (collect_owed),
-      .must_i          (go_i ? collect_owed : decision_i.must),
-      .counted_i       (go_i ? '0 : decision_i.counted),
-      .holders_needed_i(go_i ? '0 : decision_i.holders_needed),
+      .load_i          (load && !victim_i),
+      .go_i            (go_i),
+      .go_owed_i       (held_recover),
+      .owed_i          (decision_i.owed),
+      .must_i          (decision_i.must),
+      .counted_i       (decision_i.counted),
+      .holders_needed_i(decision_i.holders_needed),
       .rsp_valid_i     (rsp_answer),
       .rsp_agent_i     (rsp_agent_i),
       .rsp_holder_i    (rsp_op_i == RIN_SNOOP_ACK && rsp_state_i != ST_I),
@@ -176,8 +184,19 @@ module sph_tracker_plan
   );
 
   // An eviction absorbed in the deciding cycle is taken out of the loaded
-  // entry in the next cycle, and every reader sees the entry with it applied
-  assign live = deferred_q ? dir_remove(live_q, deferred_agent_q) : live_q;
+  // entry in the next cycle, and every reader sees the entry with it applied.
+  // We form that entry in the deciding cycle and register it beside the
+  // loaded one, so only a select is left on the late paths.
+  assign removed = dir_remove(decision_i.live, evict_agent_i);
+
+  always_comb begin
+    live = live_q;
+    if (deferred_q) begin
+      live.owner_valid = removed_owner_valid_q;
+      live.sharers = removed_sharers_q;
+      live.count = removed_count_q;
+    end
+  end
 
   // An exact entry that lists more sharers than pointers has entered count
   // mode. We keep only the count from the next cycle on, so a drop absorbed
@@ -365,7 +384,9 @@ module sph_tracker_plan
       write_entry_q <= 1'b0;
       live_q <= '0;
       deferred_q <= 1'b0;
-      deferred_agent_q <= '0;
+      removed_owner_valid_q <= 1'b0;
+      removed_sharers_q <= '0;
+      removed_count_q <= '0;
       job_a_valid_q <= 1'b0;
       job_a_op_q <= SNP_KILL;
       job_a_targets_q <= '0;
@@ -388,7 +409,9 @@ module sph_tracker_plan
       write_entry_q <= write_entry_d;
       live_q <= live_d;
       deferred_q <= load && remove_i;
-      deferred_agent_q <= evict_agent_i;
+      removed_owner_valid_q <= removed.owner_valid;
+      removed_sharers_q <= removed.sharers;
+      removed_count_q <= removed.count;
       job_a_valid_q <= job_a_valid_d;
       job_a_op_q <= job_a_op_d;
       job_a_targets_q <= job_a_targets_d;
