@@ -38,6 +38,8 @@ rtl/engine/sph_tracker_victim.sv
 rtl/engine/sph_tracker.sv
 rtl/engine/sph_done_ack.sv
 rtl/engine/sph_engine_release.sv
+rtl/engine/sph_engine_decide.sv
+rtl/engine/sph_engine_ports.sv
 rtl/engine/sph_tracker_array.sv
 rtl/bi/sph_bi_slot.sv
 rtl/bi/sph_bi_engine.sv

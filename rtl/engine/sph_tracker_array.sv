@@ -1,9 +1,8 @@
-// Protocol engine: the trackers, their shared decision logic, the done-ack table
-// and the snoop unit. Events from the front end, snoop filter and memory master
-// are steered to the tracker or done-ack entry named by their id, and round-robin
-// arbiters share every outbound port. The tracker decided in the last cycle has
-// priority on the snoop job and read ports, so a cycle 4 decision puts its first
-// snoop or read request out in cycle 5.
+// Protocol engine: the trackers, their decision stage, their ports, the done-ack
+// table and the snoop unit. Events from the front end, snoop filter and memory
+// master are steered to the tracker or done-ack entry named by their id. The
+// decision stage is in sph_engine_decide and the arbiters of the outbound ports
+// in sph_engine_ports.
 module sph_tracker_array
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -158,83 +157,61 @@ module sph_tracker_array
   logic [N-1:0] err_req, err_accept;
   logic [N-1:0] handoff_req, handoff_accept;
 
-  tracker_t relk_index, rd_index, mw_index, job_index, comp_index;
-  tracker_t err_index;
-  logic job_valid, err_grant_valid;
-  logic                               job_ready;
+  logic                           job_valid;
+  logic                           job_ready;
+  snp_job_t                       job_base;
+  logic                           job_name_due;
 
-  logic                               lookup_ours;
-  logic                               lookup_victim;
-  sf_lookup_rsp_t                     decide_rsp;
-  decision_t                          decision;
-  logic           [            N-1:0] decision_hit;
-  tracker_t                           decision_tracker;
-  logic                               decision_victim;
-  logic                               direct_job_valid;
-  snp_job_t                           direct_job;
-  logic                               direct_job_go;
-  logic                               direct_read_valid;
-  mem_rd_t                            direct_read;
-  logic                               direct_read_go;
-  logic                               job_stalled_q;
-  logic                               rd_stalled_q;
-  logic           [            N-1:0] decided_bit;
-  snp_job_t                           job_base;
+  logic                           decision_victim;
+  decision_t                      decision;
+  logic       [            N-1:0] decision_hit;
+  tracker_t                       decision_tracker;
+  logic                           direct_job_valid;
+  snp_job_t                       direct_job;
+  logic                           direct_read_valid;
+  mem_rd_t                        direct_read;
 
   // Done-ack table and hand-off
-  logic                               snp_name_valid;
-  done_ack_t                          snp_name;
-  logic                               snp_name_send;
-  logic                               snp_name_bind;
-  tracker_t                           snp_name_tracker;
-  line_addr_t                         snp_name_line;
-  logic                               dat_name_bind;
-  logic                               rsp_name_bind;
-  logic                               job_is_forward;
-  logic                               ack_valid;
-  done_ack_t                          ack_entry;
-  logic                               table_wr_valid;
-  logic                               table_wr_ready;
-  done_ack_t                          table_wr_entry;
-  line_addr_t                         table_wr_line;
-  way_t                               table_wr_way;
-  logic                               table_wr_done;
-  done_ack_t                          table_wr_done_entry;
-  logic                               table_release_valid;
-  logic                               table_release_ready;
-  done_ack_t                          table_release_entry;
-  logic                               table_err_valid;
-  err_event_t                         table_err;
+  logic                           snp_name_valid;
+  done_ack_t                      snp_name;
+  logic                           snp_name_send;
+  logic                           snp_name_bind;
+  tracker_t                       snp_name_tracker;
+  line_addr_t                     snp_name_line;
+  logic                           dat_name_bind;
+  logic                           rsp_name_bind;
+  logic                           ack_valid;
+  done_ack_t                      ack_entry;
+  logic                           table_wr_valid;
+  logic                           table_wr_ready;
+  done_ack_t                      table_wr_entry;
+  line_addr_t                     table_wr_line;
+  way_t                           table_wr_way;
+  logic                           table_wr_done;
+  done_ack_t                      table_wr_done_entry;
+  logic                           table_release_valid;
+  logic                           table_release_ready;
+  done_ack_t                      table_release_entry;
+  logic                           table_err_valid;
+  err_event_t                     table_err;
   // Occupancy is read only by the testbench
   /* verilator lint_off UNUSEDSIGNAL */
-  logic           [NUM_DONE_ACKS-1:0] done_ack_busy;
+  logic       [NUM_DONE_ACKS-1:0] done_ack_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                               handoff_grant_valid;
-  tracker_t                           handoff_index;
-  logic                               handoff_valid_q;
-  tracker_t                           handoff_tracker_q;
-  done_ack_t                          handoff_entry_q;
-  logic                               handoff_way_valid_q;
-  way_t                               handoff_way_q;
+  logic                           handoff_valid_q;
+  tracker_t                       handoff_tracker_q;
+  done_ack_t                      handoff_entry_q;
+  logic                           handoff_way_valid_q;
+  way_t                           handoff_way_q;
 
-  // Lookup results for trackers go through the shared decision. A miss that
-  // needs a victim while a slot is free is decided as a plain miss, and the
-  // tracker holds it until the slot has claimed the victim's line.
-  assign lookup_ours   = lk_rsp_valid_i && (lk_rsp_i.hid < hid_t'(N));
-  assign lookup_victim = lk_rsp_i.need_victim && bi_slot_free_i;
-
-  always_comb begin
-    decide_rsp = lk_rsp_i;
-    decide_rsp.need_victim = lk_rsp_i.need_victim && !bi_slot_free_i;
-  end
-
-  sph_decide u_decide (
+  // Decision stage
+  sph_engine_decide u_decide_stage (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .lk_valid_i         (lookup_ours),
-      .lk_rsp_i           (decide_rsp),
-      .lk_victim_i        (lookup_victim),
+      .lk_rsp_valid_i     (lk_rsp_valid_i),
+      .lk_rsp_i           (lk_rsp_i),
+      .bi_slot_free_i     (bi_slot_free_i),
       .trackers_i         (decide_in),
       .absorb_valid_i     (absorb_valid_i),
       .absorb_hid_i       (absorb_i.hid),
@@ -250,22 +227,6 @@ module sph_tracker_array
       .direct_read_valid_o(direct_read_valid),
       .direct_read_o      (direct_read)
   );
-
-  // The decided tracker's first job and read skip the arbiters when their
-  // port is free and holds no stalled grant
-  assign decided_bit = N'(1) << decision_tracker;
-  assign direct_job_go = direct_job_valid && job_ready && !job_stalled_q;
-  assign direct_read_go = direct_read_valid && rd_ready_i && !rd_stalled_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_stalled_q <= 1'b0;
-      rd_stalled_q  <= 1'b0;
-    end else begin
-      job_stalled_q <= job_valid && !job_ready;
-      rd_stalled_q  <= rd_valid_o && !rd_ready_i;
-    end
-  end
 
   // Event steering
   always_comb begin
@@ -374,23 +335,6 @@ module sph_tracker_array
     );
   end
 
-  // Lookup again
-  sph_engine_arb #(
-      .N(N)
-  ) u_relk_arb (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .request_i       (relk_req),
-      .priority_valid_i(1'b0),
-      .priority_index_i('0),
-      .ready_i         (relk_ready_i),
-      .valid_o         (relk_valid_o),
-      .index_o         (relk_index),
-      .accept_o        (relk_accept)
-  );
-
-  assign relk_o = '{hid: hid_t'(relk_index), line: line[relk_index], alloc: 1'b1};
-
   // Done-ack table
   function automatic hid_t done_ack_hid(done_ack_t index);
     return hid_t'(DONE_ACK_HID_BASE + int'(index));
@@ -476,121 +420,84 @@ module sph_tracker_array
       .release_hid_o        (release_hid_o)
   );
 
-  // Hand-off of a line to its done-ack entry, registered and dropped on an
-  // absorb in the grant cycle as a release is
-  sph_engine_arb #(
-      .N(N)
-  ) u_handoff_arb (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .request_i       (handoff_req),
-      .priority_valid_i(1'b0),
-      .priority_index_i('0),
-      .ready_i         (1'b1),
-      .valid_o         (handoff_grant_valid),
-      .index_o         (handoff_index),
-      .accept_o        (handoff_accept)
+  // Outbound ports
+  sph_engine_ports u_ports (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .line_i              (line),
+      .way_i               (way),
+      .way_valid_i         (way_valid),
+      .entry_i             (entry),
+      .txn_i               (txn),
+      .ack_named_i         (ack_named),
+      .absorb_hit_i        (absorb_hit),
+      .decision_tracker_i  (decision_tracker),
+      .direct_job_valid_i  (direct_job_valid),
+      .direct_job_i        (direct_job),
+      .direct_read_valid_i (direct_read_valid),
+      .direct_read_i       (direct_read),
+      .relk_req_i          (relk_req),
+      .relk_accept_o       (relk_accept),
+      .relk_valid_o        (relk_valid_o),
+      .relk_ready_i        (relk_ready_i),
+      .relk_o              (relk_o),
+      .handoff_req_i       (handoff_req),
+      .handoff_accept_o    (handoff_accept),
+      .handoff_valid_o     (handoff_valid_q),
+      .handoff_tracker_o   (handoff_tracker_q),
+      .handoff_entry_o     (handoff_entry_q),
+      .handoff_way_valid_o (handoff_way_valid_q),
+      .handoff_way_o       (handoff_way_q),
+      .rd_req_i            (rd_req),
+      .rd_accept_o         (rd_accept),
+      .rd_valid_o          (rd_valid_o),
+      .rd_ready_i          (rd_ready_i),
+      .rd_o                (rd_o),
+      .mw_req_i            (mw_req),
+      .mw_modify_i         (mw_modify),
+      .mw_full_i           (mw_full),
+      .mw_accept_o         (mw_accept),
+      .mw_valid_o          (mw_valid_o),
+      .mw_ready_i          (mw_ready_i),
+      .mw_o                (mw_o),
+      .mw_done_valid_i     (mw_done_valid_i),
+      .mw_done_tracker_i   (mw_done_tracker_i),
+      .io_write_i          (io_write),
+      .io_done_valid_o     (io_done_valid_o),
+      .io_done_txn_o       (io_done_txn_o),
+      .job_req_i           (job_req),
+      .job_i               (job),
+      .job_accept_o        (job_accept),
+      .job_valid_o         (job_valid),
+      .job_ready_i         (job_ready),
+      .job_o               (job_base),
+      .job_name_due_o      (job_name_due),
+      .free_i              (trk_free_o),
+      .comp_req_i          (comp_req),
+      .comp_i              (comp),
+      .comp_accept_o       (comp_accept),
+      .comp_valid_o        (comp_valid_o),
+      .comp_ready_i        (comp_ready_i),
+      .comp_o              (comp_o),
+      .comp_named_o        (comp_named_o),
+      .err_req_i           (err_req),
+      .err_i               (err),
+      .err_accept_o        (err_accept),
+      .table_err_valid_i   (table_err_valid),
+      .table_err_i         (table_err),
+      .err_valid_o         (err_valid_o),
+      .err_o               (err_o),
+      .spec_dropped_i      (spec_dropped),
+      .release_accept_i    (release_accept),
+      .spec_dropped_count_o(spec_dropped_count_o)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      handoff_valid_q <= 1'b0;
-      handoff_tracker_q <= '0;
-      handoff_entry_q <= '0;
-      handoff_way_valid_q <= 1'b0;
-      handoff_way_q <= '0;
-    end else begin
-      handoff_valid_q <= handoff_grant_valid && !absorb_hit[handoff_index];
-      handoff_tracker_q <= handoff_index;
-      handoff_entry_q <= entry[handoff_index];
-      handoff_way_valid_q <= way_valid[handoff_index];
-      handoff_way_q <= way[handoff_index];
-    end
-  end
 
   assign handoff_valid_o = handoff_valid_q;
   assign handoff_hid_o = hid_t'(handoff_tracker_q);
   assign handoff_to_o = done_ack_hid(handoff_entry_q);
 
-  // Memory reads and writes
-  sph_engine_arb #(
-      .N(N)
-  ) u_rd_arb (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .request_i       (rd_req | (direct_read_go ? decided_bit : '0)),
-      .priority_valid_i(direct_read_go),
-      .priority_index_i(decision_tracker),
-      .ready_i         (rd_ready_i),
-      .valid_o         (rd_valid_o),
-      .index_o         (rd_index),
-      .accept_o        (rd_accept)
-  );
-
-  assign rd_o = direct_read_go ? direct_read : '{tracker: rd_index, line: line[rd_index]};
-
-  sph_engine_arb #(
-      .N(N)
-  ) u_mw_arb (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .request_i       (mw_req),
-      .priority_valid_i(1'b0),
-      .priority_index_i('0),
-      .ready_i         (mw_ready_i),
-      .valid_o         (mw_valid_o),
-      .index_o         (mw_index),
-      .accept_o        (mw_accept)
-  );
-
-  // The strobe is all ones unless an I/O write has no owner data in the slot,
-  // and then only the bridge's bytes are written
-  assign mw_o = '{
-          tracker: mw_index,
-          line: line[mw_index],
-          strobe: mw_full[mw_index] ? '1 : '0,
-          modify: mw_modify[mw_index],
-          txn: txn[mw_index]
-      };
-
-  // An I/O write's response may go once its line is in the write-back buffer,
-  // which comes after every answer
-  logic io_done_valid_q;
-  txn_t io_done_txn_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      io_done_valid_q <= 1'b0;
-      io_done_txn_q   <= '0;
-    end else begin
-      io_done_valid_q <= mw_done_valid_i && io_write[mw_done_tracker_i];
-      io_done_txn_q   <= txn[mw_done_tracker_i];
-    end
-  end
-
-  assign io_done_valid_o = io_done_valid_q;
-  assign io_done_txn_o   = io_done_txn_q;
-
   // Snoop jobs. A forward from a tracker that has not yet named its done-ack
   // target names a free entry as it is sent, or the tracker when none is free.
-
-  sph_engine_arb #(
-      .N(N)
-  ) u_job_arb (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .request_i       (job_req | (direct_job_go ? decided_bit : '0)),
-      .priority_valid_i(direct_job_go),
-      .priority_index_i(decision_tracker),
-      .ready_i         (job_ready),
-      .valid_o         (job_valid),
-      .index_o         (job_index),
-      .accept_o        (job_accept)
-  );
-
-  assign job_base = direct_job_go ? direct_job : job[job_index];
-  assign job_is_forward = job_base.op inside {SNP_FWD_SHARED, SNP_FWD_OWNED};
-
   sph_snoop #(
       .QUEUE_DEPTH(SNOOP_QUEUE_DEPTH)
   ) u_snoop (
@@ -600,7 +507,7 @@ module sph_tracker_array
       .job_valid_i   (job_valid),
       .job_ready_o   (job_ready),
       .job_i         (job_base),
-      .job_name_due_i(job_is_forward && !ack_named[job_index]),
+      .job_name_due_i(job_name_due),
       .bi_job_valid_i(bi_job_valid_i),
       .bi_job_ready_o(bi_job_ready_o),
       .bi_job_i      (bi_job_i),
@@ -615,84 +522,10 @@ module sph_tracker_array
       .snp_credit_i  (snp_credit_i)
   );
 
-  // Completions, named the same way
-  sph_engine_arb #(
-      .N(N)
-  ) u_comp_arb (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .request_i       (comp_req),
-      .priority_valid_i(1'b0),
-      .priority_index_i('0),
-      .ready_i         (comp_ready_i),
-      .valid_o         (comp_valid_o),
-      .index_o         (comp_index),
-      .accept_o        (comp_accept)
-  );
-
-  assign comp_o = comp[comp_index];
-  assign comp_named_o = ack_named[comp_index];
-
-  // Error events. The table's are rare and go first.
-  sph_engine_arb #(
-      .N(N)
-  ) u_err_arb (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .request_i       (err_req),
-      .priority_valid_i(1'b0),
-      .priority_index_i('0),
-      .ready_i         (!table_err_valid),
-      .valid_o         (err_grant_valid),
-      .index_o         (err_index),
-      .accept_o        (err_accept)
-  );
-
-  // Registered on the way out, because the arbiter's pick and record mux leave
-  // no time for the log's own input stage
-  logic       err_valid_q;
-  err_event_t err_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_valid_q <= 1'b0;
-      err_q <= '0;
-    end else begin
-      err_valid_q <= err_grant_valid || table_err_valid;
-      err_q <= table_err_valid ? table_err : err[err_index];
-    end
-  end
-
-  assign err_valid_o = err_valid_q;
-  assign err_o = err_q;
-
-  // Speculative reads left unused. A tracker lets its line go only on a
-  // release or hand-off grant, and each port grants one tracker a cycle.
-  logic [SPEC_DROP_COUNT_W-1:0] spec_dropped_count_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      spec_dropped_count_q <= '0;
-    end else begin
-      spec_dropped_count_q <= SPEC_DROP_COUNT_W'(|(spec_dropped & release_accept)) +
-          SPEC_DROP_COUNT_W'(|(spec_dropped & handoff_accept));
-    end
-  end
-
-  assign spec_dropped_count_o = spec_dropped_count_q;
-
   // Handshakes and invariants
-  `SPH_ASSERT_STABLE(relk_stable_a, relk_valid_o, relk_ready_i, relk_o, clk_i, rst_ni)
-  `SPH_ASSERT_STABLE(rd_stable_a, rd_valid_o, rd_ready_i, rd_o, clk_i, rst_ni)
-  `SPH_ASSERT_STABLE(mw_stable_a, mw_valid_o, mw_ready_i, mw_o, clk_i, rst_ni)
-  `SPH_ASSERT_STABLE(comp_stable_a, comp_valid_o, comp_ready_i, comp_o, clk_i, rst_ni)
-  `SPH_ASSERT_STABLE(job_stable_a, job_valid, job_ready, job_base, clk_i, rst_ni)
-  `SPH_ASSERT(job_not_free_a, job_valid |-> !trk_free_o[job_index], clk_i, rst_ni)
   `SPH_ASSERT(alloc_free_a, alloc_valid_i |-> trk_free_o[alloc_tracker_i], clk_i, rst_ni)
   `SPH_ASSERT(active_alloc_known_a, alloc_valid_i |-> !$isunknown(alloc_active_i), clk_i, rst_ni)
   `SPH_ASSERT(read_error_known_a, rd_done_valid_i |-> !$isunknown(rd_done_error_i), clk_i, rst_ni)
-  `SPH_ASSERT(lookup_in_range_a, lk_rsp_valid_i |-> lk_rsp_i.hid < hid_t'(NUM_HOME_IDS), clk_i,
-              rst_ni)
   `SPH_ASSERT_KNOWN(free_known_a, trk_free_o, clk_i, rst_ni)
   // verilog_format: off
   `SPH_ASSERT(one_name_per_tracker_a,
@@ -701,13 +534,9 @@ module sph_tracker_array
                 (rsp_name_send_i && snp_name_send && rsp_name_tracker_i == snp_name_tracker)),
               clk_i, rst_ni)
   // verilog_format: on
-  `SPH_ASSERT(victim_lookup_for_tracker_a, (lk_rsp_valid_i && lookup_victim) |-> lookup_ours,
-              clk_i, rst_ni)
   `SPH_ASSERT(handoff_not_with_release_a,
               !(handoff_valid_o && release_valid_o && handoff_hid_o == release_hid_o), clk_i,
               rst_ni)
   `SPH_ASSERT_KNOWN(handoff_known_a, handoff_valid_o, clk_i, rst_ni)
-  `SPH_ASSERT(spec_dropped_on_grant_a, (spec_dropped & ~(release_accept | handoff_accept)) == '0,
-              clk_i, rst_ni)
 
 endmodule

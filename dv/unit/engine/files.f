@@ -17,5 +17,7 @@ rtl/engine/sph_tracker_victim.sv
 rtl/engine/sph_tracker.sv
 rtl/engine/sph_done_ack.sv
 rtl/engine/sph_engine_release.sv
+rtl/engine/sph_engine_decide.sv
+rtl/engine/sph_engine_ports.sv
 rtl/engine/sph_tracker_array.sv
 dv/unit/engine/tb_engine.sv

@@ -1434,7 +1434,7 @@ module tb_engine;
       lookup(7, 1'b1, make_dir(1'b0, 0, (agent_vec_t'(1) << 5) | (agent_vec_t'(1) << 6)));
       expect_comp(7, COMP_FILL, 1, ST_S);
       waited = 0;
-      while (!(dut.handoff_grant_valid && dut.handoff_index == tracker_t'(7)) && waited < 200) begin
+      while (!(dut.u_ports.handoff_grant_valid && dut.u_ports.handoff_index == tracker_t'(7)) && waited < 200) begin
         step();
         waited++;
       end
