@@ -27,7 +27,8 @@ Front end        ``sph_ingress``, ``sph_hazard`` and their submodules
 Snoop filter     ``sph_sf_pipe``, ``sph_sf_bank``, ``sph_secded_enc``, ``sph_secded_dec``, ``sph_ram_sp``
 Back-inval.      ``sph_bi_engine``, ``sph_bi_slot``
 Protocol engine  ``sph_tracker_array``, ``sph_tracker`` and its ``sph_tracker_*`` submodules,
-                 ``sph_engine_release``, ``sph_done_ack``, ``sph_decide``, ``sph_snoop``, ``sph_snoop_collect``
+                 ``sph_engine_decide``, ``sph_engine_ports``, ``sph_engine_arb``, ``sph_engine_release``,
+                 ``sph_done_ack``, ``sph_decide``, ``sph_snoop``, ``sph_snoop_collect``
 Data path        ``sph_mem_axi``, ``sph_mem_modify``, ``sph_atomic_alu``, ``sph_data_buf``, ``sph_rsp_router``,
                  ``sph_ram_1r1w``
 I/O bridge       ``sph_io_bridge``
@@ -1431,7 +1432,13 @@ Module                    Contents
 Within one cycle the live entry is changed in a fixed order: the decision
 loads it, the answers change it, and an absorbed eviction is taken out last.
 ``sph_engine_release`` holds the array's snoop filter write stage, with its
-arbiter and encoder, and the line release port.
+arbiter and encoder, and the line release port. ``sph_engine_decide``
+(``u_decide_stage``) holds the decision stage, which is ``sph_decide`` behind
+the filter of the lookup results for trackers. ``sph_engine_ports`` (``u_ports``) holds the
+arbiters of the other outbound ports (lookup again, hand-off, memory read and
+write, snoop job, completion, error), the mux of each granted tracker's request,
+the direct path of the decision's first job and read, and the registers behind
+the hand-off, error and I/O-done outputs.
 
 Timing and arbitration
 ----------------------
@@ -1461,12 +1468,23 @@ lookup's bank in that cycle is folded into ``wake_seen``.
 
 The first snoop job and the memory read of the decision do not wait for the
 tracker. They are offered straight to the snoop unit and the memory master in
-cycle 5, as the priority requester of the job and read arbiters, whenever the
-port is ready and holds no stalled grant. Whether there is such a job or read is
-already worked out in cycle 4 (the plan is also run there on the fresh terms,
-and synthesis keeps only those two bits of it), so the offer leaves cycle 5
-straight from flops. If the port is busy, the tracker loads the job or read as
-pending and requests it through the round robin like any other.
+cycle 5 whenever the port is ready and holds no stalled grant. The job is the
+priority requester of the job arbiter, and the read goes ahead of the read
+port's held register. Whether there is such a job or read is already worked
+out in cycle 4 (the plan is also run there on the fresh terms, and synthesis
+keeps only those two bits of it), so the offer leaves cycle 5 straight from
+flops. If the port is busy, the tracker loads the job or read as pending and
+requests it through the round robin like any other.
+
+Every other memory read goes through one register. The read arbiter picks a
+requesting tracker a cycle ahead and registers its tracker, line and one-hot
+grant, so the read port's valid and payload leave from flops or from the select
+of the direct read, and the memory master's write-back compares no longer sit
+behind the arbiter and the 64-way (16-way) line mux. The tracker is accepted
+when its read leaves the register, which may wait while the port stalls or a
+direct read takes it. The held tracker and the decided one are kept out of the
+next pick. Such reads leave one cycle later than before. The first read of a
+lookup keeps cycle 5.
 
 =====  =====================================================================
 Cycle  Step
@@ -1493,7 +1511,7 @@ Tracker paths
 
 A tracker's state register feeds long logic into its live entry, its error
 causes and every flag that is cleared at free. We keep these paths short in
-four ways:
+these ways:
 
 - Free and let-go (leaving ``TRK_RELEASE``, ``TRK_HANDOFF`` or ``TRK_DRAIN``)
   are decoded from the current state and the accepts, not from the next state.
@@ -1508,7 +1526,18 @@ four ways:
 - The decision's entry goes straight into the live register. An eviction
   absorbed in the deciding cycle is taken out of it one cycle later, and every
   reader (the snoop filter write, the absorb checks and the answers) sees the
-  entry with that removal applied.
+  entry with that removal applied. The entry with the eviction taken out is
+  formed from the decision in the deciding cycle and registered beside the
+  loaded one (its owner flag, sharers and count), so the next cycle only
+  selects it, and the agent decode and removal are off the paths into
+  ``live_q``.
+- The victim's go comes late, from the back-invalidation engine's tracker
+  index through a compare per tracker, so it is applied last. The state's next
+  value and its one-hot copy are formed as if no go came, and a go in
+  ``TRK_VICTIM`` then replaces them with ``TRK_RUN``. ``sph_snoop_collect``
+  forms the plan a go loads (all agents or none owed, nothing counted) apart
+  from the decision's load, and the go selects it just before the registers,
+  so the holder count's add is not behind the go.
 - ``sph_snoop_collect`` picks each owed bit from the decision and from its
   register before the load select, instead of indexing the selected vector.
 
@@ -1529,7 +1558,10 @@ grant is one-hot, and the index output is an OR of the set positions.
 small build). Its grant stays one-hot up to ``accept_o``. A grant that the port
 does not take in its cycle is held, and while it is held the round robin sees
 only that requester, so its pointer moves past exactly the tracker that was
-served. The priority requester is the direct path described above.
+served. The priority requester is the direct path described above. The read
+port's arbiter has no priority requester. Its ``ready_i`` is the load of the
+held read register, so a pick waits in the arbiter while that register is
+full.
 
 Both arbiters are fair in the same sense. While a requester stays asserted,
 every other requester is granted at most once by the round robin, so it waits
