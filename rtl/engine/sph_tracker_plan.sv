@@ -97,6 +97,9 @@ module sph_tracker_plan
   logic removed_owner_valid_q;
   agent_vec_t removed_sharers_q;
   agent_cnt_t removed_count_q;
+  logic removed_sharer_q;
+  logic sharer_dropped;
+  agent_cnt_t loaded_count;
 
   // Plan
   logic job_a_valid_q, job_a_valid_d;
@@ -201,15 +204,19 @@ module sph_tracker_plan
   // An exact entry that lists more sharers than pointers has entered count
   // mode. We keep only the count from the next cycle on, so a drop absorbed
   // after the decision lowers the count and the entry stays in count mode.
-  assign wide = SF_POINTER_MODE && (live.kind == DIR_EXACT) && (popcount_agents(
-      live.sharers
-  ) > agent_cnt_t'(MAX_POINTERS));
+  // The deferred removal clears at most one loaded sharer, so the sharers are
+  // counted from the register and that removal is allowed for after the count.
+  assign loaded_count = popcount_agents(live_q.sharers);
+  assign sharer_dropped = deferred_q && removed_sharer_q;
+  assign wide = SF_POINTER_MODE && (live.kind == DIR_EXACT) &&
+      (sharer_dropped ? (loaded_count > agent_cnt_t'(MAX_POINTERS + 1)) :
+                        (loaded_count > agent_cnt_t'(MAX_POINTERS)));
 
   always_comb begin
     counted = live;
     counted.kind = DIR_COUNT;
     counted.sharers = '0;
-    counted.count = popcount_agents(live.sharers);
+    counted.count = loaded_count - agent_cnt_t'(sharer_dropped);
   end
 
   always_comb begin
@@ -387,6 +394,7 @@ module sph_tracker_plan
       removed_owner_valid_q <= 1'b0;
       removed_sharers_q <= '0;
       removed_count_q <= '0;
+      removed_sharer_q <= 1'b0;
       job_a_valid_q <= 1'b0;
       job_a_op_q <= SNP_KILL;
       job_a_targets_q <= '0;
@@ -412,6 +420,7 @@ module sph_tracker_plan
       removed_owner_valid_q <= removed.owner_valid;
       removed_sharers_q <= removed.sharers;
       removed_count_q <= removed.count;
+      removed_sharer_q <= (decision_i.live.sharers & ~removed.sharers) != '0;
       job_a_valid_q <= job_a_valid_d;
       job_a_op_q <= job_a_op_d;
       job_a_targets_q <= job_a_targets_d;
@@ -475,6 +484,7 @@ module sph_tracker_plan
   assign modify_o = modify_q;
 
   `SPH_ASSERT(load_not_at_free_a, !(load && clear_i), clk_i, rst_ni)
+  `SPH_ASSERT(live_count_a, popcount_agents(live.sharers) == counted.count, clk_i, rst_ni)
   `SPH_ASSERT(go_after_held_load_a, go_i |-> !decide_i, clk_i, rst_ni)
   `SPH_ASSERT(no_owner_answer_when_deciding_a, decide_i |-> !owner_snooped_q, clk_i, rst_ni)
   `SPH_ASSERT(no_owner_answer_at_go_a, go_i |-> !owner_snooped_q, clk_i, rst_ni)
