@@ -1530,7 +1530,9 @@ these ways:
   formed from the decision in the deciding cycle and registered beside the
   loaded one (its owner flag, sharers and count), so the next cycle only
   selects it, and the agent decode and removal are off the paths into
-  ``live_q``.
+  ``live_q``. The count-mode check counts the sharers of the loaded register,
+  because that removal clears at most one of them, and allows for it after the
+  count, so the select is not in front of the population count.
 - The victim's go comes late, from the back-invalidation engine's tracker
   index through a compare per tracker, so it is applied last. The state's next
   value and its one-hot copy are formed as if no go came, and a go in
