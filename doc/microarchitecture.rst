@@ -993,7 +993,7 @@ with a dirty owner comes with the recalled line in the slot and ``mw.strobe``
 all ones, so memory gets the whole merged line. A write with strobes that are
 not all ones therefore reaches AXI W only for I/O writes.
 
-The stage adds four cycles to every copy, whatever its kind, so beats never
+The stage adds five cycles to every copy, whatever its kind, so beats never
 overtake each other. The bridge must keep a transaction's bytes unchanged
 until its response, which comes after ``mw_done``.
 
@@ -1014,7 +1014,7 @@ Atomic ALU
 ``sph_atomic_alu`` works on one 256-bit beat. Beat ``atomic_word[3]`` holds
 the operand, at 32-bit word ``atomic_word[2:0]`` of the beat. For 8 bytes the
 low bit of ``atomic_word`` is ignored, so the operand never crosses a beat.
-The ALU has four register stages, and every beat leaves exactly four cycles
+The ALU has five register stages, and every beat leaves exactly five cycles
 after it enters.
 
 =====  ============================================================
@@ -1022,17 +1022,18 @@ Stage  Work
 =====  ============================================================
 1      Input register (beat, arguments, strobes)
 2      Old value selected from the beat (both 32-bit halves)
-3      Low 32-bit add, high 32-bit add with and without a carry in,
-       both 32-bit compares
-4      High sum picked by the low carry, result chosen and inserted
+3      Four 16-bit adds, each with and without a carry in, and both
+       32-bit compares
+4      Pieces chained by their carries into the low and high sums
+5      Result chosen and inserted
 =====  ============================================================
 
 An add wraps at the operand size, so a 4-byte add never carries into the
 next word. A 4-byte compare-swap compares only the low half of ``compare``.
 The unused operation code (3) writes the old value back. The old-value
-select (an 8-to-1 choice of 32-bit words) has a stage of its own and the high
-half is a carry-select add, because synthesis found both short of 2083 ps
-when they shared stages with the adds.
+select (an 8-to-1 choice of 32-bit words) has a stage of its own, and no
+stage adds more than 16 bits, because synthesis at the slow corner
+(``make synth``) found a 32-bit add from registers short of 2083 ps.
 
 I/O reads in the router
 ~~~~~~~~~~~~~~~~~~~~~~~

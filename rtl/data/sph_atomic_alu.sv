@@ -1,9 +1,9 @@
 // Atomic add, swap and compare-swap on one 256-bit beat of a line. Only the
 // beat that holds byte offset word x 4 is changed, and every other beat passes
-// through with the same four-cycle latency. The old word is selected in a
-// stage of its own. The next stage adds both halves from registers, the high
-// half once without and once with a carry in, and the last stage picks the
-// high sum by the low carry and inserts the result.
+// through with the same five-cycle latency. The old word is selected in a
+// stage of its own. The next stage adds the operand in 16-bit pieces, each
+// once without and once with a carry in, the stage after that chains the
+// pieces by their carries, and the last stage inserts the result.
 module sph_atomic_alu
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -31,6 +31,9 @@ module sph_atomic_alu
   localparam int unsigned HALF_W = 32;
   localparam int unsigned BEAT_WORDS = DATA_W / HALF_W;
   localparam int unsigned WORD_W = $clog2(BEAT_WORDS);
+
+  localparam int unsigned PIECE_W = 16;
+  localparam int unsigned PIECES = 64 / PIECE_W;
 
   typedef logic [HALF_W-1:0] half_t;
   typedef logic [WORD_W-1:0] word_t;
@@ -65,7 +68,29 @@ module sph_atomic_alu
   logic [SIDE_W-1:0] side_select_q;
 
   // Add stage
-  logic [HALF_W:0] low_sum;
+  logic [63:0] selected;
+  logic [PIECES-1:0][PIECE_W:0] piece_sum;
+  logic [PIECES-1:0][PIECE_W:0] piece_sum_carry;
+
+  logic valid_add_q;
+  logic hit_add_q;
+  logic beat_add_q;
+  atomic_op_e op_add_q;
+  logic wide_add_q;
+  word_t word_add_q;
+  logic [63:0] operand_add_q;
+  half_t old_low_add_q;
+  half_t old_high_add_q;
+  logic [PIECES-1:0][PIECE_W:0] piece_sum_q;
+  logic [PIECES-1:0][PIECE_W:0] piece_sum_carry_q;
+  logic low_equal_q;
+  logic high_equal_q;
+  data_t data_add_q;
+  logic [SIDE_W-1:0] side_add_q;
+
+  // Carry stage
+  logic [PIECES-1:0][PIECE_W-1:0] sum;
+  logic [PIECES:0] carry;
 
   logic valid_low_q;
   logic hit_low_q;
@@ -78,16 +103,11 @@ module sph_atomic_alu
   half_t old_high_q;
   half_t sum_low_q;
   half_t sum_high_q;
-  half_t sum_high_carry_q;
-  logic carry_q;
-  logic low_equal_q;
-  logic high_equal_q;
+  logic match_q;
   data_t data_low_q;
   logic [SIDE_W-1:0] side_low_q;
 
   // Result stage
-  half_t sum_high;
-  logic match;
   half_t new_low;
   half_t new_high;
   data_t data_new;
@@ -153,57 +173,97 @@ module sph_atomic_alu
     end
   end
 
-  // Adds and compares
-  assign low_sum = {1'b0, selected_low_q} + {1'b0, operand_select_q[HALF_W-1:0]};
+  // Adds in pieces and compares
+  assign selected = {selected_high_q, selected_low_q};
+
+  always_comb begin
+    for (int p = 0; p < PIECES; p++) begin
+      piece_sum[p] = {1'b0, selected[p*PIECE_W+:PIECE_W]} +
+          {1'b0, operand_select_q[p*PIECE_W+:PIECE_W]};
+      piece_sum_carry[p] = {1'b0, selected[p*PIECE_W+:PIECE_W]} +
+          {1'b0, operand_select_q[p*PIECE_W+:PIECE_W]} + (PIECE_W + 1)'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_add_q <= 1'b0;
+      hit_add_q   <= 1'b0;
+    end else begin
+      valid_add_q <= valid_select_q;
+      hit_add_q   <= valid_select_q && hit_select_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_select_q) begin
+      beat_add_q <= beat_select_q;
+      op_add_q <= op_select_q;
+      wide_add_q <= wide_select_q;
+      word_add_q <= word_select_q;
+      operand_add_q <= operand_select_q;
+      old_low_add_q <= selected_low_q;
+      old_high_add_q <= selected_high_q;
+      piece_sum_q <= piece_sum;
+      piece_sum_carry_q <= piece_sum_carry;
+      low_equal_q <= (selected_low_q == compare_select_q[HALF_W-1:0]);
+      high_equal_q <= (selected_high_q == compare_select_q[63:HALF_W]);
+      data_add_q <= data_select_q;
+      side_add_q <= side_select_q;
+    end
+  end
+
+  // Carry chain over the pieces
+  always_comb begin
+    carry[0] = 1'b0;
+    for (int p = 0; p < PIECES; p++) begin
+      sum[p] = carry[p] ? piece_sum_carry_q[p][PIECE_W-1:0] : piece_sum_q[p][PIECE_W-1:0];
+      carry[p+1] = carry[p] ? piece_sum_carry_q[p][PIECE_W] : piece_sum_q[p][PIECE_W];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_low_q <= 1'b0;
       hit_low_q   <= 1'b0;
     end else begin
-      valid_low_q <= valid_select_q;
-      hit_low_q   <= valid_select_q && hit_select_q;
+      valid_low_q <= valid_add_q;
+      hit_low_q   <= valid_add_q && hit_add_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_select_q) begin
-      beat_low_q <= beat_select_q;
-      op_low_q <= op_select_q;
-      wide_low_q <= wide_select_q;
-      word_low_q <= word_select_q;
-      operand_low_q <= operand_select_q;
-      old_low_q <= selected_low_q;
-      old_high_q <= selected_high_q;
-      sum_low_q <= low_sum[HALF_W-1:0];
-      sum_high_q <= selected_high_q + operand_select_q[63:HALF_W];
-      sum_high_carry_q <= selected_high_q + operand_select_q[63:HALF_W] + HALF_W'(1);
-      carry_q <= low_sum[HALF_W];
-      low_equal_q <= (selected_low_q == compare_select_q[HALF_W-1:0]);
-      high_equal_q <= (selected_high_q == compare_select_q[63:HALF_W]);
-      data_low_q <= data_select_q;
-      side_low_q <= side_select_q;
+    if (valid_add_q) begin
+      beat_low_q <= beat_add_q;
+      op_low_q <= op_add_q;
+      wide_low_q <= wide_add_q;
+      word_low_q <= word_add_q;
+      operand_low_q <= operand_add_q;
+      old_low_q <= old_low_add_q;
+      old_high_q <= old_high_add_q;
+      sum_low_q <= sum[HALF_W/PIECE_W-1:0];
+      sum_high_q <= sum[PIECES-1:HALF_W/PIECE_W];
+      match_q <= low_equal_q && (high_equal_q || !wide_add_q);
+      data_low_q <= data_add_q;
+      side_low_q <= side_add_q;
     end
   end
 
   // Result and insert
-  assign sum_high = carry_q ? sum_high_carry_q : sum_high_q;
-  assign match = low_equal_q && (high_equal_q || !wide_low_q);
-
   always_comb begin
     new_low  = old_low_q;
     new_high = old_high_q;
     unique case (op_low_q)
       ATOMIC_ADD: begin
         new_low  = sum_low_q;
-        new_high = sum_high;
+        new_high = sum_high_q;
       end
       ATOMIC_SWAP: begin
         new_low  = operand_low_q[HALF_W-1:0];
         new_high = operand_low_q[63:HALF_W];
       end
       ATOMIC_CAS: begin
-        if (match) begin
+        if (match_q) begin
           new_low  = operand_low_q[HALF_W-1:0];
           new_high = operand_low_q[63:HALF_W];
         end

@@ -4,7 +4,7 @@ module tb_alu;
   import sph_cfg_pkg::*;
   import sph_pkg::*;
 
-  localparam int unsigned LATENCY = 4;
+  localparam int unsigned LATENCY = 5;
   localparam int unsigned SIDE_W = 8;
   localparam int unsigned BEATS = 20_000;
 
