@@ -727,8 +727,9 @@ AXI R writes one.
        its last beat is not yet written, and ``rd_drop_i`` is low.
    * - ``rd_last_valid_o``, ``rd_last_tracker_o``
      - out
-     - The last beat of a tracker's read is written into its slot in this
-       cycle (not raised for a dropped beat).
+     - The last beat of a tracker's read leaves the R queue in this cycle.
+       It is written into the slot unless the tracker's ``rd_drop_i`` is set,
+       and then ``slot_wait_o`` of the tracker is low.
    * - ``wb_free_valid_o``, ``wb_free_entry_o``
      - out
      - Registered. An entry is offered to lane E.
@@ -910,6 +911,11 @@ being written may be picked in that same cycle, because its first read comes
 a cycle later. A picked fill starts in the cycle after the last beat of the
 packet before it was read, so the data link sees no idle cycle while fills
 wait and credits are there.
+
+The header RAM goes to the direct start whenever one could start, judged
+before the beat's drop flag is known, so the head of the R queue drives only
+the RAM address and not its select. A pick that loads in such a cycle reads
+its header in the next one.
 
 The tracker side must keep three rules, because the router trusts
 ``slot_wait``:

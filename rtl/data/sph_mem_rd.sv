@@ -34,7 +34,7 @@ module sph_mem_rd
     // A speculative read whose data was dropped, with its done report
 
     // Memory data still due in a tracker's slot, and the last beat of a read
-    // being written into its slot in this cycle
+    // leaving the R queue in this cycle, written unless dropped
     output logic     [NUM_TRACKERS-1:0] slot_wait_o,
     output logic                        rd_last_valid_o,
     output tracker_t                    rd_last_tracker_o,
@@ -396,7 +396,7 @@ module sph_mem_rd
   assign dbuf_wr_data_o = r_head.data;
   assign r_pop = dbuf_wr_valid_o && (dbuf_wr_ready_i || r_drop);
 
-  assign rd_last_valid_o = r_pop && r_done && !r_drop;
+  assign rd_last_valid_o = r_pop && r_done;
   assign rd_last_tracker_o = r_tracker;
 
   // Done and error reports

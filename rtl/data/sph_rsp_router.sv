@@ -38,7 +38,7 @@ module sph_rsp_router
     output tracker_t  rsp_name_tracker_o,
 
     // Memory data still due in each tracker's slot, and the last beat of a
-    // read being written into its slot
+    // read leaving the R queue
     input logic     [NUM_TRACKERS-1:0] slot_wait_i,
     input logic                        rd_last_valid_i,
     input tracker_t                    rd_last_tracker_i,
@@ -140,7 +140,9 @@ module sph_rsp_router
   logic direct_fill;
   logic direct_room;
   logic credit_room;
+  tracker_vec_t last_written;
   tracker_vec_t last_beat;
+  logic direct_ready;
   logic direct_try;
   logic direct_start;
   logic direct_fresh_q;
@@ -269,11 +271,14 @@ module sph_rsp_router
   // the start cycle and takes it from the RAM output one cycle later. A pick
   // that loads in that cycle reads its header in the next one, and cannot
   // start before.
-  assign pick_read_now = pick_load && pick_any && !direct_try;
-  assign header_read = direct_try || pick_read_now || pick_header_due_q;
+  // The RAM is given to the direct start whenever one could start, before
+  // we know whether its beat is dropped, to keep the R queue head out of the
+  // address select.
+  assign pick_read_now = pick_load && pick_any && !direct_ready;
+  assign header_read = direct_ready || pick_read_now || pick_header_due_q;
 
   always_comb begin
-    if (direct_try) begin
+    if (direct_ready) begin
       header_read_index = rd_last_tracker_i;
     end else if (pick_header_due_q) begin
       header_read_index = pick_q;
@@ -298,15 +303,20 @@ module sph_rsp_router
   // A fill whose last memory beat is being written can start at once, if no
   // pick is held and the slot's read port and the credits are there. The
   // beat-0 row was written earlier and the beat-1 row is read one cycle later,
-  // after this write.
-  assign direct_fill = rd_last_valid_i && waiting_q[rd_last_tracker_i];
-  assign direct_try = direct_fill && !pick_valid_q && direct_room && fill_rd_ready_i;
+  // after this write. A last beat leaving the R queue is written unless its
+  // read is dropped, and then slot_wait is low for its tracker.
+  assign last_written = rd_last_valid_i ? (tracker_vec_t'(1) << rd_last_tracker_i) & slot_wait_i : '0;
+  assign direct_ready = rd_last_valid_i && waiting_q[rd_last_tracker_i] && !pick_valid_q &&
+      direct_room && fill_rd_ready_i;
+  assign direct_fill = rd_last_valid_i && slot_wait_i[rd_last_tracker_i] &&
+      waiting_q[rd_last_tracker_i];
+  assign direct_try = direct_ready && slot_wait_i[rd_last_tracker_i];
 
   // Otherwise waiting fills whose slot holds all its data are picked in turn.
   // A fill whose last beat is being written may be picked in that cycle, since
   // its first read comes a cycle later, so a missed direct start costs no
   // cycle on the link.
-  assign last_beat = (rd_last_valid_i && !direct_try) ? tracker_vec_t'(1) << rd_last_tracker_i : '0;
+  assign last_beat = direct_ready ? '0 : last_written;
   assign ready = waiting_q & (~slot_wait_i | last_beat);
   assign pick_load = !pick_valid_q || pick_start;
 
@@ -377,7 +387,7 @@ module sph_rsp_router
         pick_valid_q <= pick_any;
         pick_q <= pick_index;
       end
-      pick_header_due_q <= pick_load && pick_any && direct_try;
+      pick_header_due_q <= pick_load && pick_any && direct_ready;
     end
   end
 
@@ -491,7 +501,6 @@ module sph_rsp_router
   `SPH_ASSERT_STABLE(comp_stable_a, comp_valid_i, comp_ready_o, comp_i, clk_i, rst_ni)
   `SPH_ASSERT(pick_held_a, (pick_valid_q && !pick_start) |=> (pick_valid_q && $stable(pick_q)),
               clk_i, rst_ni)
-  `SPH_ASSERT(direct_slot_full_a, direct_fill |-> slot_wait_i[rd_last_tracker_i], clk_i, rst_ni)
   `SPH_ASSERT(start_granted_a, dat_start |-> (fill_rd_valid_o && fill_rd_ready_i), clk_i, rst_ni)
   `SPH_ASSERT(
       one_fill_per_tracker_a,
