@@ -90,7 +90,7 @@ module sph_atomic_alu
 
   // Carry stage
   logic [PIECES-1:0][PIECE_W-1:0] sum;
-  logic [PIECES:0] carry;
+  logic carry;
 
   logic valid_low_q;
   logic hit_low_q;
@@ -215,10 +215,10 @@ module sph_atomic_alu
 
   // Carry chain over the pieces
   always_comb begin
-    carry[0] = 1'b0;
+    carry = 1'b0;
     for (int p = 0; p < PIECES; p++) begin
-      sum[p] = carry[p] ? piece_sum_carry_q[p][PIECE_W-1:0] : piece_sum_q[p][PIECE_W-1:0];
-      carry[p+1] = carry[p] ? piece_sum_carry_q[p][PIECE_W] : piece_sum_q[p][PIECE_W];
+      sum[p] = carry ? piece_sum_carry_q[p][PIECE_W-1:0] : piece_sum_q[p][PIECE_W-1:0];
+      carry  = carry ? piece_sum_carry_q[p][PIECE_W] : piece_sum_q[p][PIECE_W];
     end
   end
 
