@@ -787,28 +787,46 @@ Reads
 ~~~~~
 
 Every tracker has at most one read, and the read uses the tracker number as
-ARID. A read whose line has a write-back entry pending (allocated, reserved or
-copied, and without its B response or cancel) is parked in a per-tracker table
-until those entries are done. It then passes a round-robin release stage that
-checks again. Other reads go straight into a two-entry AR queue, so a read
-offered to an idle master is on AR in the next cycle. R beats of different
-IDs may interleave. They are written into the tracker's slot through a
-two-entry R queue, one beat per cycle, and ``rd_done`` follows the last beat.
+ARID. A read goes into a two-entry AR queue together with the write-back
+entries of its line that are pending when it is accepted (allocated, reserved
+or copied, and without their B response or cancel). A read that found none is
+on AR in the next cycle if the queue was empty. A read that found some is
+blocked. It stays off AR in its first cycle in the queue and leaves the queue
+in that cycle for a per-tracker table, where it is parked until those entries
+are done. It then passes a round-robin release stage, which puts it into the
+AR queue again with a new compare. R beats of different IDs may interleave.
+They are written into the tracker's slot through a two-entry R queue, one beat
+per cycle, and ``rd_done`` follows the last beat.
+
+The compare result only goes into registers, and no decision at acceptance
+waits for it. This keeps the tracker arbiter in front of the normal read port
+followed by little more than the compare and the AR queue's data muxes. A
+normal read that cannot go into the queue in its cycle (the queue is full, or
+a speculative or released read has it) is held in a register and parked in
+the next cycle with its compare result. The table takes a normal read's line
+from that register too. A blocked read only costs the entry behind it a
+cycle, and such reads are rare.
 
 A read compares its line with the entries that are pending when it is
 accepted, and those were taken in earlier cycles. For the same-cycle case of a
 flush and a request of one line, the flush takes its entry in the cycle in
 which it passes the hazard unit, and the request's speculative read is offered
-in the next cycle, so the read sees the entry and parks. A write-back taken
-while a read of its line is already past its check waits on AW for as many AR
-handshakes as the AR queue then holds, so the read is on AR first.
+in the next cycle, so the read sees the entry and is blocked. In the cycle
+after its take, a write-back entry looks for reads of its line among the AR
+queue entries that are past their first cycle, because those were compared
+before the entry was pending. If it finds one, it waits on AW for as many AR
+handshakes as those entries leave in the queue at the end of that cycle, so
+the read is on AR first. Reads accepted from that cycle on see the entry in
+their own compare, and parked reads see it when they are released.
 
 B responses are decoded into a one-hot vector before their register. A cancel
 is decoded in its own cycle from the engine's registered port. The done vector
 that the read side sees is the OR of the two, and it takes the entry out of
-every read compare in that cycle. A parked read asks the release arbiter in the
-next cycle, once the done event has cleared its wait bits, so the done vector
-is not in front of the arbiter.
+every read compare in that cycle. A parked read asks the release arbiter two
+cycles after its last done event. The event clears its wait bits, and the
+next cycle registers that none are left. The line of the granted read is
+selected by the one-hot grant, so neither the done vector nor the wait bits
+are in front of the arbiter and no index decode follows it.
 
 Write-back buffer
 ~~~~~~~~~~~~~~~~~

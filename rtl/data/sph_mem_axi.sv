@@ -123,7 +123,7 @@ module sph_mem_axi
   `include "sph_assert.svh"
 
   localparam int unsigned AR_DEPTH = 2;
-  localparam int unsigned FLIGHT_READS = AR_DEPTH + 3;
+  localparam int unsigned FLIGHT_READS = AR_DEPTH;
 
   line_addr_t wb_line[WB_ENTRIES];
   line_addr_t flight_line[FLIGHT_READS];

@@ -1,15 +1,16 @@
 // Read side of the memory master. Every tracker has at most one read. A read
-// enters the AR queue only when no write-back of its line is pending, and
-// otherwise waits in a per-tracker table for the B responses it needs, then
-// comes back through a round-robin stage that checks again. R beats are
-// routed by RID to the tracker's data slot, and the read is reported done
-// after its last beat.
+// enters the AR queue with the write-backs of its line that are pending, and
+// if there are any it is taken out again in its first cycle there, before it
+// can reach AR, and waits in a per-tracker table for the B responses it
+// needs. It then comes back through a round-robin stage that checks again.
+// R beats are routed by RID to the tracker's data slot, and the read is
+// reported done after its last beat.
 module sph_mem_rd
   import sph_cfg_pkg::*;
   import sph_pkg::*;
 #(
     parameter  int unsigned AR_DEPTH     = 2,
-    localparam int unsigned FLIGHT_READS = AR_DEPTH + 3,
+    localparam int unsigned FLIGHT_READS = AR_DEPTH,
     localparam int unsigned AR_COUNT_W   = $clog2(AR_DEPTH + 1)
 ) (
     input logic clk_i,
@@ -44,7 +45,7 @@ module sph_mem_rd
     input logic       [WB_ENTRIES-1:0] wb_pending_i,
     input logic       [WB_ENTRIES-1:0] wb_done_i,
 
-    // Reads that may reach AR before a write-back allocated now
+    // Reads that reach AR before a write-back taken in the last cycle
     output line_addr_t                    flight_line_o [FLIGHT_READS],
     output logic       [FLIGHT_READS-1:0] flight_valid_o,
     output logic       [  AR_COUNT_W-1:0] ar_backlog_o,
@@ -91,6 +92,7 @@ module sph_mem_rd
   typedef struct packed {
     tracker_t   tracker;
     line_addr_t line;
+    wb_vec_t    blockers;
   } ar_entry_t;
 
   typedef struct packed {
@@ -109,34 +111,47 @@ module sph_mem_rd
   tracker_vec_t outstanding_q;
   tracker_vec_t error_q;
 
+  // Normal read of the last cycle
+  logic fresh_valid_q;
+  logic fresh_pushed_q;
+  tracker_t fresh_tracker_q;
+  line_addr_t fresh_line_q;
+  wb_vec_t fresh_blockers_q;
+
   // Release stage
   logic release_valid_q;
   tracker_t release_tracker_q;
   line_addr_t release_line_q;
+  line_addr_t release_line;
   logic release_starved_q;
+  tracker_vec_t eligible_q;
   tracker_vec_t eligible;
   tracker_vec_t release_grant;
   tracker_t release_index;
   logic release_any;
   logic release_load;
-  logic release_repark;
 
   // AR queue, shifting toward the head
   logic [AR_DEPTH-1:0] ar_valid_q;
   logic [AR_DEPTH-1:0] ar_valid_d;
   ar_entry_t ar_slot_q[AR_DEPTH];
   ar_entry_t ar_slot_d[AR_DEPTH];
+  logic [AR_DEPTH-1:0] ar_blocked;
+  logic [AR_DEPTH-1:0] ar_keep;
   logic ar_push;
   logic ar_pop;
   ar_entry_t ar_push_entry;
   logic ar_full;
-  logic [AR_COUNT_W-1:0] ar_count_d;
+  logic [AR_COUNT_W-1:0] ar_kept;
+  logic [AR_DEPTH-1:0] ar_place;
+  logic bounce_valid;
+  tracker_t bounce_tracker;
+  wb_vec_t bounce_blockers;
 
   wb_vec_t spec_match;
   wb_vec_t rd_match;
   wb_vec_t release_match;
   logic spec_take;
-  logic spec_push;
   logic release_push;
   logic rd_take;
   logic rd_push;
@@ -182,54 +197,83 @@ module sph_mem_rd
 
   // AR queue input. A speculative read has first claim because its ready may
   // only depend on the queue state. When a released read loses to one, we
-  // refuse the next speculative read to keep the table from starving.
+  // refuse the next speculative read to keep the table from starving. Every
+  // read goes in with its compare result, and none of the push decisions
+  // waits for the compare.
   assign spec_ready_o = active_q && !ar_full && !release_starved_q;
   assign rd_ready_o = active_q;
 
   assign spec_take = spec_valid_i && spec_ready_o;
-  assign spec_push = spec_take && spec_match == '0;
-  assign release_repark = release_valid_q && release_match != '0;
-  assign release_push = release_valid_q && !release_repark && !ar_full && !spec_push;
+  assign release_push = release_valid_q && !ar_full && !spec_take;
   assign rd_take = rd_valid_i && rd_ready_o;
-  assign rd_push = rd_take && !ar_full && !spec_push && !release_valid_q && rd_match == '0;
-  assign ar_push = spec_push || release_push || rd_push;
-  assign ar_pop = ar_valid_q[0] && m_axi_arready_i;
+  assign rd_push = rd_take && !ar_full && !spec_take && !release_valid_q;
+  assign ar_push = spec_take || release_push || rd_push;
 
   always_comb begin
-    if (spec_push) begin
-      ar_push_entry = '{tracker: spec_i.tracker, line: spec_i.line};
-    end else if (release_push) begin
-      ar_push_entry = '{tracker: release_tracker_q, line: release_line_q};
+    if (spec_take) begin
+      ar_push_entry = '{tracker: spec_i.tracker, line: spec_i.line, blockers: spec_match};
+    end else if (release_valid_q) begin
+      ar_push_entry = '{
+          tracker: release_tracker_q,
+          line: release_line_q,
+          blockers: release_match
+      };
     end else begin
-      ar_push_entry = '{tracker: rd_i.tracker, line: rd_i.line};
+      ar_push_entry = '{tracker: rd_i.tracker, line: rd_i.line, blockers: rd_match};
     end
   end
 
+  // An entry that found a write-back of its line is blocked in its first
+  // cycle in the queue. It never shows on AR, and it leaves the queue for the
+  // table in that cycle, so at most one entry is ever blocked.
   always_comb begin
-    ar_valid_d = ar_valid_q;
-    ar_slot_d  = ar_slot_q;
-    if (ar_pop) begin
-      for (int i = 0; i < AR_DEPTH - 1; i++) begin
-        ar_valid_d[i] = ar_valid_q[i+1];
-        ar_slot_d[i]  = ar_slot_q[i+1];
-      end
-      ar_valid_d[AR_DEPTH-1] = 1'b0;
-    end
-    if (ar_push) begin
-      for (int i = AR_DEPTH - 1; i > 0; i--) begin
-        if (!ar_valid_d[i] && ar_valid_d[i-1]) begin
-          ar_valid_d[i] = 1'b1;
-          ar_slot_d[i]  = ar_push_entry;
-        end
-      end
-      if (!ar_valid_d[0]) begin
-        ar_valid_d[0] = 1'b1;
-        ar_slot_d[0]  = ar_push_entry;
-      end
-    end
-    ar_count_d = '0;
     for (int i = 0; i < AR_DEPTH; i++) begin
-      ar_count_d = ar_count_d + AR_COUNT_W'(ar_valid_d[i]);
+      ar_blocked[i] = ar_valid_q[i] && ar_slot_q[i].blockers != '0;
+    end
+  end
+
+  assign ar_pop = m_axi_arvalid_o && m_axi_arready_i;
+
+  always_comb begin
+    bounce_valid = 1'b0;
+    bounce_tracker = ar_slot_q[0].tracker;
+    bounce_blockers = ar_slot_q[0].blockers;
+    for (int i = 0; i < AR_DEPTH; i++) begin
+      ar_keep[i] = ar_valid_q[i] && !ar_blocked[i];
+      if (ar_blocked[i]) begin
+        bounce_valid = 1'b1;
+        bounce_tracker = ar_slot_q[i].tracker;
+        bounce_blockers = ar_slot_q[i].blockers;
+      end
+    end
+    ar_keep[0] = ar_keep[0] && !ar_pop;
+  end
+
+  // Kept entries close up toward the head, and a push goes behind them. The
+  // first free slot takes the push entry whether or not there is a push, so
+  // only the valid bits wait for the read ports.
+  always_comb begin
+    ar_valid_d = '0;
+    ar_slot_d  = ar_slot_q;
+    ar_kept    = '0;
+    ar_place   = AR_DEPTH'(1);
+    for (int i = 0; i < AR_DEPTH; i++) begin
+      if (ar_keep[i]) begin
+        for (int k = 0; k < AR_DEPTH; k++) begin
+          if (ar_place[k]) begin
+            ar_valid_d[k] = 1'b1;
+            ar_slot_d[k]  = ar_slot_q[i];
+          end
+        end
+        ar_place = ar_place << 1;
+        ar_kept  = ar_kept + 1'b1;
+      end
+    end
+    for (int k = 0; k < AR_DEPTH; k++) begin
+      if (ar_place[k]) begin
+        ar_valid_d[k] = ar_push;
+        ar_slot_d[k]  = ar_push_entry;
+      end
     end
   end
 
@@ -247,7 +291,7 @@ module sph_mem_rd
 
   assign ar_full = ar_valid_q[AR_DEPTH-1];
 
-  assign m_axi_arvalid_o = ar_valid_q[0];
+  assign m_axi_arvalid_o = ar_valid_q[0] && !ar_blocked[0];
   assign m_axi_arid_o = AXI_ID_W'(ar_slot_q[0].tracker);
   assign m_axi_araddr_o = {ar_slot_q[0].line, LINE_OFFSET_W'(0)};
   assign m_axi_arlen_o = 8'(BEATS_PER_LINE - 1);
@@ -256,35 +300,36 @@ module sph_mem_rd
   assign m_axi_arcache_o = 4'b0011;
   assign m_axi_arprot_o = 3'b000;
 
-  // Reads past their write-back check, for a write-back allocated now. The
-  // offered reads are listed whether or not they get in, which only costs a
-  // write at most AR_DEPTH handshakes of delay.
+  // Reads in the queue that are past their first cycle, for a write-back
+  // taken in the last cycle, which every later read sees in its compare.
+  // The write-back waits for as many AR handshakes as these leave in the
+  // queue at the end of this cycle.
   always_comb begin
     for (int i = 0; i < AR_DEPTH; i++) begin
       flight_line_o[i]  = ar_slot_q[i].line;
-      flight_valid_o[i] = ar_valid_q[i];
+      flight_valid_o[i] = ar_valid_q[i] && !ar_blocked[i];
     end
-    flight_line_o[AR_DEPTH] = spec_i.line;
-    flight_valid_o[AR_DEPTH] = spec_take;
-    flight_line_o[AR_DEPTH+1] = rd_i.line;
-    flight_valid_o[AR_DEPTH+1] = rd_take;
-    flight_line_o[AR_DEPTH+2] = release_line_q;
-    flight_valid_o[AR_DEPTH+2] = release_valid_q;
   end
 
-  assign ar_backlog_o = ar_count_d;
+  assign ar_backlog_o = ar_kept;
   assign ar_pop_o = ar_pop;
 
-  // Table. A parked read asks for release once its waits are cleared in
-  // wait_q, a cycle after the last done event, so that neither the done
-  // vector nor the cancel decode is in front of the release arbiter.
-  always_comb begin
-    for (int t = 0; t < NUM_TRACKERS; t++) begin
-      eligible[t] = parked_q[t] && wait_q[t] == '0;
+  // Table. A parked read asks for release two cycles after the last done
+  // event, once its waits are cleared in wait_q and that is registered in
+  // eligible_q, so that neither the done vector nor the wait compare is in
+  // front of the release arbiter.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eligible_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TRACKERS; t++) begin
+        eligible_q[t] <= parked_q[t] && wait_q[t] == '0;
+      end
     end
   end
 
-  assign release_load = !release_valid_q || release_push || release_repark;
+  assign eligible = eligible_q & parked_q;
+  assign release_load = !release_valid_q || release_push;
 
   sph_rr_arb #(
       .N(NUM_TRACKERS)
@@ -298,16 +343,30 @@ module sph_mem_rd
       .grant_valid_o(release_any)
   );
 
+  // Line of the granted read, selected by the one-hot grant
+  always_comb begin
+    release_line = '0;
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      release_line = release_line | (release_grant[t] ? line_q[t] : '0);
+    end
+  end
+
+  // A normal read's line is written a cycle late, which is early enough
+  // because the read parks at the earliest in that cycle
   always_ff @(posedge clk_i) begin
     if (spec_take) begin
       line_q[spec_i.tracker] <= spec_i.line;
     end
-    if (rd_take) begin
-      line_q[rd_i.tracker] <= rd_i.line;
+    if (fresh_valid_q) begin
+      line_q[fresh_tracker_q] <= fresh_line_q;
     end
     if (release_load) begin
-      release_line_q <= line_q[release_index];
+      release_line_q <= release_line;
     end
+    fresh_pushed_q   <= rd_push;
+    fresh_tracker_q  <= rd_i.tracker;
+    fresh_line_q     <= rd_i.line;
+    fresh_blockers_q <= rd_match;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -318,6 +377,7 @@ module sph_mem_rd
       parked_q <= '0;
       outstanding_q <= '0;
       error_q <= '0;
+      fresh_valid_q <= 1'b0;
       release_valid_q <= 1'b0;
       release_tracker_q <= '0;
       release_starved_q <= 1'b0;
@@ -328,23 +388,24 @@ module sph_mem_rd
       if (release_load && release_any) begin
         parked_q <= parked_q & ~release_grant;
       end
-      if (spec_take && !spec_push) begin
-        parked_q[spec_i.tracker] <= 1'b1;
-        wait_q[spec_i.tracker]   <= spec_match;
+
+      // Parks of the last cycle's reads: a blocked entry and a normal read
+      // that found no room
+      if (bounce_valid) begin
+        parked_q[bounce_tracker] <= 1'b1;
+        wait_q[bounce_tracker]   <= bounce_blockers & ~wb_done_i;
       end
-      if (rd_take && !rd_push) begin
-        parked_q[rd_i.tracker] <= 1'b1;
-        wait_q[rd_i.tracker]   <= rd_match;
+      if (fresh_valid_q && !fresh_pushed_q) begin
+        parked_q[fresh_tracker_q] <= 1'b1;
+        wait_q[fresh_tracker_q]   <= fresh_blockers_q & ~wb_done_i;
       end
-      if (release_repark) begin
-        parked_q[release_tracker_q] <= 1'b1;
-        wait_q[release_tracker_q]   <= release_match;
-      end
+      fresh_valid_q <= rd_take;
+
       if (release_load) begin
         release_valid_q   <= release_any;
         release_tracker_q <= release_index;
       end
-      release_starved_q <= release_valid_q && !release_repark && !release_push;
+      release_starved_q <= release_valid_q && !release_push;
 
       if (spec_take) begin
         outstanding_q[spec_i.tracker] <= 1'b1;

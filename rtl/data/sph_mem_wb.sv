@@ -11,7 +11,7 @@ module sph_mem_wb
   import sph_pkg::*;
 #(
     parameter  int unsigned AR_DEPTH     = 2,
-    localparam int unsigned FLIGHT_READS = AR_DEPTH + 3,
+    localparam int unsigned FLIGHT_READS = AR_DEPTH,
     localparam int unsigned AR_COUNT_W   = $clog2(AR_DEPTH + 1)
 ) (
     input logic clk_i,
@@ -56,7 +56,7 @@ module sph_mem_wb
     input  data_t                                        dbuf_rd_data_i,
     input  logic         [               AXI_STRB_W-1:0] dbuf_rd_data_strobe_i,
 
-    // Reads that may reach AR before a write allocated now
+    // Reads that reach AR before a write taken in the last cycle
     input line_addr_t                    flight_line_i [FLIGHT_READS],
     input logic       [FLIGHT_READS-1:0] flight_valid_i,
     input logic       [  AR_COUNT_W-1:0] ar_backlog_i,
@@ -156,6 +156,9 @@ module sph_mem_wb
   line_addr_t side_line;
   logic side_new_q;
   wb_t side_new_entry_q;
+  logic alloc_new_q;
+  wb_t alloc_new_entry_q;
+  line_addr_t alloc_new_line_q;
 
   wb_vec_t cancel_done;
 
@@ -230,13 +233,15 @@ module sph_mem_wb
   assign done = b_done_i | cancel_done;
 
   // A read already past its check must reach AR before this write's AW, or
-  // the two would be open on AXI together. The entry waits for as many AR
-  // handshakes as the AR queue will hold at the end of this cycle.
+  // the two would be open on AXI together. In the cycle after its take the
+  // entry looks for such reads in the AR queue, and if there is one it waits
+  // for as many AR handshakes as the reads there will need. Every read
+  // compared from that cycle on sees the entry.
   always_comb begin
     alloc_read_ahead = 1'b0;
     side_read_ahead  = 1'b0;
     for (int i = 0; i < FLIGHT_READS; i++) begin
-      if (flight_valid_i[i] && flight_line_i[i] == wb_alloc_line_i) begin
+      if (flight_valid_i[i] && flight_line_i[i] == alloc_new_line_q) begin
         alloc_read_ahead = 1'b1;
       end
       if (flight_valid_i[i] && flight_line_i[i] == line_q[side_new_entry_q]) begin
@@ -315,6 +320,8 @@ module sph_mem_wb
       rsv_first_q <= 1'b0;
       side_new_q <= 1'b0;
       side_new_entry_q <= '0;
+      alloc_new_q <= 1'b0;
+      alloc_new_entry_q <= '0;
     end else begin
       free_valid_q <= many || (lone && !side_turn_d);
       free_entry_q <= many ? (free_keep ? free_entry_q : lowest_spare) : lone_entry;
@@ -331,6 +338,10 @@ module sph_mem_wb
       if (side_take) begin
         side_new_entry_q <= side_entry_q;
       end
+      alloc_new_q <= wb_alloc_valid_i;
+      if (wb_alloc_valid_i) begin
+        alloc_new_entry_q <= free_entry_q;
+      end
     end
   end
 
@@ -340,6 +351,7 @@ module sph_mem_wb
   always_ff @(posedge clk_i) begin
     if (wb_alloc_valid_i) begin
       line_q[free_entry_q] <= wb_alloc_line_i;
+      alloc_new_line_q <= wb_alloc_line_i;
     end
     if (side_take) begin
       line_q[side_entry_q] <= side_line;
@@ -396,8 +408,10 @@ module sph_mem_wb
         end
       end
       if (wb_alloc_valid_i) begin
-        older_q[free_entry_q]   <= alloc_match;
-        ar_wait_q[free_entry_q] <= alloc_read_ahead ? ar_backlog_i : '0;
+        older_q[free_entry_q] <= alloc_match;
+      end
+      if (alloc_new_q) begin
+        ar_wait_q[alloc_new_entry_q] <= alloc_read_ahead ? ar_backlog_i : '0;
       end
       if (side_new_q) begin
         older_q[side_new_entry_q]   <= side_match;
