@@ -933,7 +933,10 @@ wait and credits are there.
 The header RAM goes to the direct start whenever one could start, judged
 before the beat's drop flag is known, so the head of the R queue drives only
 the RAM address and not its select. A pick that loads in such a cycle reads
-its header in the next one.
+its header in the next one. The pick does not wait for the direct start
+either. If it takes the fill that starts directly, it is dropped and the next
+pick loads a cycle later, which costs nothing on the link because the direct
+start's beat-1 row holds the read port in that cycle.
 
 The tracker side must keep three rules, because the router trusts
 ``slot_wait``:

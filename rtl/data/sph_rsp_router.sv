@@ -141,7 +141,8 @@ module sph_rsp_router
   logic direct_room;
   logic credit_room;
   tracker_vec_t last_written;
-  tracker_vec_t last_beat;
+  logic pick_lost;
+  logic pick_taken;
   logic direct_ready;
   logic direct_try;
   logic direct_start;
@@ -315,9 +316,13 @@ module sph_rsp_router
   // Otherwise waiting fills whose slot holds all its data are picked in turn.
   // A fill whose last beat is being written may be picked in that cycle, since
   // its first read comes a cycle later, so a missed direct start costs no
-  // cycle on the link.
-  assign last_beat = direct_ready ? '0 : last_written;
-  assign ready = waiting_q & (~slot_wait_i | last_beat);
+  // cycle on the link. The pick does not wait for the direct start decision.
+  // A pick of the fill that starts directly is dropped, and the next pick
+  // loads in the next cycle, while the beat-1 row of the direct start holds
+  // the read port anyway.
+  assign ready = waiting_q & (~slot_wait_i | last_written);
+  assign pick_lost = direct_ready && (pick_grant & last_written) != '0;
+  assign pick_taken = pick_any && !pick_lost;
   assign pick_load = !pick_valid_q || pick_start;
 
   sph_rr_arb #(
@@ -384,10 +389,10 @@ module sph_rsp_router
     end else begin
       waiting_q <= waiting_d;
       if (pick_load) begin
-        pick_valid_q <= pick_any;
+        pick_valid_q <= pick_taken;
         pick_q <= pick_index;
       end
-      pick_header_due_q <= pick_load && pick_any && direct_ready;
+      pick_header_due_q <= pick_load && pick_taken && direct_ready;
     end
   end
 
