@@ -804,8 +804,8 @@ followed by little more than the compare and the AR queue's data muxes. A
 normal read that cannot go into the queue in its cycle (the queue is full, or
 a speculative or released read has it) is held in a register and parked in
 the next cycle with its compare result. The table takes a normal read's line
-from that register too. A blocked read only costs the entry behind it a
-cycle, and such reads are rare.
+from that register too. A blocked read holds up the entry behind it, and
+fills the queue for the speculative port, for that one cycle.
 
 A read compares its line with the entries that are pending when it is
 accepted, and those were taken in earlier cycles. For the same-cycle case of a
@@ -813,8 +813,8 @@ flush and a request of one line, the flush takes its entry in the cycle in
 which it passes the hazard unit, and the request's speculative read is offered
 in the next cycle, so the read sees the entry and is blocked. In the cycle
 after its take, a write-back entry looks for reads of its line among the AR
-queue entries that are past their first cycle, because those were compared
-before the entry was pending. If it finds one, it waits on AW for as many AR
+queue entries that were pushed in earlier cycles and are not blocked, because
+those were compared before the entry was pending. If it finds one, it waits on AW for as many AR
 handshakes as those entries leave in the queue at the end of that cycle, so
 the read is on AR first. Reads accepted from that cycle on see the entry in
 their own compare, and parked reads see it when they are released.
