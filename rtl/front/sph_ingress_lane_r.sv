@@ -89,6 +89,7 @@ module sph_ingress_lane_r
   `include "sph_assert.svh"
 
   localparam int unsigned RETRY_COUNT_W = $clog2(RETRY_DEPTH + 1);
+  localparam int unsigned WAKE_COUNT_W = $clog2(NUM_TRACKERS + 1);
 
   typedef struct packed {
     home_op_e   op;
@@ -158,38 +159,17 @@ module sph_ingress_lane_r
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // At least two bits set, by a tree of (any, two) pairs
-  function automatic logic two_or_more(logic [NUM_TRACKERS-1:0] vec);
-    logic [NUM_TRACKERS-1:0] any;
-    logic [NUM_TRACKERS-1:0] two;
-    any = vec;
-    two = '0;
-    for (int width = NUM_TRACKERS; width > 1; width = (width + 1) >> 1) begin
-      for (int i = 0; i < (width >> 1); i++) begin
-        two[i] = two[2*i] || two[2*i+1] || (any[2*i] && any[2*i+1]);
-        any[i] = any[2*i] || any[2*i+1];
-      end
-      if (width[0]) begin
-        two[width>>1] = two[width-1];
-        any[width>>1] = any[width-1];
-      end
-    end
-    return two[0];
-  endfunction
-
   // Woken waiters and the requests they carry
-  logic [NUM_TRACKERS-1:0] wake_pending_q, wake_pending_d;
-  logic [NUM_TRACKERS-1:0] wake_kept;
-  logic wake_kept_any;
-  logic wake_held_q;
-  logic [NUM_TRACKERS-1:0] wake_grant;
-  tracker_t wake_grant_index;
-  logic wake_grant_valid;
   logic wake_head_valid_q, wake_head_valid_d;
   tracker_t wake_head_q, wake_head_d;
   logic wake_head_free;
-  logic wake_from_pending;
-  logic wake_direct;
+  logic [NUM_TRACKERS-1:0] wake_read_q;
+  logic [NUM_TRACKERS-1:0] wake_write_q;
+  logic [WAKE_COUNT_W-1:0] wake_queued_q, wake_queued_d;
+  logic wake_push;
+  logic wake_pop;
+  tracker_t wake_next;
+  tracker_t wake_queue_q[NUM_TRACKERS];
   wait_rec_t wait_rec_q[NUM_TRACKERS];
 
   // Cycle 1 decision
@@ -204,6 +184,7 @@ module sph_ingress_lane_r
   logic link_go;
   logic link_error;
   logic link_bad;
+  logic link_drop;
   logic link_kept;
   logic link_resend_error;
   logic link_take;
@@ -235,18 +216,6 @@ module sph_ingress_lane_r
   logic err_valid_d;
   err_event_t err_d;
 
-  sph_rr_arb #(
-      .N(NUM_TRACKERS)
-  ) u_wake_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .request_i    (wake_pending_q),
-      .update_i     (wake_from_pending),
-      .grant_o      (wake_grant),
-      .grant_index_o(wake_grant_index),
-      .grant_valid_o(wake_grant_valid)
-  );
-
   // Arbitration. A stall only holds back operations that search the hazard
   // unit, since a woken waiter already holds its entry.
   assign search_ready = lane_ready_i && !stall_i;
@@ -263,6 +232,7 @@ module sph_ingress_lane_r
   // parked or straight on, and is never refused. A resend without one is
   // logged and handled as a new request.
   assign link_bad = !legal_request(head_i.op);
+  assign link_drop = head_valid_i && link_bad && !err_hold_i;
   assign link_kept = head_i.resend && held_i[head_i.src];
   assign link_resend_error = head_i.resend && !held_i[head_i.src];
   assign link_error = link_bad || link_resend_error;
@@ -273,8 +243,7 @@ module sph_ingress_lane_r
   assign link_park = link_go && !link_straight && (link_kept || park_room_i);
   assign link_retry = link_go && !link_straight && !link_kept && !park_room_i && retry_room;
 
-  assign head_pop_o = (head_valid_i && link_bad && !err_hold_i) || link_take || link_park ||
-      link_retry;
+  assign head_pop_o = link_drop || link_take || link_park || link_retry;
   assign io_ready_o = take_io;
 
   assign kept_use_valid_o = link_kept && (link_take || link_park);
@@ -310,38 +279,67 @@ module sph_ingress_lane_r
   assign hz_search_valid_o = take_alloc;
   assign hz_search_line_o = take_req.line;
 
-  // Wake head. The next woken waiter is chosen a cycle ahead so that the
-  // 64-way pick and the record select both end at a flop. A wake that finds
-  // nothing held goes straight to the head and costs no cycle.
+  // Wake head and queue. Wakes that find the head busy queue behind it in
+  // arrival order, in a ring with one-hot pointers, so the next head is an
+  // AND-OR select from flops. A round robin pick over the waiting trackers put
+  // a 64-way arbiter and its encoder in front of the head. A wake that finds
+  // nothing queued goes straight to the head and costs no cycle.
   assign wake_head_free = !wake_head_valid_q || take_wake;
-  assign wake_from_pending = wake_head_free && wake_held_q;
-  assign wake_direct = wake_head_free && !wake_held_q && wake_valid_i;
+  assign wake_pop = wake_head_free && (wake_queued_q != '0);
+  assign wake_push = wake_valid_i && !(wake_head_free && (wake_queued_q == '0));
 
   always_comb begin
-    wake_kept = wake_pending_q;
-    if (wake_from_pending) begin
-      wake_kept = wake_kept & ~wake_grant;
-    end
-    wake_pending_d = wake_kept;
-    if (wake_valid_i && !wake_direct) begin
-      wake_pending_d[tracker_t'(wake_hid_i)] = 1'b1;
+    wake_next = '0;
+    for (int i = 0; i < NUM_TRACKERS; i++) begin
+      wake_next = wake_next | (wake_read_q[i] ? wake_queue_q[i] : '0);
     end
   end
 
-  // Something stays pending after a pick from the pending set exactly when it
-  // held two or more. Counting from the flops keeps the 64-way arbiter off
-  // this path.
-  assign wake_kept_any = wake_from_pending ? two_or_more(wake_pending_q) : (wake_pending_q != '0);
+  always_comb begin
+    wake_queued_d = wake_queued_q;
+    unique case ({
+      wake_push, wake_pop
+    })
+      2'b10:   wake_queued_d = wake_queued_q + 1'b1;
+      2'b01:   wake_queued_d = wake_queued_q - 1'b1;
+      default: wake_queued_d = wake_queued_q;
+    endcase
+  end
 
   always_comb begin
     wake_head_valid_d = wake_head_valid_q && !take_wake;
     wake_head_d = wake_head_q;
-    if (wake_from_pending) begin
+    if (wake_pop) begin
       wake_head_valid_d = 1'b1;
-      wake_head_d = wake_grant_index;
-    end else if (wake_direct) begin
+      wake_head_d = wake_next;
+    end else if (wake_head_free && wake_valid_i) begin
       wake_head_valid_d = 1'b1;
       wake_head_d = tracker_t'(wake_hid_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_read_q   <= NUM_TRACKERS'(1);
+      wake_write_q  <= NUM_TRACKERS'(1);
+      wake_queued_q <= '0;
+    end else begin
+      if (wake_pop) begin
+        wake_read_q <= {wake_read_q[NUM_TRACKERS-2:0], wake_read_q[NUM_TRACKERS-1]};
+      end
+      if (wake_push) begin
+        wake_write_q <= {wake_write_q[NUM_TRACKERS-2:0], wake_write_q[NUM_TRACKERS-1]};
+      end
+      wake_queued_q <= wake_queued_d;
+    end
+  end
+
+  // Queue storage is not reset, only queued entries are read
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < NUM_TRACKERS; i++) begin
+      if (wake_push && wake_write_q[i]) begin
+        wake_queue_q[i] <= tracker_t'(wake_hid_i);
+      end
     end
   end
 
@@ -354,17 +352,12 @@ module sph_ingress_lane_r
   // Cycle 1 to 2
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wake_pending_q <= '0;
-      wake_held_q <= 1'b0;
       wake_head_valid_q <= 1'b0;
       wake_head_q <= '0;
       s2_alloc_q <= 1'b0;
       s2_wake_q <= 1'b0;
       io_turn_q <= 1'b0;
     end else begin
-      wake_pending_q <= wake_pending_d;
-      // A held wake sets some bit, so the flag need not wait for its decode
-      wake_held_q <= wake_kept_any || (wake_valid_i && !wake_direct);
       wake_head_valid_q <= wake_head_valid_d;
       wake_head_q <= wake_head_d;
       s2_alloc_q <= take_alloc;
@@ -476,13 +469,12 @@ module sph_ingress_lane_r
               clk_i, rst_ni)
   `SPH_ASSERT(wake_is_tracker_a, wake_valid_i |-> (wake_hid_i < hid_t'(NUM_TRACKERS)), clk_i,
               rst_ni)
-  `SPH_ASSERT(wake_not_pending_a,
-              wake_valid_i |-> !wake_pending_q[tracker_t'(wake_hid_i)] &&
-                  !(wake_head_valid_q && wake_head_q == tracker_t'(wake_hid_i)), clk_i, rst_ni)
-  // verilog_format: on
-  `SPH_ASSERT(wake_head_not_pending_a, !(wake_head_valid_q && wake_pending_q[wake_head_q]), clk_i,
+  `SPH_ASSERT(wake_queue_room_a,
+              !(wake_push && !wake_pop && wake_queued_q == WAKE_COUNT_W'(NUM_TRACKERS)), clk_i,
               rst_ni)
-  `SPH_ASSERT(wake_held_matches_a, wake_held_q == wake_grant_valid, clk_i, rst_ni)
+  // verilog_format: on
+  `SPH_ASSERT(wake_read_onehot_a, $onehot(wake_read_q), clk_i, rst_ni)
+  `SPH_ASSERT(wake_write_onehot_a, $onehot(wake_write_q), clk_i, rst_ni)
   `SPH_ASSERT(lookup_ready_a, (take_wake || take_alloc) |-> lane_ready_i, clk_i, rst_ni)
   `SPH_ASSERT(stall_no_search_a, stall_i |-> !hz_search_valid_o, clk_i, rst_ni)
   `SPH_ASSERT(spec_only_on_lookup_a, spec_valid_o |-> lane_lk_valid_o, clk_i, rst_ni)
@@ -490,5 +482,29 @@ module sph_ingress_lane_r
   `SPH_ASSERT(io_request_op_a, !io_valid_i || io_i.op inside {HOP_IO_READ, HOP_IO_WRITE}, clk_i,
               rst_ni)
   `SPH_ASSERT(no_error_while_held_a, !(err_valid_d && err_hold_i), clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Trackers at the wake head or queued behind it. A tracker is woken at most
+  // once before lane R takes it, which keeps the ring from overflowing.
+  logic [NUM_TRACKERS-1:0] wake_waiting_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_waiting_q <= '0;
+    end else begin
+      if (take_wake) begin
+        wake_waiting_q[wake_head_q] <= 1'b0;
+      end
+      if (wake_valid_i) begin
+        wake_waiting_q[tracker_t'(wake_hid_i)] <= 1'b1;
+      end
+    end
+  end
+
+  `SPH_ASSERT(wake_not_waiting_a, wake_valid_i |-> !wake_waiting_q[tracker_t'(wake_hid_i)], clk_i,
+              rst_ni)
+  `SPH_ASSERT(wake_count_matches_a, $countones(wake_waiting_q)
+              == int'(wake_queued_q) + int'(wake_head_valid_q), clk_i, rst_ni)
+`endif
 
 endmodule
