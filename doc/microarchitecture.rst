@@ -234,13 +234,17 @@ bridge's request is held on ``io_i`` until ``io_ready_o``. A speculative read
 goes out for a fetch, an atomic and an I/O read, never for an upgrade or an
 I/O write.
 
-Lane R keeps one registered wake head in front of its pending wakes. The head
-is loaded whenever it is empty or taken, by round robin from the pending wakes
-when some are held, and otherwise straight from the hazard unit's wake. A woken
-waiter still looks up in the cycle after its wake, but the 64-way pick and the
-select of its wait record both end at a flop. Held wakes go first, so a held
-wake waits at most ``NUM_TRACKERS`` cycles. The hazard unit's own wake
-queue branches on a registered flag that is set while any wake is held.
+Lane R keeps one registered wake head, and wakes that find the head busy queue
+behind it in arrival order. The queue is a ring of ``NUM_TRACKERS`` tracker
+numbers with one-hot read and write pointers, so the next head is an AND-OR
+select from flops. A wake that finds nothing queued goes straight to the head.
+A woken waiter still looks up in the cycle after its wake, and the select of
+its wait record starts at the head's flop. A tracker is queued at most once, so
+the ring never overflows and a queued wake waits behind at most
+``NUM_TRACKERS`` - 1 others. We used to pick the next head by round robin over
+a vector of pending wakes, but its 64-way arbiter and encoder missed the clock
+in front of the head. The hazard unit's own wake queue branches on a
+registered flag that is set while any wake is held.
 
 The atomic fields of a request flit are registered once, in cycle 1, and leave
 on ``alloc_args_o`` with the allocation. They live nowhere else in the front
