@@ -1260,6 +1260,15 @@ A resent request is never refused, so no request is retried twice. The slice
 checks ``resend`` as the request is admitted. A resend from an agent that
 holds no unused grant is a protocol error (see `Protocol and bus errors`_).
 
+A resend with an unused op code from an agent that holds an unused grant is
+also a protocol error. It spends the grant, its kept entry becomes free for
+the next owed grant, and it is dropped and logged once as an unused op code.
+The slice sends nothing back for it and owes the agent no further grant. For
+example, if agent 5 holds one grant and resends with op code 6, one class 3
+event with agent 5 and the flit's line is logged, the request credit comes
+back, and the entry that was kept for agent 5 can take the next grant owed to
+any agent.
+
 Drops and flushes are never parked or refused and never take a tracker. The
 I/O bridge takes no part in retries and grants. It is never refused and never
 granted, and it waits at the request lane for its turn (see `I/O bridge`_).
@@ -1570,7 +1579,8 @@ Protocol and bus errors
      - Handled as a new request
      - 3
    * - Request with an unused op code
-     - Dropped, its credit returned
+     - Dropped, its credit returned. A resend also spends its agent's grant
+       (see `Parked requests and retries`_).
      - 3
    * - Memory read answered SLVERR or DECERR
      - Data delivered unchanged
