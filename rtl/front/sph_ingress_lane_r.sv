@@ -230,7 +230,9 @@ module sph_ingress_lane_r
 
   // Link head admission. A resend with a grant held spends its kept entry,
   // parked or straight on, and is never refused. A resend without one is
-  // logged and handled as a new request.
+  // logged and handled as a new request. A resend with an unused op code is
+  // dropped but still frees its kept entry, or each one would lose an entry
+  // until reset.
   assign link_bad = !legal_request(head_i.op);
   assign link_drop = head_valid_i && link_bad && !err_hold_i;
   assign link_kept = head_i.resend && held_i[head_i.src];
@@ -246,7 +248,7 @@ module sph_ingress_lane_r
   assign head_pop_o = link_drop || link_take || link_park || link_retry;
   assign io_ready_o = take_io;
 
-  assign kept_use_valid_o = link_kept && (link_take || link_park);
+  assign kept_use_valid_o = link_kept && (link_take || link_park || link_drop);
   assign kept_use_agent_o = head_i.src;
 
   assign park_push_o = link_park;
