@@ -311,8 +311,11 @@ used by a resend (kept entries), with totals of both. A grant goes out in
 every cycle in which one is owed, an entry is neither parked nor kept, and the
 resend queue has room, round robin over the agents. A resend holding a grant
 spends one kept entry whether it parks or goes straight on, and in the second
-case the entry is free at once for the next owed grant. The I/O bridge never
-takes part in refusals or grants.
+case the entry is free at once for the next owed grant. A resend holding a
+grant but carrying an unused op code is dropped and logged like any other
+unused op code, and lane R still reports it on ``kept_use_valid_o``, so its
+entry is free at once as well. The I/O bridge never takes part in refusals or
+grants.
 
 =====================  =========  ====================================================
 Signal                 Direction  Meaning
