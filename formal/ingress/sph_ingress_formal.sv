@@ -395,8 +395,7 @@ module sph_ingress_formal
   assign rsp_illegal = rsp_in_valid_i && (!link_up_i || rsp_credits_q == '0);
   assign dat_illegal = dat_in_valid_i && (!link_up_i || dat_credits_q == '0);
   assign resend_unowed = req_valid_i && req_resend_i &&
-      (grants_q[req_src_i] == '0 ||
-       !(req_op_i inside {REQ_FETCH_SHARED, REQ_FETCH_OWNED, REQ_UPGRADE, REQ_ATOMIC}));
+      (grants_q[req_src_i] == '0 || req_op_i == REQ_DROP);
   assign refusals_open = req_valid_i && !req_resend_i && req_op_i != REQ_DROP &&
       refusals_q[req_src_i] >= open_t'(MAX_OPEN_REFUSALS);
   assign release_idle = (trk_release_i & ~busy_q) != '0;

@@ -114,7 +114,11 @@ module sph_ingress_sim_tb;
       if (u_harness.grants_q[src] != '0 && chance(60)) begin
         req_valid = 1'b1;
         req_resend = 1'b1;
-        req_op = chance(50) ? REQ_FETCH_SHARED : REQ_FETCH_OWNED;
+        if (chance(10)) begin
+          req_op = req_op_e'($urandom_range(7, 5));
+        end else begin
+          req_op = chance(50) ? REQ_FETCH_SHARED : REQ_FETCH_OWNED;
+        end
       end else if (chance(20)) begin
         req_valid = 1'b1;
         req_op = REQ_DROP;

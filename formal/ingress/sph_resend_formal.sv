@@ -389,9 +389,14 @@ module sph_resend_formal
   logic head_malformed;
 
   assign head_malformed = head_valid_q &&
-      (head_q.op == REQ_DROP || head_q.txn != txn_t'(head_q.resend) ||
-       (head_q.resend &&
-        !(head_q.op inside {REQ_FETCH_SHARED, REQ_FETCH_OWNED, REQ_UPGRADE, REQ_ATOMIC})));
+      (head_q.op == REQ_DROP || head_q.txn != txn_t'(head_q.resend));
+
+  // Every resend from an agent holding a grant frees one kept entry of that
+  // agent as it leaves the head, whatever its op code
+  logic resend_kept_stuck;
+
+  assign resend_kept_stuck = head_valid_q && head_pop && head_q.resend && held[head_q.src] &&
+      !(kept_use_valid && kept_use_agent == head_q.src);
 
   `SPH_ASSERT(head_as_sent_a, !head_malformed, clk_i, rst_ni)
   `SPH_ASSERT(refusals_balanced_a, !refusals_unbalanced, clk_i, rst_ni)
@@ -402,6 +407,7 @@ module sph_resend_formal
   `SPH_ASSERT(grants_balanced_a, !grants_unbalanced, clk_i, rst_ni)
   `SPH_ASSERT(resend_head_current_a, !resend_head_stale, clk_i, rst_ni)
   `SPH_ASSERT(kept_by_own_resend_a, !kept_misused, clk_i, rst_ni)
+  `SPH_ASSERT(kept_freed_by_resend_a, !resend_kept_stuck, clk_i, rst_ni)
   `SPH_ASSERT(kept_balanced_a, !kept_unbalanced, clk_i, rst_ni)
   `SPH_ASSERT(park_within_entries_a, !park_overfull, clk_i, rst_ni)
   `SPH_ASSERT(no_request_past_park_a, !straight_past_park, clk_i, rst_ni)
@@ -419,8 +425,7 @@ module sph_resend_formal
     if (send_valid_i) begin
       send_illegal = (head_valid_q && !head_pop) || send_op_i == REQ_DROP;
       if (send_resend_i) begin
-        send_illegal = send_illegal || grants_q[send_src_i] == '0 ||
-            !(send_op_i inside {REQ_FETCH_SHARED, REQ_FETCH_OWNED, REQ_UPGRADE, REQ_ATOMIC});
+        send_illegal = send_illegal || grants_q[send_src_i] == '0;
       end else begin
         send_illegal = send_illegal || refusals_q[send_src_i] >= open_t'(MAX_OPEN_REFUSALS);
       end
@@ -444,6 +449,7 @@ module sph_resend_formal
       assert (!refusals_over);
       assert (!queues_inconsistent);
       assert (!kept_misused);
+      assert (!resend_kept_stuck);
       assert (!kept_unbalanced);
       assert (!park_overfull);
       assert (!straight_past_park);

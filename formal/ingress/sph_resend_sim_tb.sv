@@ -1,5 +1,5 @@
-// Random legal traffic on the resend proof top, so the same properties run as
-// concurrent assertions in the simulator
+// Random traffic within the resend proof's environment rules, so the same
+// properties run as concurrent assertions in the simulator
 module sph_resend_sim_tb;
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -52,6 +52,7 @@ module sph_resend_sim_tb;
   int unsigned kept_used = 0;
   int unsigned kept_straight = 0;
   int unsigned park_full = 0;
+  int unsigned bad_resends = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -60,6 +61,9 @@ module sph_resend_sim_tb;
       if (u_harness.kept_use_valid) kept_used++;
       if (u_harness.kept_use_valid && !u_harness.park_push) kept_straight++;
       if (int'(u_harness.park_used) == PARK_ENTRIES) park_full++;
+      if (u_harness.head_pop && u_harness.head_q.resend && u_harness.head_q.op > REQ_ATOMIC) begin
+        bad_resends++;
+      end
     end
   end
 
@@ -82,7 +86,11 @@ module sph_resend_sim_tb;
       if (u_harness.grants_q[src] != '0 && chance(60)) begin
         send_valid = 1'b1;
         send_resend = 1'b1;
-        send_op = chance(50) ? REQ_FETCH_OWNED : REQ_UPGRADE;
+        if (chance(10)) begin
+          send_op = req_op_e'($urandom_range(7, 5));
+        end else begin
+          send_op = chance(50) ? REQ_FETCH_OWNED : REQ_UPGRADE;
+        end
       end else if (u_harness.refusals_q[src] < u_harness.MAX_OPEN_REFUSALS) begin
         send_valid = 1'b1;
         send_op = chance(3) ? req_op_e'(3'd6) : req_op_e'($urandom_range(2));
@@ -133,10 +141,12 @@ module sph_resend_sim_tb;
              CYCLES, retries, resends, kept_used);
     $display("resend sim: %0d resends straight on, %0d cycles with the park full", kept_straight,
              park_full);
+    $display("resend sim: %0d resends with an unused op code", bad_resends);
   endtask
 
   function automatic logic events_seen();
-    return retries != 0 && resends != 0 && kept_used != 0 && kept_straight != 0 && park_full != 0;
+    return retries != 0 && resends != 0 && kept_used != 0 && kept_straight != 0 && park_full != 0 &&
+        bad_resends != 0;
   endfunction
 
 `include "sph_formal_sim_run.svh"
