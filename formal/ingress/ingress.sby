@@ -10,11 +10,14 @@ park_ram
 mode prove
 resend: depth 3
 resend_ram: depth 3
+fair: depth 3
 timeout 240
 
 [engines]
 credits: abc pdr
-fair: abc pdr
+# The fairness helpers make the fair set 3-inductive. Under abc pdr it came
+# close to the time-out on a loaded machine.
+fair: smtbmc yices
 resend: smtbmc yices
 resend_ram: smtbmc yices
 park: abc pdr

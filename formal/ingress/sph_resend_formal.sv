@@ -383,6 +383,42 @@ module sph_resend_formal
     end
   end
 
+  // Helper invariants for the fairness proof. The arbiter's mask holds the
+  // agents above the last one granted, so it is all ones before the first
+  // grant and otherwise fills upwards. Each grant to another agent while one
+  // waits moves the last grant on towards the waiting agent, so the waiting
+  // agent has seen no more grants to others than that distance.
+  logic [NUM_AGENTS-1:0] grant_mask;
+  logic grant_mask_broken;
+  logic grant_wait_broken;
+
+  assign grant_mask = u_grant.u_grant_arb.mask_q;
+
+  always_comb begin
+    int unsigned last_granted;
+    int unsigned distance;
+    last_granted = NUM_AGENTS - 1;
+    for (int i = 0; i < NUM_AGENTS; i++) begin
+      if (grant_mask[i]) begin
+        last_granted--;
+      end
+    end
+    grant_mask_broken = 1'b0;
+    for (int i = 0; i + 1 < NUM_AGENTS; i++) begin
+      if (grant_mask[i] && !grant_mask[i+1]) begin
+        grant_mask_broken = 1'b1;
+      end
+    end
+    grant_wait_broken = 1'b0;
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      distance = (last_granted + NUM_AGENTS - a) % NUM_AGENTS;
+      if (others_q[a] != '0 &&
+          (!u_grant.pending[a] || grant_mask == '1 || int'(others_q[a]) > distance)) begin
+        grant_wait_broken = 1'b1;
+      end
+    end
+  end
+
   assign alloc_busy = alloc_valid && busy_q[alloc_tracker];
 
   // The head holds a flit as the agents send it
@@ -414,6 +450,8 @@ module sph_resend_formal
   `SPH_ASSERT(grant_while_entry_free_a, !grant_withheld, clk_i, rst_ni)
   `SPH_ASSERT(park_consistent_a, !park_inconsistent, clk_i, rst_ni)
   `SPH_ASSERT(grant_fair_a, !grant_unfair, clk_i, rst_ni)
+  `SPH_ASSERT(grant_mask_filled_a, !grant_mask_broken, clk_i, rst_ni)
+  `SPH_ASSERT(grant_wait_bounded_a, !grant_wait_broken, clk_i, rst_ni)
   `SPH_ASSERT(alloc_free_tracker_a, !alloc_busy, clk_i, rst_ni)
 
   // Environment rules
@@ -458,6 +496,8 @@ module sph_resend_formal
       assert (!alloc_busy);
 `ifdef CHECK_FAIR
       assert (!grant_unfair);
+      assert (!grant_mask_broken);
+      assert (!grant_wait_broken);
 `endif
     end
   end
