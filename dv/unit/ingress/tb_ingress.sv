@@ -300,6 +300,7 @@ module tb_ingress;
   int unsigned n_bad_snoop, n_first_done_ack_snoop, n_slot_wakes;
   int unsigned n_atomic, n_io_read_spec, n_io_wait, n_evict_events, n_bad_op;
   int unsigned n_parked, n_kept_parked, n_kept_straight, n_pass, n_io_turn, n_park_peak;
+  int unsigned n_bad_resend;
 
   // Link requests in arrival order, and those passed by a later one, which
   // must each be refused
@@ -499,8 +500,11 @@ module tb_ingress;
   endfunction
 
   // An agent resends once it holds both a retry and a grant, or with
-  // resend_hold set only once nothing is parked
+  // resend_hold set only once nothing is parked. While bad_resends is set,
+  // that many resends go out with an unused op code instead, and their
+  // refused requests are given up.
   bit resend_hold;
+  int unsigned bad_resends;
 
   function automatic void resend_retried();
     if (resend_hold && dut.park_used_o != '0) return;
@@ -511,7 +515,15 @@ module tb_ingress;
           req_flit_t flit;
           flit = outstanding[a][txn].flit;
           flit.resend = 1'b1;
-          outstanding[a][txn].flit.resend = 1'b1;
+          if (bad_resends != 0) begin
+            flit.op = req_op_e'($urandom_range(7, 5));
+            outstanding[a].delete(txn);
+            err_expect_q.push_back('{agent: flit.src, line: flit.line});
+            bad_resends--;
+            n_bad_resend++;
+          end else begin
+            outstanding[a][txn].flit.resend = 1'b1;
+          end
           req_send_q.push_back(flit);
           grants[a]--;
           n_resent++;
@@ -1193,6 +1205,29 @@ module tb_ingress;
     hold_max = 30;
   endtask
 
+  // Resends with unused op codes from agents that hold grants. Each is logged
+  // and dropped and gives back its kept entry, so after the drain nothing is
+  // kept and a full load of requests is served without a refusal.
+  task automatic resend_unused_op();
+    int unsigned bad_before;
+    bad_before = n_bad_resend;
+    overfill(300, 300, 4);
+    bad_resends = 2;
+    while ((count_outstanding() != 0 || wait_list.num() != 0) && cycle < MAX_CYCLES - 1000) begin
+      step();
+    end
+    repeat (10) step();
+    if (n_bad_resend != bad_before + 2) fail("resends with unused op codes not all sent");
+    if (dut.park_kept_o != '0) fail("a resend with an unused op code left its entry kept");
+    if (dut.park_used_o != '0) fail("park not empty after drain");
+    bad_resends = 0;
+    resend_hold = 1'b0;
+    hold_min = 2;
+    hold_max = 30;
+    check_errors_done();
+    all_trackers_free();
+  endtask
+
   // One request at a quiet front end, from the cycle it is on the link to its
   // allocation. It must go straight on.
   task automatic lone_request(output int unsigned latency);
@@ -1456,6 +1491,7 @@ module tb_ingress;
     error_burst();
     resend_straight_on();
     all_trackers_free();
+    resend_unused_op();
     reset_with_park_full();
 
     check_hazard_checks();
@@ -1466,8 +1502,8 @@ module tb_ingress;
              n_io, n_io_read_spec, n_io_wait, n_io_turn);
     $display("parked %0d (peak %0d), resends parked %0d, straight on %0d, pass-throughs %0d",
              n_parked, n_park_peak, n_kept_parked, n_kept_straight, n_pass);
-    $display("atomics %0d, unused op codes %0d, error events %0d, resets in traffic %0d", n_atomic,
-             n_bad_op, n_err_events, n_resets);
+    $display("atomics %0d, unused op codes %0d (resent %0d), error events %0d, resets in traffic %0d",
+             n_atomic, n_bad_op, n_bad_resend, n_err_events, n_resets);
     $display("absorbs %0d rmw %0d drop-acks %0d snoop data %0d responses %0d slot writes %0d",
              n_absorb, n_rmw, n_dropack, n_snoop, n_rsp, n_slot_writes);
     $display("claims %0d (busy %0d), lane R stalls %0d, slot absorbs %0d, slot wakes %0d",
@@ -1478,7 +1514,7 @@ module tb_ingress;
         n_rmw == 0 || n_snoop == 0 || n_io == 0 || n_claims == 0 || n_claims_busy == 0 ||
         n_stalls == 0 || n_slot_absorb == 0 || n_slot_wakes == 0 || n_slot_dirty == 0 ||
         n_bad_snoop == 0 || n_first_done_ack_snoop == 0 || n_atomic == 0 || n_io_read_spec == 0 ||
-        n_io_wait == 0 || n_bad_op == 0 || n_evict_events != n_absorb + n_rmw ||
+        n_io_wait == 0 || n_bad_op == 0 || n_bad_resend == 0 || n_evict_events != n_absorb + n_rmw ||
         n_parked == 0 || n_kept_parked == 0 || n_kept_straight == 0 || n_io_turn == 0 ||
         n_park_peak != PARK_ENTRIES || (PARK_ENTRIES > 32 && n_pass == 0)) begin
       fail("a cover point was not reached");
