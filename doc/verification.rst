@@ -1878,8 +1878,8 @@ assertion fires or if an event that a property needs never happened.
 ``make formal`` runs every set and every testbench and prints one line for
 each with its result and time. A set is a complete proof unless it is marked
 as a cover or a bounded check. Most complete proofs use abc pdr. The resend
-set and both hazard sets use k-induction (smtbmc) with the helper properties
-given below. The tracker's bound is a bounded check that the tracker's
+and fair sets and both hazard sets use k-induction (smtbmc) with the helper
+properties given below. The tracker's bound is a bounded check that the tracker's
 invariants make complete, as its section explains.
 A cover set passes only if every cover statement is reached, which shows that
 the corner a property is about is not shut out by an assumption. The target
@@ -1940,6 +1940,10 @@ checks each head taken against the number of the next to leave.
      - ``kept_by_own_resend``
      - A kept entry is spent only by a resent request of its own agent.
    * - resend, resend_ram
+     - ``kept_freed_by_resend``
+     - Every resent request from an agent that holds a grant frees one kept
+       entry of that agent as it leaves the head, whatever its op code.
+   * - resend, resend_ram
      - ``grant_while_entry_free``
      - In every cycle in which a grant is owed, an entry is neither parked
        nor kept and the resend queue has room, a grant goes out.
@@ -1962,6 +1966,11 @@ checks each head taken against the number of the next to leave.
      - ``grant_fair``
      - While an agent waits for a grant, at most ``NUM_AGENTS`` - 1 grants go
        to the others.
+   * - fair
+     - ``grant_mask_filled``, ``grant_wait_bounded``
+     - Helpers that make the set 3-inductive: the grant arbiter's mask holds
+       the agents above the last one granted, and a waiting agent has seen no
+       more grants to others than its round robin distance from that agent.
    * - park, park_ram
      - ``arrival_order``, ``count_matches``
      - Every head taken is the oldest request written, also when a request
@@ -1977,7 +1986,7 @@ which they left the request link.
 
 The environment rules are these. Partners send only with a credit in hand and
 nothing while the link is down, and link-up rises once. An agent resends only
-after a resend grant and only a fetch, upgrade or atomic. An agent with 2
+after a resend grant, with any op code but a drop. An agent with 2
 refusals not yet answered by a resend sends no new request, which keeps the
 refusal counters in range. The I/O bridge holds its request until it is
 taken. The engine frees only trackers in use, and a tracker's free flag falls
@@ -2313,7 +2322,7 @@ Results
    * - ``ingress.credits``
      - Proved, complete (abc pdr), 67 s.
    * - ``ingress.fair``
-     - Proved, complete (abc pdr), 63 s.
+     - Proved, complete (k-induction, depth 3), 81 s at a load of about 50.
    * - ``ingress.resend``, ``ingress.resend_ram``
      - Proved, complete (k-induction, depth 3), 12 s and 16 s.
    * - ``ingress.park``, ``ingress.park_ram``
