@@ -1870,6 +1870,8 @@ typedef struct io_access {
   int data_handle;
   int64_t start;
   int64_t end;
+  int64_t txn_first;
+  int64_t eligible_last;
   int placed;
   int sure;
   int eligible;
@@ -1882,6 +1884,7 @@ static int io_ids;
 static long io_snooped;
 static long io_quiet;
 static long io_unsure;
+static long io_moved;
 
 static io_access_t *io_find(const line_entry_t *entry, int id) {
   for (io_access_t *access = entry->io_queue; access; access = access->next) {
@@ -1972,6 +1975,7 @@ static void io_boundary(line_entry_t *entry) {
     int quiet = entry->home.owner < 0 && (access->op == OP_IO_READ || !entry->home.sharers);
     if (access->placed != IO_OPEN || !quiet) continue;
     access->eligible = 1;
+    access->eligible_last = now;
     access->found = io_found(entry);
   }
 }
@@ -2010,6 +2014,7 @@ static void io_place(line_entry_t *entry, home_txn_t *txn, io_access_t *access, 
   if (access->placed == IO_UNSURE && access->request_fit) io_unsure--;
   access->placed = IO_SNOOPED;
   access->sure = sure;
+  access->txn_first = txn->first_cycle;
   io_snooped++;
   txn->identified = 1;
   txn->agent = -1;
@@ -2098,6 +2103,66 @@ static int64_t io_accepted_at(const line_entry_t *entry, int id) {
   return access ? access->start : -1;
 }
 
+/* Oldest first can give a copy snoop to a read that was served from memory
+   before the owner appeared, while its response is still held. A later read
+   whose response shows up with no snoop of its own proves this. Each snooped
+   read from there back takes the transaction of the read ahead of it, until a
+   read that can have gone without a snoop, which then counts as served from
+   memory. That read must have found the line with no owner after the
+   transaction of the snooped access ahead of it, because the bridge serves a
+   line's accesses in acceptance order. Only an unbroken run of snooped reads is
+   moved, and each read must have been accepted before the transaction it takes
+   started. */
+static int io_shift(line_entry_t *entry, io_access_t *access) {
+  io_access_t **ahead;
+  io_access_t *taker = access;
+  io_access_t *quiet = NULL;
+  int count = 0;
+  int index;
+  if (access->op != OP_IO_READ) return 0;
+  for (io_access_t *other = entry->io_queue; other && other != access; other = other->next) count++;
+  if (!count) return 0;
+  ahead = (io_access_t **)calloc((size_t)count, sizeof(io_access_t *));
+  if (!ahead) exit(2);
+  index = 0;
+  for (io_access_t *other = entry->io_queue; other != access; other = other->next) ahead[index++] = other;
+
+  /* Find the read that was served without a snoop */
+  for (index = count - 1; index >= 0 && !quiet; index--) {
+    io_access_t *snooped = ahead[index];
+    int64_t before = -1;
+    if (snooped->placed != IO_SNOOPED || snooped->op != OP_IO_READ || taker->start > snooped->txn_first) break;
+    for (int earlier = index - 1; earlier >= 0 && before < 0; earlier--) {
+      if (ahead[earlier]->placed == IO_SNOOPED) before = ahead[earlier]->txn_first;
+    }
+    if (snooped->eligible && snooped->eligible_last > before) quiet = snooped;
+    taker = snooped;
+  }
+
+  /* Move every match one read later */
+  if (quiet) {
+    home_txn_t *txn = entry->txn;
+    taker = access;
+    for (index = count - 1; taker != quiet; index--) {
+      io_access_t *snooped = ahead[index];
+      taker->placed = IO_SNOOPED;
+      taker->sure = 0;
+      taker->txn_first = snooped->txn_first;
+      if (txn && txn->kind == TXN_REQUEST && txn->identified && txn->agent < 0 && txn->io_id == snooped->id) {
+        txn->io_id = taker->id;
+      }
+      taker = snooped;
+    }
+    quiet->placed = IO_QUIET;
+    quiet->sure = 0;
+    io_quiet++;
+    io_moved++;
+    cover_push(OP_IO_READ, quiet->found, OUT_MEMORY);
+  }
+  free(ahead);
+  return quiet != NULL;
+}
+
 /* The first beat of the access's response is out, so its transaction is over,
    and so are those of the open accesses ahead of it. The line's transaction can
    be one of theirs, but nothing yet shows that it is not an agent's request
@@ -2119,6 +2184,7 @@ void sph_home_io_end(long long line, int id) {
       io_place(entry, txn, match, !match->eligible);
     }
   }
+  if (access->placed == IO_OPEN && !access->eligible && !access->request_fit) io_shift(entry, access);
   for (io_access_t *ahead = entry->io_queue; ahead && access->placed == IO_OPEN; ahead = ahead->next) {
     if (ahead->placed == IO_OPEN) io_served_quietly(entry, ahead);
   }
@@ -2130,8 +2196,8 @@ static void io_report(void) {
   static const char *outcome_names[6] = {"memory", "recalled", "forward", "upgrade", "victim", "parked"};
   if (io_snooped || io_quiet || io_unsure) {
     printf("sph_model: home I/O accesses: %ld matched to their snoops, %ld served without a snoop, "
-           "%ld possibly served in a request's transaction\n",
-           io_snooped, io_quiet, io_unsure);
+           "%ld possibly served in a request's transaction, %ld copy snoops moved to a later read\n",
+           io_snooped, io_quiet, io_unsure, io_moved);
   }
   for (int kind = 0; kind < 2; kind++) {
     printf("sph_model: I/O %s by directory found:", kind ? "writes" : "reads");
