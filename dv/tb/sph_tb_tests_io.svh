@@ -1009,6 +1009,71 @@ class IoTests extends ErrorTests;
     u_io.forget_done();
   endtask
 
+  // Three reads of one line wait on a held R channel behind a read of
+  // another line with the same ID, so no response of theirs shows. In the
+  // first round the oldest is served from memory before an agent takes the
+  // line in M, and only the two after it need a copy. In the second the owner
+  // holds the line throughout, and in the third the IDs differ.
+  static task test_io_reads_held_on_r();
+    int owner = 2;
+    for (int round = 0; round < 3; round++) begin
+      longint line = line_of(49, round);
+      longint other = line_of(49, 16 + round);
+      int ids[4];
+      int handles[$];
+      int first_copy;
+      bit owned_before;
+      int waited = 0;
+      io_setup();
+      if (round == 2) ids = '{2, 3, 2, 3};
+      else ids = '{round, round, round, round};
+      if (round == 1) agent_op(owner, CMD_STORE, line);
+      clear_snoop_log();
+      u_io.hold_r = 1'b1;
+
+      handles.push_back(u_io.post_read(ids[0], other << LINE_OFFSET_W, 1, 5, IO_INCR));
+      handles.push_back(u_io.post_read(ids[1], (line << LINE_OFFSET_W) + 8, 2, 3, IO_INCR));
+      if (round != 1) begin
+        while (u_io.accesses[handles[1]].accepted == 0) begin
+          @(posedge clk);
+          waited++;
+          if (waited > 2000) $fatal(1, "%s: the first read of line 0x%0h was not taken", test_name, line);
+        end
+        repeat (100) @(posedge clk);
+        command(owner, CMD_STORE, line);
+        for (waited = 0; commands[owner].size() != 0 && waited < 1500; waited++) @(posedge clk);
+      end
+      owned_before = commands[owner].size() == 0;
+      first_copy = snoops_on(line, SNP_COPY, owner);
+      handles.push_back(u_io.post_read(ids[2], line << LINE_OFFSET_W, 1, 5, IO_INCR));
+      handles.push_back(u_io.post_read(ids[3], (line << LINE_OFFSET_W) + 33, 0, 0, IO_INCR));
+
+      repeat (600) @(posedge clk);
+      foreach (handles[i]) check(!u_io.is_done(handles[i]), "a read was answered while R was held");
+      $display("%s: round %0d, %0d copy snoops while R was held, store done before the last two reads %0d", test_name,
+               round, snoops_on(line, SNP_COPY, owner), owned_before);
+      u_io.hold_r = 1'b0;
+      foreach (handles[i]) begin
+        u_io.wait_done(handles[i]);
+        check(u_io.accesses[handles[i]].resp == IO_OKAY, $sformatf("round %0d: read %0d answered %0d", round, i,
+                                                                  u_io.accesses[handles[i]].resp));
+      end
+      wait_agent(owner);
+
+      // The owner keeps its copy, and each read that came after the store took one copy
+      expect_state(owner, line, ST_M);
+      check(snoops_on(line, SNP_COPY) == snoops_on_line(line), "reads send nothing but copy");
+      check(first_copy == 0 || round == 1, $sformatf("round %0d: the read taken before the store got a copy", round));
+      if (owned_before) begin
+        int expected = round == 1 ? 3 : 2;
+        check(snoops_on(line, SNP_COPY, owner) == expected,
+              $sformatf("round %0d: %0d copy snoops, expected %0d", round, snoops_on(line, SNP_COPY, owner), expected));
+      end
+      u_io.forget_done();
+    end
+    drain_caches();
+  endtask
+
 endclass
 
 // Test selection
@@ -1030,3 +1095,4 @@ endclass
 `SPH_TB_TEST("io_hammer_long_bursts", begin IoTests::test_io_hammer_long_bursts(); u_io.wait_idle(); u_io.forget_done(); end)
 `SPH_TB_TEST("io_reset_mid_traffic", begin IoTests::test_io_reset_mid_traffic(); u_io.wait_idle(); u_io.forget_done(); end)
 `SPH_TB_TEST("io_read_drop_at_decision", begin IoTests::test_io_read_drop_at_decision(); u_io.wait_idle(); u_io.forget_done(); end)
+`SPH_TB_TEST("io_reads_held_on_r", begin IoTests::test_io_reads_held_on_r(); u_io.wait_idle(); u_io.forget_done(); end)
