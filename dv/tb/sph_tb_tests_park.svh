@@ -56,6 +56,9 @@ always @(posedge clk) begin
   end
 end
 
+// Ports whose agents stay idle in park_resend_unused_op, so that the test sends their flits
+localparam int HAND_AGENTS = 3;
+
 class ParkTests extends DataTests;
 
   static function int trackers();
@@ -558,6 +561,195 @@ class ParkTests extends DataTests;
     expect_log_empty("at the end");
   endtask
 
+  // Hand-made flits of the idle ports
+
+  static function int hand_agent(int index);
+    return NUM_PORTS - HAND_AGENTS + index;
+  endfunction
+
+  static function int busy_agent(int index);
+    return index % (NUM_PORTS - HAND_AGENTS);
+  endfunction
+
+  static task take_grant(int agent_id, int timeout = 4000);
+    int waited = 0;
+    forever begin
+      int found = -1;
+      foreach (u_fabric.pool[CH_RSP_OUT][i]) begin
+        if (found < 0 && u_fabric.pool[CH_RSP_OUT][i].dst == agent_id &&
+            u_fabric.pool[CH_RSP_OUT][i].op == int'(ROUT_RESEND)) begin
+          found = i;
+        end
+      end
+      if (found >= 0) begin
+        u_fabric.pool[CH_RSP_OUT].delete(found);
+        return;
+      end
+      @(posedge clk);
+      waited++;
+      if (waited > timeout) $fatal(1, "%s: no resend grant for agent %0d after %0d cycles", test_name, agent_id, waited);
+    end
+  endtask
+
+  static task hand_fetch(int agent_id, longint line, int txn);
+    packet_t fill;
+    bit bad;
+    longint unsigned version;
+    send_request_flit(agent_id, int'(REQ_FETCH_SHARED), txn, 1'b0, line);
+    swallow(CH_DAT_OUT, agent_id, line, int'(DOUT_FILL), fill, "fill of a hand-made request");
+    version = sph_tb_agent_pkg::pattern_decode(line, fill.dat_out[0].data, fill.dat_out[1].data, bad);
+    check(!bad, $sformatf("agent %0d got a bad fill of line 0x%0h", agent_id, line));
+    sph_model_check_data(agent_id, line, longint'(version));
+    sph_model_set_state(agent_id, line, int'(fill.dat_out[0].state));
+    send_response_flit(agent_id, RIN_DONE_ACK, int'(fill.dat_out[0].hid), ST_I);
+  endtask
+
+  static task hand_drop(int agent_id, longint line, int txn);
+    packet_t packet;
+    send_request_flit(agent_id, int'(REQ_DROP), txn, 1'b0, line);
+    swallow(CH_RSP_OUT, agent_id, line, int'(ROUT_DROP_ACK), packet, "drop-ack of a hand-made drop");
+    sph_model_set_state(agent_id, line, int'(ST_I));
+  endtask
+
+  // Agents that hold a resend grant resend with an unused op code while
+  // grants are owed to others. Each such resend must spend its grant, free
+  // the entry kept for it (which then goes to an owed grant) and be logged
+  // once. Trackers are held so that no entry frees in any other way meanwhile.
+  static task test_park_resend_unused_op();
+    int extra = HAND_AGENTS + 2;
+    int unsigned early = 600;
+    int unsigned late = 3000;
+    int txn = 240;
+    int waited;
+    int level;
+    int overflow;
+    int grants_before;
+    int slowed = 0;
+    bit valid;
+    bit logged[HAND_AGENTS];
+    error_record_t record;
+    packet_t packet;
+    longint hand_line[HAND_AGENTS];
+    park_setup(4, 20);
+    expect_log_empty("before the test");
+    for (int i = 0; i < HAND_AGENTS; i++) begin
+      hand_line[i] = line_of(89, i);
+      logged[i] = 1'b0;
+      u_fabric.hold(CH_RSP_OUT, hand_agent(i));
+      u_fabric.hold(CH_DAT_OUT, hand_agent(i));
+    end
+
+    // A few trackers free early. The rest, and the parked requests that take
+    // the early ones, hold their trackers until long after the resends.
+    for (int k = 0; k < trackers(); k++) begin
+      u_mem.slow_line(line_of(90, k), k < HAND_AGENTS ? early + 10 * k : late + 4 * k);
+      command(busy_agent(k), CMD_START_LOAD, line_of(90, k));
+    end
+    waited = 0;
+    while (trackers_busy < trackers()) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 2000) $fatal(1, "%s: %0d trackers busy after %0d cycles", test_name, trackers_busy, waited);
+    end
+    for (int k = 0; k < int'(PARK_SIZE); k++) begin
+      command(busy_agent(k), k % 3 == 2 ? CMD_START_STORE : CMD_START_LOAD, line_of(91, k));
+    end
+    wait_park(int'(PARK_SIZE));
+    check(u_monitor.retries_seen == 0 && trackers_busy == trackers(), "a tracker freed before the park was full");
+
+    // The park's head takes the early trackers, so the first arrivals are slowed, with a few more to spare
+    foreach (park_arrivals[i]) begin
+      if (slowed < HAND_AGENTS + 4 && in_region(park_arrivals[i].line, 91)) begin
+        u_mem.slow_line(park_arrivals[i].line, late);
+        slowed++;
+      end
+    end
+
+    // The hand agents are refused and get their grants as the early trackers free
+    for (int i = 0; i < HAND_AGENTS; i++) begin
+      send_request_flit(hand_agent(i), int'(REQ_FETCH_SHARED), txn, 1'b0, hand_line[i]);
+    end
+    for (int i = 0; i < HAND_AGENTS; i++) begin
+      swallow(CH_RSP_OUT, hand_agent(i), hand_line[i], int'(ROUT_RETRY), packet, "retry of a hand-made request");
+    end
+    for (int i = 0; i < HAND_AGENTS; i++) take_grant(hand_agent(i), 2 * early);
+    repeat (50) @(posedge clk);
+    check(park_kept == HAND_AGENTS && park_used == PARK_SIZE - HAND_AGENTS && trackers_busy == trackers(),
+          $sformatf("with the hand agents' grants out the park holds %0d requests and keeps %0d entries, %0d trackers busy",
+                    park_used, park_kept, trackers_busy));
+
+    // Further requests are refused, so grants are owed
+    for (int k = 0; k < extra; k++) command(busy_agent(k), CMD_START_LOAD, line_of(92, k));
+    wait_retries(HAND_AGENTS + extra);
+    check(u_monitor.grants_seen == HAND_AGENTS, $sformatf("%0d grants while no entry was free", u_monitor.grants_seen));
+
+    // Resends with the unused op codes 5 to 7
+    grants_before = u_monitor.grants_seen;
+    for (int i = 0; i < HAND_AGENTS; i++) begin
+      int key = u_monitor.request_key(hand_agent(i), txn);
+      send_request_flit(hand_agent(i), 5 + i % 3, txn, 1'b1, hand_line[i]);
+      waited = 0;
+      while (u_monitor.requests[key].last_arrival == u_monitor.requests[key].first_arrival) begin
+        @(posedge clk);
+        waited++;
+        if (waited > 200) $fatal(1, "%s: the resend of agent %0d did not arrive", test_name, hand_agent(i));
+      end
+      u_monitor.requests.delete(key);
+      repeat (20) @(posedge clk);
+    end
+    repeat (100) @(posedge clk);
+    $display("%s: after the resends with unused op codes the park holds %0d requests and keeps %0d entries, %0d of %0d grants out",
+             test_name, park_used, park_kept, u_monitor.grants_seen, u_monitor.retries_seen);
+    check(u_monitor.grants_seen == grants_before + HAND_AGENTS,
+          $sformatf("%0d grants went out for the %0d entries the resends should free", u_monitor.grants_seen - grants_before,
+                    HAND_AGENTS));
+    check(park_kept == 0 && park_used == PARK_SIZE,
+          $sformatf("park holds %0d requests and keeps %0d entries, expected %0d and none", park_used, park_kept,
+                    PARK_SIZE));
+    check(trackers_busy == trackers(), "a tracker freed during the resends");
+
+    // One record each, as an unused op code of the hand agent and its line
+    wait_log_level(HAND_AGENTS, "records of the resends with unused op codes");
+    repeat (50) @(posedge clk);
+    log_status(level, overflow);
+    check(level == HAND_AGENTS && overflow == 0, $sformatf("log holds %0d records with %0d lost, expected %0d", level,
+                                                           overflow, HAND_AGENTS));
+    for (int r = 0; r < HAND_AGENTS; r++) begin
+      int match = -1;
+      log_head(valid, record);
+      for (int i = 0; i < HAND_AGENTS; i++) begin
+        if (!logged[i] && record.agent == hand_agent(i) && record.line == hand_line[i]) match = i;
+      end
+      check(valid && match >= 0 && record.error_class == 3 && record.way == 0 &&
+                record.set == set_of_line(hand_line[match]),
+            $sformatf("record %0d is %s, expected class 3 for a hand agent's resend", r, record_text(record)));
+      logged[match] = 1'b1;
+      log_pop();
+    end
+    expect_register("INT_STATUS", class_bit(3), class_bit(3));
+    register_write("INT_STATUS", class_bit(3));
+
+    // The park drains and every owed grant goes out
+    wait_all_idle();
+    $display("%s: %0d retries and %0d grants, %0d resends parked", test_name, u_monitor.retries_seen,
+             u_monitor.grants_seen, resends_parked);
+    check(u_monitor.retries_seen == HAND_AGENTS + extra && u_monitor.grants_seen == u_monitor.retries_seen,
+          $sformatf("%0d retries and %0d grants, expected %0d of each", u_monitor.retries_seen, u_monitor.grants_seen,
+                    HAND_AGENTS + extra));
+    check(park_used == 0 && park_kept == 0,
+          $sformatf("park holds %0d requests and keeps %0d entries after the drain", park_used, park_kept));
+
+    // The hand agents' requests are served once when sent again as new ones
+    for (int i = 0; i < HAND_AGENTS; i++) hand_fetch(hand_agent(i), hand_line[i], txn);
+    wait_link_quiet();
+    for (int i = 0; i < HAND_AGENTS; i++) hand_drop(hand_agent(i), hand_line[i], txn + 1);
+    for (int i = 0; i < HAND_AGENTS; i++) begin
+      u_fabric.release_hold(CH_RSP_OUT, hand_agent(i));
+      u_fabric.release_hold(CH_DAT_OUT, hand_agent(i));
+    end
+    expect_log_empty("at the end");
+  endtask
+
 endclass
 
 `SPH_TB_TEST("park_arrival_order", ParkTests::test_park_arrival_order())
@@ -569,3 +761,4 @@ endclass
 `SPH_TB_TEST("park_one_entry_read_ahead", ParkTests::test_park_one_entry_read_ahead())
 `SPH_TB_TEST("park_resend_parks", ParkTests::test_park_resend_parks())
 `SPH_TB_TEST("park_stray_resend_refused", ParkTests::test_park_stray_resend_refused())
+`SPH_TB_TEST("park_resend_unused_op", ParkTests::test_park_resend_unused_op())
