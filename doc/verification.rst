@@ -87,6 +87,20 @@ transaction. It can only have been served after the transaction ended, and a
 transaction that ends without a completion is the bridge's, so the
 transaction is matched at once.
 
+The oldest open read is not always the right one. A read that found the line
+with no owner may have been served from memory while its response waits on a
+held R channel, for example behind a read of another line with the same ID.
+Its place in the line's order then lies before the owner appeared, and the
+copy snoop that the model gave it belongs to the next read. We see this when a
+read that needed a snoop shows its first beat without one. The model then
+moves the copy snoops of the snooped reads ahead of it one read later each,
+back to the first read that can have gone from memory, and counts that read as
+served without a snoop. That read must have found the line with no owner after
+the transaction of the snooped access ahead of it, because the bridge serves a
+line's accesses in acceptance order, and every read must have been accepted
+before the transaction it takes started. Only an unbroken run of snooped reads
+is moved, and writes never are. The summary counts the moves.
+
 The data at the I/O port is checked against the model's copy of the line. A
 supported write is held as pending bytes and strobes from its last W beat. It
 lands, merged into the line's current content, when its response arrives or
@@ -453,6 +467,18 @@ NUM_AGENTS + 6`` each, with no think time and memory 100 or 300 cycles away.
        a resend for which it holds no grant. It is refused like a new request
        and logged once as a protocol error. Its grant follows, the proper
        resend is filled, and no other request is refused.
+   * - ``park_resend_unused_op``
+     - The last three ports stay free for hand-made flits. Three trackers free
+       early, while the other trackers and the parked requests that take the
+       early ones stay busy for 3000 cycles. Those ports are refused with the
+       park full and get their grants, and five more fetches are refused
+       after them. Each of the three ports then resends
+       with an unused op code (5, 6 and 7). Each resend must spend its grant
+       and free its kept entry, which goes at once to an owed grant, so the
+       park ends full with no entry kept and two grants still owed, and the
+       log must hold exactly one class 3 record for each port with its line.
+       The park then drains, every grant goes out, every request is served
+       once, and the three requests sent again as new ones are filled.
    * - ``hammer_one_line`` (``+BACKGROUND``)
      - Every agent hammers one line while the test keeps cold fetches
        outstanding, so that the slice holds ``+BACKGROUND`` more requests
@@ -778,6 +804,14 @@ exactly the bytes of an I/O write to that line.
        before, during and after the I/O read's decision. The read is answered
        OKAY, the quiet-point check must find the dropped agent unlisted, and a
        following write must not snoop it.
+   * - ``io_reads_held_on_r``
+     - Three reads of one line wait with R held behind a read of another line
+       with the same ID, so none of their responses shows. In the first round
+       the oldest read is served from memory before an agent stores to the
+       line, and the two later reads must send one copy each. In the second
+       the line is held in M throughout and all three send copy, and the third
+       round spreads the reads over two IDs. No response may leave while R is
+       held, every read gets OKAY, and the owner stays in M.
 
 Every test ends with every cache evicting everything, after which memory must
 hold the model's current content of each line.
@@ -884,7 +918,7 @@ failed soak run fails the target.
 Traced soak failures
 ~~~~~~~~~~~~~~~~~~~~
 
-Three soak failures were traced to their causes. Each now has a directed test
+Four soak failures were traced to their causes. Each now has a directed test
 on both builds, listed in ``dv/tests.txt``.
 
 .. list-table::
@@ -921,6 +955,14 @@ on both builds, listed in ``dv/tests.txt``.
        now runs from the last handshake to the first response beat.
      - testbench
      - ``io_hammer_long_bursts``
+   * - ``io_backpressure`` (small, ``held_a_stimulus_3``)
+     - Three reads of one line were accepted while R was held. The oldest
+       found no owner and was served from memory, and the two later ones sent
+       copy to owners that came after it. The model gave the first copy to the
+       oldest open read and kept it there, so the last read showed its
+       response with no copy of its own.
+     - reference model
+     - ``io_reads_held_on_r``
 
 The directed tests were run on the tree before their fixes with
 ``dv/bin/run_tests`` (seed names as in ``dv/tests.txt``).
@@ -933,6 +975,17 @@ the fixes. The large build's ``random_mix`` run on ``pool_4_short_delay``
 meets the count-mode boundary instead. It failed before the model's fix, with
 kill-all sent for an upgrade while the model held four sharer pointers, and it
 passes after.
+
+``io_reads_held_on_r`` fails on the small build with the model before its fix,
+in its first round, with the error of the soak run (an I/O read answered
+without the snoops its directory calls for). With the fix it passes on both
+builds with one copy snoop moved, and ``held_a_stimulus_3`` passes with one
+move. We also ran rounds 1 to 8 of the soak seeds of ``io_backpressure``,
+``io_random_mix``, ``io_hammer_one_line`` and ``io_reset_mid_traffic`` (the
+stimulus and initial-state seeds of ``make soak``, started by hand with the
+runner's arguments, 64 runs per build). With the fix all 128 pass, and a copy
+snoop is moved in only one of them, ``held_a_stimulus_3``. Before the fix the
+same 64 small-build runs failed only at ``held_a_stimulus_3``.
 
 For ``io_hammer_one_line`` we ran the small build on 32 stimulus seeds
 (``all_agents_io_stimulus_1`` to ``_32``, seeds 212001 to 212032), once
