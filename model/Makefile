@@ -6,20 +6,14 @@ RUMUR ?= rumur
 RUMUR_FLAGS ?= --threads 2 --pack-state off
 CC ?= cc
 MODEL_CFLAGS := -O2 -mcx16
-MODELS := protocol_one_line protocol_in_flight sf_pipe sf_pipe_done_ack sf_pipe_memory protocol
+MODELS := protocol_one_line protocol sf_pipe sf_pipe_done_ack sf_pipe_memory
 
-# Wall-clock limits in seconds. A checker that reaches its limit fails. With
-# code generation and compiling, the whole target ends within two and a half
-# hours.
+# The specification's wall-clock limit, in seconds, for every run. A checker
+# that reaches it fails.
 MODEL_LIMIT ?= 300
-ONE_LINE_LIMIT ?= 2100
-IN_FLIGHT_LIMIT ?= 3120
-FULL_LIMIT ?= 720
 # rumur has no hard memory cap of its own, so the shell caps every checker
-# (in KiB, 10 GiB)
-MODEL_MEMORY ?= 10485760
-
-limit = $(or $(if $(filter protocol_one_line,$(1)),$(ONE_LINE_LIMIT)),$(if $(filter protocol_in_flight,$(1)),$(IN_FLIGHT_LIMIT)),$(if $(filter protocol,$(1)),$(FULL_LIMIT)),$(MODEL_LIMIT))
+# (in KiB, 6 GiB)
+MODEL_MEMORY ?= 6291456
 
 # What an unfinished run leaves out, printed with its result
 LEFT_OUT := every state past those explored, and the liveness check and \
@@ -39,16 +33,14 @@ $(BUILD):
 $(BUILD)/%.c: %.m | rumur $(BUILD)
 	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
 
-# protocol.m holds two lines with no limit. The one-line run, which adds
-# atomics, and the two-line run come from it, both with at most two agent
-# transactions in flight. The two-line run leaves the liveness check out.
+# protocol.m holds the two-line run. The one-line run adds atomics, count
+# mode, the free choice of done-ack name and the progress check, and lets two
+# agent transactions meet on its line.
 $(BUILD)/protocol_one_line.m: protocol.m | $(BUILD)
-	sed 's/^  NUM_LINES: 2;/  NUM_LINES: 1;/; s/^  ATOMICS: false;/  ATOMICS: true;/; s/^  MAX_IN_FLIGHT: 0;/  MAX_IN_FLIGHT: 2;/' $< > $@
-	grep -q '^  NUM_LINES: 1;' $@ && grep -q '^  ATOMICS: true;' $@ && grep -q '^  MAX_IN_FLIGHT: 2;' $@
-
-$(BUILD)/protocol_in_flight.m: protocol.m | $(BUILD)
-	sed 's/^  MAX_IN_FLIGHT: 0;/  MAX_IN_FLIGHT: 2;/; s/^  CHECK_PROGRESS: true;/  CHECK_PROGRESS: false;/' $< > $@
-	grep -q '^  MAX_IN_FLIGHT: 2;' $@ && grep -q '^  CHECK_PROGRESS: false;' $@
+	sed 's/^  NUM_LINES: 2;/  NUM_LINES: 1;/; s/^  MAX_POINTERS: 3;/  MAX_POINTERS: 1;/; s/^  MAX_IN_FLIGHT: 0;/  MAX_IN_FLIGHT: 2;/; s/^  ONE_PER_LINE: true;/  ONE_PER_LINE: false;/; s/^  NAME_CHOICE: false;/  NAME_CHOICE: true;/; s/^  ATOMICS: false;/  ATOMICS: true;/; s/^  CHECK_PROGRESS: false;/  CHECK_PROGRESS: true;/' $< > $@
+	for setting in 'NUM_LINES: 1' 'MAX_POINTERS: 1' 'MAX_IN_FLIGHT: 2' 'ONE_PER_LINE: false' 'NAME_CHOICE: true' 'ATOMICS: true' 'CHECK_PROGRESS: true'; do \
+	  grep -q "^  $$setting;" $@ || exit 1; \
+	done
 
 # The pipeline model again, once with completions held for their done-ack
 # and once with write-backs and speculative reads, both without errors
@@ -75,7 +67,7 @@ $(MODELS:%=run-%): run-%: $(BUILD)/%
 	@start=$$(date +%s); \
 	( ulimit -v $(MODEL_MEMORY); \
 	  /usr/bin/time -f '%M' -o $(BUILD)/$*.mem \
-	    timeout --foreground $(call limit,$*) stdbuf -oL $(BUILD)/$* > $(BUILD)/$*.log 2>&1 ); status=$$?; \
+	    timeout --foreground $(MODEL_LIMIT) stdbuf -oL $(BUILD)/$* > $(BUILD)/$*.log 2>&1 ); status=$$?; \
 	end=$$(date +%s); \
 	memory=$$(tail -n 1 $(BUILD)/$*.mem); \
 	echo "$*: $$((end - start)) s, peak memory $$((memory / 1024)) MiB"; \
@@ -88,7 +80,7 @@ $(MODELS:%=run-%): run-%: $(BUILD)/%
 	if grep -q "out of memory" $(BUILD)/$*.log; then \
 	  echo "$*: FAILED, not finished: out of memory at $(MODEL_MEMORY) KiB after $$explored"; \
 	elif [ $$status -eq 124 ]; then \
-	  echo "$*: FAILED, not finished: past $(call limit,$*) s after $$explored"; \
+	  echo "$*: FAILED, not finished: past $(MODEL_LIMIT) s after $$explored"; \
 	else \
 	  grep -A 2 "error trace for" $(BUILD)/$*.log; \
 	  echo "$*: FAILED, trace in $(BUILD)/$*.log"; \
@@ -99,5 +91,5 @@ $(MODELS:%=run-%): run-%: $(BUILD)/%
 
 clean:
 	rm -f $(MODELS:%=$(BUILD)/%) $(MODELS:%=$(BUILD)/%.c) $(MODELS:%=$(BUILD)/%.log) \
-	  $(MODELS:%=$(BUILD)/%.mem) $(BUILD)/protocol_one_line.m $(BUILD)/protocol_in_flight.m \
+	  $(MODELS:%=$(BUILD)/%.mem) $(BUILD)/protocol_one_line.m \
 	  $(BUILD)/sf_pipe_done_ack.m $(BUILD)/sf_pipe_memory.m

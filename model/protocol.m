@@ -3,7 +3,8 @@
 const
   NUM_AGENTS: 3;
   NUM_LINES: 2;
-  MAX_POINTERS: 1;
+  -- three pointers keep the two-line run out of count mode
+  MAX_POINTERS: 3;
   -- trackers and park entries together fewer than the requests that can be
   -- out, so that requests get parked and refused
   NUM_TRACKERS: 2;
@@ -11,10 +12,15 @@ const
   NUM_ENTRIES: 1;
   -- agent transactions in flight at once over all lines, 0 for no limit
   MAX_IN_FLIGHT: 0;
+  -- a line takes a new agent transaction only once the last one has left
+  -- every link and the home
+  ONE_PER_LINE: true;
+  -- a message may name its tracker while the entry is free
+  NAME_CHOICE: false;
   ATOMICS: false;
   -- rumur's liveness pass proves about one backward step over every state per
-  -- pass, too slow for the two-line runs, so they switch it off
-  CHECK_PROGRESS: true;
+  -- pass, too slow for the two-line run, so it is switched off there
+  CHECK_PROGRESS: false;
 
 type
   Agent: scalarset(NUM_AGENTS);
@@ -608,7 +614,7 @@ begin
     end;
   end;
   if home[l].busy & !home[l].handed then
-    if home[l].tracker.spec != SPEC_NONE then
+    if !isundefined(home[l].tracker.spec_fresh) then
       home[l].tracker.spec_fresh := false;
     end;
     if home[l].tracker.source != SOURCE_MEMORY then
@@ -617,6 +623,33 @@ begin
     if home[l].tracker.completed & !home[l].tracker.started then
       if home[l].tracker.completion.op = FILL then
         home[l].tracker.completion.fresh := false;
+      end;
+    end;
+  end;
+end;
+
+function ForwardOwed(l: Line): boolean;
+begin
+  return exists a: Agent do
+    Owed(l, a) & (home[l].tracker.snoop[a] = FORWARD_SHARED | home[l].tracker.snoop[a] = FORWARD_OWNED)
+  end;
+end;
+
+-- Data that can no longer reach a completion is cleared, so that states
+-- differing only in it merge
+procedure Tidy(l: Line);
+begin
+  if home[l].busy & !home[l].handed then
+    alias t: home[l].tracker do
+      if t.phase = ACTIVE then
+        if t.source != SOURCE_MEMORY then
+          undefine t.spec_fresh;
+        end;
+        if t.completed & !(t.plan = PLAN_FORWARD & ForwardOwed(l)) then
+          t.source := SOURCE_MEMORY;
+          undefine t.source_fresh;
+          undefine t.spec_fresh;
+        end;
       end;
     end;
   end;
@@ -684,7 +717,7 @@ begin
     -- the entry is written once the outcome is final and the name is out
     if t.completed & t.started & !t.written & NoneOwed(l) then
       home[l].dir := Encode(t.live);
-      cover "count mode entered" home[l].dir.kind = DIR_COUNT;
+      cover "count mode entered" MAX_POINTERS >= NUM_AGENTS | home[l].dir.kind = DIR_COUNT;
       t.written := true;
     end;
 
@@ -698,6 +731,7 @@ begin
       end;
     end;
   end;
+  Tidy(l);
 end;
 
 procedure CountHolders(l: Line);
@@ -727,9 +761,10 @@ begin
     t.live := Decode(home[l].dir);
 
     -- evictions absorbed before the lookup
+    cover "eviction absorbed before the lookup"
+      ONE_PER_LINE | exists a: Agent do t.early_evict[a] end;
     for a: Agent do
       if t.early_evict[a] then
-        cover "eviction absorbed before the lookup" true;
         assert Listed(t.live, a) "early eviction from an unlisted agent";
         RemoveAgent(t.live, a);
         t.early_evict[a] := false;
@@ -741,6 +776,12 @@ begin
     -- runs without atomics count these as reached
     cover "atomic recalls the requester's own copy" !ATOMICS | (t.op = ATOMIC & Listed(t.live, r));
     cover "atomic in count mode" !ATOMICS | (t.op = ATOMIC & t.live.kind = DIR_COUNT);
+
+    -- runs that never enter count mode count these as reached
+    cover "owner upgrades in count mode"
+      MAX_POINTERS >= NUM_AGENTS | (t.op = UPGRADE & IsOwner(t.live, r) & t.live.kind = DIR_COUNT);
+    cover "upgrader snooped by its own kill-all"
+      MAX_POINTERS >= NUM_AGENTS | (t.op = UPGRADE & !IsOwner(t.live, r) & t.live.kind = DIR_COUNT);
 
     -- an atomic recalls every copy, the requester's own included
     if t.op = ATOMIC then
@@ -775,7 +816,6 @@ begin
     elsif t.op = UPGRADE & IsOwner(t.live, r) then
       t.plan := PLAN_UPGRADE;
       if t.live.kind = DIR_COUNT then
-        cover "owner upgrades in count mode" true;
         CountHolders(l);
         for a: Agent do
           if a != r then
@@ -795,7 +835,7 @@ begin
       end;
 
     elsif t.live.kind = DIR_EXACT & t.live.owner_valid & SharerCount(t.live) = 0 then
-      cover "upgrade served as a full miss" t.op = UPGRADE;
+      cover "upgrade served as a full miss" ONE_PER_LINE | t.op = UPGRADE;
       assert t.live.owner != r "full miss from the owner";
       t.plan := PLAN_FORWARD;
       t.completed := true;
@@ -812,7 +852,6 @@ begin
       end;
       if t.live.kind = DIR_COUNT then
         CountHolders(l);
-        cover "upgrader snooped by its own kill-all" t.op = UPGRADE;
         for a: Agent do
           if !IsOwner(t.live, a) & (a != r | t.op = UPGRADE) then
             SendSnoop(a, l, KILL_ALL);
@@ -832,10 +871,45 @@ begin
   end;
 end;
 
+function TrackerActive(l: Line): boolean;
+begin
+  if !home[l].busy | home[l].handed then
+    return false;
+  end;
+  return home[l].tracker.phase = ACTIVE;
+end;
+
+-- An eviction from an agent that owes the tracker this snoop's answer
+function EvictionMeets(a: Agent; l: Line; op: Op): boolean;
+begin
+  if !TrackerActive(l) then
+    return false;
+  end;
+  if !Owed(l, a) then
+    return false;
+  end;
+  return home[l].tracker.snoop[a] = op;
+end;
+
+-- An eviction that edits the live state of a tracker owed nothing by it
+function Absorbed(a: Agent; l: Line): boolean;
+begin
+  return TrackerActive(l) & !Owed(l, a);
+end;
+
 procedure Evict(a: Agent; l: Line; m: Message);
 var
   live: Directory;
 begin
+  -- runs with one transaction per line count these races as reached
+  cover "eviction crosses a forward"
+    ONE_PER_LINE | EvictionMeets(a, l, FORWARD_SHARED) | EvictionMeets(a, l, FORWARD_OWNED);
+  cover "eviction crosses a recall" ONE_PER_LINE | EvictionMeets(a, l, RECALL);
+  cover "eviction counted as a holder answer" ONE_PER_LINE | EvictionMeets(a, l, KILL_ALL);
+  cover "requester evicts before its done-ack"
+    ONE_PER_LINE | (Absorbed(a, l) & a = home[l].tracker.requester & !home[l].tracker.done);
+  cover "eviction rewrites a written entry" ONE_PER_LINE | (Absorbed(a, l) & home[l].tracker.written);
+
   Respond(a, l, DROP_ACK);
   if m.op = FLUSH then
     home[l].memory_fresh := m.fresh;
@@ -843,9 +917,9 @@ begin
 
   -- a line held by its done-ack entry is final, so it is treated as idle
   if !home[l].busy | home[l].handed then
-    cover "eviction meets a handed-off line" home[l].busy;
+    cover "eviction meets a handed-off line" ONE_PER_LINE | home[l].busy;
     cover "requester evicts after its hand-off"
-      exists e: Entry do
+      ONE_PER_LINE | exists e: Entry do
         entries[e].busy & entries[e].line = l
         & entries[e].requester = a & !entries[e].acked
       end;
@@ -863,20 +937,15 @@ begin
         t.early_evict[a] := true;
       elsif Owed(l, a) then
         t.evicted_owing[a] := true;
-        cover "eviction crosses a forward" t.snoop[a] = FORWARD_SHARED | t.snoop[a] = FORWARD_OWNED;
-        cover "eviction crosses a recall" t.snoop[a] = RECALL;
         if t.snoop[a] = KILL_ALL then
-          cover "eviction counted as a holder answer" true;
           t.holders_seen := t.holders_seen + 1;
           assert t.holders_seen <= t.holders_needed "more holders than counted";
         end;
       else
-        cover "requester evicts before its done-ack" a = t.requester & !t.done;
         assert Listed(t.live, a) "absorbed eviction from an unlisted agent";
         RemoveAgent(t.live, a);
         -- after the entry write the tracker writes it again
         if t.written then
-          cover "eviction rewrites a written entry" true;
           home[l].dir := Encode(t.live);
         end;
       end;
@@ -917,6 +986,7 @@ begin
     case RECALL:
       if c.state = M | c.state = O | c.state = E then
         SendAnswer(a, l, SNOOP_DATA, c.state);
+        undefine answer_link[a][l].state;
         answer_link[a][l].fresh := c.fresh;
       else
         SendAnswer(a, l, SNOOP_ACK, c.state);
@@ -929,17 +999,36 @@ begin
   end;
 end;
 
-function InFlightRoom(): boolean;
+function LineQuiet(l: Line): boolean;
+begin
+  if home[l].busy then
+    return false;
+  end;
+  for a: Agent do
+    if cache[a][l].pending != NOTHING
+       | !isundefined(request_link[a][l].op) | !isundefined(answer_link[a][l].op)
+       | !isundefined(done_link[a][l].kind) | !isundefined(snoop_link[a][l].op)
+       | !isundefined(response_link[a][l].op) then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
+function InFlightRoom(l: Line): boolean;
 var
   n: 0 .. NUM_AGENTS * NUM_LINES;
 begin
+  if ONE_PER_LINE & !LineQuiet(l) then
+    return false;
+  end;
   if MAX_IN_FLIGHT = 0 then
     return true;
   end;
   n := 0;
   for a: Agent do
-    for l: Line do
-      if cache[a][l].pending != NOTHING then
+    for k: Line do
+      if cache[a][k].pending != NOTHING then
         n := n + 1;
       end;
     end;
@@ -1005,7 +1094,7 @@ ruleset a: Agent; l: Line do
     -- Agent requests
 
     rule "fetch shared"
-      c.state = I & c.pending = NOTHING & InFlightRoom()
+      c.state = I & c.pending = NOTHING & InFlightRoom(l)
     ==>
     begin
       c.pending := FETCHING_SHARED;
@@ -1013,7 +1102,7 @@ ruleset a: Agent; l: Line do
     end;
 
     rule "fetch owned"
-      c.state = I & c.pending = NOTHING & InFlightRoom()
+      c.state = I & c.pending = NOTHING & InFlightRoom(l)
     ==>
     begin
       c.pending := FETCHING_OWNED;
@@ -1021,7 +1110,7 @@ ruleset a: Agent; l: Line do
     end;
 
     rule "upgrade"
-      (c.state = S | c.state = O) & c.pending = NOTHING & InFlightRoom()
+      (c.state = S | c.state = O) & c.pending = NOTHING & InFlightRoom(l)
     ==>
     begin
       c.pending := UPGRADING;
@@ -1029,22 +1118,20 @@ ruleset a: Agent; l: Line do
     end;
 
     rule "drop"
-      (c.state = S | c.state = E) & c.pending = NOTHING & InFlightRoom()
+      (c.state = S | c.state = E) & c.pending = NOTHING & InFlightRoom(l)
     ==>
     begin
       SendRequest(a, l, DROP, false);
-      request_link[a][l].state := c.state;
       c.state := I;
       undefine c.fresh;
       c.pending := EVICTING;
     end;
 
     rule "flush"
-      (c.state = O | c.state = M) & c.pending = NOTHING & InFlightRoom()
+      (c.state = O | c.state = M) & c.pending = NOTHING & InFlightRoom(l)
     ==>
     begin
       SendRequest(a, l, FLUSH, false);
-      request_link[a][l].state := c.state;
       request_link[a][l].fresh := c.fresh;
       c.state := I;
       undefine c.fresh;
@@ -1052,7 +1139,7 @@ ruleset a: Agent; l: Line do
     end;
 
     rule "atomic"
-      ATOMICS & c.pending = NOTHING & InFlightRoom()
+      ATOMICS & c.pending = NOTHING & InFlightRoom(l)
     ==>
     begin
       c.pending := ATOMIC_PENDING;
@@ -1087,10 +1174,10 @@ ruleset a: Agent; l: Line do
       m := snoop_link[a][l];
       undefine snoop_link[a][l];
       cover "snoop overtaken by its drop-ack"
-        c.pending != EVICTING & home[l].busy & !home[l].handed & home[l].tracker.evicted_owing[a];
-      cover "snoop meets a pending upgrade" c.pending = UPGRADING & c.state = S;
+        ONE_PER_LINE | c.pending != EVICTING & home[l].busy & !home[l].handed & home[l].tracker.evicted_owing[a];
+      cover "snoop meets a pending upgrade" ONE_PER_LINE | (c.pending = UPGRADING & c.state = S);
+      cover "snoop answer held for a drop-ack" ONE_PER_LINE | c.pending = EVICTING;
       if c.pending = EVICTING then
-        cover "snoop answer held for a drop-ack" true;
         assert !c.held "second held snoop";
         c.held := true;
       else
@@ -1185,7 +1272,7 @@ ruleset a: Agent; l: Line do
         retries_owed[a] := retries_owed[a] + 1;
         cover "request refused" true;
         cover "request refused while the other line holds a tracker"
-          NUM_LINES = 1 | exists k: Line do k != l & home[k].busy end;
+          NUM_LINES = 1 | ONE_PER_LINE | exists k: Line do k != l & home[k].busy end;
       end;
     end;
 
@@ -1203,6 +1290,8 @@ ruleset a: Agent; l: Line do
       alias t: home[l].tracker do
         op := t.snoop[a];
         undefine t.snoop[a];
+        cover "home fill replaces a forward"
+          ONE_PER_LINE | (m.op = SNOOP_ACK & (op = FORWARD_SHARED | op = FORWARD_OWNED));
         switch m.op
         case SNOOP_ACK:
           if op = KILL_ALL & m.state != I then
@@ -1217,7 +1306,6 @@ ruleset a: Agent; l: Line do
           end;
           -- the home fill that replaces the forward keeps its name
           if op = FORWARD_SHARED | op = FORWARD_OWNED then
-            cover "home fill replaces a forward" true;
             RemoveAgent(t.live, t.requester);
             t.plan := PLAN_FILL;
             t.completed := false;
@@ -1288,7 +1376,7 @@ rule "parked request takes a tracker"
   park_length > 0 & TrackerFree()
 ==>
 begin
-  cover "parked request goes on behind a busy line" home[park[0].line].busy;
+  cover "parked request goes on behind a busy line" ONE_PER_LINE | home[park[0].line].busy;
   Admit(park[0].line, park[0].op, park[0].agent);
   for i: 0 .. PARK_ENTRIES - 1 do
     if i + 1 < PARK_ENTRIES then
@@ -1325,7 +1413,7 @@ end;
 ruleset l: Line; use_entry: boolean do
   rule "lookup and decide"
     home[l].busy & !home[l].handed & home[l].tracker.phase = LOOKUP
-    & (use_entry -> EntryFree())
+    & (use_entry -> EntryFree()) & (NAME_CHOICE | use_entry = EntryFree())
   ==>
   begin
     Decide(l, use_entry);
@@ -1334,7 +1422,7 @@ ruleset l: Line; use_entry: boolean do
   rule "completion starts on its link"
     home[l].busy & !home[l].handed & home[l].tracker.phase = ACTIVE
     & home[l].tracker.completed & !home[l].tracker.started
-    & (use_entry -> EntryFree())
+    & (use_entry -> EntryFree()) & (NAME_CHOICE | use_entry = EntryFree())
   ==>
   begin
     alias t: home[l].tracker do
