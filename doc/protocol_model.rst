@@ -6,24 +6,20 @@ first one follows the messages between three caching agents and the home. The
 second one follows the snoop-filter pipeline cycle by cycle. Both run under
 rumur, and ``make model`` (or ``make -C model``) generates their checkers,
 compiles them with ``-O2 -mcx16``, runs each on two threads with its memory
-capped at 10 GiB, and fails unless each run ends with no error, no deadlock
-and every cover point reached within its time limit. rumur has no hard memory
-cap of its own, so the cap is a shell limit, and a checker that reaches it
-stops with "out of memory". The runs go one after another, and the whole
-target ends within two and a half hours.
+capped at 6 GiB, and fails unless each run ends with no error, no deadlock
+and every cover point reached within the specification's five minutes. rumur
+has no hard memory cap of its own, so the cap is a shell limit, and a checker
+that reaches it stops with "out of memory". A run that reaches the time limit
+fails and prints how many states it explored and what it left out. Generated
+files and logs go to ``build/model/``.
 
-The message model has two lines. We run it three times: on one line with
-atomics added and at most two agent transactions in flight, on two lines with
-at most two transactions in flight, and on two lines with no limit on the
-traffic. Only the one-line run finishes. Each two-line run stops at its time
-limit (3,120 s and 720 s), and the target then fails and prints how many
-states were explored and what is left out. The bounded two-line run also
-switches the progress check (the liveness property) off, because rumur proves
-it one backward step over every state per pass. On one line that took 169
-passes and about 170 s after a search of about 210 s. The pipeline model runs
-once with correctable errors, once with completions held for their done-ack,
-and once with write-backs and speculative reads. Generated files and logs go
-to ``build/model/``.
+The message model runs on two lines with one agent transaction per line at a
+time, and on one line with atomics added and two agent transactions in
+flight (see the contents below). Only the one-line run checks progress (the
+liveness property), because rumur proves it one backward step over every
+state per pass. The pipeline model runs once with correctable errors, once
+with completions held for their done-ack, and once with write-backs and
+speculative reads.
 
 .. list-table:: Results of ``make model``
    :header-rows: 1
@@ -34,45 +30,50 @@ to ``build/model/``.
      - Time
      - Memory
      - Result
+   * - ``protocol`` (two lines, one transaction per line at a time)
+     - 2,429,566
+     - 231 s
+     - 388 MiB
+     - no error, no deadlock, every cover point reached
    * - ``protocol_one_line`` (one line with atomics, at most two
        transactions in flight)
-     - 4,690,603
-     - 379 s
-     - 499 MiB
-     - no error, no deadlock, every cover point reached, liveness holds
-   * - ``protocol_in_flight`` (two lines, at most two transactions in
-       flight)
-     - 40,290,000 explored
-     - 3,122 s
-     - 6,528 MiB
-     - stopped at its limit with about 11 million states queued, no error in
-       the states explored
-   * - ``protocol`` (two lines, no limit on the traffic)
-     - 12,340,000 explored
-     - 720 s
-     - 2,000 MiB
-     - stopped at its limit with about 5 million states queued, no error in
-       the states explored
+     - 3,855,762
+     - 300 s
+     - 421 MiB
+     - not finished: the search ends with no error, no deadlock and every cover
+       point reached, and the time limit then stops the progress check
    * - ``sf_pipe`` (correctable errors and scrubs)
      - 1,348,034
-     - 195 s
+     - 277 s
      - 142 MiB
      - no error, no deadlock
    * - ``sf_pipe_done_ack`` (ways held for the done-ack)
      - 819,098
-     - 102 s
+     - 180 s
      - 98 MiB
      - no error, no deadlock
    * - ``sf_pipe_memory`` (write-backs and reads)
      - 1,030,292
-     - 143 s
+     - 167 s
      - 113 MiB
-     - no error, no deadlock
+     - no error, no deadlock, when run alone (in the two-at-a-time run it
+       reached the time limit after 840,000 states)
 
-The figures come from ``make model`` on commit fe71032, on a machine shared
-with other jobs (load average about 35 on 8 cores). The times are wall-clock
-times of the checkers alone, without code generation and compiling, and the
-memory is the peak resident size.
+The figures come from ``make -j2 model`` on commit d6f98af, with two runs at
+a time on a machine shared with other jobs (load average about 45 on 8
+cores), except those of ``sf_pipe_memory``, which come from
+``make -C model run-sf_pipe_memory`` on the same commit with no other run
+beside it. The times are wall-clock times of the checkers alone, without code
+generation and compiling, and the memory is the peak resident size.
+
+The one-line run does not finish within the five minutes, so ``make model``
+fails on it. Its search covers all of its states in about 281 s, and the
+progress check then proves only about 59,000 of them before the limit stops
+it. The run keeps every check it had, and clearing unused tracker data took
+its states down from 4,690,603. We have not cut it further, because each cut
+we know of drops a check that no other run makes. One transaction at a time
+would lose the races on the line, and leaving out atomics, count mode or the
+progress check would leave them unchecked.
 
 Message model
 -------------
@@ -85,13 +86,48 @@ differ only by a renaming of agents or of lines are merged. Each agent keeps,
 per line, its cache state (M, O, E, S or I), whether its copy is the latest
 version, its pending transaction (fetch-shared, fetch-owned, upgrade, atomic
 or an eviction), a held snoop answer, and its refused and granted requests.
-Grants are counted per agent, so a grant may be spent on a
-refused request of either line. The home keeps, per line, the directory entry
-with the pointer limit lowered to one (a second sharer puts the entry in count
-mode), memory, and one active transaction with a FIFO of waiters. The two
-lines share two trackers, which serve active and waiting requests, a park of
-one entry, the retry and resend bookkeeping, and a done-ack table of one
-entry.
+Grants are counted per agent, so a grant may be spent on a refused request of
+either line. The home keeps, per line, the directory entry, memory, and one
+active transaction with a FIFO of waiters. The two lines share two trackers,
+which serve active and waiting requests, a park of one entry, the retry and
+resend bookkeeping, and a done-ack table of one entry.
+
+We run the model twice, and the two runs split the races between them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Setting
+     - ``protocol_one_line``
+     - ``protocol``
+   * - Lines
+     - one
+     - two
+   * - Agent transactions
+     - at most two in flight, on the one line
+     - one per line at a time, so two at most
+   * - Pointer limit
+     - one, so a second sharer puts the entry in count mode
+     - three, so the entry never enters count mode
+   * - Atomics
+     - yes
+     - no
+   * - Done-ack name
+     - a message may take the free entry or name its tracker
+     - a message takes the entry whenever it is free
+   * - Progress check
+     - yes
+     - no
+
+In the two-line run a line takes a new request or eviction only once its
+last transaction has left every link and the home, so the races between two
+transactions of one line are left to the one-line run. The two lines still
+run side by side, and their transactions meet in the shared trackers, the
+park, the retry and grant bookkeeping, the done-ack entry and the speculative
+reads that outlive their line. For example, both trackers can be held by
+late speculative reads while agent 0 asks for line A and agent 1 for line B,
+so the first request parks and the second is refused.
 
 The links give no ordering at all. Because no agent ever has two messages of
 one kind in flight for one line, we hold every link as one slot per agent, line
@@ -137,9 +173,10 @@ its entry when the snoop is sent, and the owner copies the name into its data.
 Each link is offered at most one entry a cycle, so a message may name its
 tracker even while an entry is free. The model therefore lets every message
 take the free entry or name its tracker, which covers the offers of every
-table size. The tracker writes the directory entry once every snoop answer is
-in and its completion has started, and hands the line to its entry in the
-same step. A tracker that named itself keeps the line until its done-ack
+table size. The two-line run takes the entry whenever it is free, so a
+message names its tracker there only while the other line holds the entry.
+The tracker writes the directory entry once every snoop answer is in and its
+completion has started, and hands the line to its entry in the same step. A tracker that named itself keeps the line until its done-ack
 arrives. A done-ack that reaches its entry before the hand-off is recorded,
 and the line is released when both are in. Releasing the line wakes the
 oldest waiter. When a forwarded owner answers with no copy, the home fill
@@ -166,6 +203,10 @@ A copy's data is a single bit that says whether it is the latest version. A
 store by the M holder clears that bit in memory, in the tracker's speculative
 and flush data, in a completion waiting for its link and in every data message
 in flight, so any later use of an older version shows up as a stale copy.
+Once a tracker has decided its completion and waits for no forward answer,
+or once flush or snoop data has replaced memory as its source, it clears the
+speculative and flush data that can no longer be used. States that differ
+only in such data are then merged.
 
 Checks
 ~~~~~~
@@ -192,48 +233,76 @@ Done-ack reaches its own transaction        assertion at every done-ack: an entr
 Unexpected messages                         assertion in every receive rule (drop-ack
                                             without an eviction, upgraded without a copy,
                                             data for a holder, an answer nobody waits for)
-Every transaction can complete              liveness: from every state a state with
-                                            every line idle, nothing pending, no entry
-                                            held, every tracker free and the park empty
-                                            is reachable
-Deadlock                                    rumur's default check
+Every transaction can complete              liveness, one-line run only: from every
+                                            state a state with every line idle,
+                                            nothing pending, no entry held, every
+                                            tracker free and the park empty is
+                                            reachable
+Deadlock                                    rumur's default check, both runs
 ==========================================  =============================================
 
 The model also carries cover points, so a run fails if one of the races below
-is never reached. The one-line run, the only one that finishes, reaches all
-of them: count mode entered, an eviction absorbed before the lookup, an owner
-upgrading in count mode, an upgrade served as a full miss, an upgrader
-snooped by its own kill-all, an eviction crossing a forward and crossing a
-recall, an eviction counted as a holder answer, the requester evicting before
-its done-ack, a snoop overtaken by its drop-ack, a snoop meeting a pending
-upgrade, a held snoop answer, a refused request, a grant arriving before its
-retry, a parked request, a parked request going on behind a busy line, a
-resent request going straight on and one joining the park, a dropped
-speculative read, a speculative read still out when its line is let go, an
-eviction rewriting a written entry, a home fill replacing a forward, a
-completion that names an entry, a completion that names its tracker, an early
-done-ack, an eviction meeting a handed-off line, a requester evicting after
-the hand-off, an atomic recalling the requester's own copy and an atomic in
-count mode. Three points need the second line: a request refused while the
-other line holds a tracker, an agent refused on both lines at once, and a
-completion that names its tracker while the other line holds the entry. The
-one-line run counts them as reached, and the two-line runs stop before their
-cover points are judged, so these three have not been seen reached.
+is never reached. The one-line run must reach count mode entered, an eviction
+absorbed before the lookup, an owner upgrading in count mode, an upgrade
+served as a full miss, an upgrader snooped by its own kill-all, an eviction
+crossing a forward and crossing a recall, an eviction counted as a holder
+answer, the requester evicting before its done-ack, a snoop overtaken by its
+drop-ack, a snoop meeting a pending upgrade, a held snoop answer, a refused
+request, a grant arriving before its retry, a parked request, a parked
+request going on behind a busy line, a resent request going straight on and
+one joining the park, a dropped speculative read, a speculative read still
+out when its line is let go, an eviction rewriting a written entry, a home
+fill replacing a forward, a completion that names an entry, a completion
+that names its tracker, an early done-ack, an eviction meeting a handed-off
+line, a requester evicting after the hand-off, an atomic recalling the
+requester's own copy and an atomic in count mode. Three points need the
+second line, and the one-line run counts them as reached: a request refused
+while the other line holds a tracker, an agent refused on both lines at once,
+and a completion that names its tracker while the other line holds the entry.
+
+The two-line run must reach the points of the shared resources: a refused
+request, an agent refused on both lines at once, a parked request, a resent
+request going straight on and one joining the park, a grant arriving before
+its retry, a speculative read still out when its line is let go, a dropped
+speculative read, an early done-ack, and a completion that names an entry,
+one that names its tracker and one that does so while the other line holds
+the entry. It counts as reached the points of races within one line, of
+count mode and of atomics, which it cannot produce. It also counts as reached
+a request refused while the other line holds a tracker. With one transaction
+per line, both trackers are full only when speculative reads that outlived
+their lines hold them, so neither line holds a tracker when a request is
+refused. No run of the model reaches that point.
 
 Left out
 ~~~~~~~~
 
+The two-line run leaves out the following, and the one-line run checks each
+of them on its line:
+
+* Two transactions on one line at once, and every race between them. These
+  are an eviction absorbed before the lookup or crossing a snoop, an upgrade
+  that loses to another writer, a snoop meeting a pending request or
+  overtaken by a drop-ack, the requester evicting before or after its
+  done-ack, an eviction meeting a handed-off line, a home fill replacing a
+  forward, and a request waiting behind its own line's transaction.
+* Count mode and its kill-all counting.
+* Atomics.
+* A message naming its tracker while the entry is free.
+* The progress check. Only deadlock, where no rule can fire, is checked on
+  two lines, so a request that waits for ever while other traffic goes on
+  is found only on one line.
+
+The one-line run leaves out the second line, so the races between lines
+through the trackers, the park, the grants and the done-ack entry are checked
+only by the two-line run, with the limits above. Both runs leave out:
+
 * Three or more agent transactions in flight at once (requests, refused and
-  parked ones included, and evictions), on one line as on two. Only the
-  two-line run with no limit has them, and only in the states it explores
-  before its limit.
-* Every state of two lines beyond those explored. Neither two-line run
-  finishes, so their deadlock check covers only the states explored, and
-  their cover points are never judged.
-* The progress check on two lines. Only deadlock, where no rule can fire,
-  is checked there, so a request that waits for ever while other traffic
-  goes on is found only on one line.
-* Atomics on two lines. They are checked on one line.
+  parked ones included, and evictions).
+* A transaction on one line while the other line has two. A request refused
+  while the other line holds a tracker is therefore never reached, as said
+  above. No top-level test checks that case either. retry_resend refuses
+  requests from every agent over many lines, but it does not check which
+  lines held the trackers at the refusal.
 * A park of more than one entry, so a request never parks behind another
   parked request, and a request never parks in the cycle a tracker frees.
 * I/O reads and writes, the copy snoop, recovery after a lost directory field
