@@ -32,48 +32,45 @@ speculative reads.
      - Result
    * - ``protocol`` (two lines, one transaction per line at a time)
      - 2,429,566
-     - 231 s
+     - 75 s
      - 388 MiB
      - no error, no deadlock, every cover point reached
    * - ``protocol_one_line`` (one line with atomics, at most two
        transactions in flight)
-     - 3,855,762
-     - 300 s
-     - 421 MiB
-     - not finished: the search ends with no error, no deadlock and every cover
-       point reached, and the time limit then stops the progress check
+     - 3,855,921
+     - 169 s
+     - 424 MiB
+     - no error, no deadlock, every cover point reached, liveness holds
    * - ``sf_pipe`` (correctable errors and scrubs)
      - 1,348,034
-     - 277 s
-     - 142 MiB
+     - 88 s
+     - 143 MiB
      - no error, no deadlock
    * - ``sf_pipe_done_ack`` (ways held for the done-ack)
      - 819,098
-     - 180 s
-     - 98 MiB
+     - 56 s
+     - 99 MiB
      - no error, no deadlock
    * - ``sf_pipe_memory`` (write-backs and reads)
      - 1,030,292
-     - 167 s
+     - 92 s
      - 113 MiB
-     - no error, no deadlock, when run alone (in the two-at-a-time run it
-       reached the time limit after 840,000 states)
+     - no error, no deadlock
 
-The figures come from ``make -j2 model`` on commit d6f98af, with two runs at
-a time on a machine shared with other jobs (load average about 45 on 8
-cores), except those of ``sf_pipe_memory``, which come from
-``make -C model run-sf_pipe_memory`` on the same commit with no other run
-beside it. The times are wall-clock times of the checkers alone, without code
-generation and compiling, and the memory is the peak resident size.
+The figures come from ``make model`` with the model files of commit d6f98af,
+one run at a time on a machine shared with other jobs (load average 6 to 12
+on 8 cores). The times are wall-clock times of the checkers alone, without
+code generation and compiling, and the memory is the peak resident size.
+Clearing unused tracker data took the one-line run down from 4,690,603
+states.
 
-The one-line run does not finish within the five minutes, so ``make model``
-fails on it. Its search covers all of its states in about 281 s, and the
-progress check then proves only about 59,000 of them before the limit stops
-it. The run keeps every check it had, and clearing unused tracker data took
-its states down from 4,690,603. We have not cut it further, because each cut
-we know of drops a check that no other run makes. One transaction at a time
-would lose the races on the line, and leaving out atomics, count mode or the
-progress check would leave them unchecked.
+The times grow about threefold under heavy load, and two runs then reach the
+limit. In a ``make -j2 model`` run on the same files, two runs at a time at a
+load average of about 45, the two-line run took 231 s, ``sf_pipe`` 277 s and
+``sf_pipe_done_ack`` 180 s. The one-line run searched all of its states in
+about 281 s with no error, no deadlock and every cover point reached, and the
+limit stopped its progress check. ``sf_pipe_memory`` stopped after 840,000
+states with no error.
 
 Message model
 -------------
