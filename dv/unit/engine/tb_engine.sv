@@ -1250,6 +1250,31 @@ module tb_engine;
       check(trk_free[1] && trk_free[5], "trackers busy after the reads");
     endtask
 
+    static task test_job_port_order();
+      int unsigned trackers[3] = '{3, 6, 9};
+      int unsigned requesters[3] = '{0, 2, 4};
+      int unsigned sharers[3] = '{1, 3, 5};
+      int unsigned owners[3] = '{6, 7, 6};
+      $display("test: fresh decisions' kills pass recalls waiting on the job port");
+      clear_seen();
+      for (int i = 0; i < 3; i++) begin
+        allocate(trackers[i], HOP_FETCH_OWNED, requesters[i], make_line(150 + i), 1'b1);
+      end
+      // Back to back, so each direct kill is granted while earlier recalls wait
+      for (int i = 0; i < 3; i++) begin
+        lookup(trackers[i], 1'b1, make_dir(1'b1, owners[i], agent_vec_t'(1) << sharers[i]));
+      end
+      wait_for(SEEN_SNOOPS, 6, "kills and recalls");
+      for (int i = 0; i < 3; i++) begin
+        answer(trackers[i], RIN_SNOOP_ACK, sharers[i], ST_S);
+        send_snoop_data(trackers[i], owners[i], ST_M);
+        expect_comp(trackers[i], COMP_FILL, requesters[i], ST_M);
+        done_ack(requesters[i]);
+        expect_finish(trackers[i], make_dir(1'b1, requesters[i], '0));
+        clear_seen();
+      end
+    endtask
+
     static task test_wake_before_park();
       $display("test: wake between the lookup read and its result sends the lookup again at once");
       clear_seen();
@@ -1737,6 +1762,7 @@ module tb_engine;
       test_forwarder_drops_same_cycle();
       test_read_port_stall();
       test_read_port_order();
+      test_job_port_order();
       test_wake_before_park();
       test_ack_after_handoff();
       test_early_ack_forward();
