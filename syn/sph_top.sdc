@@ -14,11 +14,25 @@ set_clock_uncertainty -hold 20.0 [get_clocks clk]
 
 # Port clock
 # The neighbouring blocks run on the same clock tree, so their flops see the
-# same insertion delay as ours. Port delays are given against a virtual copy
-# of clk, which the layout gives the latency of our own tree.
-create_clock -name clk_ports -period $clk_period
-set_clock_uncertainty -setup 50.0 [get_clocks clk_ports]
-set_clock_uncertainty -hold 20.0 [get_clocks clk_ports]
+# same clock as ours at every corner. Synthesis times port delays against a
+# virtual copy of clk, from the edge at the registers. The layout times them
+# against clk as it arrives at the reset synchronizer's flops, so each corner
+# uses its own tree latency at both ends of a port path. A virtual clock that
+# follows the tree has one latency for all corners (the fast corner's earliest
+# arrival and the slow corner's latest), and that cost every input at the slow
+# corner and every output at the fast corner over 250 ps of hold.
+if {[info exists sph_pre_layout] && $sph_pre_layout} {
+  create_clock -name clk_ports -period $clk_period
+  set_clock_uncertainty -setup 50.0 [get_clocks clk_ports]
+  set_clock_uncertainty -hold 20.0 [get_clocks clk_ports]
+  set port_clock [list -clock clk_ports]
+} else {
+  set port_reference [lindex [get_pins u_rst_sync/*/CLK] 0]
+  if {$port_reference eq ""} {
+    error "sph_top.sdc: no clock pin of the reset synchronizer's flops"
+  }
+  set port_clock [list -clock clk -reference_pin $port_reference]
+}
 
 set data_inputs [all_inputs -no_clocks]
 
@@ -33,10 +47,10 @@ set in_min 40.0
 # The neighbour's capture flop needs 20 ps of hold
 set out_min -20.0
 
-set_input_delay -max $io_max -clock clk_ports $data_inputs
-set_input_delay -min $in_min -clock clk_ports $data_inputs
-set_output_delay -max $io_max -clock clk_ports [all_outputs]
-set_output_delay -min $out_min -clock clk_ports [all_outputs]
+set_input_delay -max $io_max {*}$port_clock $data_inputs
+set_input_delay -min $in_min {*}$port_clock $data_inputs
+set_output_delay -max $io_max {*}$port_clock [all_outputs]
+set_output_delay -min $out_min {*}$port_clock [all_outputs]
 
 # A small buffer drives every input, as a neighbour's output flop would
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
