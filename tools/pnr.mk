@@ -7,14 +7,12 @@ PNR_THREADS ?= 4
 # equivalence proof takes as hints: $(call PNR_SYNTH,BUILD,OUTDIR)
 PNR_SYNTH = SPH_SYNTH_STAGES=$(abspath $(2))/stages gatesyn tools/synth.tcl $(PNR_THREADS) $(1) $(2)
 
-# The stock flow from a gate netlist, with laypnr in place of openroad. Port
-# delays are given against a virtual clock, which a hook after the floorplan
-# keeps at the latency of the clock tree: $(call LAYOUT_RUN,NETLIST,WORKDIR)
+# The stock flow from a gate netlist, with laypnr in place of openroad:
+# $(call LAYOUT_RUN,NETLIST,WORKDIR)
 LAYOUT_RUN = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(2)) \
   SYNTH_NETLIST_FILES=$(abspath $(1)) OPENROAD_EXE=$(shell command -v laypnr) \
-  NUM_CORES=$(PNR_THREADS) POST_FLOORPLAN_TCL=$(abspath tools/align_port_clock.tcl) \
-  CTS_ARGS="$(LAYOUT_CTS_ARGS)"
+  NUM_CORES=$(PNR_THREADS) CTS_ARGS="$(LAYOUT_CTS_ARGS)"
 
 # Clock tree options. Without a skew limit laypnr skews the tree on purpose
 # (about 310 ps here, with the macros early), which costs that much on every
