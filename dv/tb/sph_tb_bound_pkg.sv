@@ -1,6 +1,8 @@
 // A tracker's hold-time bound, shared by the testbench and the tracker proof
 package sph_tb_bound_pkg;
 
+  /* verilator coverage_off */
+
   typedef logic [31:0] cycles_t;
 
   // Latencies of a tracker's neighbours, each the largest allowed

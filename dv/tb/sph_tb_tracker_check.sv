@@ -75,6 +75,10 @@ module sph_tb_tracker_check
 
   `include "sph_assert.svh"
 
+  // The coverage gate counts only the design's lines, so the rules carry no
+  // counters
+  /* verilator coverage_off */
+
   typedef logic [AGE_W-1:0] age_t;
 
   // Rules, one bit each in broken_o
@@ -208,6 +212,7 @@ module sph_tb_tracker_check
   logic forward_taken;
   logic answer_rsp;
   logic io;
+  logic quiet;
   logic [31:0] broken;
 
   assign parked = lookup_valid_i && decision_i.park;
@@ -224,81 +229,97 @@ module sph_tb_tracker_check
   assign read_busy = read_out_q || rd_req_i;
   assign io = req_q.op inside {HOP_IO_READ, HOP_IO_WRITE};
 
+  // Nothing waited for, asked or heard, so no rule can break. Most trackers
+  // are in this state in most cycles, and the simulator evaluates the rules
+  // more than once a cycle, so they are skipped here.
+  assign quiet = !(lookup_wait_q || wake_wait_q || victim_wait_q || victim_read_q || owing_q != '0 ||
+      read_out_q || mw_out_q || wr_out_q || name_due_q && !named_q || ack_due_q || fill_due_q ||
+      relk_req_i || job_req_i || comp_req_i || rd_req_i || mw_req_i || wr_req_i || release_req_i ||
+      handoff_req_i || alloc_valid_i || spec_issued_i || lookup_valid_i || absorb_valid_i ||
+      rsp_valid_i || snoop_data_valid_i || rd_done_i || fill_done_i || victim_go_i ||
+      victim_refused_i || victim_done_i || relk_accept_i || wr_accept_i || wr_done_i ||
+      release_accept_i || name_send_i || bind_valid_i || handoff_accept_i || rd_accept_i ||
+      mw_accept_i || mw_done_i || job_accept_i || comp_accept_i || err_accept_i);
+
   always_comb begin
     broken = '0;
 
-    // A free tracker hears of nothing but its next request
-    broken[R_FREE] = free_i && (spec_issued_i && !alloc_valid_i || lookup_valid_i ||
-        absorb_valid_i || rsp_valid_i || snoop_data_valid_i || rd_done_i || fill_done_i ||
-        victim_go_i || victim_refused_i || victim_done_i || relk_accept_i || wr_accept_i ||
-        wr_done_i || release_accept_i || name_send_i || bind_valid_i || handoff_accept_i ||
-        rd_accept_i || mw_accept_i || mw_done_i || job_accept_i || comp_accept_i);
-    broken[R_ALLOC] = alloc_valid_i && (!free_i || alloc_req_i.op > HOP_IO_WRITE);
-    broken[R_SPEC] = spec_issued_i && !(alloc_valid_i || first_lookup_q && !lookup_valid_i) ||
-        (spec_issued_i && read_out_q);
+    if (!quiet) begin
+      // A free tracker hears of nothing but its next request
+      broken[R_FREE] = free_i && (spec_issued_i && !alloc_valid_i || lookup_valid_i ||
+          absorb_valid_i || rsp_valid_i || snoop_data_valid_i || rd_done_i || fill_done_i ||
+          victim_go_i || victim_refused_i || victim_done_i || relk_accept_i || wr_accept_i ||
+          wr_done_i || release_accept_i || name_send_i || bind_valid_i || handoff_accept_i ||
+          rd_accept_i || mw_accept_i || mw_done_i || job_accept_i || comp_accept_i);
+      broken[R_ALLOC] = alloc_valid_i && (!free_i || alloc_req_i.op > HOP_IO_WRITE);
+      broken[R_SPEC] = spec_issued_i && !(alloc_valid_i || first_lookup_q && !lookup_valid_i) ||
+          (spec_issued_i && read_out_q);
 
-    broken[R_LOOKUP] = lookup_valid_i && !lookup_wait_q ||
-        lookup_wait_q && !lookup_valid_i && due(lookup_age_q, terms_i.lookup);
-    broken[R_PLAN] = lookup_valid_i && !decision_i.park && !legal_plan(req_q, decision_i, lookup_victim_i);
-    broken[R_WAKE] = wake_wait_q && !wake_i && due(wake_age_q, terms_i.victim);
-    broken[R_RELOOK] = relk_accept_i && !relk_req_i ||
-        relk_req_i && !relk_accept_i && due(relk_age_q, terms_i.accept);
+      broken[R_LOOKUP] = lookup_valid_i && !lookup_wait_q ||
+          lookup_wait_q && !lookup_valid_i && due(lookup_age_q, terms_i.lookup);
+      if (lookup_valid_i && !decision_i.park) broken[R_PLAN] = !legal_plan(req_q, decision_i, lookup_victim_i);
+      broken[R_WAKE] = wake_wait_q && !wake_i && due(wake_age_q, terms_i.victim);
+      broken[R_RELOOK] = relk_accept_i && !relk_req_i ||
+          relk_req_i && !relk_accept_i && due(relk_age_q, terms_i.accept);
 
-    // The slot claims the victim's line or refuses, then reads the victim
-    broken[R_VICTIM] = (victim_go_i || victim_refused_i) && !(victim_wait_q || held) ||
-        (victim_go_i && victim_refused_i) ||
-        (victim_wait_q || held) && !(victim_go_i || victim_refused_i) &&
-        due(held ? '0 : victim_age_q, terms_i.victim);
-    broken[R_VICTIM_DONE] = victim_done_i && !(victim_read_q || victim_go_i) ||
-        victim_read_q && !victim_done_i && due(victim_read_age_q, terms_i.victim);
+      // The slot claims the victim's line or refuses, then reads the victim
+      broken[R_VICTIM] = (victim_go_i || victim_refused_i) && !(victim_wait_q || held) ||
+          (victim_go_i && victim_refused_i) ||
+          (victim_wait_q || held) && !(victim_go_i || victim_refused_i) &&
+          due(held ? '0 : victim_age_q, terms_i.victim);
+      broken[R_VICTIM_DONE] = victim_done_i && !(victim_read_q || victim_go_i) ||
+          victim_read_q && !victim_done_i && due(victim_read_age_q, terms_i.victim);
 
-    broken[R_JOB] = job_accept_i && !job_req_i && !direct_job ||
-        job_req_i && !job_accept_i && due(job_age_q, terms_i.accept);
+      broken[R_JOB] = job_accept_i && !job_req_i && !direct_job ||
+          job_req_i && !job_accept_i && due(job_age_q, terms_i.accept);
 
-    // Every snooped agent answers once, on the response or the data link
-    broken[R_ANSWER] = answer_rsp && !owing_q[rsp_agent_i] && !strays_i ||
-        snoop_data_valid_i && !owing_q[snoop_data_agent_i] ||
-        answer_rsp && snoop_data_valid_i && rsp_agent_i == snoop_data_agent_i;
-    for (int a = 0; a < NUM_AGENTS; a++) begin
-      if (owing_q[a] && due(answer_age_q[a], terms_i.snoop) &&
-          !(answer_rsp && rsp_agent_i == agent_t'(a)) &&
-          !(snoop_data_valid_i && snoop_data_agent_i == agent_t'(a))) begin
-        broken[R_ANSWER] = 1'b1;
+      // Every snooped agent answers once, on the response or the data link
+      broken[R_ANSWER] = answer_rsp && !owing_q[rsp_agent_i] && !strays_i ||
+          snoop_data_valid_i && !owing_q[snoop_data_agent_i] ||
+          answer_rsp && snoop_data_valid_i && rsp_agent_i == snoop_data_agent_i;
+      if (owing_q != '0) begin
+        for (int a = 0; a < NUM_AGENTS; a++) begin
+          if (owing_q[a] && due(answer_age_q[a], terms_i.snoop) &&
+              !(answer_rsp && rsp_agent_i == agent_t'(a)) &&
+              !(snoop_data_valid_i && snoop_data_agent_i == agent_t'(a))) begin
+            broken[R_ANSWER] = 1'b1;
+          end
+        end
       end
+
+      // A completion or forward starts on its link, naming an entry or the tracker
+      broken[R_NAME] = name_send_i && !(name_due_q && !named_q) || bind_valid_i && !name_send_i ||
+          name_due_q && !named_q && !name_send_i && due(name_age_q, terms_i.accept);
+      broken[R_DONE_ACK] = !strays_i && rsp_valid_i && rsp_op_i == RIN_DONE_ACK && !ack_due_q ||
+          ack_due_q && !(rsp_valid_i && rsp_op_i == RIN_DONE_ACK) && due(ack_age_q, terms_i.done_ack);
+      broken[R_COMP] = comp_accept_i && !comp_req_i ||
+          comp_req_i && !comp_accept_i && due(comp_age_q, terms_i.accept);
+      broken[R_FILL] = fill_done_i && !fill_due_q ||
+          fill_due_q && !fill_done_i && (named_q || name_send_i || io) &&
+          due(fill_age_q, terms_i.accept);
+
+      broken[R_READ] = rd_accept_i && !rd_req_i && !direct_read || rd_accept_i && read_out_q ||
+          rd_req_i && !rd_accept_i && due(rd_age_q, terms_i.accept);
+      broken[R_READ_DONE] = rd_done_i && !read_out_q ||
+          read_out_q && !rd_done_i && due(read_age_q, terms_i.memory_read);
+      broken[R_MEM_WRITE] = mw_accept_i && !mw_req_i ||
+          mw_req_i && !mw_accept_i && due(mw_age_q, terms_i.accept);
+      broken[R_MEM_WRITE_DONE] = mw_done_i && !mw_out_q ||
+          mw_out_q && !mw_done_i && due(mw_age_out_q, terms_i.memory_write);
+      broken[R_SF_WRITE] = wr_accept_i && !wr_req_i || wr_accept_i && wr_out_q ||
+          wr_req_i && !wr_accept_i && due(wr_age_q, terms_i.accept);
+      broken[R_SF_WRITE_DONE] = wr_done_i && !wr_out_q ||
+          wr_out_q && !wr_done_i && due(wr_age_out_q, terms_i.accept);
+      broken[R_RELEASE] = release_accept_i && !release_req_i ||
+          release_req_i && !release_accept_i && due(release_age_q, terms_i.accept);
+      broken[R_HANDOFF] = handoff_accept_i && !handoff_req_i ||
+          handoff_req_i && !handoff_accept_i && due(handoff_age_q, terms_i.accept);
+
+      // Evictions reach the line's active entry, one per agent while the line is
+      // busy, because an agent that has dropped its copy cannot get another
+      broken[R_EVICT] = absorb_valid_i && (free_i || let_go_q || evicted_q[absorb_agent_i]);
+      broken[R_ERROR] = err_accept_i && !err_req_i;
     end
-
-    // A completion or forward starts on its link, naming an entry or the tracker
-    broken[R_NAME] = name_send_i && !(name_due_q && !named_q) || bind_valid_i && !name_send_i ||
-        name_due_q && !named_q && !name_send_i && due(name_age_q, terms_i.accept);
-    broken[R_DONE_ACK] = !strays_i && rsp_valid_i && rsp_op_i == RIN_DONE_ACK && !ack_due_q ||
-        ack_due_q && !(rsp_valid_i && rsp_op_i == RIN_DONE_ACK) && due(ack_age_q, terms_i.done_ack);
-    broken[R_COMP] = comp_accept_i && !comp_req_i ||
-        comp_req_i && !comp_accept_i && due(comp_age_q, terms_i.accept);
-    broken[R_FILL] = fill_done_i && !fill_due_q ||
-        fill_due_q && !fill_done_i && (named_q || name_send_i || io) &&
-        due(fill_age_q, terms_i.accept);
-
-    broken[R_READ] = rd_accept_i && !rd_req_i && !direct_read || rd_accept_i && read_out_q ||
-        rd_req_i && !rd_accept_i && due(rd_age_q, terms_i.accept);
-    broken[R_READ_DONE] = rd_done_i && !read_out_q ||
-        read_out_q && !rd_done_i && due(read_age_q, terms_i.memory_read);
-    broken[R_MEM_WRITE] = mw_accept_i && !mw_req_i ||
-        mw_req_i && !mw_accept_i && due(mw_age_q, terms_i.accept);
-    broken[R_MEM_WRITE_DONE] = mw_done_i && !mw_out_q ||
-        mw_out_q && !mw_done_i && due(mw_age_out_q, terms_i.memory_write);
-    broken[R_SF_WRITE] = wr_accept_i && !wr_req_i || wr_accept_i && wr_out_q ||
-        wr_req_i && !wr_accept_i && due(wr_age_q, terms_i.accept);
-    broken[R_SF_WRITE_DONE] = wr_done_i && !wr_out_q ||
-        wr_out_q && !wr_done_i && due(wr_age_out_q, terms_i.accept);
-    broken[R_RELEASE] = release_accept_i && !release_req_i ||
-        release_req_i && !release_accept_i && due(release_age_q, terms_i.accept);
-    broken[R_HANDOFF] = handoff_accept_i && !handoff_req_i ||
-        handoff_req_i && !handoff_accept_i && due(handoff_age_q, terms_i.accept);
-
-    // Evictions reach the line's active entry, one per agent while the line is
-    // busy, because an agent that has dropped its copy cannot get another
-    broken[R_EVICT] = absorb_valid_i && (free_i || let_go_q || evicted_q[absorb_agent_i]);
-    broken[R_ERROR] = err_accept_i && !err_req_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -417,17 +438,19 @@ module sph_tb_tracker_check
       release_age_q <= (release_req_i && !release_accept_i) ? older(release_age_q, count_i) : '0;
       handoff_age_q <= (handoff_req_i && !handoff_accept_i) ? older(handoff_age_q, count_i) : '0;
 
-      // Snoop answers
-      for (int a = 0; a < NUM_AGENTS; a++) begin
-        if ((answer_rsp && rsp_agent_i == agent_t'(a)) ||
-            (snoop_data_valid_i && snoop_data_agent_i == agent_t'(a))) begin
-          owing_q[a] <= 1'b0;
-        end else if (owing_q[a]) begin
-          answer_age_q[a] <= older(answer_age_q[a], count_i);
-        end
-        if (job_accept_i && job_targets[a]) begin
-          owing_q[a] <= 1'b1;
-          answer_age_q[a] <= count_i ? age_t'(1) : '0;
+      // Snoop answers, looked at only while some are owed or a job is taken
+      if (owing_q != '0 || job_accept_i) begin
+        for (int a = 0; a < NUM_AGENTS; a++) begin
+          if ((answer_rsp && rsp_agent_i == agent_t'(a)) ||
+              (snoop_data_valid_i && snoop_data_agent_i == agent_t'(a))) begin
+            owing_q[a] <= 1'b0;
+          end else if (owing_q[a]) begin
+            answer_age_q[a] <= older(answer_age_q[a], count_i);
+          end
+          if (job_accept_i && job_targets[a]) begin
+            owing_q[a] <= 1'b1;
+            answer_age_q[a] <= count_i ? age_t'(1) : '0;
+          end
         end
       end
 
