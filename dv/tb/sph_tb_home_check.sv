@@ -333,6 +333,10 @@ module sph_tb_home_check
   terms_t tracker_terms[NUM_TRACKERS];
   logic   held_now;
   int     stray_agent = -1;
+  longint last_fabric_delay = 0;
+  longint last_memory_latency = 0;
+  longint last_snoop_credits = 0;
+  bit     terms_valid = 1'b0;
 
   always_comb held_now = fabric_held();
 
@@ -366,14 +370,26 @@ module sph_tb_home_check
       foreach (trackers[t]) trackers[t] = '{busy: 1'b0, age: 0, ahead: 0, line: -1, reported: 1'b0};
       foreach (slots[s]) slots[s] = '{busy: 1'b0, age: 0, ahead: 0, line: -1, reported: 1'b0};
       foreach (done_acks[d]) done_acks[d] = '{busy: 1'b0, age: 0, ahead: 0, line: -1, reported: 1'b0};
+      terms_valid = 1'b0;
     end else begin
       bit held;
       int index;
       int tracker;
       longint line;
+      bit terms_moved;
       cycle++;
+      tracker = -1;
       update_terms();
       held = fabric_held();
+
+      // The terms move only with the knobs and at an allocation, so they are
+      // worked out again only then, as 64 trackers each cycle cost run time
+      terms_moved = fabric_delay != last_fabric_delay || memory_latency != last_memory_latency ||
+          snoop_credits != last_snoop_credits || !terms_valid;
+      last_fabric_delay = fabric_delay;
+      last_memory_latency = memory_latency;
+      last_snoop_credits = snoop_credits;
+      terms_valid = 1'b1;
 
 `ifndef SPH_NETLIST
       // Trackers: busy while their free flag is low
@@ -385,7 +401,7 @@ module sph_tb_home_check
         if (trackers[tracker].ahead < 0) trackers[tracker].ahead = 0;
       end
       for (int t = 0; t < NUM_TRACKERS; t++) begin
-        tracker_terms[t] = tracker_terms_for(trackers[t].ahead);
+        if (terms_moved || t == tracker) tracker_terms[t] = tracker_terms_for(trackers[t].ahead);
         if (sph_tb_top.u_dut.u_tracker_array.trk_free_o[t]) begin
           trackers[t].busy = 1'b0;
           trackers[t].age = 0;
