@@ -35,4 +35,57 @@ package sph_tb_bound_pkg;
     return cycles_t'(rounds) * round_bound(t) + run_bound(t, agents);
   endfunction
 
+  // Latencies of the tracker proof. A segment's bound in simulation takes each
+  // term as seen in the transaction, and never below these, because the bound
+  // is proved at these terms and not below them.
+  localparam terms_t PROOF_TERMS = '{
+      snoop: 2,
+      memory_read: 2,
+      memory_write: 1,
+      accept: 1,
+      done_ack: 2,
+      lookup: 1,
+      victim: 1
+  };
+
+  function automatic terms_t larger_terms(terms_t a, terms_t b);
+    terms_t t;
+    t.snoop = (a.snoop > b.snoop) ? a.snoop : b.snoop;
+    t.memory_read = (a.memory_read > b.memory_read) ? a.memory_read : b.memory_read;
+    t.memory_write = (a.memory_write > b.memory_write) ? a.memory_write : b.memory_write;
+    t.accept = (a.accept > b.accept) ? a.accept : b.accept;
+    t.done_ack = (a.done_ack > b.done_ack) ? a.done_ack : b.done_ack;
+    t.lookup = (a.lookup > b.lookup) ? a.lookup : b.lookup;
+    t.victim = (a.victim > b.victim) ? a.victim : b.victim;
+    return t;
+  endfunction
+
+`ifndef SYNTHESIS
+  // Segments of every tracker in one run, for the summary line
+  int unsigned segments = 0;
+  cycles_t longest_segment = 0;
+  cycles_t longest_segment_bound = 0;
+  string longest_segment_tracker = "none";
+  cycles_t closest_segment = 0;
+  cycles_t closest_segment_bound = 0;
+  string closest_segment_tracker = "none";
+  int unsigned segments_over = 0;
+  bit segment_summary_done = 1'b0;
+
+  function automatic void record_segment(cycles_t length, cycles_t bound, string tracker);
+    segments++;
+    if (length > bound) segments_over++;
+    if (length > longest_segment) begin
+      longest_segment = length;
+      longest_segment_bound = bound;
+      longest_segment_tracker = tracker;
+    end
+    if (longint'(length) * longint'(closest_segment_bound) >= longint'(closest_segment) * longint'(bound)) begin
+      closest_segment = length;
+      closest_segment_bound = bound;
+      closest_segment_tracker = tracker;
+    end
+  endfunction
+`endif
+
 endpackage

@@ -529,6 +529,131 @@ module sph_tb_tracker_check
   end
 `endif
 
+`ifndef SYNTHESIS
+  // Segment bounds. Each segment is held to the proof's bound for its kind,
+  // with every term at the longest wait that the neighbours showed in this
+  // transaction, so a tracker that dawdles on its own fails even though its
+  // whole hold stays far inside the testbench's bound. Waits still open count
+  // one cycle more than their age, as they have not ended yet.
+  terms_t seen_q;
+  cycles_t run_limit;
+  logic segment_reported_q;
+  string tracker_name;
+
+  function automatic cycles_t at_least(cycles_t term, age_t age);
+    return (cycles_t'(age) > term) ? cycles_t'(age) : term;
+  endfunction
+
+  // The latencies seen, with the waits that are open now
+  function automatic terms_t seen_now();
+    terms_t t;
+    t = seen_q;
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      if (owing_q[a]) t.snoop = at_least(t.snoop, answer_age_q[a] + 1'b1);
+    end
+    if (read_out_q) t.memory_read = at_least(t.memory_read, read_age_q + 1'b1);
+    if (mw_out_q) t.memory_write = at_least(t.memory_write, mw_age_out_q + 1'b1);
+    if (relk_req_i) t.accept = at_least(t.accept, relk_age_q + 1'b1);
+    if (job_req_i) t.accept = at_least(t.accept, job_age_q + 1'b1);
+    if (comp_req_i) t.accept = at_least(t.accept, comp_age_q + 1'b1);
+    if (rd_req_i) t.accept = at_least(t.accept, rd_age_q + 1'b1);
+    if (mw_req_i) t.accept = at_least(t.accept, mw_age_q + 1'b1);
+    if (wr_req_i) t.accept = at_least(t.accept, wr_age_q + 1'b1);
+    if (release_req_i) t.accept = at_least(t.accept, release_age_q + 1'b1);
+    if (handoff_req_i) t.accept = at_least(t.accept, handoff_age_q + 1'b1);
+    if (name_due_q && !named_q) t.accept = at_least(t.accept, name_age_q + 1'b1);
+    if (fill_due_q) t.accept = at_least(t.accept, fill_age_q + 1'b1);
+    if (wr_out_q) t.accept = at_least(t.accept, wr_age_out_q + 1'b1);
+    if (ack_due_q) t.done_ack = at_least(t.done_ack, ack_age_q + 1'b1);
+    if (lookup_wait_q) t.lookup = at_least(t.lookup, lookup_age_q + 1'b1);
+    if (wake_wait_q) t.victim = at_least(t.victim, wake_age_q + 1'b1);
+    if (victim_wait_q) t.victim = at_least(t.victim, victim_age_q + 1'b1);
+    if (victim_read_q) t.victim = at_least(t.victim, victim_read_age_q + 1'b1);
+    return larger_terms(t, PROOF_TERMS);
+  endfunction
+
+  initial tracker_name = $sformatf("%m");
+
+  // Longest waits of the transaction, taken when each wait ends
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q <= '0;
+    end else if (alloc_valid_i) begin
+      seen_q <= '0;
+    end else if (busy_q) begin
+      terms_t t;
+      t = seen_q;
+      if (answer_rsp && owing_q[rsp_agent_i]) t.snoop = at_least(t.snoop, answer_age_q[rsp_agent_i]);
+      if (snoop_data_valid_i && owing_q[snoop_data_agent_i]) begin
+        t.snoop = at_least(t.snoop, answer_age_q[snoop_data_agent_i]);
+      end
+      if (rd_done_i && read_out_q) t.memory_read = at_least(t.memory_read, read_age_q);
+      if (mw_done_i && mw_out_q) t.memory_write = at_least(t.memory_write, mw_age_out_q);
+      if (relk_accept_i) t.accept = at_least(t.accept, relk_age_q);
+      if (job_accept_i && job_req_i) t.accept = at_least(t.accept, job_age_q);
+      if (comp_accept_i) t.accept = at_least(t.accept, comp_age_q);
+      if (rd_accept_i && rd_req_i) t.accept = at_least(t.accept, rd_age_q);
+      if (mw_accept_i) t.accept = at_least(t.accept, mw_age_q);
+      if (wr_accept_i) t.accept = at_least(t.accept, wr_age_q);
+      if (release_accept_i) t.accept = at_least(t.accept, release_age_q);
+      if (handoff_accept_i) t.accept = at_least(t.accept, handoff_age_q);
+      if (name_send_i && name_due_q && !named_q) t.accept = at_least(t.accept, name_age_q);
+      if (fill_done_i && fill_due_q) t.accept = at_least(t.accept, fill_age_q);
+      if (wr_done_i && wr_out_q) t.accept = at_least(t.accept, wr_age_out_q);
+      if (rsp_valid_i && rsp_op_i == RIN_DONE_ACK && ack_due_q) t.done_ack = at_least(t.done_ack, ack_age_q);
+      if (lookup_valid_i && lookup_wait_q) t.lookup = at_least(t.lookup, lookup_age_q);
+      if (wake_i && wake_wait_q) t.victim = at_least(t.victim, wake_age_q);
+      if ((victim_go_i || victim_refused_i) && victim_wait_q) t.victim = at_least(t.victim, victim_age_q);
+      if (victim_done_i && victim_read_q) t.victim = at_least(t.victim, victim_read_age_q);
+      seen_q <= t;
+    end
+  end
+
+  // The bound with the waits already ended, which only grows with the open
+  // ones, so the open waits are looked at only once a segment reaches it
+  assign run_limit = run_bound(larger_terms(seen_q, PROOF_TERMS), NUM_AGENTS);
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      segment_reported_q <= 1'b0;
+    end else if (busy_q && !alloc_valid_i) begin
+      terms_t t;
+      cycles_t length;
+      cycles_t limit;
+      logic ends;
+
+      length = cycles_t'(segment_age_q);
+      ends = relk_accept_i || free_i;
+      if (ends || length >= run_limit) begin
+        t = seen_now();
+        limit = relk_accept_i ? round_bound(t) : run_bound(t, NUM_AGENTS);
+        if (ends) record_segment(length, limit, tracker_name);
+        if (!segment_reported_q && (relk_accept_i ? length > limit : !free_i && length >= limit)) begin
+          $error("tracker check: %m held a %s segment %0d cycles, bound %0d (terms S %0d R %0d W %0d A %0d D %0d L %0d V %0d, %0d rounds)",
+                 relk_accept_i ? "round" : "run", length, limit, t.snoop, t.memory_read,
+                 t.memory_write, t.accept, t.done_ack, t.lookup, t.victim, rounds_q);
+          segment_reported_q <= 1'b1;
+        end
+      end
+      if (relk_accept_i) segment_reported_q <= 1'b0;
+    end else begin
+      segment_reported_q <= 1'b0;
+    end
+  end
+
+  // One summary line per run, from whichever check finishes first
+  final begin
+    if (!sph_tb_bound_pkg::segment_summary_done) begin
+      sph_tb_bound_pkg::segment_summary_done = 1'b1;
+      $display("tracker check: %0d segments, longest %0d cycles against its bound of %0d (%s), closest to its bound %0d of %0d cycles (%s), %0d over",
+               sph_tb_bound_pkg::segments, sph_tb_bound_pkg::longest_segment,
+               sph_tb_bound_pkg::longest_segment_bound, sph_tb_bound_pkg::longest_segment_tracker,
+               sph_tb_bound_pkg::closest_segment, sph_tb_bound_pkg::closest_segment_bound,
+               sph_tb_bound_pkg::closest_segment_tracker, sph_tb_bound_pkg::segments_over);
+    end
+  end
+`endif
+
   // In simulation each rule is an assertion of the testbench's partners
   `SPH_ASSERT(free_quiet_a, !broken[R_FREE], clk_i, rst_ni)
   `SPH_ASSERT(alloc_a, !broken[R_ALLOC], clk_i, rst_ni)
