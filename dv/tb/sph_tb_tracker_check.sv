@@ -213,6 +213,7 @@ module sph_tb_tracker_check
   logic answer_rsp;
   logic io;
   logic quiet;
+  logic answers_open;
   logic [31:0] broken;
 
   assign parked = lookup_valid_i && decision_i.park;
@@ -231,7 +232,13 @@ module sph_tb_tracker_check
 
   // Nothing waited for, asked or heard, so no rule can break. Most trackers
   // are in this state in most cycles, and the simulator evaluates the rules
-  // more than once a cycle, so they are skipped here.
+  // more than once a cycle, so they are skipped here. The proofs see every
+  // rule in every cycle.
+`ifdef SYNTHESIS
+  assign quiet = 1'b0;
+  assign answers_open = 1'b1;
+`else
+  assign answers_open = owing_q != '0 || job_accept_i;
   assign quiet = !(lookup_wait_q || wake_wait_q || victim_wait_q || victim_read_q || owing_q != '0 ||
       read_out_q || mw_out_q || wr_out_q || name_due_q && !named_q || ack_due_q || fill_due_q ||
       relk_req_i || job_req_i || comp_req_i || rd_req_i || mw_req_i || wr_req_i || release_req_i ||
@@ -240,6 +247,7 @@ module sph_tb_tracker_check
       victim_refused_i || victim_done_i || relk_accept_i || wr_accept_i || wr_done_i ||
       release_accept_i || name_send_i || bind_valid_i || handoff_accept_i || rd_accept_i ||
       mw_accept_i || mw_done_i || job_accept_i || comp_accept_i || err_accept_i);
+`endif
 
   always_comb begin
     broken = '0;
@@ -277,7 +285,7 @@ module sph_tb_tracker_check
       broken[R_ANSWER] = answer_rsp && !owing_q[rsp_agent_i] && !strays_i ||
           snoop_data_valid_i && !owing_q[snoop_data_agent_i] ||
           answer_rsp && snoop_data_valid_i && rsp_agent_i == snoop_data_agent_i;
-      if (owing_q != '0) begin
+      if (answers_open) begin
         for (int a = 0; a < NUM_AGENTS; a++) begin
           if (owing_q[a] && due(answer_age_q[a], terms_i.snoop) &&
               !(answer_rsp && rsp_agent_i == agent_t'(a)) &&
@@ -439,7 +447,7 @@ module sph_tb_tracker_check
       handoff_age_q <= (handoff_req_i && !handoff_accept_i) ? older(handoff_age_q, count_i) : '0;
 
       // Snoop answers, looked at only while some are owed or a job is taken
-      if (owing_q != '0 || job_accept_i) begin
+      if (answers_open) begin
         for (int a = 0; a < NUM_AGENTS; a++) begin
           if ((answer_rsp && rsp_agent_i == agent_t'(a)) ||
               (snoop_data_valid_i && snoop_data_agent_i == agent_t'(a))) begin
@@ -532,11 +540,13 @@ module sph_tb_tracker_check
 `ifndef SYNTHESIS
   // Segment bounds. Each segment is held to the proof's bound for its kind,
   // with every term at the longest wait that the neighbours showed in this
-  // transaction, so a tracker that dawdles on its own fails even though its
-  // whole hold stays far inside the testbench's bound. Waits still open count
-  // one cycle more than their age, as they have not ended yet.
+  // segment, so a tracker that dawdles on its own fails even though its whole
+  // hold stays far inside the testbench's bound. A wait counts whole in the
+  // segment where it ends, and one still open counts one cycle more than its
+  // age, as it has not ended yet.
   terms_t seen_q;
-  cycles_t run_limit;
+  cycles_t run_limit_q;
+  logic wait_ends;
   logic segment_reported_q;
   string tracker_name;
 
@@ -574,13 +584,22 @@ module sph_tb_tracker_check
 
   initial tracker_name = $sformatf("%m");
 
-  // Longest waits of the transaction, taken when each wait ends
+  assign wait_ends = answer_rsp || snoop_data_valid_i || rd_done_i || mw_done_i || job_accept_i ||
+      comp_accept_i || rd_accept_i || mw_accept_i || wr_accept_i || release_accept_i ||
+      handoff_accept_i || name_send_i || fill_done_i || wr_done_i || rsp_valid_i || lookup_valid_i ||
+      wake_i || victim_go_i || victim_refused_i || victim_done_i;
+
+  // Longest waits of the segment, taken when each wait ends, and the bound
+  // with the waits already ended. That bound only grows with the open waits,
+  // so these are looked at only once a segment reaches it.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seen_q <= '0;
-    end else if (alloc_valid_i) begin
+      run_limit_q <= run_bound(PROOF_TERMS, NUM_AGENTS);
+    end else if (alloc_valid_i || relk_accept_i) begin
       seen_q <= '0;
-    end else if (busy_q) begin
+      run_limit_q <= run_bound(PROOF_TERMS, NUM_AGENTS);
+    end else if (busy_q && wait_ends) begin
       terms_t t;
       t = seen_q;
       if (answer_rsp && owing_q[rsp_agent_i]) t.snoop = at_least(t.snoop, answer_age_q[rsp_agent_i]);
@@ -589,7 +608,6 @@ module sph_tb_tracker_check
       end
       if (rd_done_i && read_out_q) t.memory_read = at_least(t.memory_read, read_age_q);
       if (mw_done_i && mw_out_q) t.memory_write = at_least(t.memory_write, mw_age_out_q);
-      if (relk_accept_i) t.accept = at_least(t.accept, relk_age_q);
       if (job_accept_i && job_req_i) t.accept = at_least(t.accept, job_age_q);
       if (comp_accept_i) t.accept = at_least(t.accept, comp_age_q);
       if (rd_accept_i && rd_req_i) t.accept = at_least(t.accept, rd_age_q);
@@ -606,12 +624,9 @@ module sph_tb_tracker_check
       if ((victim_go_i || victim_refused_i) && victim_wait_q) t.victim = at_least(t.victim, victim_age_q);
       if (victim_done_i && victim_read_q) t.victim = at_least(t.victim, victim_read_age_q);
       seen_q <= t;
+      run_limit_q <= run_bound(larger_terms(t, PROOF_TERMS), NUM_AGENTS);
     end
   end
-
-  // The bound with the waits already ended, which only grows with the open
-  // ones, so the open waits are looked at only once a segment reaches it
-  assign run_limit = run_bound(larger_terms(seen_q, PROOF_TERMS), NUM_AGENTS);
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -624,7 +639,7 @@ module sph_tb_tracker_check
 
       length = cycles_t'(segment_age_q);
       ends = relk_accept_i || free_i;
-      if (ends || length >= run_limit) begin
+      if (ends || length >= run_limit_q) begin
         t = seen_now();
         limit = relk_accept_i ? round_bound(t) : run_bound(t, NUM_AGENTS);
         if (ends) record_segment(length, limit, tracker_name);
