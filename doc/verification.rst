@@ -1380,6 +1380,11 @@ A row passes when its test fails with a message matching its last column.
      - Count mode entered at four sharers (large build)
      - count mode with five readers
      - quiet-point check: count mode stored with four sharers
+   * - B08
+     - A tracker raises its relook only in a cycle where every snoop-filter
+       bank wakes
+     - victim under load
+     - tracker check, segment bound (a round held past its bound)
 
 The same bug as B01 is missed by the directed tests of an eviction before a
 lookup and of a snoop overtaken by its drop-ack, because in those the drop
@@ -2312,6 +2317,9 @@ that receives them.
    * - ``frees_in_bound_a``
      - The tracker is free by its allocation plus the tracker bound, with
        the number of its parks and refusals so far.
+   * - Segment bounds (an error, "tracker check: ... segment")
+     - Each segment of the hold is within its own bound, with the latencies
+       that the neighbours showed (see below). Simulation only.
 
 The proof cuts a tracker's life into segments, one for each lookup. A
 segment starts at the allocation or at a relook being taken. A segment whose
@@ -2348,6 +2356,41 @@ add up. The top-level tests check it at the slice's terms. The ``reach`` set (co
 after 35 cycles, a round of 8 or more cycles, a recover answered by all three
 agents, a kill-all that waits for counted holders, and a rewrite of the entry
 after an absorbed eviction.
+
+The whole-hold rule ``frees_in_bound_a`` uses the largest terms that the
+testbench's partners may take, and these are large because a port may wait
+behind every queued snoop. In the large build's runs it is several hundred
+thousand cycles at 0 ahead (610,919 in ``stale_fill_window``), against longest
+holds of a few thousand, so a tracker that is slow without hanging would pass
+it. The top-level tests therefore also hold every segment to the proof's bound
+for its kind, with the slice's own terms: each term is the longest wait of its
+kind that the tracker's neighbours showed in the segment (a lookup result, a
+port taking a request, a snoop answer, a memory read or write, a done-ack, a
+wake or victim step), never less than the proof's value. A wait counts whole
+in the segment where it ends, even if it started earlier (a speculative read
+can span rounds), and a wait still open counts one cycle more than its age. A
+round (a segment that ends at a relook taken) must take at most the round
+term, and any segment must end within the last segment's term with *N* at the
+build's agent count. The waits are the neighbours' to keep, and their own
+rules check them against the testbench's terms, so a segment that passes its
+bound here means the tracker itself dawdled. Deliberate test bug B08 is such a
+tracker: it raises its relook only in a cycle where every bank wakes at once.
+Its rounds in ``victim_under_load`` (small build) run up to 117 cycles against
+bounds of 12, and 464 of 2420 segments pass their bounds, while its longest
+whole hold is 332 cycles against the whole-hold bound of 28,807 and the test
+passes without the segment check.
+
+Each top-level run prints one line with its number of segments, the longest
+segment with its bound, the segment that came closest to its bound, and the
+number of segments over their bounds, for example (small build,
+``random_mix``, pool of 16, long delay)::
+
+  tracker check: 2765 segments, longest 416 cycles against its bound of 497 (...), closest to its bound 416 of 497 cycles (...), 0 over
+
+``dv/bin/run_tests`` collects these lines into ``tracker_segments.txt`` of
+its output folder. The segment check is an error in the check's own process
+rather than an assertion, so it stays on in the deliberate test bugs, which
+compile the assertion macros out.
 
 The full depth took about 8 minutes on a quiet machine and did not finish in
 an hour on a loaded one, more than CI allows. ``make formal`` therefore runs
@@ -2445,3 +2488,167 @@ and a copy of the tracker that forgets a wake latched before its park fails
 Note that the proof tool stops with an internal error while it
 writes a trace, so a failing proof gives no waveform, and the result is read
 from the log.
+
+CI and run time
+---------------
+
+CI (``.ci/run``) runs ``make lint`` and ``make elab``, then ``make mutants``
+and ``make coverage``, with ``make formal`` beside those two because the
+proofs run at most three sets at once. Each step prints its time. The
+coverage target runs every test of ``make test`` once, with the coverage
+counters, and then the gate. On the last landing CI took 54 minutes from a
+clean clone on a quiet 8-core machine (lint 44 s, elab 4 s, formal 236 s,
+mutants 551 s, coverage 2,395 s), and about 30 minutes of the coverage step
+went into building simulators two at a time with a load of 2 to 4.
+
+``dv/bin/run_tests`` turns its builds and runs into one make schedule. A
+build is the simulator's conversion, on one core, and then its C++ compile,
+which draws from the schedule's job server, so a build takes every core that
+the others leave free. A testbench's runs start as soon as its own simulator
+is built. The large top level is converted first, and runs with a longer
+watchdog start ahead of the rest, because the longest runs set the end of
+the step. The number of job slots is the core count, capped by the available
+memory at 1 GB a slot, which is more than any single process of a step takes
+(see below). ``dv/bin/mutants`` runs its rows from one make schedule too, and
+each fault copy's build and runs take their slots from it.
+
+The generated C++ is split near 4,000 statements per function and per file.
+With the simulator's default split the large build's coverage conversion
+made 185 files of up to 9.3 MB, and a build can end no sooner than the
+compile of its largest file. Split, it makes about 600 files of at most
+1.9 MB.
+
+Measured steps
+~~~~~~~~~~~~~~
+
+The figures below were taken on this machine while it was shared, with a
+load average of 5 to 55 on 8 cores, so wall times are up to six times what a
+quiet machine gives and mostly the user times are given. Builds and runs were
+made with ``dv/bin/run_tests`` as ``make test`` and ``make coverage`` call
+it, filtered to the tests named, except the builds with the default split,
+which ran the same conversion and compile by hand.
+
+.. list-table:: Builds (user seconds, peak memory of the whole build)
+   :header-rows: 1
+   :widths: 30 14 28 28
+
+   * - Testbench
+     - Conversion
+     - Compile, default split
+     - Compile, split
+   * - Small top level
+     - 15 to 25 s, 0.28 GB
+     - 280 s, 1.2 GB (3 jobs)
+     - 261 s
+   * - Small top level, coverage
+     - 19 to 23 s, 0.30 GB
+     - 696 s, 1.9 GB (3 jobs, previous revision, load 40)
+     - 289 s (load 15 to 25), 394 s (load 50)
+   * - Large top level, coverage
+     - 55 to 83 s, 0.79 GB
+     - not finished here
+     - 642 s
+   * - Engine unit, small
+     - 6 s, 0.12 GB
+     - 168 s, 0.74 GB (2 jobs)
+     -
+   * - ALU and SECDED units, small
+     - under 1 s
+     -
+     - 23 to 24 s each
+
+User times rise with the load too, so the two small top-level figures
+without the counters, taken on the same tree at about the same load, are the
+ones to compare. The compile of the largest split file of the large coverage
+build took 0.54 GB and its precompiled header 0.42 GB. The small top-level
+simulator runs in under 30 MB and the large one in under 60 MB.
+
+Run times vary with the load far more than the changes do, so each pair
+below was run side by side, the simulator of the previous revision next to
+this one's, on the small build. "This revision, default split" is this
+tree's testbench built without the split of the C++.
+
+.. list-table:: Small top-level runs (user seconds, pairs run side by side)
+   :header-rows: 1
+   :widths: 34 14 18 17 17
+
+   * - Test
+     - Counters
+     - Previous revision
+     - This revision
+     - This revision, default split
+   * - ``stale_fill_window``
+     - none
+     - 65.6
+     - 73.0
+     - 66.4
+   * - ``stale_fill_window``
+     - coverage
+     - 88.4
+     - 85.3
+     -
+   * - ``hammer_one_line``, ``all_agents_a``
+     - none
+     - 2.31
+     - 2.54
+     - 2.29
+   * - ``hammer_one_line``, ``all_agents_a``
+     - coverage
+     - 3.35
+     - 3.25
+     -
+   * - ``random_mix``, pool of 16, long delay
+     - coverage
+     - 3.69
+     - 3.68
+     -
+
+On the small build the tracker check now costs about what it did before. The
+segment bounds take what the skipped rules of quiet trackers give back. The
+split of the C++ costs about 10% of run time, against a compile that takes
+no more user time (280 s without the split and 261 s with it, on this tree)
+and can use every core. The other small runs of ``random_mix``,
+``hammer_one_line`` and ``throughput_uniform`` take 1.0 to 3.5 s each with or
+without the counters.
+
+A profile of the small build's ``stale_fill_window`` on the previous
+revision (the simulator's sampled functions, shared out by the generated
+lines of each module that they hold) put 14% of the run in the tracker check
+without the counters and 17% with them, and 6% in the home check. Most of
+the check's share was its rules, which the simulator evaluated for every
+tracker more than once a cycle, and most of the home check's was working out
+every tracker's terms every cycle. Both grow with the tracker count, so the
+large build's 64 trackers spend four times what the small build's 16 do,
+which is the likely cause of the large ``stale_fill_window`` passing the
+900 s limit under load. The check now skips a tracker that waits for, asks
+and hears nothing, keeps coverage counters out of its own lines (the gate
+counts only the design's), and the home check works the terms out only when
+a knob moves or a tracker is allocated.
+
+The large build was built and run once the machine had quietened (load
+average 5 to 25), with the counters, as ``make coverage`` runs it. Its
+conversion took 55 s and its compile 642 s of user time (550 s on three job
+slots). ``stale_fill_window`` passed in 287 s, well inside the runner's
+900 s limit, over 1,888 rounds and 5,896 segments, the longest 53 cycles
+against its bound of 335. ``throughput_uniform`` made 0.500 requests a cycle
+in 8.6 s, and every run of ``hammer_one_line`` and ``random_mix`` passed in
+3.3 to 11.3 s. The large build's run of the previous revision could not be
+repeated here, so there is no side-by-side figure for it.
+
+Estimate for a quiet machine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We could not time a whole CI run on the shared machine, so this is an
+estimate from the steps above. Lint, elab and the mutants stay as they were
+measured on the last landing (44 s, 4 s and at most 551 s), and the proofs
+(236 s) now run beside the mutants and coverage. In the coverage step the
+top-level builds take about 60 s of conversion and 640 s of compile (large)
+and 25 s and 290 to 390 s (small), and the top-level runs about 1,600 s of
+user time if the runs not measured here take what the measured ones do, of
+which ``stale_fill_window`` takes 287 s (large) and 85 s (small). The unit builds were not all measured, and we count them at the
+last landing's share, so the builds come to between 2,600 and 5,400 s of
+user time. On 8 job slots that is 530 to 880 s for the step, and the longest
+chain (the large build's conversion and compile with the other builds beside
+it, then ``stale_fill_window``) is about 650 s. CI as a whole then comes to
+about 21 to 25 minutes on a quiet 8-core machine, against 54 minutes before
+and the half hour that the requirements aim at.
