@@ -36,14 +36,6 @@ measured it.
        fast-corner path arrives about 220 ps before the port clock, so the
        clock tree's skew is suspected. It has not been worked out. The
        previous revision's layout held +9.0 ps and +12.4 ps.
-   * - The large build's ``stale_fill_window`` under the coverage counters
-       passed the test runner's 900 s wall-clock limit with no output, so
-       CI's ``make coverage`` failed on this run (230 of 231 runs pass,
-       listed in ``dv/known_failures.txt``). Under load it also timed out
-       without the counters.
-     - It passed in earlier CI runs. The slowdown appeared once the tracker
-       check was bound into every one of the 64 trackers, which is the likely
-       cause, but it has not been measured.
    * - The equivalence proof of the routed netlist matches registers freely
        and runs with the checker's control rule off (``make pnr``).
      - With the rule on, the checker gave no answer, because the reset
