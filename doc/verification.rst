@@ -2632,8 +2632,11 @@ slots). ``stale_fill_window`` passed in 287 s, well inside the runner's
 900 s limit, over 1,888 rounds and 5,896 segments, the longest 53 cycles
 against its bound of 335. ``throughput_uniform`` made 0.500 requests a cycle
 in 8.6 s, and every run of ``hammer_one_line`` and ``random_mix`` passed in
-3.3 to 11.3 s. The large build's run of the previous revision could not be
-repeated here, so there is no side-by-side figure for it.
+3.3 to 11.3 s. Without the counters the conversion took 46 s and the
+compile 449 s of user time, ``stale_fill_window`` passed in 252 s, and the
+other runs took 2.5 to 8.6 s. The large build's runs of the previous
+revision could not be repeated here, so there is no side-by-side figure for
+them.
 
 Estimate for a quiet machine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
