@@ -45,37 +45,41 @@ measured it.
        the routed one (``make pnr``).
      - They check function and the exit from reset from unknown state, not
        timing, which the layout's own timing covers.
-   * - ``make model`` fails, because neither run of the protocol model with
-       three agents and two lines finishes within its limit. The run with at
-       most two transactions in flight stopped after 40,290,000 states
-       (3,122 s, 6.5 GiB), the run with no limit on the traffic after
-       12,340,000 (720 s, 2.0 GiB), both with no error and states still
-       queued. The one-line run and the three pipeline runs pass.
-     - The two-line runs check safety and deadlock only in the states
-       explored, and no progress check runs on two lines, because rumur's
-       liveness pass over tens of millions of states outlasts the limit.
-       Cover points that need the second line are not judged, three or more
-       transactions in flight on one line with atomics are not checked, and
-       the model's park has one entry (``doc/protocol_model.rst``). The runs
-       were cut to end within the working day, well short of the three hours
-       and 16 GB the specification allows.
+   * - The two-line run of the protocol model takes a new request or
+       eviction on a line only once the line's last transaction has left
+       every link and the home (``make model``). Races of two transactions on
+       one line, count mode, atomics, the free choice of done-ack name and
+       the progress check run only in the one-line run, and no run has three
+       or more transactions in flight.
+     - Without the cut neither two-line run finished (40,290,000 states
+       explored in 3,122 s). The request refused while the other line holds
+       a tracker is a cover point that no run reaches and no test checks
+       (``doc/protocol_model.rst``).
+   * - Under a load of about 45, with two runs at a time, the one-line run
+       and ``sf_pipe_memory`` reached the five-minute limit (``make -j2
+       model``).
+     - ``make model`` runs them one at a time, and each then passed in 56 to
+       169 s at a load of 6 to 12.
    * - The tracker's hold-time bound is proved at one set of small terms
        (S = 2, R = 2, W = 1, A = 1, D = 2, L = 1, V = 1, 3 agents) and with
        no protocol errors (``make formal-full``).
      - Nothing proves the formula for larger terms, where overlapping waits
-       might add up, and the top-level tests check it only at the slice's
-       terms. The bound is also loose: the longest hold in the top-level
-       tests was 2,224 cycles against a bound of 812,655, so the simulation
-       check would miss a tracker that is slow without hanging.
-   * - The proof of the grant fairness (``ingress.fair``) took 223 s of its
-       240 s limit under a load of about 40, and timed out in one run at a
-       load of 35 (``make formal``).
-     - It took 63 s in this revision's CI run, at a load of about 20. A
-       time-out fails ``make formal``.
-   * - A resend from an agent that holds a grant, with an unused op code, is
-       dropped and its kept park entry stays kept until reset.
-     - The specification does not say what happens to the grant in this
-       case. Each such protocol error costs one park entry.
+       might add up. The top-level check holds every segment to the
+       formula's bound with each term set to the longest wait seen in that
+       segment, and the longest segments reach about 90 % of their bounds
+       (2,144 of 2,372 cycles large, 51 of 56 small), so a seed could trip it
+       without a tracker fault. The formula's slack (2V, 9A, N(2A + 2)) also
+       lets a tracker that is slower than usual by less than that pass.
+   * - The proof of the credit counts (``ingress.credits``) took 223 s of
+       its 240 s limit under a load of 40 to 55 and timed out once there
+       (``make formal``).
+     - The fairness set, which had the same problem, now proves by
+       k-induction with helper invariants in 81 to 101 s at that load. The
+       credits set was left as it is.
+   * - The resend proof ends undecided at depth 3 on the ingress before the
+       kept-entry fix, rather than failing (``make formal``).
+     - The same property run in the simulator fails there and passes after
+       the fix, so the fault is caught, but only by simulation.
    * - A resend that arrives before its grant left the slice is not logged
        as a protocol error.
      - Grants are counted when queued, not when sent. Only an agent that
@@ -136,15 +140,19 @@ measured it.
        62 of 64 trackers busy on average. The slice never held R back while
        memory had data due, so reads were not issued early enough on these
        seeds to keep R full. The design has no margin at this target.
-   * - The third soak failure, ``io_backpressure`` on the small build
-       (``held_a_stimulus_3``), is a fault of the reference model. Three I/O
-       reads of one line were accepted while R was held. The first was
-       served from memory with no snoop and the other two each got their copy
-       snoop, but the model gave the first copy to the oldest open read and
-       never moved it, so the last read was left with none (``make soak``).
-     - The slice answered correctly and every data check passed. The model's
-       matching of copy snoops to I/O reads is not yet fixed, and the case
-       has no directed test.
+   * - The reference model corrects its matching of copy snoops only
+       between I/O reads of one line. A write matched to the wrong
+       transaction is not corrected, and a moved read is checked only against
+       the latest point at which it found no owner.
+     - The one traced case (``io_backpressure``, ``held_a_stimulus_3``) is
+       between reads, and ``io_reads_held_on_r`` reproduces it. No failure of
+       the other kinds has been seen.
+   * - A read parked behind a write-back asks for release one cycle later
+       than before, and a blocked read holds up the AR queue entry behind it
+       for one cycle.
+     - Both come from storing each read's write-back compare in the AR queue
+       to shorten the read port's first cycle. ``throughput_uniform`` still
+       reaches 0.500 a cycle with AXI R busy in every cycle.
 
 The plan left the points below open, and the interface specification settles
 them as follows.
