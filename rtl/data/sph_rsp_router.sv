@@ -140,9 +140,7 @@ module sph_rsp_router
   logic direct_fill;
   logic direct_room;
   logic credit_room;
-  tracker_vec_t last_written;
-  logic pick_lost;
-  logic pick_taken;
+  logic pick_last;
   logic direct_ready;
   logic direct_try;
   logic direct_start;
@@ -274,12 +272,13 @@ module sph_rsp_router
   // start before.
   // The RAM is given to the direct start whenever one could start, before
   // we know whether its beat is dropped, to keep the R queue head out of the
-  // address select.
-  assign pick_read_now = pick_load && pick_any && !direct_ready;
+  // address select. The head's tracker is also the address whenever the
+  // arbiter has nothing, which covers a pick of the fill being written.
+  assign pick_read_now = pick_load && (pick_any || pick_last) && !direct_ready;
   assign header_read = direct_ready || pick_read_now || pick_header_due_q;
 
   always_comb begin
-    if (direct_ready) begin
+    if (direct_ready || (!pick_header_due_q && !pick_any)) begin
       header_read_index = rd_last_tracker_i;
     end else if (pick_header_due_q) begin
       header_read_index = pick_q;
@@ -306,7 +305,6 @@ module sph_rsp_router
   // beat-0 row was written earlier and the beat-1 row is read one cycle later,
   // after this write. A last beat leaving the R queue is written unless its
   // read is dropped, and then slot_wait is low for its tracker.
-  assign last_written = rd_last_valid_i ? (tracker_vec_t'(1) << rd_last_tracker_i) & slot_wait_i : '0;
   assign direct_ready = rd_last_valid_i && waiting_q[rd_last_tracker_i] && !pick_valid_q &&
       direct_room && fill_rd_ready_i;
   assign direct_fill = rd_last_valid_i && slot_wait_i[rd_last_tracker_i] &&
@@ -314,16 +312,14 @@ module sph_rsp_router
   assign direct_try = direct_ready && slot_wait_i[rd_last_tracker_i];
 
   // Otherwise waiting fills whose slot holds all its data are picked in turn.
-  // A fill whose last beat is being written may be picked in that cycle, since
-  // its first read comes a cycle later, so a missed direct start costs no
-  // cycle on the link. The pick does not wait for the direct start decision.
-  // A pick of the fill that starts directly is dropped, and the next pick
-  // loads in the next cycle, while the beat-1 row of the direct start holds
-  // the read port anyway.
-  assign ready = waiting_q & (~slot_wait_i | last_written);
-  assign pick_lost = direct_ready && (pick_grant & last_written) != '0;
-  assign pick_taken = pick_any && !pick_lost;
+  // The arbiter sees only slots that are already full, to keep the R queue
+  // head out of its requests. A fill whose last beat is being written and that
+  // cannot start directly is picked in that cycle when the arbiter has nothing
+  // else, since its first read comes a cycle later, and joins the arbiter
+  // from the next cycle on. Either way the link loses no cycle.
+  assign ready = waiting_q & ~slot_wait_i;
   assign pick_load = !pick_valid_q || pick_start;
+  assign pick_last = pick_load && !pick_any && direct_fill && !direct_ready;
 
   sph_rr_arb #(
       .N(NUM_TRACKERS)
@@ -342,7 +338,7 @@ module sph_rsp_router
     if (pick_load) begin
       waiting_d = waiting_d & ~pick_grant;
     end
-    if (direct_start) begin
+    if (direct_start || pick_last) begin
       waiting_d[rd_last_tracker_i] = 1'b0;
     end
     if (fill_take) begin
@@ -389,10 +385,10 @@ module sph_rsp_router
     end else begin
       waiting_q <= waiting_d;
       if (pick_load) begin
-        pick_valid_q <= pick_taken;
-        pick_q <= pick_index;
+        pick_valid_q <= pick_any || pick_last;
+        pick_q <= pick_any ? pick_index : rd_last_tracker_i;
       end
-      pick_header_due_q <= pick_load && pick_taken && direct_ready;
+      pick_header_due_q <= pick_load && pick_any && direct_ready;
     end
   end
 
