@@ -931,19 +931,27 @@ the data link in cycle N+3.
 
 That direct start is taken only while no other fill is picked and the read
 port and credits are there. Otherwise the fill joins a round-robin pick among
-the waiting fills whose ``slot_wait_i`` is low, and a fill whose last beat is
-being written may be picked in that same cycle, because its first read comes
-a cycle later. A picked fill starts in the cycle after the last beat of the
-packet before it was read, so the data link sees no idle cycle while fills
-wait and credits are there.
+the waiting fills whose ``slot_wait_i`` is low. A picked fill starts in the
+cycle after the last beat of the packet before it was read, so the data link
+sees no idle cycle while fills wait and credits are there.
+
+The pick arbiter never sees the head of the R queue, because the head's
+decode in front of a 64-way arbiter and the header RAM address is too deep
+for the clock. A fill whose last beat is being written and that cannot start
+directly is therefore picked in that same cycle only when the arbiter has no
+other fill ready. Its first read comes a cycle later, after the write, and
+from the next cycle on it is one of the arbiter's requests like any other
+fill. For example, when a packet starts in cycle N and the last beat of
+another fill is written in cycle N+1, the read port is busy with beat 1 in
+N+1. That fill is picked in N+1 and starts in N+2, so the link stays full. If
+another fill was ready in N+1, that one is picked instead and the link stays
+full as well.
 
 The header RAM goes to the direct start whenever one could start, judged
 before the beat's drop flag is known, so the head of the R queue drives only
 the RAM address and not its select. A pick that loads in such a cycle reads
-its header in the next one. The pick does not wait for the direct start
-either. If it takes the fill that starts directly, it is dropped and the next
-pick loads a cycle later, which costs nothing on the link because the direct
-start's beat-1 row holds the read port in that cycle.
+its header in the next one. When the arbiter has nothing, the RAM address is
+the head's tracker, which is the header of a pick of the fill being written.
 
 The tracker side must keep three rules, because the router trusts
 ``slot_wait``:
