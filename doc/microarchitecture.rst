@@ -592,7 +592,7 @@ Timing
 victim read, write-back reservation and snoop job ports each serve one slot at
 a time through an ``sph_engine_arb``, the same round robin the trackers use. A
 refused request keeps the port, so its payload stays stable, and while it is
-held the round robin sees only that request. The reservation port has a
+held it goes out from a register past the round robin. The reservation port has a
 register between its arbiter and the memory master, so the buffer's entry
 offers never see a slot's state. A slot waits there for its entry and is left
 out of the choice meanwhile, which costs a reservation one cycle. The hazard unit grants a claim after at most
@@ -1601,9 +1601,12 @@ grant is one-hot, and the index output is an OR of the set positions.
 
 ``sph_engine_arb`` shares one engine port between the 64 trackers (16 in the
 small build). Its grant stays one-hot up to ``accept_o``. A grant that the port
-does not take in its cycle is held, and while it is held the round robin sees
-only that requester, so its pointer moves past exactly the tracker that was
-served. The priority requester is the direct path described above. The read
+does not take in its cycle is held in a register and goes out from there, past
+the round robin, whose pointer then moves past exactly the tracker that was
+served. The held grant replaces the pick at the output rather than the
+requests at the input, so the lock flop drives only the last select and the
+pointer update, and the pointer after a held grant comes from that grant's
+register. The priority requester is the direct path described above. The read
 port's arbiter has no priority requester. Its ``ready_i`` is the load of the
 held read register, so a pick waits in the arbiter while that register is
 full.

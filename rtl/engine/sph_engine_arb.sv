@@ -1,5 +1,5 @@
 // One-hot round robin over trackers for one engine port, with a priority requester and a
-// grant held while the port stalls, during which the round robin sees only that requester.
+// grant held while the port stalls, during which the round robin is bypassed and keeps its mask.
 module sph_engine_arb #(
     parameter int unsigned N = 4,
     localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
@@ -20,34 +20,42 @@ module sph_engine_arb #(
   `include "sph_assert.svh"
 
   logic [N-1:0] grant, priority_grant;
-  logic [N-1:0] rr_request, rr_grant;
-  logic rr_valid, rr_wins, use_priority;
+  logic [N-1:0] rr_grant, rr_next_mask;
+  logic rr_valid, rr_wins, rr_update, use_priority;
   logic locked_q, locked_priority_q;
-  logic [N-1:0] locked_grant_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [IDX_W-1:0] rr_index;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [N-1:0] locked_grant_q, locked_next_mask;
+  logic [N-1:0] mask_q, mask_d;
+  logic [N-1:0] masked_request, masked_at_or_above, request_at_or_above;
+  logic masked_any;
+
+  // Bit i is set when any bit at or below i is set, in log2(N) levels
+  function automatic logic [N-1:0] fill_up(logic [N-1:0] vector);
+    logic [N-1:0] filled;
+    filled = vector;
+    for (int distance = 1; distance < N; distance = distance * 2) begin
+      filled = filled | (filled << distance);
+    end
+    return filled;
+  endfunction
+
+  // Round robin over the live requests. A stalled grant bypasses it at the
+  // output rather than replacing its requests, so the lock flop only drives
+  // the last select and the mask update rather than the whole pick.
+  assign masked_request = request_i & mask_q;
+  assign masked_at_or_above = fill_up(masked_request);
+  assign request_at_or_above = fill_up(request_i);
+  assign masked_any = masked_at_or_above[N-1];
+  assign rr_valid = request_at_or_above[N-1];
+  assign rr_next_mask = masked_any ? (masked_at_or_above << 1) : (request_at_or_above << 1);
+  assign rr_grant = masked_any ? (masked_request & ~(masked_at_or_above << 1)) :
+      (request_i & ~(request_at_or_above << 1));
 
   assign priority_grant = priority_valid_i ? (request_i & (N'(1) << priority_index_i)) : '0;
   assign use_priority = !locked_q && (priority_grant != '0);
   assign rr_wins = !use_priority && !(locked_q && locked_priority_q);
-  assign rr_request = locked_q ? locked_grant_q : request_i;
 
-  // Round robin
-  sph_rr_arb #(
-      .N(N)
-  ) u_rr (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .request_i    (rr_request),
-      .update_i     (rr_wins && ready_i),
-      .grant_o      (rr_grant),
-      .grant_index_o(rr_index),
-      .grant_valid_o(rr_valid)
-  );
-
-  assign grant = use_priority ? priority_grant : rr_grant;
-  assign valid_o = use_priority || rr_valid;
+  assign grant = locked_q ? locked_grant_q : (use_priority ? priority_grant : rr_grant);
+  assign valid_o = locked_q || use_priority || rr_valid;
   assign accept_o = ready_i ? grant : '0;
 
   always_comb begin
@@ -57,13 +65,27 @@ module sph_engine_arb #(
     end
   end
 
+  // Priority to the requesters above the last round robin winner. The mask
+  // after a stalled grant comes from its own flops.
+  assign locked_next_mask = fill_up(locked_grant_q) << 1;
+  assign rr_update = rr_wins && ready_i && (locked_q || rr_valid);
+
+  always_comb begin
+    mask_d = mask_q;
+    if (rr_update) begin
+      mask_d = locked_q ? locked_next_mask : rr_next_mask;
+    end
+  end
+
   // Stalled grant
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      mask_q <= '1;
       locked_q <= 1'b0;
       locked_priority_q <= 1'b0;
       locked_grant_q <= '0;
     end else begin
+      mask_q <= mask_d;
       locked_q <= valid_o && !ready_i;
       locked_priority_q <= !rr_wins;
       locked_grant_q <= grant;
@@ -107,6 +129,9 @@ module sph_engine_arb #(
   // grants would, so a priority grant never makes it pass a waiting requester.
   logic [N-1:0] order_mask_q;
   logic [N-1:0] order_pick;
+  logic [N-1:0] rr_request;
+
+  assign rr_request = locked_q ? locked_grant_q : request_i;
 
   always_comb begin
     order_pick = '0;
@@ -130,7 +155,7 @@ module sph_engine_arb #(
     end
   end
 
-  `SPH_ASSERT(order_a, rr_grant == order_pick, clk_i, rst_ni)
+  `SPH_ASSERT(order_a, locked_q || rr_grant == order_pick, clk_i, rst_ni)
 `endif
 
 endmodule
