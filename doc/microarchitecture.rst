@@ -1622,8 +1622,11 @@ would pick, so a priority grant never makes it skip a waiting tracker.
 The snoop unit takes jobs from the trackers and from the back-invalidation
 slots. A slot job that finds its port busy waits one cycle for its turn and then
 goes ahead of the trackers, so neither source waits for more than one job of
-the other while the queue has space. The slot port's ready depends only on
-registers, and the tracker port's ready only on the slot port's valid.
+the other while the queue has space. Both readies depend only on registers. A slot job is
+held until it is taken, so on its turn it is still offered, and the turn flop
+alone holds the trackers off. The slot arbiter therefore stays out of the
+tracker job path, which runs from the snoop unit's ready through the decision's
+direct job to the head register.
 
 =====================  =========================  ====================================
 Arbiter                Requesters                 Longest wait of an asserted request

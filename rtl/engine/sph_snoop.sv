@@ -92,9 +92,12 @@ module sph_snoop
 
   // Job sources. A slot job waits one cycle for its turn and then goes ahead
   // of the trackers, so slot readiness never depends on a tracker request.
+  // A slot job is held until taken, so on its turn it is still offered and
+  // the turn flop alone holds the trackers off. That keeps the slot arbiter
+  // out of the tracker job path.
   assign space = !queue_full;
   assign bi_job_ready_o = space && bi_turn_q;
-  assign job_ready_o = space && !(bi_turn_q && bi_job_valid_i);
+  assign job_ready_o = space && !bi_turn_q;
   assign bi_job_take = bi_job_valid_i && bi_job_ready_o;
   assign job_take = job_valid_i && job_ready_o;
   assign new_valid = job_take || bi_job_take;
@@ -188,6 +191,7 @@ module sph_snoop
   `SPH_ASSERT(job_has_target_a, job_valid_i |-> job_i.targets != '0, clk_i, rst_ni)
   `SPH_ASSERT(bi_job_has_target_a, bi_job_valid_i |-> bi_job_i.targets != '0, clk_i, rst_ni)
   `SPH_ASSERT(one_source_a, !(job_take && bi_job_take), clk_i, rst_ni)
+  `SPH_ASSERT(bi_turn_offered_a, bi_turn_q |-> bi_job_valid_i, clk_i, rst_ni)
   `SPH_ASSERT(head_has_target_a, head_valid_q |-> head_q.targets != '0, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(job_stable_a, job_valid_i, job_ready_o, job_i, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(bi_job_stable_a, bi_job_valid_i, bi_job_ready_o, bi_job_i, clk_i, rst_ni)
