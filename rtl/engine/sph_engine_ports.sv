@@ -112,7 +112,9 @@ module sph_engine_ports
   tracker_t         mw_index;
   tracker_t         job_index;
   tracker_t         comp_index;
+  /* verilator lint_off UNUSEDSIGNAL */
   tracker_t         err_index;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic             err_grant_valid;
   logic             handoff_grant_valid;
   tracker_t         handoff_index;
@@ -335,9 +337,18 @@ module sph_engine_ports
   );
 
   // Registered on the way out, because the arbiter's pick and record mux leave
-  // no time for the log's own input stage
+  // no time for the log's own input stage. The record is picked by the one-hot
+  // accept rather than the index, to keep the encode and decode off the path.
   logic       err_valid_q;
   err_event_t err_q;
+  err_event_t err_picked;
+
+  always_comb begin
+    err_picked = '0;
+    for (int t = 0; t < N; t++) begin
+      err_picked = err_picked | (err_accept_o[t] ? err_i[t] : '0);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -345,7 +356,7 @@ module sph_engine_ports
       err_q <= '0;
     end else begin
       err_valid_q <= err_grant_valid || table_err_valid_i;
-      err_q <= table_err_valid_i ? table_err_i : err_i[err_index];
+      err_q <= table_err_valid_i ? table_err_i : err_picked;
     end
   end
 
