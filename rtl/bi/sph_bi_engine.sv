@@ -384,8 +384,8 @@ module sph_bi_engine
   logic data_error;
   err_event_t rsp_event;
   err_event_t data_event;
-  slot_t rsp_slot;
-  slot_t data_slot;
+  line_addr_t rsp_line, data_line;
+  way_t rsp_way, data_way;
   logic rsp_pending_q;
   logic data_pending_q, data_pending_d;
   err_event_t rsp_event_q;
@@ -393,16 +393,18 @@ module sph_bi_engine
   logic err_valid_q;
   err_event_t err_q;
 
+  // Slot of each answer, picked by its one-hot hit to keep an encode and
+  // decode off the path from the answer ports
   always_comb begin
-    rsp_slot  = '0;
-    data_slot = '0;
+    rsp_line  = '0;
+    rsp_way   = '0;
+    data_line = '0;
+    data_way  = '0;
     for (int s = 0; s < N; s++) begin
-      if (rsp_hit[s]) begin
-        rsp_slot = rsp_slot | slot_t'(s);
-      end
-      if (data_hit[s]) begin
-        data_slot = data_slot | slot_t'(s);
-      end
+      rsp_line  = rsp_line | (rsp_hit[s] ? line[s] : '0);
+      rsp_way   = rsp_way | (rsp_hit[s] ? way[s] : '0);
+      data_line = data_line | (data_hit[s] ? line[s] : '0);
+      data_way  = data_way | (data_hit[s] ? way[s] : '0);
     end
   end
 
@@ -412,16 +414,16 @@ module sph_bi_engine
 
   assign rsp_event = '{
           class_: ERR_PROTOCOL,
-          set: line_index(line[rsp_slot]),
-          way: way[rsp_slot],
-          line: line[rsp_slot],
+          set: line_index(rsp_line),
+          way: rsp_way,
+          line: rsp_line,
           agent: rsp_in_i.src
       };
   assign data_event = '{
           class_: ERR_PROTOCOL,
-          set: line_index(line[data_slot]),
-          way: way[data_slot],
-          line: line[data_slot],
+          set: line_index(data_line),
+          way: data_way,
+          line: data_line,
           agent: snoop_data_i.agent
       };
 
@@ -464,6 +466,8 @@ module sph_bi_engine
 
   // Ownership
   `SPH_ASSERT_ONEHOT0(reserve_onehot_a, reserve, clk_i, rst_ni)
+  `SPH_ASSERT_ONEHOT0(rsp_hit_onehot_a, rsp_hit, clk_i, rst_ni)
+  `SPH_ASSERT_ONEHOT0(data_hit_onehot_a, data_hit, clk_i, rst_ni)
   `SPH_ASSERT(free_flag_a, slot_free_q == (free != '0), clk_i, rst_ni)
   `SPH_ASSERT(entry_before_snoop_a, snp_job_valid_o |-> wb_held[job_index], clk_i, rst_ni)
   `SPH_ASSERT(staged_still_asks_a, (wb_staged & ~wb_req) == '0, clk_i, rst_ni)
