@@ -21,10 +21,10 @@ module sph_engine_arb #(
 
   logic [N-1:0] grant, priority_grant;
   logic [N-1:0] rr_grant, rr_next_mask;
-  logic rr_valid, rr_wins, rr_update, use_priority;
+  logic rr_valid, rr_wins, use_priority;
   logic locked_q, locked_priority_q;
   logic [N-1:0] locked_grant_q, locked_next_mask;
-  logic [N-1:0] mask_q, mask_d;
+  logic [N-1:0] mask_q, mask_d, mask_ready;
   logic [N-1:0] masked_request, masked_at_or_above, request_at_or_above;
   logic masked_any;
 
@@ -66,15 +66,17 @@ module sph_engine_arb #(
   end
 
   // Priority to the requesters above the last round robin winner. The mask
-  // after a stalled grant comes from its own flops.
+  // after a stalled grant comes from its own flops, and the port's ready,
+  // which comes late, makes the last choice.
   assign locked_next_mask = fill_up(locked_grant_q) << 1;
-  assign rr_update = rr_wins && ready_i && (locked_q || rr_valid);
 
   always_comb begin
-    mask_d = mask_q;
-    if (rr_update) begin
-      mask_d = locked_q ? locked_next_mask : rr_next_mask;
+    if (locked_q) begin
+      mask_ready = locked_priority_q ? mask_q : locked_next_mask;
+    end else begin
+      mask_ready = (use_priority || !rr_valid) ? mask_q : rr_next_mask;
     end
+    mask_d = ready_i ? mask_ready : mask_q;
   end
 
   // Stalled grant
