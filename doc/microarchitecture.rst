@@ -1665,50 +1665,17 @@ bits, and Verilator no longer unrolls the loops once per decoder.
 Synthesis results
 ~~~~~~~~~~~~~~~~~
 
-``make synth`` synthesizes both builds at the slow corner. The table gives the
-worst setup slack at 2083 ps as the netlist is written (before repair), the
-synthesis tool's own estimate after layout repair, and the total negative
-slack before repair, all measured on this revision's final RTL. ``make elab``
+``make synth`` synthesizes both builds at the slow corner, and ``make elab``
 reads the same sources and finds no latch, combinational loop, undriven or
-multiply driven net in either build.
-
-=====  ========  ======  ==============  ==============  ===============
-Build  Cells     Macros  Before repair   After estimate  Total negative
-=====  ========  ======  ==============  ==============  ===============
-large  464,728   144     -196.9 ps       +47.5 ps        -83.0 ns
-small  170,336   45      -218.9 ps       +14.0 ps        -32.3 ns
-=====  ========  ======  ==============  ==============  ===============
-
-The worst paths before repair are these. The tracker paths appear in several
-copies, one per endpoint register of the same tracker.
-
-=====  =======  ===============================================  ===============================================
-Build  Slack    Start                                            End
-=====  =======  ===============================================  ===============================================
-large  -196.9   tracker ``state_q``                              the same tracker's ``err_absorb_q``
-large  -170.3   ``u_tracker_array.u_decide.lookup_q``            tracker ``live_q``
-large  -155.5   tracker slot ``rd_drop_q``                       the router's header RAM
-large  -146.0   tracker ``state_q``                              ``u_tracker_array.u_relk_arb`` mask
-large  -123.3   ``u_mem_axi.u_wb.cancel_done_q``                 ``u_mem_axi.u_rd.release_line_q``
-small  -218.9   back-invalidation slot ``state_q``               ``u_mem_axi.u_wb`` entry offers
-small  -154.1   ``u_tracker_array.u_decide.lookup_q``            tracker ``live_q``
-small  -143.8   ``u_mem_axi.u_modify.u_alu.selected_high_q``     ``u_mem_axi.u_modify.u_alu.sum_high_q``
-small  -130.7   tracker ``state_q``                              ``u_mem_axi.u_wb.ar_wait_q``
-=====  =======  ===============================================  ===============================================
-
-In this revision the tracker builds its error record from registered causes,
-the engine registers its error output, the write-back done events reach the
-arbiters as registered one-hot vectors, the atomic ALU has a stage of its own
-for the old-word select, lane R has a registered wake head and the snoop
-filter's lookups again and victim reads spend one cycle in the bank queue.
-Those paths left the top of the list. A run earlier in the revision, with only
-the first of these changes missing, gave -236.8 ps and -218.0 ps before repair,
-with the tracker's error record on top in both builds.
+multiply driven net in either build. The slack before and after repair, the
+worst paths and the revision they were measured on are kept with the
+synthesis and layout settings (Synthesis and layout, "Worst paths before
+repair"), so that one table is kept up to date.
 
 The register block and the I/O bridge had positive slack before repair in
 both builds when they were added (register block +32.8 ps large and
-+166.8 ps small, bridge +452.7 ps and +330.1 ps), and neither is on the list
-above. To get there we took logic out of the paths that start late:
++166.8 ps small, bridge +452.7 ps and +330.1 ps), and neither was among the
+worst paths. To get there we took logic out of the paths that start late:
 
 * The register block registers error events as they arrive and decodes them
   afterwards. Before, the field masking and the corrected-error count sat in
@@ -1731,8 +1698,8 @@ Note that the figures before repair depend on more than the RTL of the path
 itself. A second run of the same sources gives the same figures, but any change
 in any unit reshuffles its area recovery, and unrelated paths then move by up
 to about 150 ps. An estimate of a few tens of picoseconds is therefore no
-margin, and the paths above need a pipeline stage in their units before the
-layout can be expected to close.
+margin, and a path that misses before repair needs an RTL change in its unit
+before the layout can be expected to close.
 
 I/O bridge
 ----------
