@@ -1112,7 +1112,7 @@ Atomic ALU unit testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``tb_alu`` drives the ALU with 20,000 random beats, one per cycle for the
-first half and with gaps after that, and checks each output beat three
+first half and with gaps after that, and checks each output beat five
 cycles later against its own model of the Atomics table. A quarter of the
 beats put all ones at the offset with a small addend, so adds wrap and carry
 across the 32-bit halves, and another quarter compare equal. Beats that do
