@@ -10,32 +10,21 @@ measured it.
    :header-rows: 1
    :widths: 45 55
 
-   * - Synthesis of the small build misses 2083 ps after repair by 22.5 ps, in
-       the atomic ALU's low-word add (``make synth``). Before repair the large
-       build misses by 232.9 ps and the small one by 184.3 ps. The large
-       build's estimate after repair meets it by 69.6 ps.
-     - Two rounds of RTL fixes moved the tracker's live entry and absorb
-       cause, the write-back buffer's entry offers, the engine's reservation
-       port, the snoop-filter pipeline's input, the APB outputs and the
-       park's grant counts behind registers or one-hot enables. Still open:
-       the engine's go signal into a tracker's holder count, the deferred
-       agent into the live entry, the memory master's read wait and release,
-       lane R's wake head, the response router's header address and the
-       atomic ALU (``syn/README.rst``). A register stage in front of a normal
-       read's write-back compare was built and held back, because it put a
-       read without a speculative read on AR in cycle 7, past the 6-cycle
-       limit for the first memory read. The small build met the estimate on
-       the previous revision (+9.6 ps) with the same ALU, and figures of
-       untouched paths move by 40 to 100 ps between runs.
-   * - The small build's layout misses hold by 4.9 ps at the slow corner and
-       by 0.3 ps at the fast corner, so ``make pnr`` fails. Setup, routing,
-       DRC, equivalence and the gate-level tests pass.
-     - Both paths are on ports (``dat_in_flit_i`` into the data link's input
-       FIFO, ``rsp_out_flit_o`` from the response router). The hold repair
-       keeps a 20 ps margin, which routing lost, and the launch clock of the
-       fast-corner path arrives about 220 ps before the port clock, so the
-       clock tree's skew is suspected. It has not been worked out. The
-       previous revision's layout held +9.0 ps and +12.4 ps.
+   * - Before repair, synthesis misses 2083 ps by 157.8 ps on the large
+       build (the decision's terms into a tracker's holder count, and lane
+       R's wake head at -118.8 ps) and by 127.0 ps on the small one (the
+       snoop queue's count into the snoop unit's head), on revision 48f1ac0
+       (``make synth``). The estimates after repair meet the clock on both
+       builds (+43.6 ps and +6.9 ps), and the small build's layout meets
+       setup and hold (``make pnr``).
+     - Every path that missed by more than 100 ps before this work got an
+       RTL change and left the list. Each change draws the cell mapping
+       anew, and the paths above took their place: the best of two rounds
+       was -79.3 ps large (revision 831a14a) and -66.9 ps small (7d5e58b),
+       and lane R's wake head met the clock by 43.2 ps on 7d5e58b. After two
+       attempts these stand, with their history in the synthesis and layout
+       document (Synthesis and layout, "Worst paths before repair").
+
    * - The equivalence proof of the routed netlist matches registers freely
        and runs with the checker's control rule off (``make pnr``).
      - With the rule on, the checker gave no answer, because the reset
@@ -122,14 +111,13 @@ measured it.
        reset, while the init sweep keeps every bank off the lookup port, and
        no miter can be built around the directory arrays. ``ID`` sets
        constant output fields alone, so the other instances are alike.
-   * - After formatting, ``sph_tracker_array`` has 649 lines that are neither
-       comments nor blank, ``sph_tracker`` 634, ``sph_sf_pipe`` 630 and
-       ``sph_sf_bank`` 602, past the guide of about 600 lines of logic.
-       ``sph_top`` has 814, nearly all instance connections.
-     - The counts include declarations, one port per line and assertions.
-       The tracker's plan and live entry, absorbed evictions, victim claim
-       and error record are modules of their own. The array's decision and
-       arbiters are the next candidates to move out.
+   * - ``sph_top`` has 780 lines that are neither comments nor blank, past
+       the guide of about 600 lines of logic.
+     - Nearly all are instance connections, one port a line. Every other
+       module is under 600 (``sph_tracker`` 590, ``sph_sf_pipe`` 582,
+       ``sph_sf_bank`` 562, ``sph_tracker_array`` 481 after its decision
+       stage and port arbiters moved into ``sph_engine_decide`` and
+       ``sph_engine_ports``).
    * - ``make soak`` on this revision: 605 of 608 runs pass. Two large-build
        ``throughput_uniform`` seeds miss the 0.5 target
        (``uniform_a_stimulus_5`` at 0.499, ``uniform_a_stimulus_8`` just under
