@@ -856,9 +856,9 @@ between the handshakes and reports the old count as well.
 Results
 -------
 
-Every run of ``make test`` was run on this revision with the coverage
-counters (``make coverage`` in CI, both builds): 173 of 177 pass. The four
-that fail are in ``dv/known_failures.txt`` and in the known-issues list.
+Every run of ``make test`` was run on revision d59c923 with the coverage
+counters (``make coverage`` in CI, both builds): 235 of 235 pass, and none is
+listed as a known failure.
 
 .. list-table::
    :header-rows: 1
@@ -867,27 +867,22 @@ that fail are in ``dv/known_failures.txt`` and in the known-issues list.
    * - Run
      - Result
    * - ``throughput_uniform`` (large)
-     - 0.477 requests a cycle against 0.5, trackers in use 58.3 on average
-       (64 peak), done-ack entries 1.4 (5 peak of 16), write-back entries
-       12.6 (16 peak of 16).
-   * - ``io_hammer_one_line`` (small)
-     - With the coverage counters, on the tree before the write-back buffer
-       grew, an I/O access was counted after 9 others against the limit of 8.
-       The test's count was at fault (see `Traced soak failures`_).
+     - 0.500 requests a cycle against 0.5, trackers in use 62.5 on average
+       (63 peak), done-ack entries 5.5 (6 peak of 16), write-back entries
+       12.5 (21 peak of 32), AXI read data and the outbound data link busy
+       in every cycle while data or fills waited.
+   * - ``stale_fill_window`` (large)
+     - 320 s of the runner's 900 s under the coverage counters.
 
 With the progress floors derived from the wait-list and bridge rules, the
-large build's ``io_hammer_one_line`` finished 4 I/O accesses among 111
-transactions served on the line (floor 4) and its ``io_random_mix`` 10 I/O
-writes and 16 I/O reads (floor 1, with 63 transactions on the least busy
-line). The small build's ``io_random_mix`` finished 36 writes and 38 reads
-(floor 7). These come from the coverage run of the cover points below.
-
-On the small build ``atomic_counter`` ran 163 atomics with exact totals,
-``io_hammer_one_line`` (without the counters) 23 I/O accesses with at most 8
-requests served ahead of any, and ``io_random_mix`` 30 I/O writes and 42
-I/O reads (5 more refused). The longest hold of a tracker in the hammering
-runs was 2337 cycles against a bound of 23,240 (large) and 806 against 2708
-(small).
+large build's ``io_hammer_one_line`` finished 4 I/O accesses among 112
+transactions served on the line (floor 4) and its ``io_random_mix`` 18 I/O
+writes and 18 I/O reads (floor 1, with 62 transactions on the least busy
+line). The small build's ``io_random_mix`` finished 47 writes and 54 reads
+(floor 7). The small build's ``atomic_counter`` ran 159 atomics with exact
+totals. In the hammering runs the tracker check's longest segment was 2,013
+cycles against its bound of 2,837 (large) and 756 against 975 (small). These
+figures come from the same coverage run.
 
 Soak runs
 ---------
