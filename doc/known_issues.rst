@@ -118,16 +118,26 @@ measured it.
        ``sph_sf_bank`` 562, ``sph_tracker_array`` 481 after its decision
        stage and port arbiters moved into ``sph_engine_decide`` and
        ``sph_engine_ports``).
-   * - ``make soak`` on this revision: 605 of 608 runs pass. Two large-build
-       ``throughput_uniform`` seeds miss the 0.5 target
-       (``uniform_a_stimulus_5`` at 0.499, ``uniform_a_stimulus_8`` just under
-       0.500). Every other figure of the large build's throughput run meets
-       it on its own seed in ``make coverage``.
-     - At 0.5 requests a cycle the AXI read data channel must carry a beat in
-       every cycle, and these seeds carried 0.996 and 0.999 beats a cycle with
-       62 of 64 trackers busy on average. The slice never held R back while
-       memory had data due, so reads were not issued early enough on these
-       seeds to keep R full. The design has no margin at this target.
+   * - ``make soak`` on revision d59c923: 607 of 608 runs pass. The large
+       build's ``throughput_uniform`` on ``uniform_a_stimulus_6`` reaches
+       0.498 requests a cycle against the 0.5 target, with 93.8 requests in
+       the slice on average (119.8 on every other seed), the outbound data
+       link idle in 32 cycles while owed fills waited and AXI read data at
+       0.994 beats a cycle.
+     - The seed passes at 0.500 on every revision up to the response
+       router's change that keeps the R queue head out of its pick arbiter,
+       and fails from that change on, also with that file alone on the
+       earlier tree. Probes in the testbench show the slice holding 120
+       requests until about cycle 7,200 and then running dry, with every
+       agent's four transactions open but waiting in the testbench's request
+       link model, whose evictions age from 8 to about 60 cycles. The slice
+       refused nothing and returned every request credit, and in each idle
+       data-link cycle the router had no fill ready. No lost link cycle was
+       found in the router change, which only reorders fills and so plays out
+       another run of traffic. That the request link model, at about 0.86
+       flits a cycle against a demand near 0.875, is what falls behind has
+       not been measured. The target leaves no margin at this load, as the
+       earlier 0.499 seeds showed.
    * - The reference model corrects its matching of copy snoops only
        between I/O reads of one line. A write matched to the wrong
        transaction is not corrected, and a moved read is checked only against
