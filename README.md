@@ -109,11 +109,11 @@ are kept in `tools/`.
 
 ## Measured results
 
-Each figure names the make target that measured it. The RTL has not changed
-since revision a1f4341. `make synth` and `make pnr` ran on a1f4341, and CI
-(`make formal`, `make mutants`, `make coverage`) and `make soak` ran on
-d23b473, which adds testbench and document commits only. `make model` ran on
-fe71032, the last change to the models' rules.
+Each figure names the make target that measured it. `make synth`, `make pnr`
+and `make formal-full` ran on revision 48f1ac0, and CI (`make formal`,
+`make mutants`, `make coverage`) and `make soak` on d59c923, which has the
+same RTL and adds a fault table row and documents. `make model` ran on
+d59c923, whose models are those of a750f88.
 
 | Figure | Target | Measured | Target run |
 |---|---|---|---|
@@ -121,55 +121,58 @@ fe71032, the last change to the models' rules.
 | Request to first snoop or memory read, idle slice | 6 cycles | 6 cycles, both builds | `make coverage` (`latency_idle`) |
 | Every agent on one line for 20,000 cycles | at most agents - 1 ahead, one retry | 31 ahead (large), 7 (small), no retry; with background traffic that fills the park, at most one retry of any request; also with fetch-owned only | `make coverage` (`hammer_one_line`, `hammer_fetch_owned`) |
 | Every agent and the I/O port on one line | at most agents ahead | 32 ahead (large), 8 (small), counted from an access's last handshake to its first response beat, and the I/O floors derived from the wait-list rules met | `make coverage` (`io_hammer_one_line`, `io_hammer_long_bursts`) |
-| Sustained requests, large build, F = 4, four requests per agent, 100-cycle memory | 0.5 per cycle, no retry | 0.500 per cycle, no retry: AXI read data and the outbound data link 1.000 a cycle, idle in no cycle while memory data or owed fills waited, 62.5 of 64 trackers, 52.8 requests parked (peak 55 of 96), request link 0.867 and response link 0.500 flits per cycle | `make coverage` (`throughput_uniform`) |
-| The same traffic with eight requests per agent | none (figure) | 0.500 per cycle, no retry in the 8,000 measured cycles and 428 in the warm-up, 43.1 requests parked (peak 69 of 96), request link 0.871 and response link 0.497 flits per cycle | `make coverage` (`throughput_overload`) |
+| Sustained requests, large build, F = 4, four requests per agent, 100-cycle memory | 0.5 per cycle, no retry | 0.500 per cycle, no retry: AXI read data and the outbound data link 1.000 a cycle, idle in no cycle while memory data or owed fills waited, 62.5 of 64 trackers, 51.6 requests parked (peak 54 of 96), request link 0.884 and response link 0.500 flits per cycle | `make coverage` (`throughput_uniform`) |
+| The same traffic with eight requests per agent | none (figure) | 0.500 per cycle, no retry in the 8,000 measured cycles and 465 in the warm-up, 47.1 requests parked (peak 69 of 96), request link 0.868 and response link 0.498 flits per cycle | `make coverage` (`throughput_overload`) |
 | The same traffic on the small build, four per agent | none (figure) | 0.145 per cycle, no retry, 15.6 of 16 trackers, 12.7 requests parked (peak 16 of 24), data link 0.290 flits per cycle | `make coverage` (`throughput_uniform`) |
 | 32 readers, then one writer | exactly the counted answers | 32 holder answers of 32 kill-all snoops | `make coverage` (`count_mode_overflow`) |
 | Five readers, two drops, then one writer | count mode past four, exactly the counted answers | the write after exactly 4 holder answers of 31 kill-all snoops | `make coverage` (`count_mode_five_readers`) |
 | Victims under load, both builds | no data lost, write-backs in order | passes, also at slice 3 (large) | `make coverage` (`victim_under_load`) |
-| Atomic counters hit by every agent | exact totals | exact, 178 atomics (large) and 171 (small) | `make coverage` (`atomic_counter`) |
+| Atomic counters hit by every agent | exact totals | exact, 164 atomics (large) and 159 (small) | `make coverage` (`atomic_counter`) |
 | I/O write sequences seen by a polling agent | in order | in order, 40 rounds, both builds | `make coverage` (`io_ordering`) |
 | Injected errors | each reaches the log | single, directory double and tag double errors logged with their fields, both builds | `make coverage` (`sf_error_recovery`) |
-| Tests | all pass but the listed | 230 of 231 runs pass; the large build's `stale_fill_window` passed the runner's 900 s wall-clock limit under the coverage counters, so this CI run failed (`doc/known_issues.rst`) | `make coverage` |
-| Line and branch coverage of `rtl/` | 90 % each | 100 % of 631 lines, 99.6 % of 1,256 branches | `make coverage` |
+| Tracker hold, per segment | every segment within its bound | every segment of every top-level run within its bound; the large `hammer_one_line` came closest, 1,944 of 2,168 cycles | `make coverage` (tracker check) |
+| Tests | all pass but the listed | 235 of 235 runs pass, none listed as a known failure; the large `stale_fill_window` took 320 s of the runner's 900 s under the coverage counters | `make coverage` |
+| Line and branch coverage of `rtl/` | 90 % each | 100 % of 656 lines, 99.7 % of 1,310 branches | `make coverage` |
 | Test plan cover points and request crosses | every point and possible bin | 47 of 47 points, 122 of 122 bins (46 excluded with reasons) | `make coverage` |
-| Random tests on 16 further seeds each | all pass but the listed | 605 of 608 runs pass. Two `throughput_uniform` seeds reach 0.499 and just under 0.500, and one small-build `io_backpressure` seed meets a fault of the reference model's I/O matching (`doc/known_issues.rst`) | `make soak` |
-| Proofs | proved | complete proofs of the ingress and its park (credits, grants, resends, arrival order, kept entries, owed grants, fairness), the hazard unit at 2 and 4 trackers, the done-ack table at 3 entries, the release stage and the tracker's invariants; the tracker's hold-time bound checked to depth 30; every property also run in the simulator | `make formal` |
-| Tracker hold-time bound at full depth | proved | complete: the tracker's invariants proved, and every segment held whole at depth 49 of the 48 needed, in 249 s | `make formal-full` |
-| Protocol model, three agents and two lines | no error or deadlock | not finished: 40,290,000 states with at most two transactions in flight (3,122 s, 6.5 GiB) and 12,340,000 with no limit (720 s, 2.0 GiB) explored with no error; the one-line run with atomics passes (4,690,603 states, 379 s) | `make model` |
-| Snoop-filter pipeline model | no error or deadlock | three runs pass, 0.8 to 1.3 million states each, within 102 to 195 s | `make model` |
+| Random tests on 16 further seeds each | all pass but the listed | 607 of 608 runs pass. The large build's `throughput_uniform` on `uniform_a_stimulus_6` reached 0.498 per cycle (`doc/known_issues.rst`) | `make soak` |
+| Proofs | proved | complete proofs of the ingress and its park (credits, grants, resends, arrival order, kept entries, owed grants, fairness, a kept entry freed by every resend from its agent), the hazard unit at 2 and 4 trackers, the done-ack table at 3 entries, the release stage and the tracker's invariants; the tracker's hold-time bound checked to depth 30; every property also run in the simulator | `make formal` |
+| Tracker hold-time bound at full depth | proved | complete: the tracker's invariants proved, and every segment held whole at depth 49 of the 48 needed, in 64 s | `make formal-full` |
+| Protocol model, three agents and two lines | no error or deadlock | passes: the two-line run, which takes a new transaction on a line only once the line's last one has ended, in 2,429,566 states (73 s, 388 MiB); the one-line run with atomics, count mode and the progress check in 3,855,921 states (161 s, 423 MiB) | `make model` |
+| Snoop-filter pipeline model | no error or deadlock | three runs pass, 0.8 to 1.3 million states each, within 56 to 87 s | `make model` |
 | One-line RTL faults | every fault caught, proved or waived | 31 caught, 4 proved equivalent, 2 waived of 37 | `make mutants` |
-| Setup slack at 2083 ps, slow corner, before repair | 0 ps or more | -232.9 ps large, -184.3 ps small (missed) | `make synth` |
-| Setup slack at 2083 ps, synthesis estimate after repair | 0 ps or more | +69.6 ps large, -22.5 ps small (missed) | `make synth` |
-| Small build layout, slow corner (WC) | no negative slack | setup +134.4 ps, hold -4.9 ps (missed) | `make pnr` |
-| Small build layout, fast corner (BC) | no negative slack | setup +594.3 ps, hold -0.3 ps (missed) | `make pnr` |
-| Small build layout | all nets routed, no DRC violation | 0 unrouted nets, 0 router DRC violations, 144,136 um2, 68.0 % utilization, 274,238 cells, 51 macros | `make pnr` |
+| Setup slack at 2083 ps, slow corner, before repair | 0 ps or more | -157.8 ps large, -127.0 ps small (missed) | `make synth` |
+| Setup slack at 2083 ps, synthesis estimate after repair | 0 ps or more | +43.6 ps large, +6.9 ps small | `make synth` |
+| Small build layout, slow corner (WC) | no negative slack | setup +198.2 ps, hold +25.5 ps | `make pnr` |
+| Small build layout, fast corner (BC) | no negative slack | setup +894.5 ps, hold +13.5 ps | `make pnr` |
+| Small build layout | all nets routed, no DRC violation | 0 unrouted nets, 0 router DRC violations, 141,032 um2, 66.4 % utilization, 236,304 cells, 51 macros | `make pnr` |
 | Routed netlist of the small build | equal to its RTL | equivalent | `make pnr` |
 | Synthesized netlist of the small build from X | one top-level test, control outputs known | `smoke` and a 3,000-cycle `random_mix` pass with the reference model, every control output known out of reset | `make pnr` |
 
-The machine was shared with other jobs during every run (load average 8 to
-35 on 8 cores), so run times are long. CI from a fresh clone took 83 minutes, far past its half-hour aim (lint 63 s, elab 4 s, formal 360 s, mutants 1,196 s, coverage about 3,380 s), and failed only on the run named above.
-`make pnr` took 63 minutes and `make synth` 42 minutes for both builds.
+CI from a fresh clone with an empty HOME took 24.9 minutes (lint 27 s, elab
+1 s, mutants 459 s, then coverage 1,005 s, with formal's 218 s beside them),
+on a machine shared with one other job. `make pnr` took 6 minutes, and
+`make synth` 1 minute for the small build and 3 for the large one, all three
+run side by side.
 
-Cells, flops and macros by top-level instance after synthesis (`make synth`).
-The large build's trackers and snoop-filter pipeline hold 59 % of its cells,
-because each of the 64 trackers keeps its request, plan and live entry in
-flops.
+Cells, flops and macros by top-level instance after synthesis (`make synth`
+on revision 48f1ac0). The large build's trackers and snoop-filter pipeline
+hold 60 % of its cells, because each of the 64 trackers keeps its request,
+plan and live entry in flops.
 
 | Instance | Large cells | Large flops | Large macros | Small cells | Small flops | Small macros |
 |---|---|---|---|---|---|---|
-| `sph_top` glue | 35,403 | 0 | 0 | 8,872 | 0 | 0 |
-| `u_tracker_array` | 202,129 | 33,096 | 0 | 28,314 | 5,363 | 0 |
-| `u_sf_pipe` | 103,481 | 11,422 | 128 | 30,273 | 4,278 | 32 |
-| `u_mem_axi` | 79,025 | 13,692 | 8 | 43,830 | 9,643 | 7 |
-| `u_ingress` | 40,327 | 11,007 | 3 | 43,815 | 12,302 | 0 |
-| `u_hazard` | 26,617 | 4,555 | 0 | 7,542 | 1,314 | 0 |
-| `u_io_bridge` | 12,870 | 3,161 | 0 | 12,976 | 3,161 | 0 |
-| `u_rsp_router` | 7,362 | 1,287 | 2 | 7,123 | 2,080 | 0 |
-| `u_regs` | 6,408 | 1,353 | 0 | 6,297 | 1,319 | 0 |
-| `u_bi_engine` | 5,750 | 1,035 | 0 | 2,510 | 624 | 0 |
-| `u_data_buf` | 972 | 142 | 8 | 570 | 44 | 12 |
+| `sph_top` glue | 30,236 | 0 | 0 | 9,511 | 0 | 0 |
+| `u_tracker_array` | 200,564 | 35,448 | 0 | 28,669 | 5,585 | 0 |
+| `u_sf_pipe` | 104,787 | 11,422 | 128 | 29,251 | 4,278 | 32 |
+| `u_mem_axi` | 71,822 | 14,458 | 8 | 44,475 | 10,310 | 7 |
+| `u_ingress` | 41,002 | 11,397 | 3 | 43,774 | 12,370 | 0 |
+| `u_hazard` | 26,388 | 4,555 | 0 | 7,467 | 1,314 | 0 |
+| `u_io_bridge` | 12,902 | 3,161 | 0 | 12,939 | 3,161 | 0 |
+| `u_rsp_router` | 7,271 | 1,287 | 2 | 7,170 | 2,080 | 0 |
+| `u_regs` | 6,356 | 1,353 | 0 | 6,254 | 1,319 | 0 |
+| `u_bi_engine` | 5,741 | 1,035 | 0 | 2,523 | 624 | 0 |
+| `u_data_buf` | 1,103 | 142 | 8 | 575 | 44 | 12 |
 | `u_rst_sync` | 3 | 2 | 0 | 3 | 2 | 0 |
-| Total | 520,347 | 80,752 | 149 | 192,125 | 40,130 | 51 |
+| Total | 508,175 | 84,260 | 149 | 192,611 | 41,087 | 51 |
 
 Known issues and missed targets are listed in `doc/known_issues.rst`.
