@@ -17,14 +17,13 @@ measured it.
        (``make synth``). The estimates after repair meet the clock on both
        builds (+43.6 ps and +6.9 ps), and the small build's layout meets
        setup and hold (``make pnr``).
-     - Every path that missed by more than 100 ps before this work got an
+     - Every path that missed by more than 100 ps on revision a1f4341 got an
        RTL change and left the list. Each change draws the cell mapping
        anew, and the paths above took their place: the best of two rounds
        was -79.3 ps large (revision 831a14a) and -66.9 ps small (7d5e58b),
        and lane R's wake head met the clock by 43.2 ps on 7d5e58b. After two
        attempts these stand, with their history in the synthesis and layout
        document (Synthesis and layout, "Worst paths before repair").
-
    * - The equivalence proof of the routed netlist matches registers freely
        and runs with the checker's control rule off (``make pnr``).
      - With the rule on, the checker gave no answer, because the reset
