@@ -57,7 +57,7 @@ speculative reads.
      - 113 MiB
      - no error, no deadlock
 
-The figures come from ``make model`` with the model files of commit d6f98af,
+The figures come from ``make model`` with the model files of commit a750f88,
 one run at a time on a machine shared with other jobs (load average 6 to 12
 on 8 cores). The times are wall-clock times of the checkers alone, without
 code generation and compiling, and the memory is the peak resident size.
