@@ -1696,8 +1696,9 @@ event in the access phase shows in the next read.
    * - 0x000
      - ``ID``
      - RO
-     - 0x5348_0001
-     - Block code 0x5348 in bits 31:16, revision 1 in bits 15:0
+     - 0x5348_0100
+     - Block code 0x5348 in bits 31:16, major revision in bits 15:8 and
+       minor revision in bits 7:0 (0x01 and 0x00 for release 1.0)
    * - 0x004
      - ``CONFIG0``
      - RO

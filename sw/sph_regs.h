@@ -35,7 +35,7 @@
 #define SPH_CNT(n)              (SPH_CNT_REQUESTS + 4u * (n))
 
 /* Reset values */
-#define SPH_ID_RESET            0x53480001u
+#define SPH_ID_RESET            0x53480100u
 #define SPH_CTRL_RESET          0x00000001u
 #define SPH_INT_ENABLE_RESET    0x0000017Eu
 #define SPH_CONFIG0_LARGE       0x04104020u
@@ -44,8 +44,10 @@
 #define SPH_CONFIG1_SMALL       0x10811000u
 
 /* ID */
-#define SPH_ID_REVISION_SHIFT   0
-#define SPH_ID_REVISION_MASK    0x0000FFFFu
+#define SPH_ID_MINOR_SHIFT      0
+#define SPH_ID_MINOR_MASK       0x000000FFu
+#define SPH_ID_MAJOR_SHIFT      8
+#define SPH_ID_MAJOR_MASK       0x0000FF00u
 #define SPH_ID_BLOCK_SHIFT      16
 #define SPH_ID_BLOCK_MASK       0xFFFF0000u
 

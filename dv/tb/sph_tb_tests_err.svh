@@ -10,6 +10,9 @@ import "DPI-C" function int sph_regs_reset(input string name, input int large_bu
 localparam bit LARGE_BUILD = sph_cfg_pkg::BUILD_ID == 0;
 localparam int PHANTOM = NUM_PORTS - 1;
 
+// Block code 0x5348, release 1.0
+localparam logic [31:0] ID_VALUE = 32'h5348_0100;
+
 typedef logic [38:0] code_word_t;
 
 typedef enum int {
@@ -92,7 +95,7 @@ class ErrorTests extends TopTests;
 
   static function void register_map(output register_t map[$]);
     map.delete();
-    map.push_back('{"ID", 'h000, ACCESS_RO, 32'h5348_0001, '0});
+    map.push_back('{"ID", 'h000, ACCESS_RO, ID_VALUE, '0});
     map.push_back('{"CONFIG0", 'h004, ACCESS_RO, config0_of_build(), '0});
     map.push_back('{"CONFIG1", 'h008, ACCESS_RO, config1_of_build(), '0});
     map.push_back('{"CTRL", 'h010, ACCESS_RW, 32'h0000_0001, 32'h0000_0001});
@@ -303,7 +306,7 @@ class ErrorTests extends TopTests;
     end
     check(u_apb.probes == probes_before + 1, $sformatf("%s: no APB access was offered in the first cycle", what));
     check(!u_apb.probe_aborted, $sformatf("%s: the first-cycle access did not complete", what));
-    check(!u_apb.probe_error && u_apb.probe_data == 32'h5348_0001,
+    check(!u_apb.probe_error && u_apb.probe_data == ID_VALUE,
           $sformatf("%s: first-cycle read of ID gave 0x%08h, PSLVERR %0d", what, u_apb.probe_data, u_apb.probe_error));
     check(u_apb.probe_waits <= 3, $sformatf("%s: first-cycle access took %0d wait states", what, u_apb.probe_waits));
     $display("%s: %s: first-cycle read of ID took %0d wait states", test_name, what, u_apb.probe_waits);
@@ -338,6 +341,11 @@ class ErrorTests extends TopTests;
             $sformatf("header resets %s to 0x%08h, the specification to 0x%08h", map[i].name,
                       sph_regs_reset(map[i].name, int'(LARGE_BUILD)), map[i].reset));
     end
+
+    // ID fields
+    check(field_of(ID_VALUE, "ID_BLOCK_MASK", "ID_BLOCK_SHIFT") == 'h5348, "header's ID block field is not 0x5348");
+    check(field_of(ID_VALUE, "ID_MAJOR_MASK", "ID_MAJOR_SHIFT") == 1, "header's ID major revision is not 1");
+    check(field_of(ID_VALUE, "ID_MINOR_MASK", "ID_MINOR_SHIFT") == 0, "header's ID minor revision is not 0");
   endtask
 
   static function bit listed_offset(int offset);
@@ -383,7 +391,7 @@ class ErrorTests extends TopTests;
 
     // Address bits 1:0 are ignored
     u_apb.read(APB_ADDR_W'(register_offset("ID") + 3), value, error);
-    check(!error && value == 32'h5348_0001, $sformatf("read of ID at offset 3 gave 0x%08h", value));
+    check(!error && value == ID_VALUE, $sformatf("read of ID at offset 3 gave 0x%08h", value));
     $display("%s: %0d unlisted offsets refused", test_name, unlisted);
 
     // Read-write registers keep exactly their fields
@@ -573,7 +581,7 @@ class ErrorTests extends TopTests;
     cause_rules();
     counter_rules();
     u_apb.read(APB_ADDR_W'(register_offset("ID")), value, error);
-    check(value == 32'h5348_0001, "ID changed");
+    check(value == ID_VALUE, "ID changed");
   endtask
 
   // Snoop filter errors

@@ -45,7 +45,7 @@ package sph_regs_pkg;
   localparam int unsigned COUNTER_W = 32;
 
   // ID
-  localparam reg_data_t ID_VALUE = 32'h5348_0001;
+  localparam reg_data_t ID_VALUE = 32'h5348_0100;
 
   // CTRL
   localparam int unsigned CTRL_SPEC_READ_EN_BIT = 0;

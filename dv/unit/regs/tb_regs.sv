@@ -80,7 +80,7 @@ module tb_regs;
   };
 
   // Values from the register map
-  localparam logic [31:0] ID_VALUE = 32'h5348_0001;
+  localparam logic [31:0] ID_VALUE = 32'h5348_0100;
   localparam logic [31:0] CONFIG0_VALUE = (BUILD_ID == 0) ? 32'h0410_4020 : 32'h1208_1008;
   localparam logic [31:0] CONFIG1_VALUE = (BUILD_ID == 0) ? 32'h2092_1000 : 32'h1081_1000;
   localparam logic [31:0] CTRL_RESET = 32'h0000_0001;
