@@ -496,23 +496,6 @@ NUM_AGENTS + 6`` each, with no think time and memory 100 or 300 cycles away.
        endpoint's buffer), because a held credit would let the slow retries
        stop every other response.
 
-Before the park, the small build's ``resend_before_retry`` failed its check
-that some grant reaches its agent ahead of the retry (0 of 162 did). The cause
-was in the testbench's fabric, not in the slice. The fabric counted a retry
-that it held back for 600 cycles as a flit in the agent's buffer, so each one
-kept one of the 16 response-link credits that the fabric hands the slice. The
-first sixteen retries then held every credit, and a grant, like any other
-response, could leave only when a delayed retry had been delivered and its
-credit had come back. In that run no grant left early enough to overtake its
-own agent's retry. Whether one could at all depended on the run's timing,
-which is why an unrelated testbench change had turned the result. A credit
-stands for a place in the endpoint's buffer, and a held-back packet has left
-that buffer, so the fabric now returns the credit at once. With the same seed
-on the last tree before the park, the old fabric gives 0 of 162 grants ahead
-of their retries and the new one 16 of 809. On the tree with the park the run
-passes with either fabric (77 of 169 and 638 of 686), because the park leaves
-far fewer retries to hold the credits.
-
 Count mode with five readers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -856,33 +839,55 @@ between the handshakes and reports the old count as well.
 Results
 -------
 
-Every run of ``make test`` was run on revision d59c923 with the coverage
-counters (``make coverage`` in CI, both builds): 235 of 235 pass, and none is
-listed as a known failure.
+CI runs every run of ``make test`` once, with the coverage counters
+(``make coverage``, both builds). The table gives the figures of that run
+that the targets, the I/O progress floors and the tracker check ask for, on
+the revision named in its caption. A tracker check row sums every top-level
+run of its build, and the closest segment is the one with the largest share
+of its bound.
 
-.. list-table::
+.. list-table:: Top-level results (``make coverage``, revision d59c923)
    :header-rows: 1
-   :widths: 40 60
+   :widths: 34 66
 
    * - Run
      - Result
-   * - ``throughput_uniform`` (large)
-     - 0.500 requests a cycle against 0.5, trackers in use 62.5 on average
-       (63 peak), done-ack entries 5.5 (6 peak of 16), write-back entries
-       12.5 (21 peak of 32), AXI read data and the outbound data link busy
-       in every cycle while data or fills waited.
-   * - ``stale_fill_window`` (large)
-     - 320 s of the runner's 900 s under the coverage counters.
-
-With the progress floors derived from the wait-list and bridge rules, the
-large build's ``io_hammer_one_line`` finished 4 I/O accesses among 112
-transactions served on the line (floor 4) and its ``io_random_mix`` 18 I/O
-writes and 18 I/O reads (floor 1, with 62 transactions on the least busy
-line). The small build's ``io_random_mix`` finished 47 writes and 54 reads
-(floor 7). The small build's ``atomic_counter`` ran 159 atomics with exact
-totals. In the hammering runs the tracker check's longest segment was 2,013
-cycles against its bound of 2,837 (large) and 756 against 975 (small). These
-figures come from the same coverage run.
+   * - Every run of ``make test``
+     - 235 of 235 pass, none listed as a known failure
+   * - ``throughput_uniform`` (large, ``uniform_a``)
+     - 0.500 requests a cycle against 0.5, 0 retries, trackers in use 62.5
+       on average (63 peak of 64), done-ack entries 5.5 (6 peak of 16),
+       write-back entries 12.5 (21 peak of 32), AXI read data idle in 0
+       cycles while data was due and the outbound data link in 0 while
+       fills waited
+   * - ``io_hammer_one_line`` (large)
+     - 4 I/O accesses among 112 transactions served on the line (floor 4),
+       at most 32 served ahead of one
+   * - ``io_random_mix`` (large)
+     - 18 I/O writes and 18 I/O reads (floor 1, with 62 transactions on the
+       least busy line), 2 refused
+   * - ``atomic_counter`` (large)
+     - 164 atomics on 4 lines, exact totals
+   * - ``io_hammer_one_line`` (small)
+     - 19 I/O accesses among 169 transactions served on the line (floor
+       19), at most 8 served ahead of one
+   * - ``io_random_mix`` (small)
+     - 47 I/O writes and 54 I/O reads (floor 7, with 65 transactions on the
+       least busy line), 9 refused
+   * - ``atomic_counter`` (small)
+     - 159 atomics on 4 lines, exact totals
+   * - Tracker check segments (large, 96 runs)
+     - 60,711 segments, 0 over their bounds, closest 165 of 171 cycles
+       (``victim_under_load``, ``two_sets_a``)
+   * - Tracker check segments (small, 96 runs)
+     - 44,088 segments, 0 over their bounds, closest 52 of 57 cycles
+       (``victim_under_load``, ``two_sets_a``)
+   * - Longest top-level run (large)
+     - ``stale_fill_window``, 320 s of the runner's 900 s under the
+       coverage counters
+   * - Longest top-level run (small)
+     - ``stale_fill_window``, 179 s of the runner's 900 s under the
+       coverage counters
 
 Soak runs
 ---------
@@ -959,37 +964,19 @@ on both builds, listed in ``dv/tests.txt``.
      - reference model
      - ``io_reads_held_on_r``
 
-The directed tests were run on the tree before their fixes with
-``dv/bin/run_tests`` (seed names as in ``dv/tests.txt``).
-``count_mode_drop_after_decision`` fails in the large build in its first
-round, where the writer sent four kills and no kill-all, and
-``io_read_drop_at_decision`` fails in both builds at a drop 7 cycles after the
-release, where the write snooped the dropped agent. The two soak seeds no
-longer meet their cases since requests park, and they pass with and without
-the fixes. The large build's ``random_mix`` run on ``pool_4_short_delay``
-meets the count-mode boundary instead. It failed before the model's fix, with
-kill-all sent for an upgrade while the model held four sharer pointers, and it
-passes after.
-
-``io_reads_held_on_r`` fails on the small build with the model before its fix,
-in its first round, with the error of the soak run (an I/O read answered
-without the snoops its directory calls for). With the fix it passes on both
-builds with one copy snoop moved, and ``held_a_stimulus_3`` passes with one
-move. We also ran rounds 1 to 8 of the soak seeds of ``io_backpressure``,
-``io_random_mix``, ``io_hammer_one_line`` and ``io_reset_mid_traffic`` (the
-stimulus and initial-state seeds of ``make soak``, started by hand with the
-runner's arguments, 64 runs per build). With the fix all 128 pass, and a copy
-snoop is moved in only one of them, ``held_a_stimulus_3``. Before the fix the
-same 64 small-build runs failed only at ``held_a_stimulus_3``.
-
-For ``io_hammer_one_line`` we ran the small build on 32 stimulus seeds
-(``all_agents_io_stimulus_1`` to ``_32``, seeds 212001 to 212032), once
-without and once with the coverage counters. All 64 runs pass, and no I/O
-access found more than 8 transactions served between its handshakes. Counted
-from the post to the last beat, as before, the count reaches 9 on seeds 14, 22
-and 28 without the counters and on seeds 7 and 31 with them.
-``io_hammer_long_bursts`` on the small build counts at most 8 between the
-handshakes and 10 the old way.
+Each directed test was run on the tree before its fix with
+``dv/bin/run_tests`` and failed there. ``count_mode_drop_after_decision``
+failed in the large build in its first round (four kills and no kill-all),
+``io_read_drop_at_decision`` in both builds at a drop 7 cycles after the
+release (the write snooped the dropped agent), and ``io_reads_held_on_r`` in
+the small build in its first round, with the error of the soak run. Since
+requests park, the first two soak seeds no longer meet their cases and pass
+with and without the fixes. The large build's ``random_mix`` run on
+``pool_4_short_delay`` meets the count-mode boundary instead, and it failed
+before the model's fix. In 64 further small-build runs of
+``io_hammer_one_line`` (32 seeds, with and without the coverage counters),
+the old count from the post to the last beat reached 9 in five runs, while
+the count between the handshakes never passed 8.
 
 Unit testbenches
 ----------------
@@ -1003,10 +990,9 @@ Unit testbench structure
 
 Verilator inlines a module task or function at every place where it is
 called, so a testbench whose timed helpers are called from many test steps
-grows with every call. The snoop-filter testbench generated 133 MB of C++ on
-the large build for this reason. We keep the unit testbenches small in two
-ways. The per-cycle driver and checker of ``tb_sf`` runs in one process, and a
-test sequence asks for a number of cycles by setting ``cycles_left`` and waits
+grows with every call. We keep the unit testbenches small in two ways. The
+per-cycle driver and checker of ``tb_sf`` runs in one process, and a test
+sequence asks for a number of cycles by setting ``cycles_left`` and waits
 until the driver has counted it down. The driver wakes, works and hands
 control back in the same time steps as before, so stimulus and checks are
 unchanged. Sequences and helpers called from many places are static methods
@@ -1016,41 +1002,15 @@ that Verilator refuses a variable that a class method assigns blocking while
 an ``always`` block assigns it non-blocking, so such stimulus is assigned
 blocking everywhere.
 
-.. list-table:: Generated C++ in MB (``Built ... into N MB`` of each build log, ``make test``)
-   :header-rows: 1
-
-   * - Testbench
-     - Before
-     - After
-   * - ``unit_sf_large``
-     - 133.0
-     - 14.6
-   * - ``unit_sf_small``
-     - 53.9
-     - 4.5
-   * - ``unit_engine_large``
-     - 51.7
-     - 32.1
-   * - ``unit_engine_small``
-     - 15.5
-     - 8.3
-   * - ``top_large``
-     - 100.1
-     - 59.4
-   * - ``top_small``
-     - 51.2
-     - 24.2
-
 The top-level tests follow the same rule. Each test file holds one class of
 static methods. ``ErrorTests`` and ``CountTests`` extend ``TopTests``, and
 ``IoTests`` extends ``ErrorTests``, so a test calls the helpers of the files
-before it without naming their class. Before
-this, ``check`` alone was expanded about 1,250 times in the large build's C++,
-and it is now compiled once. Only the selection of a test by name, the
-testbench's own state and the port counters stay at module level. The APB
-driver keeps its request count in two variables, one written by the posting
-task and one by the bus process, because the simulator refuses a variable
-written both blocking and non-blocking once the task is called from a class.
+before it without naming their class, and ``check`` is compiled once. Only
+the selection of a test by name, the testbench's own state and the port
+counters stay at module level. The APB driver keeps its request count in two
+variables, one written by the posting task and one by the bus process,
+because the simulator refuses a variable written both blocking and
+non-blocking once the task is called from a class.
 
 What remains of the engine testbench is almost all the tracker array, which
 is generated once per tracker, and what remains of the top-level testbench is
@@ -1145,24 +1105,6 @@ offered in the first cycle after reset and link-up raised later. The run then
 checks that each stimulus class was reached. Seeds ``io_mix_a``, ``io_mix_b``
 and ``io_mix_c`` run in both builds.
 
-.. list-table:: Results
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Run
-     - Result
-   * - ``unit_io`` in both builds, 3 seeds each
-     - 6 of 6 pass, about 15,000 to 19,000 cycles each
-   * - Line and branch coverage of ``sph_io_bridge``
-     - 236 of 236 points
-   * - One-line faults planted in copies of the bridge (24)
-     - 21 caught, 3 equivalent (a redundant mask, W ready gated by link-up
-       that an empty W queue already gives, buffer writes of a refused write
-       that nothing reads)
-   * - Synthesis of the bridge alone, small build, slow corner
-     - met at 2083 ps (about 15,000 cells), worst path ``line_txn_i`` to
-       ``line_o`` under the unit's port budgets
-
 Register block unit testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1178,21 +1120,8 @@ clear, the injection handshake with writes while armed, and the saturating
 and wrapping counts (the 32-bit ones from preloaded values). A random part
 then mixes APB traffic, error bursts that overflow the log, counter events,
 retire pulses, injection answers and resets for 60,000 cycles, and the run
-fails unless every cover point was reached.
-
-.. list-table:: Unit runs
-   :header-rows: 1
-   :widths: 40 20 40
-
-   * - Run
-     - Result
-     - Notes
-   * - ``unit_regs_large``, seeds ``regs_mix_a`` and ``regs_mix_b``
-     - pass
-     - about 138,000 cycles each
-   * - ``unit_regs_small``, seeds ``regs_mix_a`` and ``regs_mix_b``
-     - pass
-     - about 138,000 cycles each
+fails unless every cover point was reached. Seeds ``regs_mix_a`` and
+``regs_mix_b`` run in both builds.
 
 Snoop filter and ingress error cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1322,6 +1251,55 @@ allows. A waived row still runs in ``make mutants`` and is reported as waived.
        the same next value. No miter is run because ``sph_sf_pipe`` holds the
        directory arrays, which are far too large for the proof.
 
+CI runs every row of the table with ``make mutants``. The table below gives
+each row's result on the revision in its caption. A row is caught when its
+test fails on the faulty copy, and a proof row counts one miter for each
+instance that it proves.
+
+.. table:: Fault results (``make mutants``, revision d59c923)
+
+   ===  ======  =========================  ============================================  =============================
+   Row  Unit    Line                       Test or proof                                 Result
+   ===  ======  =========================  ============================================  =============================
+   M02  front   sph_ingress.sv:202         ``unit_ingress_small``                        caught
+   M03  engine  sph_tracker.sv:527         ``unit_engine_small``                         caught
+   M05  engine  sph_tracker_plan.sv:284    ``unit_engine_small``                         caught
+   M06  engine  sph_decide.sv:350          ``unit_engine_small``                         caught
+   M07  sf      sph_sf_pipe.sv:336         ``unit_sf_small``                             caught
+   M10  front   sph_ingress.sv:496         ``unit_ingress_small``                        caught
+   M11  front   sph_ingress_lane_e.sv:143  ``unit_ingress_small``                        caught
+   M12  sf      sph_sf_pipe.sv:330         ``unit_sf_small``                             caught
+   M13  sf      sph_sf_victim.sv:39        ``unit_sf_small``                             caught
+   M14  engine  sph_tracker_plan.sv:328    ``unit_engine_small``                         caught
+   M15  data    sph_mem_wb.sv:314          ``unit_mem_small``                            caught
+   M16  front   sph_ingress.sv:409         ``unit_ingress_small``                        caught
+   M18  sf      sph_sf_pipe.sv:314         ``unit_sf_small``                             caught
+   M19  front   sph_hazard.sv:438          ``unit_ingress_small``                        caught
+   M20  sf      sph_sf_busy.sv:93          ``unit_sf_small``                             caught
+   M23  data    sph_mem_rd.sv:183          ``unit_mem_small``                            caught
+   M24  engine  sph_engine_arb.sv:5        miter of sph_engine_arb in sph_tracker_array  proved equivalent (11 miters)
+   M26  engine  sph_tracker_plan.sv:410    miter of sph_tracker                          proved equivalent
+   M29  data    sph_data_buf.sv:116        ``unit_mem_small``                            caught
+   M30  sf      sph_sf_bank.sv:331         ``unit_sf_small``                             caught
+   M31  bi      sph_bi_slot.sv:349         ``unit_bi_small``                             caught
+   M32  bi      sph_bi_engine.sv:349       ``unit_bi_small``                             caught
+   M33  bi      sph_bi_slot.sv:261         miter of sph_bi_engine                        proved equivalent
+   M34  bi      sph_bi_engine.sv:435       ``unit_bi_small``                             caught
+   M35  regs    sph_regs.sv:246            ``unit_regs_small``                           caught
+   M36  regs    sph_regs.sv:247            ``unit_regs_small``                           caught
+   M37  io      sph_io_bridge_addr.sv:103  ``unit_io_small``                             caught
+   M38  io      sph_io_bridge.sv:97        ``unit_io_small``                             caught
+   M39  data    sph_mem_wb_issue.sv:222    ``unit_mem_small``                            caught
+   M41  engine  sph_tracker.sv:567         miter of sph_tracker                          proved equivalent
+   M43  engine  sph_snoop_collect.sv:86    ``unit_engine_small``                         survived, waived
+   M44  sf      sph_sf_bank.sv:212         ``unit_sf_small``                             caught
+   M46  front   sph_ingress_lane_e.sv:196  ``unit_ingress_small``                        caught
+   M47  front   sph_ingress_lane_e.sv:123  ``unit_ingress_small``                        caught
+   M48  engine  sph_tracker.sv:322         ``unit_engine_small``                         caught
+   M49  sf      sph_sf_pipe.sv:332         ``unit_sf_small``                             survived, waived
+   M50  engine  sph_tracker_victim.sv:43   ``top_small.victim_under_load.two_sets_a``    caught
+   ===  ======  =========================  ============================================  =============================
+
 Deliberate test bugs
 --------------------
 
@@ -1399,9 +1377,7 @@ counters and check the test plan's corner cases with SVA cover properties.
 ``make coverage`` builds every testbench of ``make test`` with the counters on,
 runs the same list of runs under the same pass rules, and then runs the gate
 (``dv/bin/coverage_summary``). CI calls ``make coverage`` in place of
-``make test``, so the tests run once. The counters grow the large build's
-top-level testbench by about 30 % (59 MB of C++ without them, 77 MB with
-them).
+``make test``, so the tests run once.
 
 What is counted
 ~~~~~~~~~~~~~~~
@@ -1758,8 +1734,9 @@ The gate
   point or bin
 
 The gate prints lines and branches per unit and writes every missed point with
-its source line into ``coverage_missed.txt`` of the output folder, and every
-cross bin with its counts into ``coverage_bins.txt``.
+its source line into ``coverage_missed.txt`` of the output folder, every
+cross bin with its counts into ``coverage_bins.txt``, and every cover point
+with its hits per build into ``coverage_points.txt``.
 
 Exclusions
 ~~~~~~~~~~
@@ -1775,7 +1752,10 @@ it elaborates the design, so they never run in simulation.
 Results
 ~~~~~~~
 
-.. list-table:: Coverage of ``rtl/`` (``make coverage``, both builds, every passing run)
+The tables below come from the CI run of ``make coverage`` on the revision in
+their captions, with the gate run on its data.
+
+.. list-table:: Coverage of ``rtl/`` by unit (``make coverage``, revision d59c923, both builds)
    :header-rows: 1
    :widths: 20 40 40
 
@@ -1783,46 +1763,96 @@ Results
      - Lines
      - Branches
    * - bi
-     - 32 of 32 (100 %)
-     - 78 of 78 (100 %)
+     - 35 of 35 (100.0 %)
+     - 74 of 74 (100.0 %)
    * - common
-     - 29 of 29 (100 %)
-     - 40 of 40 (100 %)
+     - 31 of 31 (100.0 %)
+     - 42 of 42 (100.0 %)
    * - data
-     - 96 of 96 (100 %)
-     - 246 of 246 (100 %)
+     - 116 of 116 (100.0 %)
+     - 306 of 306 (100.0 %)
    * - engine
-     - 110 of 110 (100 %)
-     - 330 of 332 (99.4 %)
+     - 125 of 125 (100.0 %)
+     - 414 of 416 (99.5 %)
    * - front
-     - 102 of 102 (100 %)
-     - 150 of 150 (100 %)
+     - 136 of 136 (100.0 %)
+     - 163 of 164 (99.4 %)
    * - io
-     - 46 of 46 (100 %)
-     - 82 of 82 (100 %)
+     - 46 of 46 (100.0 %)
+     - 82 of 82 (100.0 %)
    * - regs
-     - 63 of 63 (100 %)
-     - 66 of 66 (100 %)
+     - 63 of 63 (100.0 %)
+     - 64 of 64 (100.0 %)
    * - sf
-     - 102 of 102 (100 %)
-     - 151 of 152 (99.3 %)
+     - 104 of 104 (100.0 %)
+     - 161 of 162 (99.4 %)
    * - Total
-     - 580 of 580 (100 %)
-     - 1143 of 1146 (99.7 %)
+     - 656 of 656 (100.0 %)
+     - 1,306 of 1,310 (99.7 %)
 
-The cover points and cross bins below come from a run of every top-level
-test with the coverage counters (``dv/bin/run_tests --only top --coverage``,
-both builds), with the gate run on its data. In this revision's CI run all
-47 cover points were hit, and all 122 cross bins that can occur, with none of
-the 46 excluded bins hit, and the totals were 631 of 631 lines and 1,251 of
-1,256 branches. The per-unit table above and the cross tables below come from
-an earlier run, before I/O accesses joined the crosses. Most points are hit by several tests besides the one named
-in the tables. Only ``fill_after_data_credit_stall_c`` was hit in one build
-alone (327 times in the small build's ``fills_stalled_on_credits``), and
-``kill_all_to_every_agent_c`` and ``broadcast_outlives_completion_c`` can
-only be hit in the large build, which has count mode.
+Every cover point was hit, most of them by several tests besides the one
+named in the tables above. ``kill_all_to_every_agent_c`` and
+``broadcast_outlives_completion_c`` can only be hit in the large build, which
+has count mode, and every other point was hit in both builds.
 
-.. list-table:: Request kind by directory found, large / small build (x: excluded)
+.. table:: Cover point hits (``make coverage``, revision d59c923)
+
+   =====================================  ======  ======
+   Cover point                            Large   Small
+   =====================================  ======  ======
+   ``answer_held_until_drop_ack_c``       1,538   2,803
+   ``atomic_by_modified_holder_c``        5       5
+   ``atomic_line_modified_elsewhere_c``   62      74
+   ``back_invalidation_races_upgrade_c``  11      51
+   ``bridge_turn_against_park_c``         114     246
+   ``broadcast_outlives_completion_c``    114     0
+   ``data_link_back_to_back_c``           26,171  2,596
+   ``done_ack_while_write_open_c``        1,174   2,132
+   ``error_log_overflow_c``               3       2
+   ``evict_before_forward_done_c``        256     286
+   ``evict_before_lookup_c``              23      32
+   ``evict_crosses_forward_c``            1,318   2,302
+   ``eviction_during_recover_c``          2       2
+   ``fill_after_data_credit_stall_c``     397     323
+   ``first_snoop_within_6_c``             58      61
+   ``flush_after_spec_read_c``            889     1,795
+   ``flush_crosses_snoop_c``              1,203   2,242
+   ``forward_done_after_exclusive_c``     666     716
+   ``forward_names_done_ack_c``           17,813  12,630
+   ``forward_names_tracker_c``            64      8,809
+   ``grant_soon_after_retry_c``           2,213   340
+   ``io_accesses_share_line_c``           278     363
+   ``io_served_while_grants_owed_c``      24      29
+   ``kill_all_to_every_agent_c``          120     0
+   ``lookup_parked_for_slot_c``           32      32
+   ``memory_writes_loaded_c``             36,464  1,874
+   ``miss_in_busy_set_c``                 809     800
+   ``park_entry_kept_c``                  27,843  15,006
+   ``park_full_c``                        25,851  27,686
+   ``park_write_into_head_c``             1,525   744
+   ``read_data_interleaved_c``            40,698  8,608
+   ``recover_dirty_written_c``            2       2
+   ``recover_in_retired_set_c``           2       4
+   ``recover_upgrader_filled_c``          1       1
+   ``recover_with_pending_writer_c``      6       6
+   ``request_meets_victim_c``             180     110
+   ``request_refused_c``                  7,973   1,858
+   ``request_waited_on_busy_line_c``      8,767   12,220
+   ``reset_under_traffic_c``              11      14
+   ``single_error_logged_c``              1       2
+   ``snoop_credits_exhausted_c``          619     872
+   ``snoop_meets_pending_request_c``      33,579  35,197
+   ``spec_read_after_dirty_forward_c``    8,586   9,040
+   ``spec_read_within_3_c``               993     904
+   ``unsnooped_evict_during_forward_c``   83      164
+   ``upgrade_from_owner_c``               3       191
+   ``upgrade_lost_becomes_miss_c``        1,373   3,391
+   =====================================  ======  ======
+
+Every cross bin that the exclusions allow was hit in both builds, and no
+excluded bin was hit.
+
+.. list-table:: Request kind by directory found, large / small build (x: excluded, ``make coverage``, revision d59c923)
    :header-rows: 1
 
    * - Kind
@@ -1835,43 +1865,61 @@ only be hit in the large build, which has count mode.
      - ``presence``
      - ``shared_all``
    * - fetch-shared
-     - 4269 / 2876
-     - 4910 / 5915
-     - 4554 / 4366
-     - 414 / 429
-     - 477 / x
-     - 470 / x
-     - x / 987
+     - 23,938 / 7,903
+     - 6,420 / 7,726
+     - 5,057 / 5,112
+     - 856 / 953
+     - 1,114 / x
+     - 471 / x
+     - x / 1,727
      - 3 / 4
    * - fetch-owned
-     - 2286 / 1831
-     - 4268 / 4777
-     - 3346 / 3352
-     - 239 / 252
-     - 318 / x
-     - 275 / x
-     - x / 722
+     - 10,329 / 5,281
+     - 4,599 / 5,444
+     - 3,976 / 4,087
+     - 264 / 260
+     - 392 / x
+     - 345 / x
+     - x / 896
      - 5 / 7
    * - upgrade
-     - 101 / 255
-     - 577 / 1741
-     - 364 / 1143
-     - 13 / 42
-     - 87 / x
-     - 37 / x
-     - x / 321
+     - 138 / 299
+     - 705 / 2,078
+     - 434 / 1,245
+     - 12 / 31
+     - 91 / x
+     - 31 / x
+     - x / 366
      - 1 / 1
    * - atomic
-     - 129 / 141
-     - 41 / 41
-     - 20 / 21
-     - 23 / 16
-     - 8 / x
-     - 4 / x
-     - x / 9
+     - 140 / 136
+     - 71 / 87
+     - 39 / 48
+     - 34 / 28
+     - 11 / x
+     - 5 / x
+     - x / 11
      - 2 / 2
+   * - I/O read
+     - 47 / 69
+     - 986 / 1,035
+     - 26 / 52
+     - 8 / 12
+     - 39 / x
+     - 3 / x
+     - x / 41
+     - 1 / 1
+   * - I/O write
+     - 286 / 328
+     - 32 / 66
+     - 24 / 42
+     - 56 / 60
+     - 126 / x
+     - 2 / x
+     - x / 139
+     - 1 / 1
 
-.. list-table:: Request kind by outcome, large / small build (x: excluded)
+.. list-table:: Request kind by outcome, large / small build (x: excluded, ``make coverage``, revision d59c923)
    :header-rows: 1
 
    * - Kind
@@ -1882,39 +1930,47 @@ only be hit in the large build, which has count mode.
      - ``victim``
      - ``parked``
    * - fetch-shared
-     - 4665 / 3832
+     - 24,885 / 9,652
      - 2 / 2
-     - 9619 / 9894
+     - 11,810 / 12,569
      - x / x
-     - 511 / 461
-     - 300 / 388
+     - 647 / 723
+     - 515 / 479
    * - fetch-owned
-     - 2637 / 2633
-     - 3456 / 3163
-     - 4137 / 4545
+     - 10,437 / 5,872
+     - 3,962 / 3,736
+     - 4,428 / 5,089
      - x / x
-     - 327 / 304
-     - 180 / 296
+     - 762 / 938
+     - 321 / 340
    * - upgrade
-     - 346 / 857
-     - 355 / 642
-     - 432 / 1430
-     - 35 / 552
-     - 6 / 15
-     - 6 / 7
+     - 410 / 978
+     - 433 / 702
+     - 531 / 1,712
+     - 23 / 602
+     - 10 / 13
+     - 5 / 13
    * - atomic
-     - 145 / 156
-     - 82 / 74
+     - 162 / 161
+     - 140 / 151
      - x / x
      - x / x
      - x / x
      - x / x
-
-The line and branch figures in the first table come from an earlier CI run
-from a fresh clone, with the gate run again on its data after the tracker's
-last exclusion was dropped. The runs listed in ``dv/known_failures.txt``
-failed there, so their points are not in them. The thirteen excluded SECDED
-lines are not counted.
+   * - I/O read
+     - 89 / 114
+     - 1,021 / 1,096
+     - x / x
+     - x / x
+     - x / x
+     - x / x
+   * - I/O write
+     - 433 / 507
+     - 94 / 129
+     - x / x
+     - x / x
+     - x / x
+     - x / x
 
 Formal properties
 -----------------
@@ -2129,9 +2185,8 @@ the R port saw no search. The base case checks the first 3 cycles from
 reset, and the cover sets below show that longer runs are reachable, so no
 assumption empties the proof.
 
-With the helpers the 4-tracker set takes about a minute, where abc pdr at 4
-trackers had not finished after 15 minutes. The 2-tracker set also runs by
-induction, in about 20 s. Both sets prove the claim bound at its full value
+With the helpers both sets finish within a few minutes (see Results below),
+where abc pdr at 4 trackers had not finished after 15 minutes. Both sets prove the claim bound at its full value
 of ``CLAIM_PRIORITY_CYCLES`` + 2 (10) cycles. The claim counters are held by
 a helper rather than unrolled, so the induction depth does not grow with the
 bound, and no smaller bound is needed at the proof size.
@@ -2355,7 +2410,8 @@ after an absorbed eviction.
 The whole-hold rule ``frees_in_bound_a`` uses the largest terms that the
 testbench's partners may take, and these are large because a port may wait
 behind every queued snoop. In the large build's runs it is several hundred
-thousand cycles at 0 ahead (610,919 in ``stale_fill_window``), against longest
+thousand cycles at 0 ahead (610,919 in ``stale_fill_window``, ``make coverage``
+on revision d59c923), against longest
 holds of a few thousand, so a tracker that is slow without hanging would pass
 it. The top-level tests therefore also hold every segment to the proof's bound
 for its kind, with the slice's own terms: each term is the longest wait of its
@@ -2370,10 +2426,10 @@ build's agent count. The waits are the neighbours' to keep, and their own
 rules check them against the testbench's terms, so a segment that passes its
 bound here means the tracker itself dawdled. Deliberate test bug B08 is such a
 tracker: it raises its relook only in a cycle where every bank wakes at once.
-Its rounds in ``victim_under_load`` (small build) run up to 117 cycles against
-bounds of 12, and 464 of 2420 segments pass their bounds, while its longest
-whole hold is 332 cycles against the whole-hold bound of 28,807 and the test
-passes without the segment check.
+In ``make test-bugs`` on revision 007cc9f, its rounds in ``victim_under_load``
+(small build) ran up to 117 cycles against bounds of 12, and 464 of 2,420 segments passed their bounds, while its longest
+whole hold was 332 cycles against the whole-hold bound of 28,807 and the test
+passed without the segment check.
 
 Each top-level run prints one line with its number of segments, the longest
 segment with its bound, the segment that came closest to its bound, and the
@@ -2387,15 +2443,16 @@ its output folder. The segment check is an error in the check's own process
 rather than an assertion, so it stays on in the deliberate test bugs, which
 compile the assertion macros out.
 
-The full depth took about 8 minutes on a quiet machine and did not finish in
-an hour on a loaded one, more than CI allows. ``make formal`` therefore runs
-the ``invariant`` set and the ``bounded`` set, which is the same check to
-depth 30. That depth holds every round whole, so the round term is
-proved there, but it follows a last segment only to its 30th cycle.
+On a loaded machine the full depth once ran for an hour without finishing,
+more than CI allows. ``make formal`` therefore runs the ``invariant`` set and
+the ``bounded`` set, which is the same check to depth 30. That depth holds
+every round whole, so the round term is proved there, but it follows a last
+segment only to its 30th cycle.
 ``make formal-full`` runs ``invariant``, ``reach`` and the full ``bound``
 outside CI, and then prints one line for the tracker, "complete proof", only
 if ``invariant`` was proved by abc pdr and ``bound`` passed at 48 steps or
-more. The sets stop after 15 minutes, and the full ``bound`` after an hour. In CI a tracker that hangs is still caught by the simulator run and
+more. The sets stop after 15 minutes, and the full ``bound`` after an hour.
+In CI a tracker that hangs is still caught by the simulator run and
 by ``frees_in_bound_a`` in every top-level test. The simulator run drives the
 proof top with random legal neighbours for 20,000 cycles, with two parks or
 refusals at most per transaction, and fails if a rule or a bound assertion
@@ -2404,77 +2461,108 @@ fires or if a park, a refusal, a held miss or a rewrite never happened.
 Results
 ~~~~~~~
 
-.. list-table:: Formal results (``make formal``)
+The first table is the CI run of ``make formal`` on the revision in its
+caption, and the second a run of ``make formal-full``, which CI does not run.
+The tracker's last row is the line that ``make formal-full`` prints when both
+of its conditions hold. The times are wall times on a shared machine, with
+the mutants and the coverage tests running beside the CI proofs.
+
+.. list-table:: Formal results (``make formal``, revision d59c923)
    :header-rows: 1
    :widths: 30 70
 
    * - Set
      - Result
    * - ``ingress.credits``
-     - Proved, complete (abc pdr), 67 s.
+     - Proved, complete (abc pdr), 21 s.
    * - ``ingress.fair``
-     - Proved, complete (k-induction, depth 3), 81 s at a load of about 50.
-   * - ``ingress.resend``, ``ingress.resend_ram``
-     - Proved, complete (k-induction, depth 3), 12 s and 16 s.
-   * - ``ingress.park``, ``ingress.park_ram``
-     - Proved, complete (abc pdr), 45 s and 52 s.
-   * - ``ingress.sim``, ``resend.sim``, ``resend_ram.sim``
-     - Passed, 20,000 cycles each, with about 1,300 to 1,400 retries, resend
-       grants and kept entries used in each, and on the whole ingress 697
-       bridge turns against the park, 12,901 cycles with the park full and
-       1,097 grants after the longest wait.
-   * - ``park.sim``, ``park_ram.sim``
-     - Passed, 20,000 cycles each, with 6,976 heads taken, 2,209 cycles full
-       and 2,420 cycles with a write and a take together.
+     - Proved, complete (k-induction, depth 3), 7 s.
+   * - ``ingress.resend``
+     - Proved, complete (k-induction, depth 3), 7 s.
+   * - ``ingress.resend_ram``
+     - Proved, complete (k-induction, depth 3), 8 s.
+   * - ``ingress.park``
+     - Proved, complete (abc pdr), 11 s.
+   * - ``ingress.park_ram``
+     - Proved, complete (abc pdr), 16 s.
+   * - ``ingress.sim``
+     - Passed, 20,000 cycles, 1,421 retries, 1,415 resend grants, 1,412
+       kept entries used, 661 bridge turns against the park, 13,267 cycles
+       with the park full, 1,140 grants after the longest wait, 4,207
+       request credits, 0 s.
+   * - ``resend.sim``
+     - Passed, 20,000 cycles, 1,514 retries, 1,506 resend grants, 1,504
+       kept entries used, 323 resends straight on, 5,586 cycles with the
+       park full, 174 resends with an unused op code, 1 s.
+   * - ``resend_ram.sim``
+     - Passed, 20,000 cycles, 1,514 retries, 1,506 resend grants, 1,504
+       kept entries used, 0 s.
+   * - ``park.sim``
+     - Passed, 20,000 cycles, 6,976 heads taken, 2,209 cycles full, 2,420
+       push and pop together, 3,480 writes into the row read ahead, 0 s.
+   * - ``park_ram.sim``
+     - Passed, 20,000 cycles, 6,976 heads taken, 2,209 cycles full, 2,420
+       push and pop together, 0 s.
    * - ``hazard.prove``
-     - Proved at 2 trackers, complete (k-induction, depth 3), 22 s.
+     - Proved, complete (k-induction, depth 3), 20 s.
    * - ``hazard.prove4``
-     - Proved at 4 trackers, complete (k-induction, depth 3), 75 s.
-   * - ``hazard.reach``, ``hazard.reach4``
-     - Claim bound and stall reached at step 9 at both sizes, 6 s and 17 s.
-   * - ``hazard.sim``, ``hazard4.sim``
-     - Passed at 2 and 4 trackers, 20,000 cycles each, with 56 and 67 stalls,
-       each followed by a claim taken at the bound.
+     - Proved, complete (k-induction, depth 3), 113 s.
+   * - ``hazard.reach4``
+     - Every cover reached within depth 12, the last at step 9, 13 s.
+   * - ``hazard.reach``
+     - Every cover reached within depth 12, the last at step 9, 10 s.
+   * - ``hazard.sim``
+     - Passed, 20,000 cycles, 1,431 waits, 1,428 wakes (4 held), 1,312
+       claims taken, 1,111 refused, 1,322 hand-offs, 2,423 evictions
+       absorbed, 56 stalls, 56 claims at the bound, 0 s.
+   * - ``hazard4.sim``
+     - Passed, 20,000 cycles, 2,897 waits, 2,894 wakes (34 held), 909
+       claims taken, 1,569 refused, 1,462 hand-offs, 3,624 evictions
+       absorbed, 67 stalls, 67 claims at the bound, 1 s.
    * - ``done_ack.prove``
-     - Proved, complete (abc pdr), 26 s.
+     - Proved, complete (abc pdr), 16 s.
    * - ``done_ack.reach``
-     - Both covers reached, the release at the bound at step 23, 43 s.
+     - Every cover reached within depth 30, the last at step 24, 31 s.
    * - ``done_ack.sim``
-     - Passed, 20,000 cycles with 3,704 names taken, 3,259 messages sent
-       without a name, 2,087 done-acks ahead of their hand-off and 500 stray
-       answers.
+     - Passed, 20,000 cycles, 3,800 named, 7,420 sent without a name, 2,102
+       early acks, 3,795 releases (0 at the bound), 477 stray answers, 1 s.
    * - ``release.prove``
      - Proved, complete (abc pdr), 1 s.
    * - ``release.sim``
-     - Passed, 20,000 cycles, longest write wait 11 and longest release wait
-       3, both at their bounds.
+     - Passed, 20,000 cycles, longest write wait 11 of 11, longest release
+       wait 3 of 3, 0 s.
    * - ``tracker.invariant``
-     - Proved, complete (abc pdr), 32 s.
+     - Proved, complete (abc pdr), 15 s.
    * - ``tracker.bounded``
-     - No failure to depth 30, 37 s.
+     - No failure to depth 30, 23 s.
    * - ``tracker.sim``
-     - Passed, 20,000 cycles with 1,388 transactions, 313 parks, 51
-       refusals, 202 held misses and 45 rewrites, longest hold 29 cycles
-       against its bound of 67.
-   * - ``tracker.bound`` (``make formal-full``)
-     - No failure to depth 49, which holds every segment whole (48 needed),
-       205 s. With ``tracker.invariant`` proved, the target prints the
-       complete proof.
-   * - ``tracker.reach`` (``make formal-full``)
-     - All five covers reached within depth 40, 44 s.
+     - Passed, 20,000 cycles, 1,388 transactions, 313 parks, 51 refusals,
+       202 held misses, 45 rewrites, longest hold 29 of bound 67, 0 s.
 
-The tracker sets' figures come from the CI run and a ``make formal-full``
-run of this revision, the others from one earlier run of the same proofs.
-In the CI run the whole ``make formal`` target took 360 s, and
-``make formal-full`` took 249 s. On a heavily loaded machine the tracker sets
-took up to 14 minutes. We checked that the properties can fail. A copy of the hazard proof top with the wake bound set
-to zero fails in the simulator with ``wake_bound_a`` and is left unproved by
+.. list-table:: Formal results outside CI (``make formal-full``, revision f60a059)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Set
+     - Result
+   * - ``tracker.invariant``
+     - Proved, complete (abc pdr), 8 s.
+   * - ``tracker.reach``
+     - Every cover reached within depth 40, the last at step 35, 13 s.
+   * - ``tracker.bound``
+     - No failure to depth 49, 65 s.
+   * - ``tracker``
+     - Complete proof (tracker.invariant proved by abc pdr, tracker.bound
+       holds every segment whole at depth 49 of the 48 needed).
+
+We checked that the properties can fail. A copy of the hazard proof top with
+the wake bound set to zero fails in the simulator with ``wake_bound_a`` and is left unproved by
 the induction. Three faults planted in a copy of the hazard unit (a request
 inserted active on a busy line, a held wake that is never cleared, and a line
 being handed off reported busy to lane E) each leave ``hazard.prove4``
 unproved, and a copy of the proof top with a wrong link helper fails
-``link_a`` in the simulator. A done-ack table that releases a line without waiting for the
-done-ack fails ``release_after_ack`` in the proof and in the simulator, an
+``link_a`` in the simulator. A done-ack table that releases a line without
+waiting for the done-ack fails ``release_after_ack`` in the proof and in the simulator, an
 ingress property that flags every retry fails ``resend_never_refused_a`` in
 the simulator, a copy of the park with its pass-through removed fails
 ``arrival_order_a`` and the park's own order assertion in ``park_ram.sim``,
@@ -2491,10 +2579,7 @@ CI (``.ci/run``) runs ``make lint`` and ``make elab``, then ``make mutants``
 and ``make coverage``, with ``make formal`` beside those two because the
 proofs run at most three sets at once. Each step prints its time. The
 coverage target runs every test of ``make test`` once, with the coverage
-counters, and then the gate. On the last landing CI took 54 minutes from a
-clean clone on a quiet 8-core machine (lint 44 s, elab 4 s, formal 236 s,
-mutants 551 s, coverage 2,395 s), and about 30 minutes of the coverage step
-went into building simulators two at a time with a load of 2 to 4.
+counters, and then the gate.
 
 ``dv/bin/run_tests`` turns its builds and runs into one make schedule. A
 build is the simulator's conversion, on one core, and then its C++ compile,
@@ -2503,150 +2588,52 @@ the others leave free. A testbench's runs start as soon as its own simulator
 is built. The large top level is converted first, and runs with a longer
 watchdog start ahead of the rest, because the longest runs set the end of
 the step. The number of job slots is the core count, capped by the available
-memory at 1 GB a slot, which is more than any single process of a step takes
-(see below). ``dv/bin/mutants`` runs its rows from one make schedule too, and
-each fault copy's build and runs take their slots from it.
+memory at 1 GB a slot, which is more than any single process of a step takes.
+The largest is the conversion of the large top level (in the table below).
+The compile of one split file took at most 0.54 GB and its precompiled
+header 0.42 GB, and the top-level simulators run in under 60 MB (measured on
+revision 007cc9f). ``dv/bin/mutants`` runs its rows from one make schedule
+too, and each fault copy's build and runs take their slots from it.
 
-The generated C++ is split near 4,000 statements per function and per file.
-With the simulator's default split the large build's coverage conversion
-made 185 files of up to 9.3 MB, and a build can end no sooner than the
-compile of its largest file. Split, it makes about 600 files of at most
-1.9 MB.
+The generated C++ is split near 4,000 statements per function and per file,
+because a build can end no sooner than the compile of its largest file. On
+revision 007cc9f the large build's coverage conversion made 185 files of up
+to 9.3 MB with the simulator's default split, and files of at most 1.9 MB
+with ours. The table below gives the file counts of the split builds.
 
-Measured steps
-~~~~~~~~~~~~~~
+The tracker check and the home check grow with the tracker count, so the
+large build's 64 trackers cost four times what the small build's 16 do. To
+keep the long runs inside the runner's 900 s, the tracker check skips a
+tracker that waits for, asks and hears nothing and keeps coverage counters
+out of its own lines (the gate counts only the design's), and the home check
+works its terms out only when a knob moves or a tracker is allocated.
 
-The figures below were taken on this machine while it was shared, with a
-load average of 5 to 55 on 8 cores, so wall times are up to six times what a
-quiet machine gives and mostly the user times are given. Builds and runs were
-made with ``dv/bin/run_tests`` as ``make test`` and ``make coverage`` call
-it, filtered to the tests named, except the builds with the default split,
-which ran the same conversion and compile by hand.
+The table gives the step times of one CI run from a fresh clone, as
+``.ci/run`` prints them, with the top-level builds of its coverage step. The
+machine may be shared with other work, so wall times vary with its load.
+CI aims at half an hour.
 
-.. list-table:: Builds (user seconds, peak memory of the whole build)
+.. list-table:: CI steps (``.ci/run``, revision d59c923)
    :header-rows: 1
-   :widths: 30 14 28 28
+   :widths: 45 55
 
-   * - Testbench
-     - Conversion
-     - Compile, default split
-     - Compile, split
-   * - Small top level
-     - 15 to 25 s, 0.28 GB
-     - 280 s, 1.2 GB (3 jobs)
-     - 261 s
-   * - Small top level, coverage
-     - 19 to 23 s, 0.30 GB
-     - 696 s, 1.9 GB (3 jobs, previous revision, load 40)
-     - 289 s (load 15 to 25), 394 s (load 50)
-   * - Large top level, coverage
-     - 55 to 83 s, 0.79 GB
-     - not finished here
-     - 642 s
-   * - Engine unit, small
-     - 6 s, 0.12 GB
-     - 168 s, 0.74 GB (2 jobs)
-     -
-   * - ALU and SECDED units, small
-     - under 1 s
-     -
-     - 23 to 24 s each
-
-User times rise with the load too, so the two small top-level figures
-without the counters, taken on the same tree at about the same load, are the
-ones to compare. The compile of the largest split file of the large coverage
-build took 0.54 GB and its precompiled header 0.42 GB. The small top-level
-simulator runs in under 30 MB and the large one in under 60 MB.
-
-Run times vary with the load far more than the changes do, so each pair
-below was run side by side, the simulator of the previous revision next to
-this one's, on the small build. "This revision, default split" is this
-tree's testbench built without the split of the C++.
-
-.. list-table:: Small top-level runs (user seconds, pairs run side by side)
-   :header-rows: 1
-   :widths: 34 14 18 17 17
-
-   * - Test
-     - Counters
-     - Previous revision
-     - This revision
-     - This revision, default split
-   * - ``stale_fill_window``
-     - none
-     - 65.6
-     - 73.0
-     - 66.4
-   * - ``stale_fill_window``
-     - coverage
-     - 88.4
-     - 85.3
-     -
-   * - ``hammer_one_line``, ``all_agents_a``
-     - none
-     - 2.31
-     - 2.54
-     - 2.29
-   * - ``hammer_one_line``, ``all_agents_a``
-     - coverage
-     - 3.35
-     - 3.25
-     -
-   * - ``random_mix``, pool of 16, long delay
-     - coverage
-     - 3.69
-     - 3.68
-     -
-
-On the small build the tracker check now costs about what it did before. The
-segment bounds take what the skipped rules of quiet trackers give back. The
-split of the C++ costs about 10% of run time, against a compile that takes
-no more user time (280 s without the split and 261 s with it, on this tree)
-and can use every core. The other small runs of ``random_mix``,
-``hammer_one_line`` and ``throughput_uniform`` take 1.0 to 3.5 s each with or
-without the counters.
-
-A profile of the small build's ``stale_fill_window`` on the previous
-revision (the simulator's sampled functions, shared out by the generated
-lines of each module that they hold) put 14% of the run in the tracker check
-without the counters and 17% with them, and 6% in the home check. Most of
-the check's share was its rules, which the simulator evaluated for every
-tracker more than once a cycle, and most of the home check's was working out
-every tracker's terms every cycle. Both grow with the tracker count, so the
-large build's 64 trackers spend four times what the small build's 16 do,
-which is the likely cause of the large ``stale_fill_window`` passing the
-900 s limit under load. The check now skips a tracker that waits for, asks
-and hears nothing, keeps coverage counters out of its own lines (the gate
-counts only the design's), and the home check works the terms out only when
-a knob moves or a tracker is allocated.
-
-The large build was built and run once the machine had quietened (load
-average 5 to 25), with the counters, as ``make coverage`` runs it. Its
-conversion took 55 s and its compile 642 s of user time (550 s on three job
-slots). ``stale_fill_window`` passed in 287 s, well inside the runner's
-900 s limit, over 1,888 rounds and 5,896 segments, the longest 53 cycles
-against its bound of 335. ``throughput_uniform`` made 0.500 requests a cycle
-in 8.6 s, and every run of ``hammer_one_line`` and ``random_mix`` passed in
-3.3 to 11.3 s. Without the counters the conversion took 46 s and the
-compile 449 s of user time, ``stale_fill_window`` passed in 252 s, and the
-other runs took 2.5 to 8.6 s. The large build's runs of the previous
-revision could not be repeated here, so there is no side-by-side figure for
-them.
-
-Estimate for a quiet machine
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-We could not time a whole CI run on the shared machine, so this is an
-estimate from the steps above. Lint, elab and the mutants stay as they were
-measured on the last landing (44 s, 4 s and at most 551 s), and the proofs
-(236 s) now run beside the mutants and coverage. In the coverage step the
-top-level builds take about 60 s of conversion and 640 s of compile (large)
-and 25 s and 290 to 390 s (small), and the top-level runs about 1,600 s of
-user time if the runs not measured here take what the measured ones do, of
-which ``stale_fill_window`` takes 287 s (large) and 85 s (small). The unit builds were not all measured, and we count them at the
-last landing's share, so the builds come to between 2,600 and 5,400 s of
-user time. On 8 job slots that is 530 to 880 s for the step, and the longest
-chain (the large build's conversion and compile with the other builds beside
-it, then ``stale_fill_window``) is about 650 s. CI as a whole then comes to
-about 21 to 25 minutes on a quiet 8-core machine, against 54 minutes before
-and the half hour that the requirements aim at.
+   * - Step
+     - Wall time
+   * - ``make lint``
+     - 27 s
+   * - ``make elab``
+     - 1 s
+   * - ``make mutants``
+     - 459 s
+   * - ``make coverage``
+     - 1,005 s
+   * - ``make formal``
+     - 218 s
+   * - Whole run
+     - 24.9 min
+   * - ``top_large`` build in ``make coverage``
+     - conversion 108 s (0.76 GB), 573 C++ files of 152 MB, compile 450 s
+       (user 708 s)
+   * - ``top_small`` build in ``make coverage``
+     - conversion 30 s (0.27 GB), 243 C++ files of 46 MB, compile 290 s
+       (user 267 s)
