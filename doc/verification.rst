@@ -1253,8 +1253,10 @@ allows. A waived row still runs in ``make mutants`` and is reported as waived.
 
 CI runs every row of the table with ``make mutants``. The table below gives
 each row's result on the revision in its caption. A row is caught when its
-test fails on the faulty copy, and a proof row counts one miter for each
-instance that it proves.
+test fails a check on the faulty copy (the testbench's cycle watchdog
+included). A copy that does not build, or a run stopped by the runner's
+900 s wall-clock limit, is not a catch and fails the target. A proof row
+counts one miter for each instance that it proves.
 
 .. table:: Fault results (``make mutants``, revision d59c923)
 
