@@ -283,7 +283,7 @@ module sph_tb_tracker_check
 
       // Every snooped agent answers once, on the response or the data link
       broken[R_ANSWER] = answer_rsp && !owing_q[rsp_agent_i] && !strays_i ||
-          snoop_data_valid_i && !owing_q[snoop_data_agent_i] ||
+          snoop_data_valid_i && !owing_q[snoop_data_agent_i] && !strays_i ||
           answer_rsp && snoop_data_valid_i && rsp_agent_i == snoop_data_agent_i;
       if (answers_open) begin
         for (int a = 0; a < NUM_AGENTS; a++) begin
