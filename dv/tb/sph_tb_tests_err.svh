@@ -1323,6 +1323,39 @@ class ErrorTests extends TopTests;
     expect_log_empty("at the end");
   endtask
 
+  // With speculative reads off, a fetch to an idle line reads memory after
+  // its lookup, and that read must still leave by cycle 6
+  static task measure_read_latency(int agent_id, command_e op, longint line);
+    measure_latency(agent_id, op, line, 1'b0, 1'b0);
+    $display("%s: agent %0d %s line 0x%0h: memory read at cycle %0d", test_name, agent_id, op.name(), line,
+             u_monitor.latency_ar[line]);
+  endtask
+
+  static task test_latency_no_spec_read();
+    mem_knobs_t mem_knobs = mem_default_knobs();
+    mem_knobs.fixed = 1'b1;
+    mem_knobs.fixed_latency = 20;
+    u_mem.configure(mem_knobs);
+    register_write("CTRL", 32'h0);
+    expect_register("CTRL", 32'h0);
+    for (int round = 0; round < 3; round++) begin
+      longint a_line = line_of(3, 16 * round + 4);
+      longint b_line = line_of(3, 16 * round + 5);
+      int first = (5 * round) % NUM_PORTS;
+      int second = (first + 1) % NUM_PORTS;
+      int third = (first + 2) % NUM_PORTS;
+
+      // Fetch-shared with no holders, then with an E owner, then fetch-owned over two sharers
+      measure_read_latency(first, CMD_LOAD, a_line);
+      measure_latency(second, CMD_LOAD, a_line, 1'b1, 1'b0);
+      measure_latency(third, CMD_STORE, a_line, 1'b1, 1'b0);
+
+      // Fetch-owned with no holders
+      measure_read_latency(first, CMD_STORE, b_line);
+    end
+    register_write("CTRL", header_value("CTRL_SPEC_READ_EN"));
+  endtask
+
 endclass
 
 // Test selection
@@ -1335,3 +1368,4 @@ endclass
 `SPH_TB_TEST("protocol_errors", ErrorTests::test_protocol_errors())
 `SPH_TB_TEST("reset_mid_traffic_apb", ErrorTests::test_reset_mid_traffic_apb())
 `SPH_TB_TEST("recover_crosses_eviction", ErrorTests::test_recover_crosses_eviction())
+`SPH_TB_TEST("latency_no_spec_read", ErrorTests::test_latency_no_spec_read())
