@@ -1356,6 +1356,131 @@ class ErrorTests extends TopTests;
     register_write("CTRL", header_value("CTRL_SPEC_READ_EN"));
   endtask
 
+  // Protocol errors on the data link, and answers that no snoop asked for
+  static task send_data_packet(int agent_id, din_op_e op, int txn, int hid, state_e state, longint line,
+                               logic [AXI_DATA_W*BEATS_PER_LINE-1:0] data);
+    packet_t packet;
+    packet = u_fabric.blank(CH_DAT_IN, agent_id, -1, int'(op), line);
+    for (int beat = 0; beat < int'(BEATS_PER_LINE); beat++) begin
+      packet.dat_in[beat].op = op;
+      packet.dat_in[beat].src = agent_t'(agent_id);
+      packet.dat_in[beat].txn = txn_t'(txn);
+      packet.dat_in[beat].hid = hid_t'(hid);
+      packet.dat_in[beat].state = state;
+      packet.dat_in[beat].line = line_addr_t'(line);
+      packet.dat_in[beat].beat = beat[0];
+      packet.dat_in[beat].data = data[beat*AXI_DATA_W+:AXI_DATA_W];
+    end
+    u_fabric.push(packet);
+  endtask
+
+  // The phantom flushes a line it does not hold, with the data that memory
+  // holds, so the write it causes leaves memory as it was
+  static task phantom_flush(longint line, int txn);
+    packet_t packet;
+    int waited = 0;
+    check(!u_mem.last_b_cycle.exists(line), $sformatf("line 0x%0h was written before the flush", line));
+    u_fabric.hold(CH_RSP_OUT, PHANTOM);
+    send_data_packet(PHANTOM, DIN_FLUSH, txn, 0, ST_M, line, u_mem.read_line(line));
+    swallow(CH_RSP_OUT, PHANTOM, line, int'(ROUT_DROP_ACK), packet, "drop-ack of the flush");
+    u_fabric.release_hold(CH_RSP_OUT, PHANTOM);
+    while (!u_mem.last_b_cycle.exists(line)) begin
+      @(posedge clk);
+      waited++;
+      check(waited < 4000, $sformatf("flush of line 0x%0h from an unlisted agent not written to memory", line));
+    end
+  endtask
+
+  static task test_protocol_errors_data_link();
+    longint idle_line = line_of(66, 1);
+    longint shared_line = line_of(66, 2);
+    longint recall_line = line_of(66, 3);
+    longint forward_line = line_of(66, 4);
+    int a = 0;
+    int b = 1;
+    int c = 2;
+    int d = 3;
+    int hid;
+    int key;
+    logic [AXI_DATA_W*BEATS_PER_LINE-1:0] bogus = {16{32'hA5A5_5A5A}};
+
+    background_traffic(67, 8, 1'b1, 1);
+
+    // A flush of a line that no cache holds
+    sph_home_expect_stray(PHANTOM, idle_line);
+    phantom_flush(idle_line, 230);
+    expect_protocol_record("flush of a line with no entry", PHANTOM, idle_line);
+
+    // A flush of a shared line that the entry does not list, which keeps both sharers listed
+    agent_op(a, CMD_LOAD, shared_line);
+    agent_op(c, CMD_LOAD, shared_line);
+    settle();
+    sph_home_expect_stray(PHANTOM, shared_line);
+    phantom_flush(shared_line, 231);
+    expect_protocol_record("flush from an unlisted agent", PHANTOM, shared_line);
+    clear_watch(shared_line);
+    agent_op(d, CMD_STORE, shared_line);
+    settle();
+    check(snoops_to(a) == 1 && snoops_to(c) == 1 && snoops_to(PHANTOM) == 0,
+          $sformatf("write after the stray flush snooped agent %0d %0d times, agent %0d %0d times, the phantom %0d times",
+                    a, snoops_to(a), c, snoops_to(c), snoops_to(PHANTOM)));
+    expect_state(a, shared_line, ST_I);
+    expect_state(c, shared_line, ST_I);
+    expect_state(d, shared_line, ST_M);
+
+    // Snoop-data with the home id of a recall held in the fabric. The writer
+    // must wait for the owner's own data.
+    u_home_check.stray_agent = PHANTOM;
+    agent_op(a, CMD_STORE, recall_line);
+    agent_op(c, CMD_LOAD, recall_line);
+    settle();
+    clear_watch(recall_line);
+    u_fabric.hold(CH_SNP, a);
+    command(b, CMD_START_STORE, recall_line);
+    wait_pending(CH_SNP, a, recall_line, int'(SNP_RECALL), "recall held in the fabric");
+    hid = held_snoop_hid(a, recall_line);
+    key = u_monitor.hid_key(PHANTOM, hid);
+    u_monitor.snoops_open[key] = 1;
+    send_data_packet(PHANTOM, DIN_SNOOP_DATA, 0, hid, ST_M, recall_line, bogus);
+    expect_protocol_record("snoop-data no snoop asked for", PHANTOM, recall_line);
+    check(completions_to(b) == 0, "the writer completed before the owner's recall was answered");
+    u_fabric.release_hold(CH_SNP, a);
+    wait_state(b, recall_line, ST_M, "writer after the recall was answered");
+    settle();
+    check(completions_to(b) == 1, "the writer did not get exactly one completion");
+    expect_state(a, recall_line, ST_I);
+    expect_state(c, recall_line, ST_I);
+    expect_log_empty("after the owner's recall answer");
+
+    // Forward-done with the home id of a forward held in the fabric
+    agent_op(a, CMD_STORE, forward_line);
+    settle();
+    clear_watch(forward_line);
+    u_fabric.hold(CH_SNP, a);
+    command(d, CMD_START_LOAD, forward_line);
+    wait_pending(CH_SNP, a, forward_line, int'(SNP_FWD_SHARED), "forward held in the fabric");
+    hid = held_snoop_hid(a, forward_line);
+    key = u_monitor.hid_key(PHANTOM, hid);
+    u_monitor.snoops_open[key] = 1;
+    send_response_flit(PHANTOM, RIN_FWD_DONE, hid, ST_O);
+    expect_protocol_record("forward-done no snoop asked for", PHANTOM, forward_line);
+    check(completions_to(d) == 0, "the reader completed before the owner forwarded");
+    u_fabric.release_hold(CH_SNP, a);
+    wait_state(d, forward_line, ST_S, "reader after the owner forwarded");
+    settle();
+    check(completions_to(d) == 1, "the reader did not get exactly one completion");
+    expect_state(a, forward_line, ST_O);
+    expect_log_empty("after the owner's forward-done");
+
+    // The slice keeps running, and every data-link credit comes back
+    repeat (1000) @(posedge clk);
+    traffic_off();
+    wait_all_idle();
+    sweep_pool(67, 8);
+    agent_op(c, CMD_LOAD, forward_line);
+    expect_log_empty("at the end");
+  endtask
+
 endclass
 
 // Test selection
@@ -1369,3 +1494,4 @@ endclass
 `SPH_TB_TEST("reset_mid_traffic_apb", ErrorTests::test_reset_mid_traffic_apb())
 `SPH_TB_TEST("recover_crosses_eviction", ErrorTests::test_recover_crosses_eviction())
 `SPH_TB_TEST("latency_no_spec_read", ErrorTests::test_latency_no_spec_read())
+`SPH_TB_TEST("protocol_errors_data_link", ErrorTests::test_protocol_errors_data_link())
