@@ -1916,6 +1916,107 @@ class TopTests;
     end
   endtask
 
+  // The snoop link out of credits for a long stretch, with two snoop jobs
+  // waiting behind it. Requests that need no snoop, evictions and completions
+  // must go on meanwhile, and the waiting snoops leave in job order.
+  static task test_snoop_credits_withheld();
+    fabric_knobs_t fabric_knobs = random_fabric(4);
+    int writer = NUM_PORTS - 1;
+    int second_writer = NUM_PORTS - 2;
+    int flusher = 4;
+    int dropper = 5;
+    int sharers = NUM_PORTS - 2;
+    int cold = int'(sph_cfg_pkg::NUM_TRACKERS) + 8;
+    longint shared_line = line_of(82, 1);
+    longint second_line = line_of(82, 2);
+    longint owned_line = line_of(82, 3);
+    longint dropped_line = line_of(82, 4);
+    longint burn_line = line_of(82, 5);
+    int unsigned snoops_stalled;
+    int waited;
+    longint last_first_job;
+    longint first_second_job;
+    logic [AXI_DATA_W*BEATS_PER_LINE-1:0] memory_data;
+
+    fabric_knobs.snp_credit_limit = 2;
+    u_fabric.configure(fabric_knobs);
+    u_mem.configure(random_memory());
+    for (int a = 0; a < NUM_PORTS; a++) begin
+      knobs[a] = default_knobs();
+      knobs[a].capacity = 256;
+      command(a, CMD_CONFIGURE);
+    end
+
+    // Holders: every agent but the two writers shares the first line, agents
+    // 2 and 3 the second, the flusher owns a line in M and the dropper in E
+    for (int a = 0; a < sharers; a++) agent_op(a, CMD_LOAD, shared_line);
+    agent_op(2, CMD_LOAD, second_line);
+    agent_op(3, CMD_LOAD, second_line);
+    agent_op(flusher, CMD_STORE, owned_line);
+    agent_op(dropper, CMD_LOAD, dropped_line);
+    wait_quiet();
+    clear_snoop_log();
+
+    // No more credits come back, and forwards between the two writers spend
+    // the ones the slice holds
+    u_fabric.withhold_credits(CH_SNP, 1'b1);
+    repeat (2) @(posedge clk);
+    agent_op(writer, CMD_STORE, burn_line);
+    for (int round = 0; u_fabric.snp_given > 0; round++) begin
+      check(round < 64, $sformatf("the slice still holds %0d snoop credits", u_fabric.snp_given));
+      agent_op(round % 2 == 0 ? second_writer : writer, CMD_STORE, burn_line);
+    end
+
+    // The first write cannot send a snoop
+    clear_watch(shared_line);
+    command(writer, CMD_START_STORE, shared_line);
+    wait_agent(writer);
+    repeat (300) @(posedge clk);
+    check(snoops_total() == 0, $sformatf("%0d snoops of the first write left without credits", snoops_total()));
+    command(second_writer, CMD_START_STORE, second_line);
+    wait_agent(second_writer);
+    repeat (100) @(posedge clk);
+    snoops_stalled = u_monitor.snoops_seen;
+
+    // Work that needs no snoop goes on: cold fetches past the trackers, a flush and a drop
+    for (int k = 0; k < cold; k++) command(k % sharers, CMD_START_LOAD, line_of(83, k));
+    command(flusher, CMD_EVICT, owned_line);
+    command(dropper, CMD_EVICT, dropped_line);
+    for (int a = 0; a < sharers; a++) command(a, CMD_WAIT_IDLE);
+    for (int a = 0; a < sharers; a++) wait_agent(a, 8000);
+    check(u_monitor.snoops_seen == snoops_stalled,
+          $sformatf("%0d snoops left while the link had no credits", u_monitor.snoops_seen - snoops_stalled));
+    check(completions_to(writer) == 0, "the first write completed before its snoops were answered");
+    for (int k = 0; k < cold; k++) expect_held(k % sharers, line_of(83, k));
+    expect_state(flusher, owned_line, ST_I);
+    expect_state(dropper, dropped_line, ST_I);
+    waited = 0;
+    while (!u_mem.last_b_cycle.exists(owned_line)) begin
+      @(posedge clk);
+      waited++;
+      check(waited < 4000, "the flush was not written to memory while snoops waited");
+    end
+    memory_data = u_mem.read_line(owned_line);
+    check(longint'(memory_data[63:0]) == u_monitor.flush_version[owned_line], "memory does not hold the flushed data");
+    $display("%s: %0d cold fetches, a flush and a drop served while both writes waited for snoop credits",
+             test_name, cold);
+
+    // Credits again: both writes complete, the first job's snoops ahead of the second's
+    u_fabric.withhold_credits(CH_SNP, 1'b0);
+    wait_quiet();
+    expect_state(writer, shared_line, ST_M);
+    expect_state(second_writer, second_line, ST_M);
+    check(completions_to(writer) == 1, "the first write did not complete once");
+    check(holders_at(writer) == sharers,
+          $sformatf("first write completed after %0d holder answers, %0d holders", holders_at(writer), sharers));
+    for (int a = 0; a < sharers; a++) expect_state(a, shared_line, ST_I);
+    last_first_job = snoop_log[shared_line][snoop_log[shared_line].size()-1].cycle;
+    first_second_job = snoop_log[second_line][0].cycle;
+    check(last_first_job < first_second_job,
+          $sformatf("a snoop of the second write left at cycle %0d, before the first write's last at %0d",
+                    first_second_job, last_first_job));
+  endtask
+
 endclass
 
 // Test selection. Every test runs from its own initial block, so that no
@@ -1970,6 +2071,7 @@ bit   test_known;
 `SPH_TB_TEST("done_ack_ways_then_miss", TopTests::test_done_ack_ways_then_miss())
 `SPH_TB_TEST("fills_stalled_on_credits", TopTests::test_fills_stalled_on_credits())
 `SPH_TB_TEST("own_evict_overtakes_done_ack", TopTests::test_own_evict_overtakes_done_ack())
+`SPH_TB_TEST("snoop_credits_withheld", TopTests::test_snoop_credits_withheld())
 
 `include "sph_tb_tests_err.svh"
 `include "sph_tb_tests_io.svh"
