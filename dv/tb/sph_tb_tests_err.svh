@@ -1481,6 +1481,89 @@ class ErrorTests extends TopTests;
     expect_log_empty("at the end");
   endtask
 
+  // A reset in mid-traffic clears the snoop filter's error state: a retired
+  // way, a shared-by-all entry and an armed injection that has not fired.
+  // Memory keeps its data over the reset while the model restarts, so every
+  // line used after it was never written.
+  static task test_reset_clears_sf_errors();
+    int retired_set = error_set(0);
+    int lost_set = error_set(1);
+    int armed_set = error_set(2);
+    longint retired_line = set_line(retired_set, 1);
+    longint neighbour_line = set_line(retired_set, 2);
+    longint lost_line = set_line(lost_set, 1);
+    longint beside_line = set_line(lost_set, 2);
+    longint armed_line = set_line(armed_set, 1);
+    int way;
+
+    background_traffic(75, 8, 1'b0, 2);
+
+    // Retire a way with a tag double error
+    agent_op(0, CMD_STORE, retired_line);
+    agent_op(1, CMD_LOAD, neighbour_line);
+    settle();
+    way_of(retired_line, way);
+    sph_home_allow_recover_set(retired_set);
+    arm_injection(retired_set, way, double_flip(0), '0);
+    agent_op(4, CMD_LOAD, retired_line);
+    wait_injected("tag double error");
+    settle();
+    agent_op(5, CMD_LOAD, neighbour_line);
+    wait_log_level(1, "tag double error");
+    expect_record("tag double error", 2, retired_set, way, 0, 0);
+    register_write("INT_STATUS", class_bit(2));
+    expect_register("STATUS", header_value("STATUS_INIT_DONE") | (32'(1) << header_value("STATUS_RETIRED_WAYS_SHIFT")));
+
+    // Lose a directory field, and arm an injection that no write takes
+    agent_op(2, CMD_LOAD, lost_line);
+    agent_op(3, CMD_LOAD, lost_line);
+    settle();
+    lose_directory(lost_line, lost_set, 6, CMD_LOAD, 7, beside_line);
+    agent_op(6, CMD_LOAD, armed_line);
+    settle();
+    way_of(armed_line, way);
+    arm_injection(armed_set, way, code_word_t'(1) << 5, '0);
+    expect_register("INJECT_CTRL", header_value("INJECT_CTRL_ARM"), header_value("INJECT_CTRL_ARM"));
+    repeat (200 + $urandom % 200) @(posedge clk);
+
+    // Reset in mid-traffic
+    reset_all(6, 1'b1);
+    traffic_off();
+    wait_link_up();
+    repeat (20) @(posedge clk);
+    expect_register("STATUS", header_value("STATUS_INIT_DONE"));
+    expect_register("INJECT_CTRL", 32'h0);
+    expect_log_empty("after the reset");
+
+    // Every way of both sets takes a new line with no victim and no recover,
+    // and the lost line misses like any other
+    clear_watch(lost_line);
+    for (int k = 0; k < SET_WAYS; k++) begin
+      command(k % NUM_PORTS, CMD_LOAD, set_line(retired_set, 16 + k));
+      command((k + 1) % NUM_PORTS, CMD_LOAD, set_line(armed_set, 16 + k));
+    end
+    for (int a = 0; a < NUM_PORTS; a++) wait_agent(a);
+    agent_op(0, CMD_LOAD, lost_line);
+    settle();
+    check(u_monitor.watch_snoops[SNP_RECOVER] == 0, "the lost line was recovered after the reset");
+    expect_register("CNT_SNOOPS", 32'h0);
+    expect_register("CNT_BACK_INVAL", 32'h0);
+    for (int k = 0; k < SET_WAYS; k++) begin
+      expect_held(k % NUM_PORTS, set_line(retired_set, 16 + k));
+      expect_held((k + 1) % NUM_PORTS, set_line(armed_set, 16 + k));
+    end
+
+    // Drops read both sets again and find no error
+    for (int k = 0; k < SET_WAYS; k++) begin
+      command(k % NUM_PORTS, CMD_EVICT, set_line(retired_set, 16 + k));
+      command((k + 1) % NUM_PORTS, CMD_EVICT, set_line(armed_set, 16 + k));
+    end
+    for (int a = 0; a < NUM_PORTS; a++) wait_agent(a);
+    wait_quiet();
+    expect_register("STATUS", header_value("STATUS_INIT_DONE"));
+    expect_log_empty("after the drops");
+  endtask
+
 endclass
 
 // Test selection
@@ -1495,3 +1578,4 @@ endclass
 `SPH_TB_TEST("recover_crosses_eviction", ErrorTests::test_recover_crosses_eviction())
 `SPH_TB_TEST("latency_no_spec_read", ErrorTests::test_latency_no_spec_read())
 `SPH_TB_TEST("protocol_errors_data_link", ErrorTests::test_protocol_errors_data_link())
+`SPH_TB_TEST("reset_clears_sf_errors", ErrorTests::test_reset_clears_sf_errors())
