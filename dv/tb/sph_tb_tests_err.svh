@@ -1564,6 +1564,53 @@ class ErrorTests extends TopTests;
     expect_log_empty("after the drops");
   endtask
 
+  // A single-bit error in the directory field of an owned line, found by the
+  // next request's own lookup. The owner pointer (first round) or its valid
+  // bit (second) is flipped, so a request that used the stored field would
+  // snoop the wrong agent or read stale memory.
+  static task test_sf_single_error_directory();
+    int set = error_set(3);
+    int owner_bit = int'(SF_DIR_W) - 4 - int'(AGENT_W);
+    int way;
+    logic [31:0] singles;
+
+    background_traffic(76, 8, 1'b0, 2);
+    register_read("SF_SINGLE_COUNT", singles);
+    for (int round = 0; round < 2; round++) begin
+      longint line = set_line(set, 1 + round);
+      string what = round == 0 ? "owner pointer flipped" : "owner valid flipped";
+
+      agent_op(0, CMD_STORE, line);
+      settle();
+      way_of(line, way);
+      arm_injection(set, way, '0, code_word_t'(1) << (owner_bit + int'(AGENT_W) * round));
+      agent_op(4, CMD_LOAD, line);
+      wait_injected(what);
+      settle();
+
+      // The writer must recall the true owner and kill the sharer
+      clear_watch(line);
+      agent_op(6, CMD_STORE, line);
+      settle();
+      check(snoops_total() == 2 && snoops_to(0) == 1 && snoops_to(4) == 1,
+            $sformatf("%s: %0d snoops, %0d to the owner, %0d to the sharer", what, snoops_total(), snoops_to(0),
+                      snoops_to(4)));
+      expect_state(0, line, ST_I);
+      expect_state(4, line, ST_I);
+      expect_state(6, line, ST_M);
+      wait_log_level(1, what);
+      expect_record(what, 0, set, way, 0, line);
+      expect_register("SF_SINGLE_COUNT", singles + 32'(round + 1));
+      expect_register("INT_STATUS", class_bit(0));
+      register_write("INT_STATUS", class_bit(0));
+      expect_log_empty(what);
+    end
+    repeat (500) @(posedge clk);
+    traffic_off();
+    wait_quiet();
+    sweep_pool(76, 8);
+  endtask
+
 endclass
 
 // Test selection
@@ -1579,3 +1626,4 @@ endclass
 `SPH_TB_TEST("latency_no_spec_read", ErrorTests::test_latency_no_spec_read())
 `SPH_TB_TEST("protocol_errors_data_link", ErrorTests::test_protocol_errors_data_link())
 `SPH_TB_TEST("reset_clears_sf_errors", ErrorTests::test_reset_clears_sf_errors())
+`SPH_TB_TEST("sf_single_error_directory", ErrorTests::test_sf_single_error_directory())
