@@ -1313,63 +1313,73 @@ part of the design.
 that the testbench checks catch them. The copy is built with the design's own
 assertion macros compiled out, because the snoop-filter bank's encoder
 assertion and the snoop unit's target assertion otherwise stop the run first.
-A row passes when its test fails with a message matching its last column.
+A row passes when its test fails and an error line of the run (a simulator
+error or a reference model ERROR line) matches its last column. The row fails
+when its text is gone or stands on more than one line, when the copy does not
+build, when the test passes, and when the run ends without a failed check (a
+crash or time-out) or on a check other than the expected one.
+
+The results below are from ``make test-bugs`` on revision 8296434, which
+caught all eight rows. It took 25 minutes of wall time with ``JOBS=2`` on a
+shared machine (load average 12 to 24).
 
 .. list-table:: Test bug results
    :header-rows: 1
-   :widths: 8 44 28 20
+   :widths: 8 36 24 32
 
    * - Row
      - Bug
-     - Test
+     - Test (build)
      - Caught by
    * - B01
      - A dropped sharer is not cleared from the directory
-     - random mix, pool of 4
-     - home model, at the next completion (a kill to the stale sharer)
+     - ``random_mix``, ``pool_4_short_delay`` (small)
+     - reference model, completion check (an upgrade that kills a sharer
+       that had dropped its copy)
+   * - B02
+     - A count-mode drop does not lower the count
+     - ``count_mode_five_readers``, ``two_drops_a`` (large)
+     - reference model, quiet-point sweep (count 5 stored where the caches
+       hold four sharers)
    * - B03
      - A dropped owner is not cleared
-     - random mix, pool of 4
-     - home model, at the next completion (a forward to the old owner)
+     - ``random_mix``, ``pool_4_short_delay`` (small)
+     - reference model, completion check (a forward to an owner that had
+       dropped the line)
+   * - B04
+     - Count mode entered at four sharers
+     - ``count_mode_five_readers``, ``two_drops_a`` (large)
+     - reference model, quiet-point sweep (count mode stored with four
+       sharers)
+   * - B05
+     - The pointer decoder reads one pointer more than the entry holds
+     - ``hammer_one_line``, ``all_agents_a`` (large)
+     - reference model, completion check (a kill to an agent that the entry
+       does not list)
    * - B06
      - The decision tests "other owner or alone" where the design tests
        "other owner and alone"
-     - random mix, pool of 4
-     - done-ack entry hold bound (an entry held past its 229 cycles)
+     - ``random_mix``, ``pool_4_short_delay`` (small)
+     - home check, done-ack entry hold bound (an entry held 230 cycles
+       against its bound of 229)
    * - B07
      - Same bug as B01
-     - unsnooped sharer drop
-     - quiet-point check: the entry still lists the sharer that dropped
-
-   * - B05
-     - The pointer decoder reads one pointer more than the entry holds
-       (large build)
-     - hammer one line
-     - home model, at the first completion (a kill to an agent the entry
-       does not list)
-   * - B02
-     - A count-mode drop does not lower the count (large build)
-     - count mode with five readers
-     - quiet-point check: count 5 stored for four holders
-   * - B04
-     - Count mode entered at four sharers (large build)
-     - count mode with five readers
-     - quiet-point check: count mode stored with four sharers
+     - ``race_unsnooped_sharer_drop``, ``directed_a`` (small)
+     - reference model, quiet-point sweep (the entry still lists the sharer
+       that dropped)
    * - B08
      - A tracker raises its relook only in a cycle where every snoop-filter
        bank wakes
-     - victim under load
-     - tracker check, segment bound (a round held past its bound)
+     - ``victim_under_load``, ``two_sets_a`` (small)
+     - tracker check, segment bound (a round of 78 cycles against its bound
+       of 20)
 
-The same bug as B01 is missed by the directed tests of an eviction before a
+The same bug as B01 was missed by the directed tests of an eviction before a
 lookup and of a snoop overtaken by its drop-ack, because in those the drop
 reaches an idle line, whose read-modify-write in the snoop-filter bank does
-not use the package function that B01 changes. B02 (a count-mode drop that
-does not lower the count) and B04 (count mode entered at four sharers) are
-missed by the large random mix and by hammering one line, and are caught by
-``count_mode_five_readers`` at its quiet points (``make test-bugs``, large
-build): B02 leaves a count of 5 for four holders after the drops, and B04
-stores count mode with four sharers.
+not use the package function that B01 changes. B02 and B04 were missed by the
+large random mix and by hammering one line, which is why they run against
+``count_mode_five_readers``. These misses were not rerun on this revision.
 
 Coverage
 --------
