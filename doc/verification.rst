@@ -1310,9 +1310,11 @@ part of the design.
 
 ``dv/test_bugs.tsv`` lists one-line bugs that we plant in a copy of the tree
 (``make test-bugs``, or ``BUG=B01 dv/bin/mutants bugs`` for one row) to show
-that the testbench checks catch them. The copy is built with the design's own
-assertion macros compiled out, because the snoop-filter bank's encoder
-assertion and the snoop unit's target assertion otherwise stop the run first.
+that the testbench checks catch them. The copy is built with the assertion
+macros compiled out, because the snoop-filter bank's encoder assertion and the
+snoop unit's target assertion otherwise stop the run first. This also removes
+the tracker check's rule assertions, but not its segment check, the reference
+model or the home check.
 A row passes when its test fails and an error line of the run (a simulator
 error or a reference model ERROR line) matches its last column. The row fails
 when its text is gone or stands on more than one line, when the copy does not
