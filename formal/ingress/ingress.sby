@@ -8,13 +8,17 @@ park_ram
 
 [options]
 mode prove
+credits: depth 3
 resend: depth 3
 resend_ram: depth 3
 fair: depth 3
 timeout 240
 
 [engines]
-credits: abc pdr
+# The credit sums are 2-inductive as they stand. Under abc pdr the credits set
+# spent nearly all of its time building the bit-level model, and came close to
+# the time-out on a loaded machine.
+credits: smtbmc yices
 # The fairness helpers make the fair set 3-inductive. Under abc pdr it came
 # close to the time-out on a loaded machine.
 fair: smtbmc yices
