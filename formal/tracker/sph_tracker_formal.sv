@@ -50,16 +50,6 @@ module sph_tracker_formal
   `include "sph_assert.svh"
   `include "sph_formal.svh"
 
-  // Latencies of the proof
-  localparam terms_t TERMS = '{
-      snoop: 2,
-      memory_read: 2,
-      memory_write: 1,
-      accept: 1,
-      done_ack: 2,
-      lookup: 1,
-      victim: 1
-  };
   localparam int unsigned AGE_W = 8;
 
   decide_in_t   decide;
@@ -174,7 +164,7 @@ module sph_tracker_formal
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .count_i           (1'b1),
-      .terms_i           (TERMS),
+      .terms_i           (PROOF_TERMS),
       .strays_i          (1'b0),
       .alloc_valid_i     (alloc_valid_i),
       .alloc_req_i       (alloc_req_i),
@@ -312,8 +302,8 @@ module sph_tracker_formal
        u_dut.u_slot.link_data_q || u_dut.u_plan.data_src_q == SRC_RECALL));
 
   // Bounds of the proof's latencies
-  localparam cycles_t ROUND_BOUND = round_bound(TERMS);
-  localparam cycles_t RUN_BOUND = run_bound(TERMS, NUM_AGENTS);
+  localparam cycles_t ROUND_BOUND = round_bound(PROOF_TERMS);
+  localparam cycles_t RUN_BOUND = run_bound(PROOF_TERMS, NUM_AGENTS);
 
   logic round_late;
   logic run_late;

@@ -253,7 +253,7 @@ module sph_tracker_sim_tb;
       end
       if (!u_harness.free && int'(u_harness.age) > longest) begin
         longest = int'(u_harness.age);
-        longest_bound = int'(tracker_bound(u_harness.TERMS, NUM_AGENTS, int'(u_harness.rounds)));
+        longest_bound = int'(tracker_bound(PROOF_TERMS, NUM_AGENTS, int'(u_harness.rounds)));
       end
     end
   end
@@ -261,7 +261,7 @@ module sph_tracker_sim_tb;
   // Events first, then each port takes what the tracker asks for, once the
   // events of the cycle have settled its requests
   task automatic drive(int cycle);
-    terms_t t = u_harness.TERMS;
+    terms_t t = PROOF_TERMS;
     logic rsp_used = 1'b0;
     logic data_used = 1'b0;
     agent_vec_t owing = u_harness.u_check.owing_q;
