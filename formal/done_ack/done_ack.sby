@@ -6,6 +6,9 @@ reach
 prove: mode prove
 reach: mode cover
 reach: depth 30
+# Cover traces are written by replaying each witness in Yosys. Reading every
+# signal back from the solver took most of the set's time.
+reach: vcd_sim on
 timeout 240
 
 [engines]

@@ -13,6 +13,10 @@ prove4: mode prove
 prove4: depth 3
 reach4: mode cover
 reach4: depth 12
+# Cover traces are written by replaying each witness in Yosys. Reading every
+# signal back from the solver took most of the cover sets' time.
+reach: vcd_sim on
+reach4: vcd_sim on
 timeout 240
 
 [engines]
