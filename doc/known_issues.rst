@@ -58,12 +58,16 @@ measured it.
        (2,144 of 2,372 cycles large, 51 of 56 small), so a seed could trip it
        without a tracker fault. The formula's slack (2V, 9A, N(2A + 2)) also
        lets a tracker that is slower than usual by less than that pass.
-   * - The proof of the credit counts (``ingress.credits``) took 223 s of
-       its 240 s limit under a load of 40 to 55 and timed out once there
+   * - The proof of the credit counts (``ingress.credits``) ends undecided
+       rather than with a trace on a fault that shows only after more than
+       three cycles from reset, such as a credit lost at a drop
        (``make formal``).
-     - The fairness set, which had the same problem, now proves by
-       k-induction with helper invariants in 81 to 101 s at that load. The
-       credits set was left as it is.
+     - Under abc pdr the set took 223 s of its 240 s limit at a load of 40
+       to 55 and timed out once, so since revision ea81b52 it proves by
+       k-induction at depth 3. It then took 7 to 14 s with the proofs pinned
+       to two cores beside 8 to 16 busy loops, where abc pdr took 70 s and
+       106 s. An undecided proof still fails the target, and ``ingress.sim``
+       gives the trace.
    * - The resend proof ends undecided at depth 3 on the ingress before the
        kept-entry fix, rather than failing (``make formal``).
      - The same property run in the simulator fails there and passes after
