@@ -63,11 +63,17 @@ measured it.
        three cycles from reset, such as a credit lost at a drop
        (``make formal``).
      - Under abc pdr the set took 223 s of its 240 s limit at a load of 40
-       to 55 and timed out once, so since revision ea81b52 it proves by
+       to 55 and timed out once, so since revision c6d25bb it proves by
        k-induction at depth 3. It then took 7 to 14 s with the proofs pinned
        to two cores beside 8 to 16 busy loops, where abc pdr took 70 s and
        106 s. An undecided proof still fails the target, and ``ingress.sim``
        gives the trace.
+   * - The four-tracker hazard proof (``hazard.prove4``) took 180 s of its
+       240 s limit with the proofs pinned to two cores beside 8 busy loops,
+       and timed out once there at 243 s (``make formal``).
+     - Its induction step takes nearly all of the time, and other solvers
+       (yices, boolector, z3) and depths 4 and 5 were no faster. Shortening
+       the induction needs helper invariants, which were not written.
    * - The resend proof ends undecided at depth 3 on the ingress before the
        kept-entry fix, rather than failing (``make formal``).
      - The same property run in the simulator fails there and passes after

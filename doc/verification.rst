@@ -2002,7 +2002,8 @@ assertion fires or if an event that a property needs never happened.
 each with its result and time. A set is a complete proof unless it is marked
 as a cover or a bounded check. Most complete proofs use abc pdr. The resend
 and fair sets and both hazard sets use k-induction (smtbmc) with the helper
-properties given below. The tracker's bound is a bounded check that the tracker's
+properties given below, and the credits set uses k-induction at depth 3 with
+no helpers. The tracker's bound is a bounded check that the tracker's
 invariants make complete, as its section explains.
 A cover set passes only if every cover statement is reached, which shows that
 the corner a property is about is not shut out by an assumption. The target
