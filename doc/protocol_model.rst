@@ -502,7 +502,10 @@ Counterexamples
 ---------------
 
 Each counterexample below was found by a model run and fixed in the model as
-described. Every one gets a directed test on the RTL with the name given.
+described. Three of them have a directed top-level test under the name given
+(race_forward_then_evict, same_cycle_writeback_and_read and
+done_ack_ways_then_miss). The other four have no directed test, and the test
+that each of their rows describes is not written.
 
 .. list-table::
    :header-rows: 1
@@ -551,7 +554,7 @@ described. Every one gets a directed test on the RTL with the name given.
      - None needed, the wait is in the design. The test makes the requester's
        transaction short and the recall long, and checks the entry after the
        slot ends.
-   * - race_writeback_and_read_same_cycle
+   * - same_cycle_writeback_and_read
      - Found with the read compared at its request. A write-back of line X
        passes lane E and a request for X passes lane R in the same cycle. The
        request's compare misses the write-back entry taken in that cycle, so
@@ -606,4 +609,4 @@ and the park were added, and have not been repeated since.
      - pipeline model (held ways), deadlock, done_ack_ways_then_miss
    * - A read is compared with the write-back buffer when it goes to memory
      - pipeline model (memory side), a read passes an earlier write-back,
-       race_writeback_and_read_same_cycle
+       same_cycle_writeback_and_read
