@@ -73,20 +73,38 @@ Two builds come from one source set:
 
 | Document | Content |
 |---|---|
-| `doc/interface.rst` | Ports, messages, agent rules, ordering and error behaviour |
+| `doc/interface.rst` | Ports, messages, agent rules, ordering, error behaviour and registers |
 | `doc/microarchitecture.rst` | Units, inter-unit signals and the request pipeline |
 | `doc/verification.rst` | Reference model, checkers, hold-time bounds and top-level tests |
 | `doc/design_review.rst` | Faults found in the plan, their fixes and covering tests |
 | `doc/protocol_model.rst` | The protocol and pipeline models and what they check |
 | `doc/known_issues.rst` | What is missing or failing, with reasons |
+| `syn/README.rst` | Constraints, synthesis and layout settings, RAM macros and layout results |
+| `tools/README.rst` | Tool versions and the tool that runs each step |
 | `sw/sph_regs.h` | Register map for software |
 
 ## Building and testing
+
+Every command below runs from the top of the repository. `make lint` and
+`make test` need Verilator, slang, the Verible formatter and a C++ compiler,
+and the test runner uses ccache when it is installed. `tools/README.rst` lists
+the tools with their versions, and `tools/` keeps the commands of the
+synthesis, layout, simulation and equivalence tools.
+
+The file lists `rtl/sph_large.f` and `rtl/sph_small.f` each name their
+build's configuration package and then `rtl/sph_core.f`, which holds the
+include folder and every other RTL file. Paths in them are relative to the top
+of the repository, so a tool must be started there, for example
+`verilator --lint-only -f rtl/sph_small.f --top-module sph_top`. The top
+module is `sph_top`. Arrays over 4,096 bits map onto the PDK's SRAM macros
+only when `SYNTHESIS` is defined (Synthesis and layout, "RAM macros").
 
 ```
 make lint     # Verilator -Wall and slang on both builds, and the RTL's formatting
 make format   # format rtl/ with the settings in rtl/verible_format.flags
 make test     # unit and top-level testbenches of both builds in Verilator
+make test-unit  # the unit testbenches of make test alone
+make test-top   # the top-level testbenches of make test alone
 make elab     # synthesis read: no latch, loop, undriven or multiply driven net
 make formal   # ingress and park, hazard, done-ack, release and tracker proofs, and the same properties in the simulator
 make formal-full  # the tracker's hold-time bound at full depth (outside CI)
@@ -99,13 +117,43 @@ make pnr      # small build: layout, equivalence, gate-level tests (outside CI)
 make test-bugs  # deliberate test bugs of dv/test_bugs.tsv (outside CI)
 ```
 
+| Variable | Default | Meaning |
+|---|---|---|
+| `JOBS` | the core count | Parallel jobs of `test`, `test-unit`, `test-top`, `coverage`, `soak`, `mutants` and `test-bugs` |
+| `BUILDS` | `large small` | Builds of `lint`, `test`, `test-unit`, `test-top`, `elab`, `coverage`, `soak` and `synth` |
+| `OUT` | `build/ci` | Output folder of `test`, `test-unit` and `test-top` |
+
+For example, `make test JOBS=3 BUILDS=small` tests the small build on three
+cores. The test runner also caps its jobs at one per gigabyte of available
+memory. From a fresh clone, `make test JOBS=3` took 26 minutes on revision
+f60a059 and passed all 235 runs, on an 8-core machine shared with other
+builds (load average 12 to 25).
+
+The test runner is `dv/bin/run_tests` (`dv/bin/run_tests --help` lists its
+options), and `make test` calls it for every testbench. The top-level test
+list is `dv/tests.txt`, one run a line: build, test, seed name, seed and any
+plusargs. Tests listed in `dv/known_failures.txt` are reported without
+failing the run. To run one top-level test by name, give the runner its name
+and a build. It builds that testbench alone and runs every line of the test
+in `dv/tests.txt`, or with `--seed` the same lines on another seed:
+
+```
+dv/bin/run_tests --jobs 3 --builds small --name random_mix
+dv/bin/run_tests --jobs 3 --builds small --name random_mix --seed 1234
+dv/bin/run_tests --jobs 3 --builds large --name smoke --seed 4242 --out build/one
+```
+
+Each run prints `PASS` or `FAIL` and its name, built from the testbench, the
+test and the seed name (`top_small.random_mix.pool_4_short_delay_seed_1234`
+for the first line of `random_mix` on seed 1234). Its log is
+`build/ci/logs/<name>.log`, and `build/ci/results.txt` lists every verdict
+(`--out` moves both). `--test` narrows the runs further by a regular
+expression over the lines of the run list, so `--name random_mix --test
+pool_8_slice_1` keeps only the small build's run on slice 1.
+
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make formal`,
 `make mutants` and `make coverage`. The coverage target runs every test of
-`make test` under the same rules, so the tests run once. The
-test runner is `dv/bin/run_tests`, the top-level test list is `dv/tests.txt`,
-and tests listed in `dv/known_failures.txt` are reported without failing the
-run. The commands of the synthesis, layout, simulation and equivalence tools
-are kept in `tools/`.
+`make test` under the same rules, so the tests run once.
 
 ## Measured results
 
