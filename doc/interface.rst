@@ -1467,8 +1467,8 @@ data.
 Errors
 ------
 
-Errors never hang the slice. Each is logged as in `Registers`_ with its class
-from ``err_class_e``.
+Errors never hang the slice. Each is logged as in `Registers`_ with the class
+number given in the tables below (``err_class_e`` in the RTL).
 
 Snoop filter errors
 ~~~~~~~~~~~~~~~~~~~
@@ -1940,7 +1940,7 @@ event in the access phase shows in the next read.
      - 3:0
      - ``CLASS``
      - 0
-     - ``err_class_e``
+     - Error class 0 to 6 (`Errors`_)
    * - ``ERR_REC0``
      - 15:4
      - ``SET``
