@@ -42,7 +42,7 @@ measured it.
      - Without the cut neither two-line run finished (40,290,000 states
        explored in 3,122 s). The request refused while the other line holds
        a tracker is a cover point that no run reaches and no test checks
-       (``doc/protocol_model.rst``).
+       (see Protocol models).
    * - Under a load of about 45, with two runs at a time, the one-line run
        and ``sf_pipe_memory`` reached the five-minute limit (``make -j2
        model``).
