@@ -2015,6 +2015,61 @@ class TopTests;
     check(last_first_job < first_second_job,
           $sformatf("a snoop of the second write left at cycle %0d, before the first write's last at %0d",
                     first_second_job, last_first_job));
+  // A snoop answered late must still land before its target takes the line
+  // again. A forward is overtaken by its owner's drop-ack and the owner asks
+  // again, and in the large build a count-mode kill-all to a non-holder is
+  // held past the writer's completion before that agent asks for the line.
+  static task test_race_late_snoop_next_copy();
+    int a = 0;
+    int b = 1;
+    int c = 2;
+    int writer = 7 % NUM_PORTS;
+    int late = 20 % NUM_PORTS;
+    int second_writer = 9 % NUM_PORTS;
+    longint line = line_of(180, 1);
+    longint count_line = line_of(180, 2);
+
+    // Forward to an M owner, which flushes and asks again before the forward arrives
+    agent_op(a, CMD_STORE, line);
+    wait_quiet();
+    u_fabric.hold(CH_SNP, a);
+    clear_watch(line);
+    command(b, CMD_START_LOAD, line);
+    wait_pending(CH_SNP, a, line, int'(SNP_FWD_SHARED), "forward to the owner");
+    agent_op(a, CMD_EVICT, line);
+    command(a, CMD_START_LOAD, line);
+    repeat (60) @(posedge clk);
+    check(completions_to(a) == 0, "the old owner's new request was served before it answered the forward");
+    u_fabric.release_hold(CH_SNP, a);
+    wait_quiet();
+    check(completions_to(a) == 1 && completions_to(b) == 1,
+          $sformatf("requester got %0d completions and old owner %0d", completions_to(b), completions_to(a)));
+    expect_held(a, line);
+    expect_held(b, line);
+    expect_clean_write(c, line, -1);
+
+    if (NUM_PORTS <= 8) return;
+
+    // Count mode: six sharers, a writer, and a kill-all held on its way to a non-holder
+    for (int s = 0; s < 6; s++) agent_op(s, CMD_LOAD, count_line);
+    wait_quiet();
+    u_fabric.hold(CH_SNP, late);
+    clear_watch(count_line);
+    agent_op(writer, CMD_STORE, count_line);
+    check(u_fabric.pending(CH_SNP, late, count_line, int'(SNP_KILL_ALL)) == 1,
+          "kill-all to the non-holder left the fabric before the writer's completion");
+    command(late, CMD_START_LOAD, count_line);
+    repeat (80) @(posedge clk);
+    check(completions_to(late) == 0, "a request was served while a kill-all of its line was unanswered");
+    u_fabric.release_hold(CH_SNP, late);
+    wait_quiet();
+    check(completions_to(writer) == 1 && completions_to(late) == 1,
+          $sformatf("writer got %0d completions and late reader %0d", completions_to(writer),
+                    completions_to(late)));
+    expect_held(late, count_line);
+    expect_held(writer, count_line);
+    for (int s = 0; s < 6; s++) expect_state(s, count_line, ST_I);
+    expect_clean_write(second_writer, count_line, -1);
   endtask
 
 endclass
@@ -2072,6 +2127,7 @@ bit   test_known;
 `SPH_TB_TEST("fills_stalled_on_credits", TopTests::test_fills_stalled_on_credits())
 `SPH_TB_TEST("own_evict_overtakes_done_ack", TopTests::test_own_evict_overtakes_done_ack())
 `SPH_TB_TEST("snoop_credits_withheld", TopTests::test_snoop_credits_withheld())
+`SPH_TB_TEST("race_late_snoop_next_copy", TopTests::test_race_late_snoop_next_copy())
 
 `include "sph_tb_tests_err.svh"
 `include "sph_tb_tests_io.svh"
