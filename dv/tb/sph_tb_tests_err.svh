@@ -1609,6 +1609,76 @@ class ErrorTests extends TopTests;
     traffic_off();
     wait_quiet();
     sweep_pool(76, 8);
+  // A tag double-bit error found by a miss. The miss that reads the damaged
+  // way must recover like every later miss in the set, because the lost line
+  // may be its own. Round 0 misses on the lost line itself, round 1 on a line
+  // that was never cached.
+  static task test_tag_error_found_by_miss();
+    string what = "tag double error";
+    for (int round = 0; round < 2; round++) begin
+      int set = error_set(10 + round);
+      longint lost = set_line(set, 1);
+      longint shared = set_line(set, 2);
+      longint cold = set_line(set, 3);
+      longint missed = round == 0 ? lost : cold;
+      int owner = 0;
+      int reader = 4;
+      int requester = 6;
+      int way;
+      int retired_before;
+      logic [31:0] status;
+
+      // The lost line is held in O and S when its way takes the flip
+      agent_op(owner, CMD_STORE, lost);
+      agent_op(1, CMD_LOAD, shared);
+      settle();
+      way_of(lost, way);
+      register_read("STATUS", status);
+      retired_before = field_of(status, "STATUS_RETIRED_WAYS_MASK", "STATUS_RETIRED_WAYS_SHIFT");
+      sph_home_allow_recover_set(set);
+      arm_injection(set, way, double_flip(0), '0);
+      agent_op(reader, CMD_LOAD, lost);
+      wait_injected(what);
+      settle();
+      expect_log_empty($sformatf("round %0d: before the miss", round));
+
+      // The first lookup of the set after the flip is the miss
+      clear_watch(missed);
+      if (round == 0) agent_op(requester, CMD_STORE, missed);
+      else agent_op(requester, CMD_LOAD, missed);
+      settle();
+      check(u_monitor.watch_snoops[SNP_RECOVER] == NUM_PORTS,
+            $sformatf("round %0d: the miss that found the error sent %0d recover snoops, %0d agents", round,
+                      u_monitor.watch_snoops[SNP_RECOVER], NUM_PORTS));
+      wait_log_level(1, what);
+      expect_record($sformatf("round %0d", round), 2, set, way, 0, 0);
+      expect_kind(set, way, DIR_RETIRED, what);
+      expect_register("STATUS", header_value("STATUS_INIT_DONE") |
+                      (32'(retired_before + 1) << header_value("STATUS_RETIRED_WAYS_SHIFT")));
+      register_write("INT_STATUS", class_bit(2));
+      expect_irq(1'b0, "tag cause cleared");
+
+      if (round == 0) begin
+        expect_state(requester, lost, ST_M);
+      end else begin
+        expect_state(requester, cold, ST_E);
+        clear_watch(lost);
+        agent_op(requester + 1, CMD_STORE, lost);
+        settle();
+        check(u_monitor.watch_snoops[SNP_RECOVER] == NUM_PORTS, "the lost line was not recovered");
+        expect_state(requester + 1, lost, ST_M);
+      end
+      expect_state(owner, lost, ST_I);
+      expect_state(reader, lost, ST_I);
+      check(sph_home_recovers(lost) == 1, "lost line not recovered once");
+
+      // A hit in the set is served without recover
+      clear_watch(shared);
+      agent_op(5, CMD_LOAD, shared);
+      check(u_monitor.watch_snoops[SNP_RECOVER] == 0, "a hit in the set recovered");
+      expect_log_empty($sformatf("round %0d: at the end", round));
+    end
+    drain_caches();
   endtask
 
 endclass
@@ -1627,3 +1697,4 @@ endclass
 `SPH_TB_TEST("protocol_errors_data_link", ErrorTests::test_protocol_errors_data_link())
 `SPH_TB_TEST("reset_clears_sf_errors", ErrorTests::test_reset_clears_sf_errors())
 `SPH_TB_TEST("sf_single_error_directory", ErrorTests::test_sf_single_error_directory())
+`SPH_TB_TEST("tag_error_found_by_miss", ErrorTests::test_tag_error_found_by_miss())
