@@ -827,6 +827,82 @@ class DataTests extends IoTests;
     end
   endtask
 
+  // Cycles of waiting in which the first memory read of the line since
+  // reads_before is noted
+  static task watch_read(int cycles, longint line, int unsigned reads_before, inout longint read_cycle);
+    for (int c = 0; c < cycles; c++) begin
+      if (read_cycle < 0 && u_mem.reads_accepted > reads_before && u_mem.last_ar_line == line) read_cycle = cycle;
+      @(posedge clk);
+    end
+  endtask
+
+  // A fetch and the owner's flush of its line are let go from the fabric a
+  // chosen number of cycles apart, while memory answers 200 cycles late. In
+  // some rounds the flush comes just behind the fetch, so the speculative read
+  // goes out ahead of the flush's memory write and the flush is absorbed
+  // before any snoop of the line. In every round the fill must carry the
+  // flushed data.
+  static task test_race_flush_during_spec_read();
+    int a = 0;
+    int b = 1;
+    int c = 2;
+    int rounds = 0;
+    int reached = 0;
+    steady_timing(1, 200);
+    for (int offset = -2; offset <= 8; offset++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        longint line = line_of(181, 2 * (offset + 2) + kind + 1);
+        int unsigned reads_before;
+        longint read_cycle = -1;
+        longint flush_cycle;
+        int fill;
+
+        agent_op(a, CMD_STORE, line);
+        wait_quiet();
+        u_fabric.hold(CH_DAT_IN, a);
+        u_fabric.hold(CH_REQ, b);
+        command(a, CMD_START_EVICT, line);
+        command(b, kind == 0 ? CMD_START_LOAD : CMD_START_STORE, line);
+        wait_pending(CH_DAT_IN, a, line, int'(DIN_FLUSH), "flush in the fabric");
+        wait_pending(CH_REQ, b, line, -1, "fetch in the fabric");
+        clear_watch(line);
+        reads_before = u_mem.reads_accepted;
+        if (offset < 0) begin
+          u_fabric.release_hold(CH_DAT_IN, a);
+          flush_cycle = cycle;
+          watch_read(-offset, line, reads_before, read_cycle);
+          u_fabric.release_hold(CH_REQ, b);
+        end else begin
+          u_fabric.release_hold(CH_REQ, b);
+          watch_read(offset, line, reads_before, read_cycle);
+          u_fabric.release_hold(CH_DAT_IN, a);
+          flush_cycle = cycle;
+        end
+        watch_read(40, line, reads_before, read_cycle);
+        wait_quiet();
+
+        fill = completion_of(b);
+        check(completions_to(b) == 1 && fill >= 0 && u_monitor.watch_completions[fill].op == int'(DOUT_FILL),
+              $sformatf("offset %0d kind %0d: the requester was not served by one fill", offset, kind));
+        $display("%s: offset %0d kind %0d: %s, %0d snoops to the owner", test_name, offset, kind,
+                 read_cycle < 0 ? "no memory read near the flush" :
+                 $sformatf("memory read %0d cycles after the flush left the fabric", read_cycle - flush_cycle),
+                 snoops_to(a));
+        if (read_cycle >= 0 && read_cycle < flush_cycle + 100 && snoops_to(a) == 0) reached++;
+        expect_state(a, line, ST_I);
+        if (kind == 0) expect_held(b, line);
+        else expect_state(b, line, ST_M);
+        check(sph_model_check_idle() == 0, $sformatf("offset %0d kind %0d: a clean line is stale in memory", offset,
+                                                     kind));
+        agent_op(c, CMD_LOAD, line);
+        rounds++;
+      end
+    end
+    $display("%s: %0d rounds, %0d of them with the speculative read ahead of the flush's write and no snoop",
+             test_name, rounds, reached);
+    check(reached > 0, "no flush was absorbed behind a speculative read and ahead of any snoop of its line");
+  endtask
+
 endclass
 
 `SPH_TB_TEST("stale_fill_window", DataTests::test_stale_fill_window())
@@ -838,3 +914,4 @@ endclass
 `SPH_TB_TEST("axi_writes_sixteen", DataTests::test_axi_writes_sixteen())
 `SPH_TB_TEST("wb_full_slot_reserve", DataTests::test_wb_full_slot_reserve())
 `SPH_TB_TEST("two_writebacks_one_line", DataTests::test_two_writebacks_one_line())
+`SPH_TB_TEST("race_flush_during_spec_read", DataTests::test_race_flush_during_spec_read())
