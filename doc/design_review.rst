@@ -12,6 +12,10 @@ done-ack entries at send and of the deeper write-back buffer, and rows 42 to
 instead of refusing them. The protocol model and the SF pipeline model are the
 two Murphi models run by ``make model``.
 
+Tests are named as they are run. A top-level test runs on both builds unless
+the table says large build, a unit testbench goes by the name of its runs in
+``make test`` (``unit_sf``), and a proof set by its name in ``make formal``.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 34 8 32 22
@@ -33,7 +37,7 @@ two Murphi models run by ``make model``.
        set. If the line is busy, the request gives the way back and waits.
        The request's completion write waits for the slot's read.
      - ``victim_under_load``, ``victim_dirty_waiting_request``, SF pipeline
-       model, BI unit testbench (refused claims)
+       model, ``unit_bi`` and ``unit_engine`` (refused claims)
    * - 2
      - A fetch-shared issues its speculative read, and then the owner's flush
        is absorbed before any snoop goes out. The live state now has no
@@ -41,7 +45,8 @@ two Murphi models run by ``make model``.
      - serious
      - Absorbed flush data always becomes the tracker's source, and all memory
        data for that tracker is dropped.
-     - ``race_flush_after_spec_read``
+     - ``race_flush_during_spec_read``, ``race_evict_before_lookup`` (flush
+       rounds)
    * - 3
      - A kill-all reaches a non-holder after its transaction has ended and the
        agent has since taken a copy, so it kills that copy and answers a
@@ -53,7 +58,9 @@ two Murphi models run by ``make model``.
        is in, and a count-mode requester still gets its completion after
        exactly count holder answers.
      - protocol model, ``race_snoop_overtaken_by_drop_ack``,
-       ``race_snoop_with_pending_request``
+       ``race_snoop_with_pending_request``, ``race_late_snoop_next_copy`` (a
+       forward, and in the large build a kill-all to a non-holder, answered
+       after the target asks for the line again)
    * - 4
      - While a tracker waits for the owner's forward-done, an unsnooped
        sharer (or the requester before its done-ack) evicts and the eviction
@@ -63,16 +70,17 @@ two Murphi models run by ``make model``.
      - serious
      - An absorbed eviction counts as an answer only from an agent that owes
        the tracker one. Any other absorbed eviction edits the live state.
-     - ``race_unsnooped_sharer_drop`` (pointer and count mode),
-       ``race_forward_then_evict``, protocol model, engine unit testbench
-       (requester drop before its write)
+     - ``race_unsnooped_sharer_drop`` (pointer mode, and count mode in the
+       large build), ``race_forward_then_evict``, protocol model,
+       ``unit_engine`` (requester drop before its write)
    * - 5
      - An agent holding a line in M sends an atomic to it. The slice does not
        snoop the requester, runs the operation on stale memory data, and the
        requester's later flush overwrites the result.
      - serious
      - Atomics recall every copy, the requester's own included.
-     - ``atomic_counter`` with agents holding the line, ``atomic_by_holder``
+     - ``atomic_by_holder`` (requester in S, E, M or O), ``atomic_counter``
+       (exact totals with loads and stores on the counter lines)
    * - 6
      - Four victims with slow dirty owners fill the back-invalidation slots.
        A later lookup parks for a slot, but slots end without a snoop filter
@@ -81,17 +89,18 @@ two Murphi models run by ``make model``.
      - serious
      - A parked lookup wakes on a completion write in its bank or on a slot
        ending, and a wake that came between its read and its parking counts.
-     - SF pipeline model, engine unit testbench (park and look up again), SF
-       unit testbench (parking in a full set with ``wake_seen``, per-bank
-       wakes), ``victim_all_slots_busy``, ``victim_all_ways_busy``
+     - SF pipeline model, ``unit_engine`` (park and look up again), ``unit_sf``
+       (parking in a full set with ``wake_seen``, per-bank wakes),
+       ``victim_all_slots_busy``, ``victim_all_ways_busy``
    * - 7
      - A lookup corrects a single-bit error and writes the entry back after a
        newer completion write to that way, bringing back the old owner.
      - serious
      - Correction writes go only to ways that were not busy at the read, and
        are dropped if a write to that way has entered the bank since.
-     - SF pipeline model, SF unit testbench (scrub only in ways not busy at
-       the read, a way written between read and scrub), ``sf_error_recovery``
+     - SF pipeline model, ``unit_sf`` (scrub only in ways not busy at the read,
+       a way written between read and scrub), ``sf_error_recovery`` (single-bit
+       round)
    * - 8
      - The slice is reset while its partners run. Credited links have no
        ready, so flits sent during reset are captured or lost, credits double
@@ -101,7 +110,9 @@ two Murphi models run by ``make model``.
        from zero when it rises, and every partner is reset with the slice.
        APB works during the init sweep.
      - ``reset_mid_traffic``, including a transfer offered in the first cycle
-       after reset and the first access after link-up
+       after reset and the first access after link-up,
+       ``reset_mid_traffic_apb`` (APB during the init sweep),
+       ``io_reset_mid_traffic``
    * - 9
      - A tracker is held about 106 + 2F cycles (F being the one-way fabric
        delay), so 64 trackers sustain 0.5 requests per cycle only for small F.
@@ -109,8 +120,9 @@ two Murphi models run by ``make model``.
      - The targets state the hold time and the measurement conditions. If the
        target is missed, the next step is to free the tracker before its
        done-ack.
-     - ``throughput_uniform``, reporting trackers in use. It measures 0.475
-       requests per cycle and is listed in the known issues.
+     - ``throughput_uniform`` (large build, at least 0.5 requests per cycle
+       with no retry), reporting trackers in use. One soak seed reaches 0.498
+       and is listed in the known issues.
    * - 10
      - Cycle 1 held arbitration, the whole CAM search, its reduction and the
        wait-list append, about 23 gate levels, so the speculative read would
@@ -118,7 +130,7 @@ two Murphi models run by ``make model``.
      - serious
      - Compares are registered in cycle 1, and the reduction and insert
        happen in cycle 2 with a bypass compare, so ARVALID is in cycle 3.
-     - ``latency_idle``, synthesis timing
+     - ``latency_idle``, synthesis timing (``make synth``)
    * - 11
      - Cycle 4 held syndrome decode, correction, directory decode and the
        decision, and cycle 5 a 68-way arbiter, so the first snoop would
@@ -127,7 +139,7 @@ two Murphi models run by ``make model``.
      - The hit way is selected in cycle 3, the decision is taken on raw data
        in cycle 4 with a replay on any syndrome, and the first snoop or read
        takes a direct path into the snoop unit and the AR queue.
-     - ``latency_idle``, synthesis timing
+     - ``latency_idle``, synthesis timing (``make synth``)
    * - 12
      - The eviction stream was not budgeted. With write-back entries held
        about 105 cycles, 16 entries carry at most 0.15 flushes per cycle,
@@ -135,17 +147,17 @@ two Murphi models run by ``make model``.
      - serious
      - The budget has lines for flushes (13 of 16 entries busy) and for the
        request link (0.875 flits per cycle) under the stated mix.
-     - ``throughput_uniform`` runs the stated mix with every fill evicting,
-       and memory unit testbench (buffer full, then drained). Write-back
-       occupancy is not reported yet.
+     - ``throughput_uniform`` runs the stated mix with every fill evicting and
+       reports write-back entries in use, and ``unit_mem`` (buffer full, then
+       drained)
    * - 13
      - A single-port data buffer needs a read for the data link and a write
        from AXI in the same cycle, so the data link falls to half rate.
      - serious
      - The data buffer and the write-back buffer are one-read one-write
        arrays, and beat 0 is stored when AXI delivers the beats apart.
-     - ``throughput_uniform`` with read data interleaved across IDs, memory
-       unit testbench (fill rate)
+     - ``throughput_uniform`` with read data interleaved across IDs,
+       ``unit_mem`` (fill rate)
    * - 14
      - Forward-done did not say whether the old owner kept ownership.
      - minor
@@ -155,7 +167,7 @@ two Murphi models run by ``make model``.
      - A new request could take a freed line ahead of the line's waiter.
      - minor
      - The oldest waiter becomes active in the cycle the line frees.
-     - ``hammer_one_line``, hazard unit testbench
+     - ``hammer_one_line``, ``unit_hazard``
    * - 16
      - I/O write order per ID holds only inside one slice.
      - minor
@@ -166,13 +178,16 @@ two Murphi models run by ``make model``.
        from memory.
      - minor
      - That lookup is also resolved by recover.
-     - ``sf_error_recovery`` (tag double-bit round: the misses in the set recover)
+     - ``tag_error_found_by_miss`` (the miss that reads the damaged way
+       recovers, for the lost line and for a line never cached),
+       ``sf_error_recovery`` (tag double-bit round: later misses in the set
+       recover), ``unit_sf`` (lost tag armed during init)
    * - 18
      - An eviction absorbed during recovery and acknowledged only at
        completion deadlocks with the agent's held recover answer.
      - minor
      - Absorbed evictions are acknowledged at once.
-     - protocol model, ``sf_error_recovery``, ``recover_pending_writer``
+     - ``recover_crosses_eviction``, protocol model
    * - 19
      - An upgrader's own recover answer removes its copy.
      - minor
@@ -182,15 +197,16 @@ two Murphi models run by ``make model``.
      - The I/O bridge was outside the resend-grant round robin and could
        starve.
      - minor
-     - It takes part in the round robin.
-     - ``io_hammer_one_line``, ``io_random_mix``, ingress unit testbench (I/O
-       requests waiting for grants)
+     - It took part in the round robin. Row 42 replaced this fix, and the
+       bridge now takes a free tracker on its turn against the park's head.
+     - ``park_io_bridge_loop``, ``io_hammer_one_line``, ``io_random_mix``,
+       ``unit_ingress`` (bridge turns against a full park)
    * - 21
      - A tag double-bit error in a busy way would be retired and then
        restored by the tracker's completion write.
      - minor
      - Errors in busy ways are logged only.
-     - SF unit testbench (errors in busy ways logged only)
+     - ``unit_sf`` (errors in busy ways logged only)
    * - 22
      - An error log holding only the first and last records loses errors
        between reads.
@@ -202,17 +218,18 @@ two Murphi models run by ``make model``.
      - minor
      - A way is two 39-bit code words in 2048x39 macros, 32 of them in the
        small build.
-     - synthesis of both builds, place and route of the small build
+     - synthesis of both builds (``make synth``), place and route of the small
+       build (``make pnr``)
    * - 24
      - Broadcasts go to 32 agents, not 31.
      - minor
      - Answer counts use the real number of targets.
-     - ``count_mode_overflow``
+     - ``count_mode_overflow``, ``victim_count_mode`` (large build)
    * - 25
      - Several I/O transactions on one line would break the hammering bound.
      - minor
      - The bridge holds at most one transaction per line.
-     - ``io_hammer_one_line``
+     - ``io_hammer_one_line``, ``unit_io`` (one transaction per line)
    * - 26
      - Several units exceed about 600 lines of logic.
      - minor
@@ -227,7 +244,7 @@ two Murphi models run by ``make model``.
        requester's completion write waits for that write, and the way stays
        reserved throughout.
      - ``victim_races_upgrade``, ``victim_under_load``, SF pipeline model,
-       SF unit testbench (victim read and the later completion write)
+       ``unit_sf`` (victim read and the later completion write)
    * - 28
      - An owner forwards and then evicts, and its eviction reaches the slice
        before its forward-done. The eviction was taken as a no-copy answer,
@@ -248,8 +265,8 @@ two Murphi models run by ``make model``.
      - serious
      - Evictions absorbed between the hazard insert and the decision are
        recorded and applied to the lookup result.
-     - ``race_evict_before_lookup``, protocol model, engine unit testbench
-       (absorb before decision)
+     - ``race_evict_before_lookup``, protocol model, ``unit_engine`` (absorb
+       before decision)
    * - 30
      - An owner in O that wants to store had no request to send, because an
        upgrade was defined only from S.
@@ -257,8 +274,8 @@ two Murphi models run by ``make model``.
      - Upgrade is legal from S or O. From the recorded owner only the other
        copies are killed, the requester is never snooped, and it gets
        upgraded without data.
-     - ``upgrade_from_owner``, protocol model, engine unit testbench
-       (upgrade in place)
+     - ``upgrade_from_owner``, protocol model, ``unit_engine`` (upgrade from
+       the recorded owner)
    * - 31
      - Dirty data returned by a recover broadcast was handed to a fetch-shared
        as a clean E fill, so it was lost when that agent dropped the line
@@ -284,8 +301,8 @@ two Murphi models run by ``make model``.
      - The entry is reserved when the completion or the forward snoop is
        issued, and that message names it. Without a free entry the message
        names the tracker, which then waits for the done-ack itself.
-     - ``hammer_fetch_owned``, ``forward_done_ack_table_full``, engine unit
-       testbench (table full)
+     - ``hammer_fetch_owned``, ``forward_done_ack_table_full``, ``unit_engine``
+       (table full)
    * - 34
      - The done-ack arrives long before the hand-off (a flush absorbed across a
        forward waits about 100 cycles for its write response). Releasing the
@@ -294,22 +311,22 @@ two Murphi models run by ``make model``.
      - serious
      - The entry records an early done-ack, and the line is released only
        when the done-ack is in and the tracker has handed off.
-     - ``writeback_crosses_forward_slow_bresp``, engine unit testbench (ack
-       before hand-off)
+     - ``writeback_crosses_forward_slow_bresp``, ``unit_engine`` (done-ack
+       before the hand-off)
    * - 35
      - A lookup parked on a full set is never woken, because its ways leave
        the busy records at the done-acks, long after the completion writes
        that used to wake it.
      - serious
      - Every release of a busy record in a bank is a wake event for that bank.
-     - ``done_ack_ways_then_miss``, SF unit testbench (per-bank wakes)
+     - ``done_ack_ways_then_miss``, ``unit_sf`` (per-bank wakes)
    * - 36
      - The tracker frees while its fill is stalled on data-link credits, and
        the next user of its data slot overwrites the line before it leaves.
      - serious
      - The hand-off waits until the router has read the fill's last beat.
-     - ``fills_stalled_on_credits``, memory unit testbench (fill-done with
-       credits withheld)
+     - ``fills_stalled_on_credits``, ``unit_mem`` (fill-done with credits
+       withheld)
    * - 37
      - A forward names entry E1. The owner's flush crossed the forward and was
        absorbed, the owner answers without a copy, and the fill from the slice
@@ -321,9 +338,10 @@ two Murphi models run by ``make model``.
      - One name per transaction. A fill that replaces a forward goes out only
        after the owner's answer without a copy, and it carries the forward's
        name.
-     - ``forward_name_kept`` (both variants), ``race_flush_overtakes_forward_done``,
-       ``race_forward_then_evict``, ``forward_done_ack_table_full``, done-ack
-       proof (one name per message)
+     - ``forward_name_kept`` (both variants),
+       ``race_flush_overtakes_forward_done``, ``race_forward_then_evict``,
+       ``forward_done_ack_table_full``, ``done_ack`` proof set (one name per
+       message, ``make formal``)
    * - 38
      - A back-invalidation slot reserves write-back entry X and recalls the
        owner, whose flush crossed the recall. The owner answers without a
@@ -343,9 +361,10 @@ two Murphi models run by ``make model``.
      - A tracker learns its name only when its completion starts on its link,
        and it writes its entry and hands off only after that, for every kind
        of completion.
-     - ``upgrade_grant_credits_withheld``, engine unit testbench (upgrades
-       named at the response link's start), done-ack proof. The top-level test
-       does not reach a full table when the grant starts (listed).
+     - ``upgrade_grant_credits_withheld``, ``unit_engine`` (upgrades named at
+       the response link's start), ``done_ack`` proof set (``make formal``).
+       The top-level test does not reach a full table when the grant starts
+       (listed in the known issues).
    * - 40
      - A flush and a read of the same idle line pass pipeline cycle 1
        together. The read's registered compare is empty, its speculative read
@@ -354,7 +373,8 @@ two Murphi models run by ``make model``.
      - serious
      - No read reaches AXI while an earlier flush of its line is unanswered,
        including one that passed the hazard unit in the same cycle.
-     - ``same_cycle_writeback_and_read``, and the pipeline model's memory run
+     - ``same_cycle_writeback_and_read``, and the memory run of the SF pipeline
+       model (``sf_pipe_memory``)
    * - 41
      - At 0.5 requests a cycle the AXI read-data channel and the outbound data
        link are both exactly full, so any idle cycle while fills wait misses
@@ -363,7 +383,7 @@ two Murphi models run by ``make model``.
      - The router starts a picked fill right after the packet before it, and
        memory beats have their own array in the data buffer, so RREADY never
        drops for lack of space.
-     - ``throughput_uniform``
+     - ``throughput_uniform`` (large build)
    * - 42
      - The I/O bridge is refused under load and joins the grant round robin.
        A park entry that frees is kept for its grant, but the bridge then
@@ -387,7 +407,8 @@ two Murphi models run by ``make model``.
      - The park has 96 entries in the large build and 24 in the small one.
        The throughput run at four per agent fails on any retry, and a run
        at eight per agent is reported with its retries and both link loads.
-     - ``throughput_uniform`` (no retry allowed), ``throughput_overload``
+     - ``throughput_uniform`` (large build, no retry allowed),
+       ``throughput_overload`` (large build)
    * - 44
      - A grant is sent only when a park entry frees. A resend that goes
        straight to a tracker leaves its kept entry free without a freeing
@@ -416,8 +437,8 @@ two Murphi models run by ``make model``.
      - serious
      - The check moves to park admission, and the specification's retry
        rules and its table of meeting operations describe the park.
-     - ``protocol_errors``, ``park_resend_parks`` (resends that park with
-       and without a grant)
+     - ``protocol_errors``, ``park_resend_parks`` (resends that park with and
+       without a grant), ``park_stray_resend_refused``
 
 The review of the park also replaced the claim that a freed tracker is taken by
 a parked request in the next cycle at the latest. A woken request or the
