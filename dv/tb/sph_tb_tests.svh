@@ -113,6 +113,30 @@ always @(posedge clk) begin
   end
 end
 
+// Snoop credits the slice holds plus snoop flits on their way to an agent,
+// counted at the ports
+bit          snoop_buffer_probe_on = 1'b0;
+int          snoop_credits_held;
+int          snoop_flits_in_fabric;
+int          snoop_buffer_peak;
+int unsigned snoop_flits_probed;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    snoop_credits_held = 0;
+    snoop_flits_in_fabric = 0;
+  end else begin
+    snoop_credits_held += int'(snp_credit === 1'b1) - int'(snp_valid === 1'b1);
+    snoop_flits_in_fabric += int'(snp_valid === 1'b1) - $countones(agent_snp_valid);
+    if (snoop_buffer_probe_on) begin
+      snoop_flits_probed += int'(snp_valid === 1'b1);
+      if (snoop_credits_held + snoop_flits_in_fabric > snoop_buffer_peak) begin
+        snoop_buffer_peak = snoop_credits_held + snoop_flits_in_fabric;
+      end
+    end
+  end
+end
+
 // No port accepts a transfer while the logic behind it is in reset
 always @(posedge clk) begin
   if (junk && (io_awready === 1'b1 || io_arready === 1'b1 || io_wready === 1'b1)) begin
@@ -496,12 +520,21 @@ class TopTests;
     for (int a = 0; a < count; a++) agent_op(a, CMD_LOAD, line);
   endtask
 
+  // A partner gives its buffer depth as credits at link-up, so the one-flit
+  // snoop buffer takes effect through a reset of the slice and its partners.
+  // Set after link-up, it would leave the slice every credit handed out before.
   static task test_credit_exhaustion_snoop();
     fabric_knobs_t fabric_knobs = random_fabric(12);
     longint line = line_of(5, 3);
     fabric_knobs.snp_credit_limit = 1;
     u_fabric.configure(fabric_knobs);
     u_mem.configure(random_memory());
+    reset_all(4, 1'b0);
+    wait_link_up();
+    repeat (20) @(posedge clk);
+    snoop_buffer_peak = 0;
+    snoop_flits_probed = 0;
+    snoop_buffer_probe_on = 1'b1;
 
     // Broadcast over one credit
     share_all(line, NUM_PORTS);
@@ -512,6 +545,9 @@ class TopTests;
     check(u_monitor.watch_completions.size() == 1, "one completion for the write");
     $display("%s: write over %0d sharers sent %0d snoops", test_name, NUM_PORTS, snoops_total());
     check(snoops_total() >= NUM_PORTS - 1, "every other sharer snooped");
+    check(snoop_buffer_peak == 1,
+          $sformatf("snoop credits held and snoop flits in the fabric reached %0d during the broadcast",
+                    snoop_buffer_peak));
 
     // Random traffic with one snoop credit
     for (int a = 0; a < NUM_PORTS; a++) begin
@@ -519,6 +555,13 @@ class TopTests;
       command(a, CMD_CONFIGURE);
     end
     repeat (plusarg_int("CYCLES", 6000)) @(posedge clk);
+    traffic_off();
+    wait_quiet();
+    snoop_buffer_probe_on = 1'b0;
+    $display("%s: %0d snoops with at most %0d snoop credit held or snoop flit in the fabric", test_name,
+             snoop_flits_probed, snoop_buffer_peak);
+    check(snoop_buffer_peak == 1,
+          $sformatf("snoop credits held and snoop flits in the fabric reached %0d", snoop_buffer_peak));
   endtask
 
   // Trackers and the park full behind slow memory, so requests are refused
