@@ -272,6 +272,25 @@ Tracker hand-off
    * - ``fills_stalled_on_credits``
      - Throughput-like traffic with the outbound data credits withheld in
        bursts of 20 to 120 cycles. Every fill is checked by the model.
+   * - ``credit_exhaustion_snoop``
+     - The agents' snoop buffer holds one flit. A partner gives its buffer
+       depth as credits at link-up, so the test sets the fabric and then
+       resets the slice with its partners. Set after link-up, the new depth
+       would leave the slice every credit handed out before it, and the
+       broadcast would not wait. Every agent reads a line and the last one
+       writes it, so every other agent is snooped (kill-all in the large
+       build), and 6,000 cycles of random traffic follow. Counted at the
+       ports, the snoop credits the slice holds plus the snoop flits not yet
+       delivered to an agent must never exceed one.
+   * - ``snoop_credits_withheld``
+     - Forwards between two writers spend the slice's snoop credits while the
+       fabric returns none. A write of a line shared by every agent but the
+       writers and a write of a line shared by two agents then wait for
+       credits. Meanwhile ``NUM_TRACKERS`` + 8 cold fetches, a flush and a
+       drop must be served with no snoop leaving, and the flushed data must
+       reach memory. Once credits return (two at a time), both writes end in
+       M, the first after one answer from each sharer, and every snoop of the
+       first write leaves before any of the second.
    * - ``own_evict_overtakes_done_ack``
      - The requester evicts its line (drop, flush, and flush after a forward)
        while its own done-ack is held, early and 30 cycles later. A later
