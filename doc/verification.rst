@@ -638,6 +638,28 @@ level for each flit that breaks the protocol on purpose.
        with the sender and the line, raises the interrupt, and changes
        nothing else: the tracker still waits for its kill, the resent request
        is served as a new one, and every other request completes.
+   * - ``protocol_errors_data_link``
+     - Under random traffic, the phantom agent flushes a line that no cache
+       holds and a shared line whose entry does not list it, each with the
+       data that memory holds. It then sends snoop-data with the home id of a
+       recall held in the fabric, and a forward-done with the home id of a
+       held forward. Each is logged once as class 3 with the sender and the
+       line. The flushes are acknowledged and written to memory, the next
+       writer of the shared line kills both listed sharers and not the
+       phantom, and the writer and the reader complete once, only after the
+       real owner has answered.
+   * - ``sf_single_error_directory``
+     - The write of a sharer's fetch takes a single-bit error in the owner
+       pointer (first round) or in its valid bit (second) of a line with an
+       owner. The next writer must snoop exactly the owner and the sharer,
+       and the error gives one class 0 record with its set, way and line, one
+       more ``SF_SINGLE_COUNT`` and the class 0 interrupt.
+   * - ``latency_no_spec_read``
+     - ``SPEC_READ_EN`` off. A fetch-shared and a fetch-owned of a line that
+       no cache holds read memory after the lookup, and the read must still
+       leave within 6 cycles of the request. A fetch-shared from an E owner
+       and a fetch-owned over two sharers must send their first snoop within
+       6 cycles.
    * - ``reset_mid_traffic_apb``
      - Two resets under random traffic and random register accesses (with
        memory read errors filling the log), one landing on the setup phase of
@@ -645,6 +667,14 @@ level for each flit that breaks the protocol on purpose.
        PREADY stays low for a transfer offered during reset, the first-cycle
        read of ``ID`` completes, every register is back at its reset value
        during the sweep, and the first agent access after link-up is served.
+   * - ``reset_clears_sf_errors``
+     - Under random traffic a way is retired by a tag double error, a line
+       loses its directory field and an injection is armed that no write
+       takes, and then the slice is reset. After link-up ``STATUS`` shows no
+       retired way, ``INJECT_CTRL`` reads zero and the log is empty. Every way
+       of the retired and the armed set then takes a new line with no snoop
+       and no back-invalidation, the lost line misses without a recover, and
+       drops that read both sets again log nothing.
 
 Atomics and the I/O bridge
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2337,12 +2367,13 @@ the cycle in which the line is let go is taken from the tracker's own
 ``let_go`` decode, because an eviction absorbed in that cycle can cancel the
 release and no port shows which one happened.
 
-The proof assumes that agents keep the protocol. ``protocol_errors`` breaks
-it on purpose with a snoop answer and a done-ack that nobody asked for. The
-tracker drops both and logs an error, but the answer and done-ack rules would
-fire, so that test names the sending agent to the check and its unasked
-answers and done-acks are let through. The proof does not cover a tracker
-that receives them.
+The proof assumes that agents keep the protocol. ``protocol_errors`` and
+``protocol_errors_data_link`` break it on purpose with snoop answers and a
+done-ack that nobody asked for, on the response link and as snoop-data on the
+data link. The tracker drops them and logs an error, but the answer and
+done-ack rules would fire, so these tests name the sending agent to the
+check, and its unasked answers on either link and its done-acks are let
+through. The proof does not cover a tracker that receives them.
 
 .. list-table:: Rules of the tracker check
    :header-rows: 1
