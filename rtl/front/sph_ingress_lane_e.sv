@@ -1,8 +1,9 @@
 // Eviction lane. Drops from the request link and flushes from the data link
-// take turns, one a cycle, and a flush holds the lane one more cycle for its
-// second beat. Each passes the hazard unit in cycle 1. In cycle 2 it is handed
-// to the line's active entry if the line is busy, or sent to the snoop filter
-// as a read-modify-write if not, and its drop-ack is queued either way.
+// take turns, one a cycle, and the cycle after a flush, in which its second
+// beat is read, is open to drops only. Each passes the hazard unit in cycle 1.
+// In cycle 2 it is handed to the line's active entry if the line is busy, or
+// sent to the snoop filter as a read-modify-write if not, and its drop-ack is
+// queued either way.
 module sph_ingress_lane_e
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -107,10 +108,12 @@ module sph_ingress_lane_e
 
   logic err_valid_d;
 
-  // Turn-taking between drops and flushes
+  // Turn-taking between drops and flushes. A drop is not held back by a
+  // flush's second beat, because the drop holds up every request behind it on
+  // the request link.
   assign dropack_room = (32'(dropack_count) + 32'(e2_valid_q)) < DROPACK_DEPTH;
-  assign common_ready = lane_ready_i && dropack_room && !beat1_q;
-  assign flush_ready = flush_valid_i && wb_free_valid_i;
+  assign common_ready = lane_ready_i && dropack_room;
+  assign flush_ready = flush_valid_i && wb_free_valid_i && !beat1_q;
   assign take_flush = common_ready && flush_ready && (prefer_flush_q || !drop_valid_i);
   assign take_drop = common_ready && drop_valid_i && !take_flush;
 
