@@ -18,6 +18,7 @@ longint      read_beats;
 longint      data_flits;
 longint      read_idle_due;
 longint      data_idle_waiting;
+longint      request_credit_waits;
 longint      write_slots_sum;
 int          write_slots_peak;
 int          write_slots_now;
@@ -35,6 +36,7 @@ function automatic void start_port_probe();
   data_flits = 0;
   read_idle_due = 0;
   data_idle_waiting = 0;
+  request_credit_waits = 0;
   write_slots_sum = 0;
   write_slots_peak = 0;
 endfunction
@@ -97,6 +99,19 @@ always @(posedge clk) begin
       if (!dat_out_valid && fill_owed.num() != 0) data_idle_waiting++;
       write_slots_sum += longint'(write_slots_now);
       if (write_slots_now > write_slots_peak) write_slots_peak = write_slots_now;
+    end
+  end
+end
+
+// Request link cycles in which the fabric had a flit due but no credit. The
+// fabric settles its send on the rising edge, so this is read on the falling one.
+always @(negedge clk) begin
+  if (rst_n && port_probe_on && !req_valid && u_fabric.req_credits == 0) begin
+    foreach (u_fabric.pool[CH_REQ][i]) begin
+      if (u_fabric.eligible(CH_REQ, i)) begin
+        request_credit_waits++;
+        break;
+      end
     end
   end
 end
@@ -714,6 +729,8 @@ class TopTests;
              real'(data_flits) / real'(probe_cycles), data_idle_waiting);
     $display("%s: request link %0.3f flits per cycle, response link out %0.3f flits per cycle", test_name,
              real'(request_flits) / real'(probe_cycles), real'(response_flits) / real'(probe_cycles));
+    $display("%s: request link out of credits in %0d cycles while a flit was due", test_name,
+             request_credit_waits);
     $display("%s: AXI write slots in use %0.1f mean, %0d peak", test_name,
              real'(write_slots_sum) / real'(probe_cycles), write_slots_peak);
     $display("%s: %0d retries and %0d resend grants over the whole run", test_name, u_monitor.retries_seen,
