@@ -56,7 +56,11 @@ The request lane (lane R) carries new requests, resends, parked requests,
 woken requests and I/O bridge requests. The eviction lane (lane E) carries drops from the request link
 and flushes from the data link. Each lane presents at most one operation to the
 snoop filter per cycle, in cycle 2, in the order in which it passed the hazard
-unit, the eviction lane first when both pass in one cycle.
+unit, the eviction lane first when both pass in one cycle. Drops and flushes
+take lane E by turns. The cycle after a flush, in which its second beat is
+read, is open to a drop but not to another flush. We let the drop in because a
+drop waiting at the head of the request link holds back every request behind
+it, and at 0.5 requests a cycle the link has little spare room.
 
 =====================================  ============================================================  ==================================================================
 Signal (at ``sph_sf_pipe``) Direction  Meaning
