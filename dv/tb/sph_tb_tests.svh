@@ -2075,6 +2075,8 @@ class TopTests;
     check(last_first_job < first_second_job,
           $sformatf("a snoop of the second write left at cycle %0d, before the first write's last at %0d",
                     first_second_job, last_first_job));
+  endtask
+
   // A snoop answered late must still land before its target takes the line
   // again. A forward is overtaken by its owner's drop-ack and the owner asks
   // again, and in the large build a count-mode kill-all to a non-holder is

@@ -1609,6 +1609,8 @@ class ErrorTests extends TopTests;
     traffic_off();
     wait_quiet();
     sweep_pool(76, 8);
+  endtask
+
   // A tag double-bit error found by a miss. The miss that reads the damaged
   // way must recover like every later miss in the set, because the lost line
   // may be its own. Round 0 misses on the lost line itself, round 1 on a line
