@@ -137,6 +137,12 @@ module tb_hazard;
   int unsigned n_claims_granted, n_claims_busy, n_release_after_insert, n_stalls;
   int unsigned n_double_release, n_handoffs, n_done_ack_evicts, n_handoff_evicts;
   int unsigned n_done_ack_wakes, n_append_done_ack, n_handoff_meets_insert, n_max_claim_wait;
+  int unsigned n_claim_meets_request, n_request_behind_claim;
+
+  // One claim and one request for the same idle line, and how each fared
+  bit race_on;
+  cam_line_t race_line;
+  bit race_request_seen, race_request_busy, race_claim_seen, race_claim_busy;
 
   function automatic cam_line_t cam(line_addr_t line);
     return line[LINE_ADDR_W-1:SLICE_BITS];
@@ -570,6 +576,25 @@ module tb_hazard;
     end
     if (claim_ready !== !r_search_valid) fail("claim ready");
 
+    // A claim and a request for one line in one cycle, and a request that
+    // searches while a granted claim of its line is in cycle 2
+    if (claim_valid && r_search_valid && cam(claim_line) == cam(r_search_line)) begin
+      n_claim_meets_request++;
+    end
+    if (r2_valid && r2_claim && !claim_done_busy && r_search_valid &&
+        cam(r_search_line) == r2_line) begin
+      n_request_behind_claim++;
+    end
+    if (race_on && r2_valid && r2_line == race_line) begin
+      if (r2_claim) begin
+        race_claim_seen = 1'b1;
+        race_claim_busy = claim_done_busy;
+      end else begin
+        race_request_seen = 1'b1;
+        race_request_busy = r_busy;
+      end
+    end
+
     // next cycle 2
     r2_valid = r_search_valid || claim_valid;
     r2_claim = !r_search_valid && claim_valid;
@@ -617,6 +642,80 @@ module tb_hazard;
     cycle++;
   endtask
 
+  // Empty steps that release every ready head
+  task automatic drain_steps();
+    while (wait_list.num() != 0 || claim_pending || r2_valid) begin
+      step_t s;
+      s = empty_step();
+      s.release_pick = PICK_ANY;
+      s.slot_release_pick = PICK_ANY;
+      run_step(s);
+      if (cycle > MAX_CYCLES - 1000) $fatal(1, "drain did not end");
+    end
+  endtask
+
+  // A slot claims idle line V while a request for V passes lane R: in the same
+  // cycle, one or two cycles before the claim is raised, one or two cycles
+  // after the claim is taken, and right after a claim that waited for the
+  // stall. One of the two must wait for the other.
+  task automatic race_claim_vs_request();
+    int unsigned met_before;
+    int unsigned behind_before;
+    int pairs;
+    met_before = n_claim_meets_request;
+    behind_before = n_request_behind_claim;
+    pairs = 0;
+    build_pool(12);
+    for (int offset = -2; offset <= 3; offset++) begin
+      step_t steps[$];
+      step_t s;
+      int claim_at;
+      int request_at;
+      race_line = cam(pool[pairs % 6]);
+      race_on = 1'b1;
+      race_request_seen = 1'b0;
+      race_claim_seen = 1'b0;
+      // offset 3: lane R searches other lines until the stall lets the claim in
+      claim_at = (offset < 0) ? -offset : 0;
+      request_at = (offset < 0) ? 0 : (offset == 3) ? CLAIM_PRIORITY_CYCLES + 1 : offset;
+      for (int i = 0; i <= request_at + 4 || i <= claim_at + 4; i++) begin
+        s = empty_step();
+        if (i == claim_at) begin
+          s.claim = 1'b1;
+          s.claim_line = full_line(race_line);
+        end
+        if (i == request_at) begin
+          s.r_search = 1'b1;
+          s.r_line = full_line(race_line);
+        end else if (offset == 3 && i < request_at) begin
+          s.r_search = 1'b1;
+          s.r_line = pool[6+i%6];
+        end
+        steps.push_back(s);
+      end
+      foreach (steps[i]) run_step(steps[i]);
+      if (!race_request_seen || !race_claim_seen) begin
+        fail($sformatf("race_claim_vs_request offset %0d: request %b claim %b not both seen",
+                       offset, race_request_seen, race_claim_seen));
+      end else if (race_request_busy == race_claim_busy) begin
+        fail($sformatf("race_claim_vs_request offset %0d: request busy %b, claim busy %b", offset,
+                       race_request_busy, race_claim_busy));
+      end
+      race_on = 1'b0;
+      pairs++;
+      drain_steps();
+    end
+    $display("race_claim_vs_request: %0d pairs, %0d claims met a request for their line, %s %0d",
+             pairs, n_claim_meets_request - met_before, "requests behind a taken claim",
+             n_request_behind_claim - behind_before);
+    if (n_claim_meets_request == met_before) begin
+      fail("race_claim_vs_request: no claim met a request in its cycle");
+    end
+    if (n_request_behind_claim == behind_before) begin
+      fail("race_claim_vs_request: no request searched behind a taken claim");
+    end
+  endtask
+
   // Watchdog
   initial begin
     repeat (MAX_CYCLES) @(posedge clk);
@@ -635,6 +734,7 @@ module tb_hazard;
     in_use = '{default: 0};
     r2_valid = 0;
     e2_valid = 0;
+    race_on = 0;
     last_insert_valid = 0;
     claim_pending = 0;
     claim_pending_hid = '0;
@@ -694,6 +794,11 @@ module tb_hazard;
     end
     repeat (2) run_step(empty_step());
     if (dut.valid_q != '0) fail("entries left after drain");
+
+    // Directed claim and request races on idle lines
+    race_claim_vs_request();
+    repeat (2) run_step(empty_step());
+    if (dut.valid_q != '0) fail("entries left after the claim races");
 
     $display("inserts %0d appends %0d wakes %0d (held %0d) absorbs %0d idle evictions %0d",
              n_inserts, n_appends, n_wakes, n_held_wakes, n_absorbs, n_idle_evicts);
