@@ -238,6 +238,17 @@ module tb_sf;
   int count_handoffs;
   int count_done_ack_releases;
   int count_rotations;
+  int count_write_meets_read;
+
+  // Completion writes of the last few cycles by set, for lookups that read
+  // their set in the cycle a write was taken
+  typedef struct {
+    longint time_;
+    int     hid;
+    int     way;
+    longint line;
+  } completion_t;
+  completion_t recent_writes[POOL_SETS][$];
 
   // Helpers
   function automatic int free_slot();
@@ -487,6 +498,22 @@ module tb_sf;
     if (!lk_rsp.wake_seen && wake_cycle[bank] >= cycle - ((legal && !clean_legal) ? 3 : 2)) begin
       fail($sformatf("home id %0d: wake at %0d not reported", hid, wake_cycle[bank]));
     end
+    // A completion write taken in the cycle of this lookup's read. The way
+    // stays busy until the write is in the RAM, so the lookup must not take it
+    // as a free way.
+    if (lookup.alloc && clean_legal) begin
+      foreach (recent_writes[set][i]) begin
+        if (recent_writes[set][i].time_ == cycle - 2 && recent_writes[set][i].hid != hid
+            && recent_writes[set][i].line != longint'(lookup.line)) begin
+          count_write_meets_read++;
+          if (!lk_rsp.hit && !lk_rsp.need_victim && !lk_rsp.park
+              && int'(lk_rsp.way) == recent_writes[set][i].way) begin
+            fail($sformatf("home id %0d took way %0d, whose completion write was taken at its read",
+                           hid, lk_rsp.way));
+          end
+        end
+      end
+    end
     if (lk_rsp.need_victim) begin
       if (last_victim[bank] >= 0 && int'(lk_rsp.way) <= last_victim[bank]) count_rotations++;
       last_victim[bank] = int'(lk_rsp.way);
@@ -677,6 +704,13 @@ module tb_sf;
     end
     sets[set].log.push_back(e);
     sets[set].fold();
+    if (entry.write) begin
+      while (recent_writes[set].size() > 0 && recent_writes[set][0].time_ < cycle - 8) begin
+        void'(recent_writes[set].pop_front());
+      end
+      recent_writes[set].push_back('{time_: cycle, hid: hid, way: int'(entry.way),
+                                     line: longint'(entry.line)});
+    end
 
     // A record given back wakes its bank, and a hand-off does not
     if (home_record[hid] && !(entry.write && entry.handoff)) begin
@@ -1338,6 +1372,7 @@ module tb_sf;
       last_bank_evict[b] = -1000;
     end
     vic_queue.delete();
+    foreach (recent_writes[s]) recent_writes[s].delete();
     slot_end_pending = 1'b0;
     slot_end_at = -1;
     lane_queue.delete();
@@ -1491,6 +1526,187 @@ module tb_sf;
     drain();
   endtask
 
+  // Lookup through the lane, taken for a tracker's own line
+  function automatic void lane_lookup(int hid, int line, bit alloc);
+    line_holder[line] = hid;
+    home_line[hid] = line;
+    home_alloc[hid] = alloc;
+    state[hid] = H_WAIT;
+    lane_queue.push_back('{hid: hid_t'(hid), line: pool_line[line], alloc: alloc});
+  endfunction
+
+  // Tracker A misses and reserves an invalid way. Its completion write and a
+  // lane lookup for another line of the set are offered at every offset from
+  // three cycles apart to the same cycle, so that the write is taken in the
+  // cycle in which the lookup reads the set. The lookup must take another way
+  // or park, and the model judges its result.
+  task automatic race_completion_vs_lookup();
+    int saved_stall;
+    int met_before;
+    int rounds;
+    int next_tag[POOL_SETS];
+    saved_stall = knob_stall_pct;
+    knob_stall_pct = 0;
+    hold_forever = 1'b1;
+    met_before = count_write_meets_read;
+    rounds = 0;
+    foreach (next_tag[s]) next_tag[s] = 0;
+    for (int offset = -3; offset <= 3; offset++) begin
+      for (int pick = 0; pick < 2; pick++) begin
+        int set;
+        int first;
+        int second;
+        int writer;
+        int reader;
+        set = 1 + 2 * pick;
+        first = set * POOL_TAGS + next_tag[set];
+        second = first + 1;
+        next_tag[set] += 2;
+        writer = free_tracker();
+        lane_lookup(writer, first, 1'b1);
+        wait_for(writer, H_HOLD, 100, "first miss did not reserve a way");
+        if (home_hit[writer] || !home_record[writer]) begin
+          fail($sformatf("race_completion_vs_lookup: line %0d did not miss into a free way",
+                         first));
+          continue;
+        end
+        reader = free_tracker();
+        if (offset < 0) begin
+          lane_lookup(reader, second, 1'b1);
+          run_cycles(-offset);
+        end
+        queue_write(writer, 1'b1, first, home_way[writer], random_dir('0, 1'b0), 1'b0);
+        if (offset >= 0) begin
+          run_cycles(offset);
+          lane_lookup(reader, second, 1'b1);
+        end
+        wait_for(reader, H_HOLD, 100, "second lookup did not finish");
+        if (state[reader] == H_HOLD) begin
+          if (!home_hit[reader] && home_way[reader] == home_way[writer]) begin
+            fail($sformatf("race_completion_vs_lookup: both lines in way %0d", home_way[writer]));
+          end
+          queue_write(reader, 1'b0, second, home_way[reader], '0, 1'b0);
+        end
+        while (state[writer] != H_IDLE || state[reader] != H_IDLE) run_cycles(1);
+        rounds++;
+      end
+    end
+    hold_forever = 1'b0;
+    knob_stall_pct = saved_stall;
+    drain();
+    $display("race_completion_vs_lookup: %0d rounds, %0d lookups read their set %s", rounds,
+             count_write_meets_read - met_before, "in the cycle of a completion write");
+    if (count_write_meets_read == met_before) begin
+      fail("race_completion_vs_lookup: no completion write taken in the cycle of a lookup read");
+    end
+  endtask
+
+  // The model's lost wakeup after a refused claim. Every way of the set but
+  // the victim's is held, and the victim line V has a single sharer. X misses
+  // and is offered V, but V's tracker passed the hazard unit first, so X gives
+  // the way back and later parks. V's sharer drops V before V's lookup, so V's
+  // tracker misses into the emptied way and ends with a release and no write.
+  // With nothing else in flight, that release must wake X, which then takes
+  // the way.
+  task automatic race_claim_fail_release();
+    int set;
+    int holders[$];
+    int victim_line;
+    int filler;
+    int waiter;
+    int victim_tracker;
+    int victim_way;
+    int victim_written;
+    int saved_stall;
+    dir_live_t live;
+    sf_rmw_t rmw;
+    set = POOL_SETS - 1;
+    victim_line = set * POOL_TAGS;
+    saved_stall = knob_stall_pct;
+    knob_stall_pct = 0;
+
+    // Fill the set, the victim with one sharer and no owner
+    hold_forever = 1'b1;
+    for (int w = 0; w < SF_WAYS; w++) begin
+      filler = free_tracker();
+      lane_lookup(filler, victim_line + w, 1'b1);
+      wait_for(filler, H_HOLD, 100, "filling lookup did not finish");
+      live = '0;
+      live.kind = DIR_EXACT;
+      if (w == 0) begin
+        live.sharers[2] = 1'b1;
+      end else begin
+        live.owner_valid = 1'b1;
+        live.owner = agent_t'(w % NUM_AGENTS);
+      end
+      if (w == 0) victim_written = home_way[filler];
+      queue_write(filler, 1'b1, victim_line + w, home_way[filler], dir_encode(live), 1'b0);
+      while (state[filler] != H_IDLE) run_cycles(1);
+    end
+
+    // Every other way held by a tracker that hit it
+    for (int w = 1; w < SF_WAYS; w++) begin
+      int hid;
+      hid = free_tracker();
+      lane_lookup(hid, victim_line + w, 1'b1);
+      holders.push_back(hid);
+      run_cycles(1);
+    end
+    foreach (holders[i]) wait_for(holders[i], H_HOLD, 200, "holding lookup did not finish");
+
+    // X's lookup, then V's drop and V's own lookup one cycle later
+    waiter = free_tracker();
+    lane_lookup(waiter, victim_line + SF_WAYS, 1'b1);
+    while (outstanding[waiter] == null) run_cycles(1);
+    victim_tracker = free_tracker();
+    rmw.line = pool_line[victim_line];
+    rmw.flush = 1'b0;
+    rmw.agent = agent_t'(2);
+    evict_pending[victim_line] = 1'b1;
+    evict_queue.push_back(rmw);
+    lane_lookup(victim_tracker, victim_line, 1'b1);
+    wait_for(waiter, H_REGIVE, 100, "X was not refused its victim");
+    if (state[waiter] != H_REGIVE) begin
+      hold_forever = 1'b0;
+      knob_stall_pct = saved_stall;
+      drain();
+      return;
+    end
+    victim_way = home_way[waiter];
+    if (victim_way != victim_written) begin
+      fail($sformatf("race_claim_fail_release: X was offered way %0d, V is in way %0d",
+                     victim_way, victim_written));
+    end
+    // X looks up again only after V's tracker holds the emptied way
+    home_timer[waiter] = 60;
+    wait_for(victim_tracker, H_HOLD, 100, "V's lookup did not finish");
+    if (home_hit[victim_tracker] || !home_record[victim_tracker]
+        || home_way[victim_tracker] != victim_way) begin
+      fail($sformatf("race_claim_fail_release: V's tracker hit %b record %b way %0d, %s %0d",
+                     home_hit[victim_tracker], home_record[victim_tracker],
+                     home_way[victim_tracker], "expected a miss into way", victim_way));
+    end
+    wait_for(waiter, H_PARKED, 200, "X did not park");
+    run_cycles(30);
+    if (state[waiter] != H_PARKED) begin
+      fail($sformatf("race_claim_fail_release: X left the park (%s) before V's tracker ended",
+                     state[waiter].name()));
+    end
+
+    // No traffic but V's tracker giving its way back without a write
+    queue_write(victim_tracker, 1'b0, victim_line, victim_way, '0, 1'b0);
+    wait_for(waiter, H_HOLD, 60, "X was not woken by V's release");
+    if (state[waiter] == H_HOLD && (home_hit[waiter] || home_way[waiter] != victim_way)) begin
+      fail($sformatf("race_claim_fail_release: X took way %0d, expected the emptied way %0d",
+                     home_way[waiter], victim_way));
+    end
+    $display("race_claim_fail_release: X refused victim way %0d, parked, then woken by V's release",
+             victim_way);
+    hold_forever = 1'b0;
+    knob_stall_pct = saved_stall;
+    drain();
+  endtask
+
   `include "tb_sf_errors.svh"
 
   initial begin
@@ -1583,6 +1799,15 @@ module tb_sf;
 
     // Directed error cases on a freshly reset pipeline
     ErrorCases::errors_directed();
+
+    // Pipeline model counterexamples. They run last and on a reset pipeline,
+    // so the phases before them get the same stimulus as without them.
+    reset_model();
+    reset_dut();
+    wait_init();
+    race_completion_vs_lookup();
+    race_claim_fail_release();
+    sweep_pool();
 
     $display("lookups %0d hits %0d victims %0d parks %0d reserved-way hits %0d wake_seen %0d",
              count_lookups, count_hits, count_victims, count_parks, count_reserved_hits,
