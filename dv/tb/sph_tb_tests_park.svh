@@ -762,3 +762,137 @@ endclass
 `SPH_TB_TEST("park_resend_parks", ParkTests::test_park_resend_parks())
 `SPH_TB_TEST("park_stray_resend_refused", ParkTests::test_park_stray_resend_refused())
 `SPH_TB_TEST("park_resend_unused_op", ParkTests::test_park_resend_unused_op())
+
+// Victim read, requester's fill and completion write, and the slot's end, for
+// the early-completion test below
+int     victim_watch_set = -1;
+longint victim_watch_line = -1;
+int     victim_watch_agent = -1;
+int     victim_requester;
+int     victim_way;
+int     victim_slot;
+longint victim_answer_cycle;
+longint victim_fill_cycle;
+longint victim_write_cycle;
+longint victim_end_cycle;
+
+function automatic void victim_watch(int set, longint line, int agent_id);
+  victim_watch_set = set;
+  victim_watch_line = line;
+  victim_watch_agent = agent_id;
+  victim_requester = -1;
+  victim_way = -1;
+  victim_slot = -1;
+  victim_answer_cycle = -1;
+  victim_fill_cycle = -1;
+  victim_write_cycle = -1;
+  victim_end_cycle = -1;
+endfunction
+
+`ifndef SPH_NETLIST
+always @(posedge clk) begin
+  if (rst_n && victim_watch_set >= 0) begin
+    if (u_dut.u_sf_pipe.lk_rsp_valid_o && u_dut.u_sf_pipe.lk_rsp_o.need_victim && victim_requester < 0 &&
+        int'(u_dut.u_sf_pipe.lk_rsp_o.set) == victim_watch_set) begin
+      victim_requester = int'(u_dut.u_sf_pipe.lk_rsp_o.hid);
+      victim_way = int'(u_dut.u_sf_pipe.lk_rsp_o.way);
+    end
+    if (u_dut.u_sf_pipe.vic_valid_i && u_dut.u_sf_pipe.vic_ready_o && victim_requester >= 0 && victim_slot < 0 &&
+        int'(line_index(u_dut.u_sf_pipe.vic_i.line)) == victim_watch_set &&
+        int'(u_dut.u_sf_pipe.vic_i.way) == victim_way) begin
+      victim_slot = int'(u_dut.u_sf_pipe.vic_i.hid);
+    end
+    if (u_dut.u_sf_pipe.vic_rsp_valid_o && victim_slot >= 0 && victim_answer_cycle < 0 &&
+        int'(u_dut.u_sf_pipe.vic_rsp_o.hid) == victim_slot) begin
+      victim_answer_cycle = cycle;
+    end
+    if (dat_out_valid && dat_out_flit.beat == 1'b0 && victim_fill_cycle < 0 &&
+        longint'(dat_out_flit.line) == victim_watch_line && int'(dat_out_flit.dst) == victim_watch_agent) begin
+      victim_fill_cycle = cycle;
+    end
+    if (u_dut.u_sf_pipe.wr_valid_i && u_dut.u_sf_pipe.wr_ready_o && u_dut.u_sf_pipe.wr_i.write &&
+        victim_requester >= 0 && victim_write_cycle < 0 && int'(u_dut.u_sf_pipe.wr_i.hid) == victim_requester) begin
+      victim_write_cycle = cycle;
+    end
+    if (u_dut.u_hazard.slot_release_valid_i && victim_slot >= 0 && victim_end_cycle < 0 &&
+        int'(u_dut.u_hazard.slot_release_hid_i) == victim_slot) begin
+      victim_end_cycle = cycle;
+    end
+  end
+end
+`endif
+
+class ModelRaceTests extends ParkTests;
+
+  // A miss that takes a dirty victim is served from a fast memory while the
+  // owner's recall stays in the fabric. Its fill leaves before the slot's
+  // victim read answers, and its completion write must still wait for that
+  // answer, or the invalidating write would erase the new entry.
+  static task test_race_victim_completion_early();
+    int rounds = 0;
+    int early = 0;
+    for (int round = 0; round < 4; round++) begin
+      int set = 'h5a3 + round;
+      int requester = (SET_WAYS + round) % NUM_PORTS;
+      int writer = (requester + 1) % NUM_PORTS;
+      longint line = set_line(set, SET_WAYS + 1);
+      int owner;
+      int op;
+      longint victim;
+      longint version;
+
+      steady_timing(1 + round % 2, 1 + round / 2);
+      fill_set_dirty(set, round);
+      wait_quiet();
+      clear_snoop_log();
+
+      hold_all(CH_SNP, 1'b1);
+      victim_watch(set, line, requester);
+      command(requester, CMD_START_LOAD, line);
+      wait_slot_snoop(owner, victim, op, "recall of the victim");
+      check(op == int'(SNP_RECALL), $sformatf("round %0d: dirty victim got %0d, not a recall", round, op));
+      get_version(owner, victim, version);
+      repeat (300) @(posedge clk);
+      check(victim_end_cycle < 0, $sformatf("round %0d: the slot ended with its recall in the fabric", round));
+      hold_all(CH_SNP, 1'b0);
+      wait_quiet();
+
+      $display("%s: round %0d tracker %0d way %0d slot %0d: fill at %0d, victim answer at %0d, %s %0d, %s %0d",
+               test_name, round, victim_requester, victim_way, victim_slot, victim_fill_cycle,
+               victim_answer_cycle, "completion write at", victim_write_cycle, "slot end at", victim_end_cycle);
+      check(victim_requester >= 0 && hid_is_tracker(hid_t'(victim_requester)),
+            $sformatf("round %0d: the miss took no victim", round));
+      check(victim_answer_cycle >= 0 && victim_fill_cycle >= 0 && victim_write_cycle >= 0 && victim_end_cycle >= 0,
+            $sformatf("round %0d: victim answer, fill, completion write or slot end not seen", round));
+      if (victim_fill_cycle < victim_answer_cycle) early++;
+      check(victim_write_cycle > victim_answer_cycle,
+            $sformatf("round %0d: completion write at %0d, not after the victim answer at %0d", round,
+                      victim_write_cycle, victim_answer_cycle));
+      check(victim_end_cycle > victim_write_cycle,
+            $sformatf("round %0d: the slot ended at %0d, before the completion write", round, victim_end_cycle));
+      victim_watch_set = -1;
+
+      // The entry written before the slot ended still lists the requester
+      expect_state(requester, line, ST_E);
+      expect_state(owner, victim, ST_I);
+      expect_memory(victim, version);
+      clear_snoop_log();
+      agent_op(writer, CMD_STORE, line);
+      wait_quiet();
+      check(snoop_log.exists(line) && snoop_log[line].size() == 1 && snoop_log[line][0].op == SNP_FWD_OWNED &&
+            snoop_log[line][0].dst == requester,
+            $sformatf("round %0d: the store after the slot did not forward from agent %0d", round, requester));
+      expect_state(requester, line, ST_I);
+      expect_state(writer, line, ST_M);
+      check(cached_in_set(set, SET_WAYS + 1) == SET_WAYS,
+            $sformatf("%0d lines of the set cached, %0d ways", cached_in_set(set, SET_WAYS + 1), SET_WAYS));
+      rounds++;
+    end
+    $display("%s: %0d of %0d fills left before their victim answer", test_name, early, rounds);
+    check(early > 0, "no fill left before its victim answer");
+    drain_caches();
+  endtask
+
+endclass
+
+`SPH_TB_TEST("race_victim_completion_early", ModelRaceTests::test_race_victim_completion_early())
