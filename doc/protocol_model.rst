@@ -502,10 +502,16 @@ Counterexamples
 ---------------
 
 Each counterexample below was found by a model run and fixed in the model as
-described. Three of them have a directed top-level test under the name given
-(race_forward_then_evict, same_cycle_writeback_and_read and
-done_ack_ways_then_miss). The other four have no directed test, and the test
-that each of their rows describes is not written.
+described, and each has a directed test under the name in its row. Four of
+them are top-level tests of ``dv/tests.txt`` on both builds
+(race_forward_then_evict, same_cycle_writeback_and_read,
+done_ack_ways_then_miss and race_victim_completion_early). The other three are
+races inside one unit, so we line them up at that unit's ports.
+race_completion_vs_lookup and race_claim_fail_release are directed phases of
+the snoop filter unit testbench, and race_claim_vs_request is a directed
+phase of the hazard unit testbench. Such a phase runs in every seed of its
+testbench on both builds, and the testbench's ``runs.txt`` also has a seed
+named after it, so ``dv/bin/run_tests --test race_claim_vs_request`` runs it.
 
 .. list-table::
    :header-rows: 1
@@ -532,28 +538,42 @@ that each of their rows describes is not written.
        lookup for another line of set S reads the RAM. The record was cleared
        with the write, so the lookup sees way 0 free and invalid and takes it,
        and its completion later overwrites A's new entry.
-     - Keep the way busy while its completion write is queued. The test lines
-       up a completion write and a lookup in the same set in one cycle and
-       expects the lookup to take another way or park.
+     - Keep the way busy while its completion write is queued. The test
+       offers A's completion write and a lane lookup of another line of S at
+       offsets of up to three cycles either way. It fails unless at least one
+       write is taken in the cycle of the lookup's RAM read (two cycles before
+       its result), and it expects the lookup to take another way or park.
    * - race_claim_vs_request
      - A request for line V passes the hazard unit in the cycle in which the
        slot claims V as a victim, and both become active on V.
-     - The claim takes lane R. The test sends a request for the victim line in
-       the cycle of the claim and expects one of them to wait.
+     - The claim takes lane R. The test sends a request for V in the cycle of
+       the claim, up to two cycles before it, up to two cycles after the claim
+       is taken, and right after a claim that waited for the lane R stall. It
+       fails unless a claim and a request for one line met in one cycle, and
+       it expects exactly one of the two to wait in every case.
    * - race_claim_fail_release
      - A lookup for X needs victim V, and a request for V passes the hazard
        unit first, so the claim fails and X's tracker parks. V's tracker
        misses (an eviction has emptied V) and ends with a release and no
        write, so no wake comes and X waits for ever once traffic stops.
-     - A release pulses the bank's wake. The test stops traffic after V's
-       tracker ends and expects X to complete.
+     - A release pulses the bank's wake. The test holds every other way of
+       S, refuses X's victim because V's tracker holds V, and drops V's only
+       sharer before V's lookup, so V's tracker misses into the emptied way
+       while X is parked. With no other traffic, V's tracker gives the way
+       back without a write, and X must wake and take that way. In the slice
+       an agent's request that misses installs the requester, and atomics and
+       I/O accesses reserve no way, so V's tracker would end with a write or
+       hold no way at all. The test therefore plays the trackers from the
+       testbench, as the model does.
    * - race_victim_completion_early
      - Found with the wait of the requester's completion write removed. The
        requester writes its new line into the victim way before the slot's
        invalidating write, which then erases the new entry.
-     - None needed, the wait is in the design. The test makes the requester's
-       transaction short and the recall long, and checks the entry after the
-       slot ends.
+     - None needed, the wait is in the design. The test serves the requester
+       from a memory that answers in one or two cycles while the recall waits
+       300 cycles in the fabric. It fails unless the requester's fill leaves
+       before the victim read answers, and it checks that the completion write
+       follows that answer and that the entry is right after the slot ends.
    * - same_cycle_writeback_and_read
      - Found with the read compared at its request. A write-back of line X
        passes lane E and a request for X passes lane R in the same cycle. The

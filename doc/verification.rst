@@ -243,6 +243,12 @@ set with exactly ``SF_WAYS`` lines and then miss in it.
    * - ``victim_all_ways_busy``
      - Every way is held by a tracker waiting for its forward. A miss in the
        set must take no victim while they wait, then complete.
+   * - ``race_victim_completion_early``
+     - A miss takes a dirty victim while the recall is held for 300 cycles
+       and memory answers in one or two cycles. The requester's fill must
+       leave before the snoop filter answers the victim read, its completion
+       write must follow that answer, and after the slot ends a store by
+       another agent must be forwarded from the requester.
 
 Tracker hand-off
 ~~~~~~~~~~~~~~~~
@@ -1033,6 +1039,19 @@ Unit testbenches
 The units that carry most of the new logic have their own testbenches, each
 with a model written from the specification. They run in ``make test`` on
 both builds.
+
+Three counterexamples of the pipeline model (Protocol models,
+"Counterexamples") are directed phases of unit testbenches, and each runs in
+every seed. In ``race_completion_vs_lookup`` the snoop filter testbench offers
+a tracker's completion write and a lookup of another line of its set at
+offsets of up to three cycles, and needs at least one write taken in the
+cycle of the lookup's read, after which the lookup must not take the written
+way. In ``race_claim_fail_release`` it parks a tracker whose victim was
+refused in a set whose other ways are held, and the release of the victim
+line's tracker, with no write and no other traffic, must wake it. In
+``race_claim_vs_request`` the hazard testbench sends a claim and a request
+for one idle line in the same cycle and at offsets around it, and exactly one
+of the two must wait.
 
 Unit testbench structure
 ~~~~~~~~~~~~~~~~~~~~~~~~
