@@ -331,6 +331,9 @@ at the slice's ports over the measured window.
        slice does fill, is not counted.
    * - Request-link flits per cycle
      - request flits (new, resent and clean evictions) over the window
+   * - Request link out of credits while a flit was due
+     - cycles without a request-link flit in which the fabric held no request
+       credit and had a flit whose delay had passed
    * - Response-link flits per cycle
      - outbound response flits (drop-acks, upgraded, retries and grants)
        over the window
@@ -973,8 +976,8 @@ failed soak run fails the target.
 Traced soak failures
 ~~~~~~~~~~~~~~~~~~~~
 
-Four soak failures were traced to their causes. Each now has a directed test
-on both builds, listed in ``dv/tests.txt``.
+Five soak failures were traced to their causes. Each now has a directed test
+or a listed run, in ``dv/tests.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -1018,6 +1021,16 @@ on both builds, listed in ``dv/tests.txt``.
        response with no copy of its own.
      - reference model
      - ``io_reads_held_on_r``
+   * - ``throughput_uniform`` (large, ``uniform_a_stimulus_6``)
+     - The rate fell to 0.498 requests a cycle. From about cycle 7,200 the
+       request link ran out of credits in 835 cycles while a flit was due,
+       because lane E took no drop in the cycle of a flush's second beat, and
+       a drop at the head of the slice's request buffer holds back every
+       request behind it. The buffer then passed 0.855 flits a cycle against a
+       demand of 0.875, the backlog in the fabric grew to 63 flits and the
+       park ran dry.
+     - RTL
+     - the same seed as ``drop_backlog_a``
 
 Each directed test was run on the tree before its fix with
 ``dv/bin/run_tests`` and failed there. ``count_mode_drop_after_decision``
