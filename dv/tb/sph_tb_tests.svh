@@ -152,6 +152,29 @@ always @(posedge clk) begin
   end
 end
 
+// Flushes of the probed line that reach the slice while a memory read of the
+// line is out and a request for it is open. Only reads accepted after the
+// line was chosen count, and one accepted in the flush's own cycle does not.
+longint      flush_probe_line = -1;
+bit          flush_probe_reads[int];
+int unsigned flushes_behind_read = 0;
+
+always @(posedge clk) begin
+  if (!rst_n || flush_probe_line < 0) begin
+    flush_probe_reads.delete();
+  end else begin
+    if (dat_in_valid && !junk && dat_in_flit.beat == 1'b0 && dat_in_flit.op == DIN_FLUSH &&
+        longint'(dat_in_flit.line) == flush_probe_line && flush_probe_reads.num() != 0 &&
+        u_monitor.uncompleted_on_line(flush_probe_line) != 0) begin
+      flushes_behind_read++;
+    end
+    if (arvalid && arready && longint'(araddr >> LINE_OFFSET_W) == flush_probe_line) begin
+      flush_probe_reads[int'(arid)] = 1'b1;
+    end
+    if (rvalid && rready && rlast && flush_probe_reads.exists(int'(rid))) flush_probe_reads.delete(int'(rid));
+  end
+end
+
 // No port accepts a transfer while the logic behind it is in reset
 always @(posedge clk) begin
   if (junk && (io_awready === 1'b1 || io_arready === 1'b1 || io_wready === 1'b1)) begin
@@ -274,6 +297,17 @@ class TopTests;
       @(posedge clk);
       waited++;
       if (waited > timeout) $fatal(1, "%s: no memory read of line 0x%0h", test_name, line);
+    end
+  endtask
+
+  // A read of the line accepted after reads_before reads in all, so that an
+  // earlier read of the line does not count
+  static task wait_new_memory_read(longint line, int unsigned reads_before, int timeout = 2000);
+    int waited = 0;
+    while (!(u_mem.reads_accepted > reads_before && u_mem.last_ar_line == line)) begin
+      @(posedge clk);
+      waited++;
+      if (waited > timeout) $fatal(1, "%s: no new memory read of line 0x%0h", test_name, line);
     end
   endtask
 
@@ -879,12 +913,17 @@ class TopTests;
     for (int k = 1; k <= 3; k++) agent_op(d, CMD_LOAD, line_of(11, k));
   endtask
 
+  // The owner's own fetch was the last read of the line, so the flush waits
+  // for a read that comes after the new request. Every round must see the
+  // flush reach the slice with that read still out.
   static task test_race_flush_after_spec_read();
     int a = 0;
     int b = 1;
     int c = 2;
     for (int round = 0; round < 3; round++) begin
       longint line = line_of(12, round);
+      int unsigned reads_before;
+      int unsigned flushes_before;
 
       // Slow memory for the first rounds, so the speculative data comes back last
       if (round < 2) u_mem.slow_line(line, 150 + 100 * round);
@@ -893,13 +932,21 @@ class TopTests;
       u_fabric.hold(CH_SNP, a);
       command(a, CMD_START_EVICT, line);
       wait_pending(CH_DAT_IN, a, line, int'(DIN_FLUSH), "flush in the fabric");
+      flush_probe_line = line;
+      flushes_before = flushes_behind_read;
+      reads_before = u_mem.reads_accepted;
       command(b, round == 1 ? CMD_START_STORE : CMD_START_LOAD, line);
-      wait_memory_read(line);
+      wait_new_memory_read(line, reads_before);
       repeat (round) @(posedge clk);
       u_fabric.release_hold(CH_DAT_IN, a);
       repeat (40) @(posedge clk);
       u_fabric.release_hold(CH_SNP, a);
       wait_all_idle();
+      flush_probe_line = -1;
+      $display("%s: round %0d: %0d flush arrivals with a memory read of the line out", test_name, round,
+               flushes_behind_read - flushes_before);
+      check(flushes_behind_read > flushes_before,
+            $sformatf("round %0d: the flush reached the slice with no memory read of its line out", round));
       expect_held(b, line);
       agent_op(c, CMD_LOAD, line);
     end
@@ -1920,6 +1967,7 @@ class TopTests;
     mem_knobs.latency_min = 20;
     mem_knobs.latency_max = 40;
     u_mem.configure(mem_knobs);
+
     for (int a = 0; a < NUM_PORTS; a++) begin
       knobs[a] = random_knobs(45, 1 << 16);
       knobs[a].max_outstanding = 3;
