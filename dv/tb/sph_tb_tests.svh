@@ -152,6 +152,35 @@ always @(posedge clk) begin
   end
 end
 
+// Outbound data credits the slice holds plus its data flits not yet delivered
+// to an agent, counted at the ports
+bit          data_buffer_probe_on = 1'b0;
+int          data_credits_held;
+int          data_flits_in_fabric;
+int          data_buffer_peak;
+int unsigned data_flits_probed;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    data_credits_held = 0;
+    data_flits_in_fabric = 0;
+  end else begin
+    int delivered;
+    delivered = 0;
+    for (int a = 0; a < NUM_PORTS; a++) begin
+      delivered += int'(agent_dat_out_valid[a] === 1'b1 && agent_dat_out_flit[a].op != DOUT_FORWARD);
+    end
+    data_credits_held += int'(dat_out_credit === 1'b1) - int'(dat_out_valid === 1'b1);
+    data_flits_in_fabric += int'(dat_out_valid === 1'b1) - delivered;
+    if (data_buffer_probe_on) begin
+      data_flits_probed += int'(dat_out_valid === 1'b1);
+      if (data_credits_held + data_flits_in_fabric > data_buffer_peak) begin
+        data_buffer_peak = data_credits_held + data_flits_in_fabric;
+      end
+    end
+  end
+end
+
 // Flushes of the probed line that reach the slice while a memory read of the
 // line is out and a request for it is open. Only reads accepted after the
 // line was chosen count, and one accepted in the flush's own cycle does not.
@@ -1968,6 +1997,12 @@ class TopTests;
     mem_knobs.latency_max = 40;
     u_mem.configure(mem_knobs);
 
+    // The two-flit data buffer is given at link-up
+    reset_all(4, 1'b0);
+    wait_link_up();
+    data_buffer_peak = 0;
+    data_flits_probed = 0;
+    data_buffer_probe_on = 1'b1;
     for (int a = 0; a < NUM_PORTS; a++) begin
       knobs[a] = random_knobs(45, 1 << 16);
       knobs[a].max_outstanding = 3;
@@ -1991,8 +2026,13 @@ class TopTests;
       stalls++;
     end
     traffic_off();
-    wait_all_idle();
+    wait_quiet();
+    data_buffer_probe_on = 1'b0;
     $display("%s: %0d credit stalls, %0d requests", test_name, stalls, u_monitor.requests_seen);
+    $display("%s: %0d data flits with at most %0d data credits held or data flits in the fabric", test_name,
+             data_flits_probed, data_buffer_peak);
+    check(data_buffer_peak == 2,
+          $sformatf("data credits held and data flits in the fabric reached %0d, limit 2", data_buffer_peak));
   endtask
 
   static task test_own_evict_overtakes_done_ack();
