@@ -276,8 +276,13 @@ Tracker hand-off
        the large build, half of them in the small one). A miss must wait and
        then take a victim once the acks arrive.
    * - ``fills_stalled_on_credits``
-     - Throughput-like traffic with the outbound data credits withheld in
-       bursts of 20 to 120 cycles. Every fill is checked by the model.
+     - Throughput-like traffic on a two-flit data buffer, with the outbound
+       data credits withheld in bursts of 20 to 120 cycles. As in
+       ``credit_exhaustion_snoop``, the fabric is set first and the slice is
+       then reset with its partners, so that the depth is given at link-up.
+       Every fill is checked by the model, and the data credits the slice
+       holds plus its data flits not yet delivered to an agent must never
+       exceed two.
    * - ``credit_exhaustion_snoop``
      - The agents' snoop buffer holds one flit. A partner gives its buffer
        depth as credits at link-up, so the test sets the fabric and then
@@ -348,12 +353,12 @@ target. Its ``four_each_a`` run keeps the earlier load of four per agent.
 Data sources, done-ack names and the write-back buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These tests set a fixed fabric delay and a fixed memory latency, so that a
-packet released from the fabric lands on a known cycle, and they time their
-releases from the cycle the speculative read was seen on AXI. Every fill is
-checked by the reference model and every test runs with the slice's own
-assertions on. Each ends by checking that no done-ack name is outstanding on
-the links, that no done-ack entry still holds a line, and that no entry was
+Most of these tests set a fixed fabric delay and a fixed memory latency, so
+that a packet released from the fabric lands on a known cycle, and they time
+their releases from the cycle the speculative read was seen on AXI. Every
+fill is checked by the reference model and every test runs with the slice's
+own assertions on. Most end by checking that no done-ack name is outstanding
+on the links, that no done-ack entry still holds a line, and that no entry was
 held past its bound. The memory model can hold AW off (``aw_hold``), delay
 every write response (``write_extra``) and space the two beats of a read
 (``read_beat_gap``), and the fabric can space the two beats of every packet
@@ -380,6 +385,21 @@ hold-time bounds, and the write delay is part of the memory term.
        fill that replaces a forward carries the forward's name, the I/O read
        returns a version the line held during the read, and the flushed data
        reaches memory.
+   * - ``race_flush_during_spec_read``
+     - The owner's flush and a fetch-shared or fetch-owned of its line are let
+       go from the fabric 2 cycles before to 8 cycles after each other, with
+       a fabric delay of 1 and memory 200 cycles away. In some rounds the
+       speculative read must go out ahead of the flush's memory write and the
+       owner must see no snoop, so the flush is absorbed before any snoop
+       leaves. Every fetch gets one fill with the flushed data.
+   * - ``race_flush_after_spec_read``
+     - The owner's flush and its forward are held in the fabric, and a
+       fetch-shared (fetch-owned in the second round) is sent. The flush goes
+       once a memory read of the line newer than the owner's own fetch is on
+       AXI, with memory 150 or 250 extra cycles away in the first two rounds.
+       Each round must see the flush reach the slice while that read is still
+       out, counted at the ports as ``flush_after_spec_read_c`` counts it, and
+       the fetch must end holding the line.
    * - ``forward_name_kept``
      - A forward names a done-ack entry. The owner's flush crosses it, with
        memory data early or late, and the home fill that replaces the forward
@@ -551,6 +571,12 @@ recall the owner, and in the large build send kill-all to every agent but the
 owner and itself. The small build runs the same steps and must kill exactly
 the holders of its presence vector.
 
+``race_late_snoop_next_copy`` holds a forward-shared on its way to an M owner,
+which flushes and asks for the line again. The owner's new request must not be
+served before it has answered the forward. In the large build a kill-all to a
+non-holder of a count-mode line is held past the writer's completion, and that
+agent's fetch must wait until the kill-all has been answered.
+
 Registers, errors and recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -663,6 +689,14 @@ level for each flit that breaks the protocol on purpose.
        owner. The next writer must snoop exactly the owner and the sharer,
        and the error gives one class 0 record with its set, way and line, one
        more ``SF_SINGLE_COUNT`` and the class 0 interrupt.
+   * - ``tag_error_found_by_miss``
+     - The way of a line held in O and S takes a tag double error, and the
+       first lookup of the set after it is a miss, on the lost line itself in
+       the first round and on a line never cached in the second. That miss
+       must send recover to every agent, give one class 2 record and retire
+       the way, and in the second round the lost line must still be recovered
+       once by its next writer. A hit in the set is then served without
+       recover.
    * - ``latency_no_spec_read``
      - ``SPEC_READ_EN`` off. A fetch-shared and a fetch-owned of a line that
        no cache holds read memory after the lookup, and the read must still
@@ -1575,7 +1609,7 @@ A point is hit when any passing run of either build hits it.
      - 2
      - A flush arrives while a memory read of its line is out and a request
        for the line is open.
-     - ``hammer_one_line``, ``atomic_counter``
+     - ``race_flush_during_spec_read``
    * - ``sph_tb_cover.answer_held_until_drop_ack_c``
      - 3
      - A drop-ack leaves for an agent that has a snoop of the same line
@@ -1584,7 +1618,7 @@ A point is hit when any passing run of either build hits it.
    * - ``sph_tb_cover.broadcast_outlives_completion_c``
      - 3
      - A completion leaves while kill-all snoops of its line are unanswered.
-     - ``atomic_count_mode``
+     - ``race_late_snoop_next_copy``
    * - ``sph_tb_cover.unsnooped_evict_during_forward_c``
      - 4
      - A drop or flush arrives from an agent with no snoop of the line open
