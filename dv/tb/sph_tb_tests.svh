@@ -1163,12 +1163,14 @@ class TopTests;
     int d = 3 % NUM_PORTS;
     for (int round = 0; round < 2; round++) begin
       longint line = line_of(17, round);
+      int unsigned reads_before;
 
       // The owner forwards long before the speculative data comes back
       agent_op(a, CMD_STORE, line);
       u_mem.slow_line(line, 400);
+      reads_before = u_mem.reads_accepted;
       command(b, round == 0 ? CMD_START_LOAD : CMD_START_STORE, line);
-      wait_memory_read(line);
+      wait_new_memory_read(line, reads_before);
       wait_agent(b);
       command(c, CMD_START_LOAD, line);
       wait_all_idle();

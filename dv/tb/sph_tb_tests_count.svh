@@ -12,6 +12,7 @@ class CountTests extends TopTests;
     int final_reader = 11;
     longint line = line_of(23, 1);
     int holders;
+    int unsigned reads_before;
 
     if (NUM_PORTS <= 8) $fatal(1, "%s needs the large build", test_name);
 
@@ -27,8 +28,9 @@ class CountTests extends TopTests;
     // drops are absorbed there instead of going to an idle line
     u_mem.slow_line(line, 400);
     clear_watch(line);
+    reads_before = u_mem.reads_accepted;
     command(late_reader, CMD_START_LOAD, line);
-    wait_memory_read(line);
+    wait_new_memory_read(line, reads_before);
     foreach (droppers[i]) agent_op(droppers[i], CMD_EVICT, line);
     check(completions_to(late_reader) == 0, "the late read completed before the drops");
     command(late_reader, CMD_WAIT_IDLE);
@@ -101,6 +103,7 @@ class CountTests extends TopTests;
     int writer = 6;
     mem_knobs_t slow = mem_default_knobs();
     longint line;
+    int unsigned reads_before;
     slow.fixed = 1'b1;
     slow.fixed_latency = 200;
 
@@ -109,8 +112,9 @@ class CountTests extends TopTests;
       for (int r = 0; r < 4; r++) agent_op(readers[r], CMD_LOAD, line);
       wait_quiet();
       u_mem.configure(slow);
+      reads_before = u_mem.reads_accepted;
       command(readers[4], CMD_START_LOAD, line);
-      wait_memory_read(line);
+      wait_new_memory_read(line, reads_before);
       repeat (176 + offset) @(posedge clk);
       command(readers[0], CMD_EVICT, line);
       command(readers[4], CMD_WAIT_IDLE);
