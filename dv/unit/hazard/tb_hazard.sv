@@ -784,14 +784,7 @@ module tb_hazard;
     end
 
     // Drain every line
-    while (wait_list.num() != 0 || claim_pending || r2_valid) begin
-      step_t s;
-      s = empty_step();
-      s.release_pick = PICK_ANY;
-      s.slot_release_pick = PICK_ANY;
-      run_step(s);
-      if (cycle > MAX_CYCLES - 1000) $fatal(1, "drain did not end");
-    end
+    drain_steps();
     repeat (2) run_step(empty_step());
     if (dut.valid_q != '0) fail("entries left after drain");
 
