@@ -121,8 +121,9 @@ the table says large build, a unit testbench goes by the name of its runs in
        target is missed, the next step is to free the tracker before its
        done-ack.
      - ``throughput_uniform`` (large build, at least 0.5 requests per cycle
-       with no retry), reporting trackers in use. One soak seed reaches 0.498
-       and is listed in the known issues.
+       with no retry), reporting trackers in use, and its run ``drop_backlog_a``,
+       a soak seed that reached 0.498 before drops could pass a flush's second
+       beat in the eviction lane.
    * - 10
      - Cycle 1 held arbitration, the whole CAM search, its reduction and the
        wait-list append, about 23 gate levels, so the speculative read would
