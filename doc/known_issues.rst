@@ -127,26 +127,36 @@ measured it.
        ``sph_sf_bank`` 562, ``sph_tracker_array`` 481 after its decision
        stage and port arbiters moved into ``sph_engine_decide`` and
        ``sph_engine_ports``).
-   * - ``make soak`` on revision d59c923: 607 of 608 runs pass. The large
-       build's ``throughput_uniform`` on ``uniform_a_stimulus_6`` reaches
-       0.498 requests a cycle against the 0.5 target, with 93.8 requests in
-       the slice on average (119.8 on every other seed), the outbound data
-       link idle in 32 cycles while owed fills waited and AXI read data at
-       0.994 beats a cycle.
-     - The seed passes at 0.500 on every revision up to the response
-       router's change that keeps the R queue head out of its pick arbiter,
-       and fails from that change on, also with that file alone on the
-       earlier tree. Probes in the testbench show the slice holding 120
-       requests until about cycle 7,200 and then running dry, with every
-       agent's four transactions open but waiting in the testbench's request
-       link model, whose evictions age from 8 to about 60 cycles. The slice
-       refused nothing and returned every request credit, and in each idle
-       data-link cycle the router had no fill ready. No lost link cycle was
-       found in the router change, which only reorders fills and so plays out
-       another run of traffic. That the request link model, at about 0.86
-       flits a cycle against a demand near 0.875, is what falls behind has
-       not been measured. The target leaves no margin at this load, as the
-       earlier 0.499 seeds showed.
+   * - ``throughput_uniform`` has no margin. At 0.5 requests a cycle the
+       outbound data link and AXI read data carry two beats a request, which
+       is their whole capacity, so every lost cycle shows in the rate.
+     - Drops and requests share the request link and one buffer in the
+       slice. A drop now passes lane E in the cycle of a flush's second beat,
+       which cured the soak seed that reached 0.498 (run ``drop_backlog_a``),
+       but a drop still waits on a flush's own turn, in 4.2 % of the cycles
+       of that seed. Traffic with more dirty evictions than the test's was not
+       measured.
+   * - Three directed tests meet their race only in a narrow window.
+       ``race_completion_vs_lookup`` lines up the completion write and the
+       lookup in 2 of 14 rounds, and in ``race_victim_completion_early`` the
+       fill leaves one cycle before the victim read answers.
+       ``race_flush_during_spec_read`` reaches its case in 4 of 22 rounds.
+     - Each test fails when its race is not met, so a timing change in the
+       design shows as a failing test, not as a silent pass, and the window
+       must then be moved.
+   * - ``race_claim_fail_release`` runs in the snoop-filter unit testbench,
+       with the trackers driven by the testbench.
+     - At the top level an agent's miss always writes its entry, and atomics
+       and I/O accesses reserve no way, so a miss that ends with a release
+       and no write cannot be made there. The tracker's own parking after a
+       refused claim is checked in the engine unit testbench (a refused victim
+       claim gives the way back and parks), not by this test.
+   * - Deliberate test bug B06 is caught only by the done-ack entry's hold
+       bound, one cycle past it, and the expected messages of B01, B03, B06
+       and B07 would also match other checks of the home (``make
+       test-bugs``).
+     - The reference model found nothing in that run, and the cause of the
+       long hold was not traced.
    * - The reference model corrects its matching of copy snoops only
        between I/O reads of one line. A write matched to the wrong
        transaction is not corrected, and a moved read is checked only against
