@@ -10,18 +10,16 @@ measured it.
    :header-rows: 1
    :widths: 45 55
 
-   * - Before repair, synthesis misses 2083 ps by 157.8 ps on the large
-       build (the decision's terms into a tracker's holder count, and lane
-       R's wake head at -118.8 ps) and by 127.0 ps on the small one (the
-       snoop queue's count into the snoop unit's head), on revision 48f1ac0
-       (``make synth``). The estimates after repair meet the clock on both
-       builds (+43.6 ps and +6.9 ps), and the small build's layout meets
-       setup and hold (``make pnr``).
+   * - Before repair, synthesis misses 2083 ps by 75.0 ps on the large
+       build (the decision's terms into a tracker's owed-answer set) and by
+       126.9 ps on the small one (the snoop queue's count into the snoop
+       unit's head), on revision 73be461 (``make synth``). The estimates after
+       repair meet the clock on both builds (+22.1 ps and +24.3 ps), and the
+       small build's layout meets setup and hold (``make pnr``).
      - Every path that missed by more than 100 ps on revision a1f4341 got an
        RTL change and left the list. Each change draws the cell mapping
-       anew, and the paths above took their place: the best of two rounds
-       was -79.3 ps large (revision 831a14a) and -66.9 ps small (7d5e58b),
-       and lane R's wake head met the clock by 43.2 ps on 7d5e58b. After two
+       anew, and the paths above took their place: the best small-build
+       figure of two rounds was -66.9 ps (revision 7d5e58b). After two
        attempts these stand, with their history in the synthesis and layout
        document (Synthesis and layout, "Worst paths before repair").
    * - The equivalence proof of the routed netlist matches registers freely
