@@ -938,19 +938,19 @@ the revision named in its caption. A tracker check row sums every top-level
 run of its build, and the closest segment is the one with the largest share
 of its bound.
 
-.. list-table:: Top-level results (``make coverage``, revision d59c923)
+.. list-table:: Top-level results (``make coverage``, revision 73be461)
    :header-rows: 1
    :widths: 34 66
 
    * - Run
      - Result
    * - Every run of ``make test``
-     - 235 of 235 pass, none listed as a known failure
-   * - ``throughput_uniform`` (large, ``uniform_a``)
-     - 0.500 requests a cycle against 0.5, 0 retries, trackers in use 62.5
-       on average (63 peak of 64), done-ack entries 5.5 (6 peak of 16),
-       write-back entries 12.5 (21 peak of 32), AXI read data idle in 0
-       cycles while data was due and the outbound data link in 0 while
+     - 260 of 260 pass, none listed as a known failure
+   * - ``throughput_uniform`` (large, ``drop_backlog_a``)
+     - 0.501 requests a cycle against 0.5, 0 retries, trackers in use 62.5
+       on average (64 peak of 64), done-ack entries 5.5 (7 peak of 16),
+       write-back entries 14.6 (29 peak of 32), AXI read data idle in 0
+       cycles while data was due and the outbound data link in 1 while
        fills waited
    * - ``io_hammer_one_line`` (large)
      - 4 I/O accesses among 112 transactions served on the line (floor 4),
@@ -968,17 +968,17 @@ of its bound.
        least busy line), 9 refused
    * - ``atomic_counter`` (small)
      - 159 atomics on 4 lines, exact totals
-   * - Tracker check segments (large, 96 runs)
-     - 60,711 segments, 0 over their bounds, closest 165 of 171 cycles
+   * - Tracker check segments (large, 106 runs)
+     - 68,317 segments, 0 over their bounds, closest 165 of 171 cycles
        (``victim_under_load``, ``two_sets_a``)
-   * - Tracker check segments (small, 96 runs)
-     - 44,088 segments, 0 over their bounds, closest 52 of 57 cycles
+   * - Tracker check segments (small, 105 runs)
+     - 45,246 segments, 0 over their bounds, closest 52 of 57 cycles
        (``victim_under_load``, ``two_sets_a``)
    * - Longest top-level run (large)
-     - ``stale_fill_window``, 320 s of the runner's 900 s under the
+     - ``stale_fill_window``, 308 s of the runner's 900 s under the
        coverage counters
    * - Longest top-level run (small)
-     - ``stale_fill_window``, 179 s of the runner's 900 s under the
+     - ``stale_fill_window``, 121 s of the runner's 900 s under the
        coverage counters
 
 Soak runs
@@ -1373,7 +1373,7 @@ included). A copy that does not build, or a run stopped by the runner's
 900 s wall-clock limit, is not a catch and fails the target. A proof row
 counts one miter for each instance that it proves.
 
-.. table:: Fault results (``make mutants``, revision d59c923)
+.. table:: Fault results (``make mutants``, revision 73be461)
 
    ===  ======  =========================  ============================================  =============================
    Row  Unit    Line                       Test or proof                                 Result
@@ -1384,7 +1384,7 @@ counts one miter for each instance that it proves.
    M06  engine  sph_decide.sv:350          ``unit_engine_small``                         caught
    M07  sf      sph_sf_pipe.sv:336         ``unit_sf_small``                             caught
    M10  front   sph_ingress.sv:496         ``unit_ingress_small``                        caught
-   M11  front   sph_ingress_lane_e.sv:143  ``unit_ingress_small``                        caught
+   M11  front   sph_ingress_lane_e.sv:146  ``unit_ingress_small``                        caught
    M12  sf      sph_sf_pipe.sv:330         ``unit_sf_small``                             caught
    M13  sf      sph_sf_victim.sv:39        ``unit_sf_small``                             caught
    M14  engine  sph_tracker_plan.sv:328    ``unit_engine_small``                         caught
@@ -1410,8 +1410,8 @@ counts one miter for each instance that it proves.
    M41  engine  sph_tracker.sv:567         miter of sph_tracker                          proved equivalent
    M43  engine  sph_snoop_collect.sv:86    ``unit_engine_small``                         survived, waived
    M44  sf      sph_sf_bank.sv:212         ``unit_sf_small``                             caught
-   M46  front   sph_ingress_lane_e.sv:196  ``unit_ingress_small``                        caught
-   M47  front   sph_ingress_lane_e.sv:123  ``unit_ingress_small``                        caught
+   M46  front   sph_ingress_lane_e.sv:199  ``unit_ingress_small``                        caught
+   M47  front   sph_ingress_lane_e.sv:126  ``unit_ingress_small``                        caught
    M48  engine  sph_tracker.sv:322         ``unit_engine_small``                         caught
    M49  sf      sph_sf_pipe.sv:332         ``unit_sf_small``                             survived, waived
    M50  engine  sph_tracker_victim.sv:43   ``top_small.victim_under_load.two_sets_a``    caught
@@ -1884,7 +1884,7 @@ Results
 The tables below come from the CI run of ``make coverage`` on the revision in
 their captions, with the gate run on its data.
 
-.. list-table:: Coverage of ``rtl/`` by unit (``make coverage``, revision d59c923, both builds)
+.. list-table:: Coverage of ``rtl/`` by unit (``make coverage``, revision 73be461, both builds)
    :header-rows: 1
    :widths: 20 40 40
 
@@ -1924,64 +1924,64 @@ named in the tables above. ``kill_all_to_every_agent_c`` and
 ``broadcast_outlives_completion_c`` can only be hit in the large build, which
 has count mode, and every other point was hit in both builds.
 
-.. table:: Cover point hits (``make coverage``, revision d59c923)
+.. table:: Cover point hits (``make coverage``, revision 73be461)
 
    =====================================  ======  ======
    Cover point                            Large   Small
    =====================================  ======  ======
-   ``answer_held_until_drop_ack_c``       1,538   2,803
+   ``answer_held_until_drop_ack_c``       1,569   2,841
    ``atomic_by_modified_holder_c``        5       5
    ``atomic_line_modified_elsewhere_c``   62      74
    ``back_invalidation_races_upgrade_c``  11      51
-   ``bridge_turn_against_park_c``         114     246
-   ``broadcast_outlives_completion_c``    114     0
-   ``data_link_back_to_back_c``           26,171  2,596
-   ``done_ack_while_write_open_c``        1,174   2,132
+   ``bridge_turn_against_park_c``         118     245
+   ``broadcast_outlives_completion_c``    113     0
+   ``data_link_back_to_back_c``           32,336  2,684
+   ``done_ack_while_write_open_c``        1,221   2,157
    ``error_log_overflow_c``               3       2
-   ``evict_before_forward_done_c``        256     286
-   ``evict_before_lookup_c``              23      32
-   ``evict_crosses_forward_c``            1,318   2,302
+   ``evict_before_forward_done_c``        258     277
+   ``evict_before_lookup_c``              29      38
+   ``evict_crosses_forward_c``            1,344   2,314
    ``eviction_during_recover_c``          2       2
-   ``fill_after_data_credit_stall_c``     397     323
-   ``first_snoop_within_6_c``             58      61
-   ``flush_after_spec_read_c``            889     1,795
-   ``flush_crosses_snoop_c``              1,203   2,242
-   ``forward_done_after_exclusive_c``     666     716
-   ``forward_names_done_ack_c``           17,813  12,630
-   ``forward_names_tracker_c``            64      8,809
-   ``grant_soon_after_retry_c``           2,213   340
+   ``fill_after_data_credit_stall_c``     377     319
+   ``first_snoop_within_6_c``             65      69
+   ``flush_after_spec_read_c``            916     1,831
+   ``flush_crosses_snoop_c``              1,230   2,269
+   ``forward_done_after_exclusive_c``     697     729
+   ``forward_names_done_ack_c``           18,724  13,156
+   ``forward_names_tracker_c``            65      9,002
+   ``grant_soon_after_retry_c``           2,711   352
    ``io_accesses_share_line_c``           278     363
    ``io_served_while_grants_owed_c``      24      29
-   ``kill_all_to_every_agent_c``          120     0
+   ``kill_all_to_every_agent_c``          139     0
    ``lookup_parked_for_slot_c``           32      32
-   ``memory_writes_loaded_c``             36,464  1,874
+   ``memory_writes_loaded_c``             46,907  2,044
    ``miss_in_busy_set_c``                 809     800
-   ``park_entry_kept_c``                  27,843  15,006
-   ``park_full_c``                        25,851  27,686
-   ``park_write_into_head_c``             1,525   744
-   ``read_data_interleaved_c``            40,698  8,608
+   ``park_entry_kept_c``                  37,310  15,179
+   ``park_full_c``                        26,687  27,800
+   ``park_write_into_head_c``             1,813   827
+   ``read_data_interleaved_c``            45,546  8,904
    ``recover_dirty_written_c``            2       2
-   ``recover_in_retired_set_c``           2       4
+   ``recover_in_retired_set_c``           5       7
    ``recover_upgrader_filled_c``          1       1
    ``recover_with_pending_writer_c``      6       6
    ``request_meets_victim_c``             180     110
-   ``request_refused_c``                  7,973   1,858
-   ``request_waited_on_busy_line_c``      8,767   12,220
-   ``reset_under_traffic_c``              11      14
-   ``single_error_logged_c``              1       2
-   ``snoop_credits_exhausted_c``          619     872
-   ``snoop_meets_pending_request_c``      33,579  35,197
-   ``spec_read_after_dirty_forward_c``    8,586   9,040
-   ``spec_read_within_3_c``               993     904
-   ``unsnooped_evict_during_forward_c``   83      164
-   ``upgrade_from_owner_c``               3       191
-   ``upgrade_lost_becomes_miss_c``        1,373   3,391
+   ``request_refused_c``                  8,593   1,860
+   ``request_waited_on_busy_line_c``      9,135   12,527
+   ``reset_under_traffic_c``              12      15
+   ``single_error_logged_c``              3       4
+   ``snoop_credits_exhausted_c``          643     916
+   ``snoop_meets_pending_request_c``      35,158  36,345
+   ``spec_read_after_dirty_forward_c``    9,081   9,454
+   ``spec_read_within_3_c``               1,026   929
+   ``unsnooped_evict_during_forward_c``   68      159
+   ``upgrade_from_owner_c``               4       231
+   ``upgrade_lost_becomes_miss_c``        1,420   3,423
    =====================================  ======  ======
 
 Every cross bin that the exclusions allow was hit in both builds, and no
 excluded bin was hit.
 
-.. list-table:: Request kind by directory found, large / small build (x: excluded, ``make coverage``, revision d59c923)
+.. list-table:: Request kind by directory found, large / small build (x: excluded, ``make coverage``, revision 73be461)
    :header-rows: 1
 
    * - Kind
@@ -1994,31 +1994,31 @@ excluded bin was hit.
      - ``presence``
      - ``shared_all``
    * - fetch-shared
-     - 23,938 / 7,903
-     - 6,420 / 7,726
-     - 5,057 / 5,112
-     - 856 / 953
-     - 1,114 / x
-     - 471 / x
-     - x / 1,727
-     - 3 / 4
+     - 28,521 / 7,977
+     - 6,739 / 8,046
+     - 5,323 / 5,277
+     - 883 / 965
+     - 1,151 / x
+     - 515 / x
+     - x / 1,730
+     - 4 / 5
    * - fetch-owned
-     - 10,329 / 5,281
-     - 4,599 / 5,444
-     - 3,976 / 4,087
-     - 264 / 260
-     - 392 / x
-     - 345 / x
-     - x / 896
-     - 5 / 7
+     - 12,089 / 5,376
+     - 4,841 / 5,571
+     - 4,231 / 4,293
+     - 284 / 282
+     - 384 / x
+     - 365 / x
+     - x / 925
+     - 7 / 9
    * - upgrade
-     - 138 / 299
-     - 705 / 2,078
-     - 434 / 1,245
-     - 12 / 31
-     - 91 / x
-     - 31 / x
-     - x / 366
+     - 135 / 287
+     - 736 / 2,145
+     - 431 / 1,302
+     - 11 / 39
+     - 106 / x
+     - 40 / x
+     - x / 359
      - 1 / 1
    * - atomic
      - 140 / 136
@@ -2030,25 +2030,25 @@ excluded bin was hit.
      - x / 11
      - 2 / 2
    * - I/O read
-     - 47 / 69
-     - 986 / 1,035
-     - 26 / 52
+     - 48 / 71
+     - 991 / 1,030
+     - 23 / 46
      - 8 / 12
      - 39 / x
      - 3 / x
-     - x / 41
+     - x / 40
      - 1 / 1
    * - I/O write
-     - 286 / 328
-     - 32 / 66
-     - 24 / 42
-     - 56 / 60
+     - 287 / 333
+     - 31 / 72
+     - 25 / 40
+     - 56 / 62
      - 126 / x
      - 2 / x
      - x / 139
      - 1 / 1
 
-.. list-table:: Request kind by outcome, large / small build (x: excluded, ``make coverage``, revision d59c923)
+.. list-table:: Request kind by outcome, large / small build (x: excluded, ``make coverage``, revision 73be461)
    :header-rows: 1
 
    * - Kind
@@ -2059,24 +2059,24 @@ excluded bin was hit.
      - ``victim``
      - ``parked``
    * - fetch-shared
-     - 24,885 / 9,652
+     - 29,542 / 9,752
      - 2 / 2
-     - 11,810 / 12,569
+     - 12,426 / 13,040
      - x / x
-     - 647 / 723
+     - 651 / 727
      - 515 / 479
    * - fetch-owned
-     - 10,437 / 5,872
-     - 3,962 / 3,736
-     - 4,428 / 5,089
+     - 12,222 / 6,041
+     - 4,224 / 3,937
+     - 4,672 / 5,200
      - x / x
      - 762 / 938
      - 321 / 340
    * - upgrade
-     - 410 / 978
-     - 433 / 702
-     - 531 / 1,712
-     - 23 / 602
+     - 419 / 929
+     - 440 / 679
+     - 562 / 1,816
+     - 24 / 683
      - 10 / 13
      - 5 / 13
    * - atomic
@@ -2087,15 +2087,15 @@ excluded bin was hit.
      - x / x
      - x / x
    * - I/O read
-     - 89 / 114
-     - 1,021 / 1,096
+     - 91 / 115
+     - 1,022 / 1,085
      - x / x
      - x / x
      - x / x
      - x / x
    * - I/O write
-     - 433 / 507
-     - 94 / 129
+     - 434 / 514
+     - 94 / 133
      - x / x
      - x / x
      - x / x
@@ -2542,7 +2542,7 @@ The whole-hold rule ``frees_in_bound_a`` uses the largest terms that the
 testbench's partners may take, and these are large because a port may wait
 behind every queued snoop. In the large build's runs it is several hundred
 thousand cycles at 0 ahead (610,919 in ``stale_fill_window``, ``make coverage``
-on revision d59c923), against longest
+on revision 73be461), against longest
 holds of a few thousand, so a tracker that is slow without hanging would pass
 it. The top-level tests therefore also hold every segment to the proof's bound
 for its kind, with the slice's own terms: each term is the longest wait of its
@@ -2598,33 +2598,33 @@ The tracker's last row is the line that ``make formal-full`` prints when both
 of its conditions hold. The times are wall times on a shared machine, with
 the mutants and the coverage tests running beside the CI proofs.
 
-.. list-table:: Formal results (``make formal``, revision d59c923)
+.. list-table:: Formal results (``make formal``, revision 73be461)
    :header-rows: 1
    :widths: 30 70
 
    * - Set
      - Result
    * - ``ingress.credits``
-     - Proved, complete (abc pdr), 21 s.
+     - Proved, complete (k-induction, depth 3), 2 s.
    * - ``ingress.fair``
-     - Proved, complete (k-induction, depth 3), 7 s.
+     - Proved, complete (k-induction, depth 3), 3 s.
    * - ``ingress.resend``
-     - Proved, complete (k-induction, depth 3), 7 s.
+     - Proved, complete (k-induction, depth 3), 5 s.
    * - ``ingress.resend_ram``
-     - Proved, complete (k-induction, depth 3), 8 s.
+     - Proved, complete (k-induction, depth 3), 5 s.
    * - ``ingress.park``
-     - Proved, complete (abc pdr), 11 s.
+     - Proved, complete (abc pdr), 12 s.
    * - ``ingress.park_ram``
-     - Proved, complete (abc pdr), 16 s.
+     - Proved, complete (abc pdr), 9 s.
    * - ``ingress.sim``
-     - Passed, 20,000 cycles, 1,421 retries, 1,415 resend grants, 1,412
-       kept entries used, 661 bridge turns against the park, 13,267 cycles
-       with the park full, 1,140 grants after the longest wait, 4,207
+     - Passed, 20,000 cycles, 1,416 retries, 1,412 resend grants, 1,411
+       kept entries used, 663 bridge turns against the park, 13,289 cycles
+       with the park full, 1,135 grants after the longest wait, 4,216
        request credits, 0 s.
    * - ``resend.sim``
      - Passed, 20,000 cycles, 1,514 retries, 1,506 resend grants, 1,504
        kept entries used, 323 resends straight on, 5,586 cycles with the
-       park full, 174 resends with an unused op code, 1 s.
+       park full, 174 resends with an unused op code, 0 s.
    * - ``resend_ram.sim``
      - Passed, 20,000 cycles, 1,514 retries, 1,506 resend grants, 1,504
        kept entries used, 0 s.
@@ -2635,13 +2635,13 @@ the mutants and the coverage tests running beside the CI proofs.
      - Passed, 20,000 cycles, 6,976 heads taken, 2,209 cycles full, 2,420
        push and pop together, 0 s.
    * - ``hazard.prove``
-     - Proved, complete (k-induction, depth 3), 20 s.
+     - Proved, complete (k-induction, depth 3), 9 s.
    * - ``hazard.prove4``
-     - Proved, complete (k-induction, depth 3), 113 s.
+     - Proved, complete (k-induction, depth 3), 51 s.
    * - ``hazard.reach4``
-     - Every cover reached within depth 12, the last at step 9, 13 s.
+     - Every cover reached within depth 12, the last at step 9, 6 s.
    * - ``hazard.reach``
-     - Every cover reached within depth 12, the last at step 9, 10 s.
+     - Every cover reached within depth 12, the last at step 9, 3 s.
    * - ``hazard.sim``
      - Passed, 20,000 cycles, 1,431 waits, 1,428 wakes (4 held), 1,312
        claims taken, 1,111 refused, 1,322 hand-offs, 2,423 evictions
@@ -2651,37 +2651,37 @@ the mutants and the coverage tests running beside the CI proofs.
        claims taken, 1,569 refused, 1,462 hand-offs, 3,624 evictions
        absorbed, 67 stalls, 67 claims at the bound, 1 s.
    * - ``done_ack.prove``
-     - Proved, complete (abc pdr), 16 s.
+     - Proved, complete (abc pdr), 9 s.
    * - ``done_ack.reach``
-     - Every cover reached within depth 30, the last at step 24, 31 s.
+     - Every cover reached within depth 30, the last at step 24, 4 s.
    * - ``done_ack.sim``
      - Passed, 20,000 cycles, 3,800 named, 7,420 sent without a name, 2,102
-       early acks, 3,795 releases (0 at the bound), 477 stray answers, 1 s.
+       early acks, 3,795 releases (0 at the bound), 477 stray answers, 0 s.
    * - ``release.prove``
      - Proved, complete (abc pdr), 1 s.
    * - ``release.sim``
      - Passed, 20,000 cycles, longest write wait 11 of 11, longest release
        wait 3 of 3, 0 s.
    * - ``tracker.invariant``
-     - Proved, complete (abc pdr), 15 s.
+     - Proved, complete (abc pdr), 8 s.
    * - ``tracker.bounded``
-     - No failure to depth 30, 23 s.
+     - No failure to depth 30, 12 s.
    * - ``tracker.sim``
      - Passed, 20,000 cycles, 1,388 transactions, 313 parks, 51 refusals,
        202 held misses, 45 rewrites, longest hold 29 of bound 67, 0 s.
 
-.. list-table:: Formal results outside CI (``make formal-full``, revision f60a059)
+.. list-table:: Formal results outside CI (``make formal-full``, revision 73be461)
    :header-rows: 1
    :widths: 30 70
 
    * - Set
      - Result
    * - ``tracker.invariant``
-     - Proved, complete (abc pdr), 8 s.
+     - Proved, complete (abc pdr), 5 s.
    * - ``tracker.reach``
-     - Every cover reached within depth 40, the last at step 35, 13 s.
+     - Every cover reached within depth 40, the last at step 35, 10 s.
    * - ``tracker.bound``
-     - No failure to depth 49, 65 s.
+     - No failure to depth 49, 83 s.
    * - ``tracker``
      - Complete proof (tracker.invariant proved by abc pdr, tracker.bound
        holds every segment whole at depth 49 of the 48 needed).
@@ -2744,27 +2744,27 @@ The table gives the step times of one CI run from a fresh clone, as
 machine may be shared with other work, so wall times vary with its load.
 CI aims at half an hour.
 
-.. list-table:: CI steps (``.ci/run``, revision d59c923)
+.. list-table:: CI steps (``.ci/run``, revision 73be461)
    :header-rows: 1
    :widths: 45 55
 
    * - Step
      - Wall time
    * - ``make lint``
-     - 27 s
+     - 22 s
    * - ``make elab``
      - 1 s
    * - ``make mutants``
-     - 459 s
+     - 269 s
    * - ``make coverage``
-     - 1,005 s
+     - 758 s
    * - ``make formal``
-     - 218 s
-   * - Whole run
-     - 24.9 min
+     - 95 s, beside the mutants and the coverage tests
+   * - Whole run, from the clone to the end of ``.ci/run``
+     - 1,050 s
    * - ``top_large`` build in ``make coverage``
-     - conversion 108 s (0.76 GB), 573 C++ files of 152 MB, compile 450 s
-       (user 708 s)
+     - conversion 57 s (0.74 GB), 560 C++ files of 146 MB, compile 283 s
+       (user 664 s)
    * - ``top_small`` build in ``make coverage``
-     - conversion 30 s (0.27 GB), 243 C++ files of 46 MB, compile 290 s
-       (user 267 s)
+     - conversion 17 s (0.28 GB), 246 C++ files of 46 MB, compile 170 s
+       (user 245 s)

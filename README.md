@@ -203,24 +203,24 @@ on a machine shared with one other job. `make pnr` took 6 minutes, and
 run side by side.
 
 Cells, flops and macros by top-level instance after synthesis (`make synth`
-on revision 48f1ac0). The large build's trackers and snoop-filter pipeline
+on revision 73be461). The large build's trackers and snoop-filter pipeline
 hold 60 % of its cells, because each of the 64 trackers keeps its request,
 plan and live entry in flops.
 
 | Instance | Large cells | Large flops | Large macros | Small cells | Small flops | Small macros |
 |---|---|---|---|---|---|---|
-| `sph_top` glue | 30,236 | 0 | 0 | 9,511 | 0 | 0 |
-| `u_tracker_array` | 200,564 | 35,448 | 0 | 28,669 | 5,585 | 0 |
-| `u_sf_pipe` | 104,787 | 11,422 | 128 | 29,251 | 4,278 | 32 |
-| `u_mem_axi` | 71,822 | 14,458 | 8 | 44,475 | 10,310 | 7 |
-| `u_ingress` | 41,002 | 11,397 | 3 | 43,774 | 12,370 | 0 |
-| `u_hazard` | 26,388 | 4,555 | 0 | 7,467 | 1,314 | 0 |
-| `u_io_bridge` | 12,902 | 3,161 | 0 | 12,939 | 3,161 | 0 |
-| `u_rsp_router` | 7,271 | 1,287 | 2 | 7,170 | 2,080 | 0 |
-| `u_regs` | 6,356 | 1,353 | 0 | 6,254 | 1,319 | 0 |
-| `u_bi_engine` | 5,741 | 1,035 | 0 | 2,523 | 624 | 0 |
-| `u_data_buf` | 1,103 | 142 | 8 | 575 | 44 | 12 |
+| `sph_top` glue | 30,150 | 0 | 0 | 9,370 | 0 | 0 |
+| `u_tracker_array` | 200,003 | 35,448 | 0 | 28,893 | 5,585 | 0 |
+| `u_sf_pipe` | 104,464 | 11,422 | 128 | 29,362 | 4,278 | 32 |
+| `u_mem_axi` | 72,014 | 14,458 | 8 | 44,401 | 10,310 | 7 |
+| `u_ingress` | 41,082 | 11,397 | 3 | 43,533 | 12,370 | 0 |
+| `u_hazard` | 26,634 | 4,555 | 0 | 7,562 | 1,314 | 0 |
+| `u_io_bridge` | 12,916 | 3,161 | 0 | 12,912 | 3,161 | 0 |
+| `u_rsp_router` | 7,219 | 1,287 | 2 | 7,457 | 2,080 | 0 |
+| `u_regs` | 6,330 | 1,353 | 0 | 6,334 | 1,319 | 0 |
+| `u_bi_engine` | 5,747 | 1,035 | 0 | 2,544 | 624 | 0 |
+| `u_data_buf` | 1,101 | 142 | 8 | 570 | 44 | 12 |
 | `u_rst_sync` | 3 | 2 | 0 | 3 | 2 | 0 |
-| Total | 508,175 | 84,260 | 149 | 192,611 | 41,087 | 51 |
+| Total | 507,663 | 84,260 | 149 | 192,941 | 41,087 | 51 |
 
 Known issues and missed targets are listed in `doc/known_issues.rst`.
