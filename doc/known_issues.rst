@@ -80,13 +80,6 @@ measured it.
        as a protocol error.
      - Grants are counted when queued, not when sent. Only an agent that
        breaks the protocol can show it.
-   * - ``throughput_overload`` (eight requests per agent) reaches 0.500
-       requests a cycle with all of its 461 retries in the warm-up, so the
-       park is never overloaded in steady state (``make coverage``).
-     - The agents' eight-transaction limit includes evictions, and the slice
-       held about 106 requests. The rest are thought to wait outside the
-       slice for the request link (0.87 flits a cycle), which has not been
-       confirmed.
    * - The covergroup's ``victim`` and ``parked`` outcomes are inferred at the
        ports.
      - The ports do not say which lookup took a victim, so each victim is
