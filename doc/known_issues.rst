@@ -52,9 +52,10 @@ measured it.
      - Nothing proves the formula for larger terms, where overlapping waits
        might add up. The top-level check holds every segment to the
        formula's bound with each term set to the longest wait seen in that
-       segment, and the longest segments reach about 90 % of their bounds
-       (2,144 of 2,372 cycles large, 51 of 56 small), so a seed could trip it
-       without a tracker fault. The formula's slack (2V, 9A, N(2A + 2)) also
+       segment, and the closest segments reach 96 % and 91 % of their bounds
+       (165 of 171 cycles large, 52 of 57 small, both in
+       ``victim_under_load`` on revision 73be461, ``make coverage``), so a
+       seed could trip it without a tracker fault. The formula's slack (2V, 9A, N(2A + 2)) also
        lets a tracker that is slower than usual by less than that pass.
    * - The proof of the credit counts (``ingress.credits``) ends undecided
        rather than with a trace on a fault that shows only after more than
