@@ -32,34 +32,34 @@ speculative reads.
      - Result
    * - ``protocol`` (two lines, one transaction per line at a time)
      - 2,429,566
-     - 75 s
+     - 77 s
      - 388 MiB
      - no error, no deadlock, every cover point reached
    * - ``protocol_one_line`` (one line with atomics, at most two
        transactions in flight)
      - 3,855,921
-     - 169 s
-     - 424 MiB
+     - 186 s
+     - 422 MiB
      - no error, no deadlock, every cover point reached, liveness holds
    * - ``sf_pipe`` (correctable errors and scrubs)
      - 1,348,034
-     - 88 s
-     - 143 MiB
+     - 89 s
+     - 142 MiB
      - no error, no deadlock
    * - ``sf_pipe_done_ack`` (ways held for the done-ack)
      - 819,098
-     - 56 s
+     - 57 s
      - 99 MiB
      - no error, no deadlock
    * - ``sf_pipe_memory`` (write-backs and reads)
      - 1,030,292
-     - 92 s
+     - 89 s
      - 113 MiB
      - no error, no deadlock
 
-The figures come from ``make model`` with the model files of commit a750f88,
-one run at a time on a machine shared with other jobs (load average 6 to 12
-on 8 cores). The times are wall-clock times of the checkers alone, without
+The figures come from ``make model`` on revision 73be461, whose model files
+are those of commit a750f88, one run at a time beside a CI run on the same
+8 cores. The times are wall-clock times of the checkers alone, without
 code generation and compiling, and the memory is the peak resident size.
 Clearing unused tracker data took the one-line run down from 4,690,603
 states.
