@@ -1438,9 +1438,9 @@ when its text is gone or stands on more than one line, when the copy does not
 build, when the test passes, and when the run ends without a failed check (a
 crash or time-out) or on a check other than the expected one.
 
-The results below are from ``make test-bugs`` on revision 8296434, which
-caught all eight rows. It took 25 minutes of wall time with ``JOBS=2`` on a
-shared machine (load average 12 to 24).
+The results below are from ``make test-bugs`` on revision 73be461, which
+caught all eight rows. It took 20 minutes of wall time with ``JOBS=1``, beside
+``make soak`` for its first 7 minutes.
 
 .. list-table:: Test bug results
    :header-rows: 1
@@ -1453,13 +1453,13 @@ shared machine (load average 12 to 24).
    * - B01
      - A dropped sharer is not cleared from the directory
      - ``random_mix``, ``pool_4_short_delay`` (small)
-     - reference model, completion check (an upgrade that kills a sharer
+     - reference model, completion check (a fetch-owned that kills a sharer
        that had dropped its copy)
    * - B02
      - A count-mode drop does not lower the count
      - ``count_mode_five_readers``, ``two_drops_a`` (large)
-     - reference model, quiet-point sweep (count 5 stored where the caches
-       hold four sharers)
+     - reference model, quiet-point sweep (a count of 6 stored where the
+       caches hold fewer sharers)
    * - B03
      - A dropped owner is not cleared
      - ``random_mix``, ``pool_4_short_delay`` (small)
