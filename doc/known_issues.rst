@@ -22,6 +22,12 @@ measured it.
        figure of two rounds was -66.9 ps (revision 7d5e58b). After two
        attempts these stand, with their history in the synthesis and layout
        document (Synthesis and layout, "Worst paths before repair").
+   * - The small build's layout meets setup at the slow corner by 16.6 ps
+       on revision 73be461, where revision 48f1ac0 had 198.2 ps (``make
+       pnr``).
+     - The lane E change for throughput drew the synthesis mapping anew. The
+       margin was not traced to a path, and any further RTL change may move
+       it either way.
    * - The equivalence proof of the routed netlist matches registers freely
        and runs with the checker's control rule off (``make pnr``).
      - With the rule on, the checker gave no answer, because the reset
