@@ -8,6 +8,15 @@ cache to cache. Agents attach over four credited packet links (request, snoop,
 response, data), memory sits behind an AXI4 master, and I/O masters and
 software have an AXI4 slave and an APB4 port.
 
+This is release 1.0, the first release for integration. Every unit of the
+specification is built in both builds and wired into `sph_top`, no port is
+tied off, and every feature below is tested at the top level. The `ID`
+register reads 0x5348_0100 (major revision 1, minor revision 0). The results
+below were measured on revision 73be461, and the commits after it change
+only documents. No known issue is a data corruption, a lost or duplicated
+transaction or a hang. What remains in `doc/known_issues.rst` is one missed
+target (synthesis slack before repair) and weaknesses, each with its reason.
+
 ```
   request ──► ingress ─► hazard CAM ─► snoop-filter banks ─► decision ─► trackers ─► snoop issue ──► snoop
   data in ──►  lanes R/E   wait lists    lookup, victim, ECC     │          │  done-ack table  │
@@ -125,9 +134,11 @@ make test-bugs  # deliberate test bugs of dv/test_bugs.tsv (outside CI)
 
 For example, `make test JOBS=3 BUILDS=small` tests the small build on three
 cores. The test runner also caps its jobs at one per gigabyte of available
-memory. From a fresh clone, `make test JOBS=3` took 26 minutes on revision
-f60a059 and passed all 235 runs, on an 8-core machine shared with other
-builds (load average 12 to 25).
+memory. The whole test list (260 runs) took 12.6 minutes in `make coverage`
+on eight cores. Each row of `make test-bugs` builds a faulty copy of a
+top-level testbench, and a large-build copy needs about 8 GB to compile, so
+`JOBS` there sets how many copies build at once (we ran it with `JOBS=1`
+beside `make soak`).
 
 The test runner is `dv/bin/run_tests` (`dv/bin/run_tests --help` lists its
 options), and `make test` calls it for every testbench. The top-level test
@@ -157,20 +168,20 @@ CI runs `.ci/run`, which calls `make lint`, `make elab`, `make formal`,
 
 ## Measured results
 
-Each figure names the make target that measured it. `make synth`, `make pnr`
-and `make formal-full` ran on revision 48f1ac0, and CI (`make formal`,
-`make mutants`, `make coverage`) and `make soak` on d59c923, which has the
-same RTL and adds a fault table row and documents. `make model` ran on
-d59c923, whose models are those of a750f88.
+Every figure below was measured on revision 73be461 and names the make target
+that measured it. CI (`.ci/run`, which runs `make lint`, `make elab`,
+`make formal`, `make mutants` and `make coverage`) ran from a fresh clone with
+an empty HOME, and `make formal-full`, `make synth`, `make pnr`, `make model`,
+`make soak` and `make test-bugs` ran in a second clone of the same revision.
 
 | Figure | Target | Measured | Target run |
 |---|---|---|---|
 | Request to speculative memory read, idle slice | 3 cycles | 3 cycles, both builds | `make coverage` (`latency_idle`) |
-| Request to first snoop or memory read, idle slice | 6 cycles | 6 cycles, both builds | `make coverage` (`latency_idle`) |
+| Request to first snoop or memory read, idle slice | 6 cycles | 6 cycles, both builds, also with speculative reads off | `make coverage` (`latency_idle`, `latency_no_spec_read`) |
 | Every agent on one line for 20,000 cycles | at most agents - 1 ahead, one retry | 31 ahead (large), 7 (small), no retry; with background traffic that fills the park, at most one retry of any request; also with fetch-owned only | `make coverage` (`hammer_one_line`, `hammer_fetch_owned`) |
-| Every agent and the I/O port on one line | at most agents ahead | 32 ahead (large), 8 (small), counted from an access's last handshake to its first response beat, and the I/O floors derived from the wait-list rules met | `make coverage` (`io_hammer_one_line`, `io_hammer_long_bursts`) |
-| Sustained requests, large build, F = 4, four requests per agent, 100-cycle memory | 0.5 per cycle, no retry | 0.500 per cycle, no retry: AXI read data and the outbound data link 1.000 a cycle, idle in no cycle while memory data or owed fills waited, 62.5 of 64 trackers, 51.6 requests parked (peak 54 of 96), request link 0.884 and response link 0.500 flits per cycle | `make coverage` (`throughput_uniform`) |
-| The same traffic with eight requests per agent | none (figure) | 0.500 per cycle, no retry in the 8,000 measured cycles and 465 in the warm-up, 47.1 requests parked (peak 69 of 96), request link 0.868 and response link 0.498 flits per cycle | `make coverage` (`throughput_overload`) |
+| Every agent and the I/O port on one line | at most agents ahead | 32 ahead (large), 8 (small), counted from an access's last handshake to its first response beat | `make coverage` (`io_hammer_one_line`, `io_hammer_long_bursts`) |
+| Sustained requests, large build, F = 4, four requests per agent, 100-cycle memory | 0.5 per cycle, no retry | 0.500 per cycle, no retry: AXI read data and the outbound data link 1.000 a cycle, idle in no cycle while memory data or owed fills waited, 62.5 of 64 trackers, 53.0 requests parked (peak 57 of 96), request link 0.874 and response link 0.500 flits per cycle, request link never out of credits | `make coverage` (`throughput_uniform`) |
+| The same traffic with eight requests per agent | none (figure) | 0.500 per cycle, 385 retries in the 8,000 measured cycles, 84.2 requests parked (peak 96 of 96), request link 0.920 and response link 0.597 flits per cycle | `make coverage` (`throughput_overload`) |
 | The same traffic on the small build, four per agent | none (figure) | 0.145 per cycle, no retry, 15.6 of 16 trackers, 12.7 requests parked (peak 16 of 24), data link 0.290 flits per cycle | `make coverage` (`throughput_uniform`) |
 | 32 readers, then one writer | exactly the counted answers | 32 holder answers of 32 kill-all snoops | `make coverage` (`count_mode_overflow`) |
 | Five readers, two drops, then one writer | count mode past four, exactly the counted answers | the write after exactly 4 holder answers of 31 kill-all snoops | `make coverage` (`count_mode_five_readers`) |
@@ -178,29 +189,30 @@ d59c923, whose models are those of a750f88.
 | Atomic counters hit by every agent | exact totals | exact, 164 atomics (large) and 159 (small) | `make coverage` (`atomic_counter`) |
 | I/O write sequences seen by a polling agent | in order | in order, 40 rounds, both builds | `make coverage` (`io_ordering`) |
 | Injected errors | each reaches the log | single, directory double and tag double errors logged with their fields, both builds | `make coverage` (`sf_error_recovery`) |
-| Tracker hold, per segment | every segment within its bound | every segment of every top-level run within its bound; the large `hammer_one_line` came closest, 1,944 of 2,168 cycles | `make coverage` (tracker check) |
-| Tests | all pass but the listed | 235 of 235 runs pass, none listed as a known failure; the large `stale_fill_window` took 320 s of the runner's 900 s under the coverage counters | `make coverage` |
+| Tracker hold, per segment | every segment within its bound | 68,317 segments (large) and 45,246 (small), none over its bound; closest 165 of 171 cycles (large) and 52 of 57 (small), both in `victim_under_load` | `make coverage` (tracker check) |
+| Tests | all pass but the listed | 260 of 260 runs pass, none listed as a known failure; the large `stale_fill_window` took 308 s of the runner's 900 s under the coverage counters | `make coverage` |
 | Line and branch coverage of `rtl/` | 90 % each | 100 % of 656 lines, 99.7 % of 1,310 branches | `make coverage` |
 | Test plan cover points and request crosses | every point and possible bin | 47 of 47 points, 122 of 122 bins (46 excluded with reasons) | `make coverage` |
-| Random tests on 16 further seeds each | all pass but the listed | 607 of 608 runs pass. The large build's `throughput_uniform` on `uniform_a_stimulus_6` reached 0.498 per cycle (`doc/known_issues.rst`) | `make soak` |
-| Proofs | proved | complete proofs of the ingress and its park (credits, grants, resends, arrival order, kept entries, owed grants, fairness, a kept entry freed by every resend from its agent), the hazard unit at 2 and 4 trackers, the done-ack table at 3 entries, the release stage and the tracker's invariants; the tracker's hold-time bound checked to depth 30; every property also run in the simulator | `make formal` |
-| Tracker hold-time bound at full depth | proved | complete: the tracker's invariants proved, and every segment held whole at depth 49 of the 48 needed, in 64 s | `make formal-full` |
-| Protocol model, three agents and two lines | no error or deadlock | passes: the two-line run, which takes a new transaction on a line only once the line's last one has ended, in 2,429,566 states (73 s, 388 MiB); the one-line run with atomics, count mode and the progress check in 3,855,921 states (161 s, 423 MiB) | `make model` |
-| Snoop-filter pipeline model | no error or deadlock | three runs pass, 0.8 to 1.3 million states each, within 56 to 87 s | `make model` |
 | One-line RTL faults | every fault caught, proved or waived | 31 caught, 4 proved equivalent, 2 waived of 37 | `make mutants` |
-| Setup slack at 2083 ps, slow corner, before repair | 0 ps or more | -157.8 ps large, -127.0 ps small (missed) | `make synth` |
-| Setup slack at 2083 ps, synthesis estimate after repair | 0 ps or more | +43.6 ps large, +6.9 ps small | `make synth` |
-| Small build layout, slow corner (WC) | no negative slack | setup +198.2 ps, hold +25.5 ps | `make pnr` |
-| Small build layout, fast corner (BC) | no negative slack | setup +894.5 ps, hold +13.5 ps | `make pnr` |
-| Small build layout | all nets routed, no DRC violation | 0 unrouted nets, 0 router DRC violations, 141,032 um2, 66.4 % utilization, 236,304 cells, 51 macros | `make pnr` |
+| Proofs | proved | complete proofs of the ingress and its park (credits, grants, resends, arrival order, kept entries, owed grants, fairness, a kept entry freed by every resend from its agent), the hazard unit at 2 and 4 trackers, the done-ack table at 3 entries, the release stage and the tracker's invariants; the tracker's hold-time bound checked to depth 30; every property also run in the simulator | `make formal` |
+| Tracker hold-time bound at full depth | proved | complete: the tracker's invariants proved, and every segment held whole at depth 49 of the 48 needed, in 83 s | `make formal-full` |
+| Protocol model, three agents and two lines | no error or deadlock | passes: the two-line run, which takes a new transaction on a line only once the line's last one has ended, in 2,429,566 states (77 s, 388 MiB); the one-line run with atomics, count mode and the progress check in 3,855,921 states (186 s, 422 MiB) | `make model` |
+| Snoop-filter pipeline model | no error or deadlock | three runs pass, 0.8 to 1.3 million states each, within 57 to 89 s | `make model` |
+| Random tests on 16 further seeds each | all pass but the listed | 608 of 608 runs pass; `throughput_uniform` reached 0.500 per cycle with no retry on all 16 of its seeds | `make soak` |
+| Deliberate test bugs | each caught by its check | 8 of 8 caught, each by the check its row names | `make test-bugs` |
+| Setup slack at 2083 ps, slow corner, before repair | 0 ps or more | -75.0 ps large, -126.9 ps small (missed) | `make synth` |
+| Setup slack at 2083 ps, synthesis estimate after repair | 0 ps or more | +22.1 ps large, +24.3 ps small | `make synth` |
+| Small build layout, slow corner (WC) | no negative slack | setup +16.6 ps, hold +40.2 ps | `make pnr` |
+| Small build layout, fast corner (BC) | no negative slack | setup +844.3 ps, hold +6.9 ps | `make pnr` |
+| Small build layout | all nets routed, no DRC violation | 0 unrouted nets, 0 router DRC violations, 141,115 um2, 66.3 % utilization, 234,076 cells, 51 macros | `make pnr` |
 | Routed netlist of the small build | equal to its RTL | equivalent | `make pnr` |
 | Synthesized netlist of the small build from X | one top-level test, control outputs known | `smoke` and a 3,000-cycle `random_mix` pass with the reference model, every control output known out of reset | `make pnr` |
 
-CI from a fresh clone with an empty HOME took 24.9 minutes (lint 27 s, elab
-1 s, mutants 459 s, then coverage 1,005 s, with formal's 218 s beside them),
-on a machine shared with one other job. `make pnr` took 6 minutes, and
-`make synth` 1 minute for the small build and 3 for the large one, all three
-run side by side.
+`.ci/run` took 17.5 minutes in the fresh clone (lint 22 s, elab 1 s, mutants
+269 s, then coverage 758 s, with formal's 95 s beside them). Beside it, one
+after the other, `make formal-full` took 93 s, `make synth` 194 s for both
+builds, `make pnr` 535 s and `make model` 622 s. Then `make soak` took 418 s
+on six jobs, and `make test-bugs` 1,202 s on one.
 
 Cells, flops and macros by top-level instance after synthesis (`make synth`
 on revision 73be461). The large build's trackers and snoop-filter pipeline
