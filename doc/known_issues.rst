@@ -50,8 +50,8 @@ measured it.
    * - Under a load of about 45, with two runs at a time, the one-line run
        and ``sf_pipe_memory`` reached the five-minute limit (``make -j2
        model``).
-     - ``make model`` runs them one at a time, and each then passed in 56 to
-       169 s at a load of 6 to 12.
+     - ``make model`` runs them one at a time, and on revision 73be461 each
+       passed in 57 to 186 s beside a CI run.
    * - The tracker's hold-time bound is proved at one set of small terms
        (S = 2, R = 2, W = 1, A = 1, D = 2, L = 1, V = 1, 3 agents) and with
        no protocol errors (``make formal-full``).
