@@ -451,6 +451,11 @@ IDs, 48-bit addresses, 256-bit data and 32-bit write strobes.
      - in
      - 8, 3, 2
      - Write burst
+   * - ``s_axi_awuser_i``
+     - in
+     - 6
+     - Stash hint (``io_awuser_t``), bit 5 requests a stash and bits 4:0
+       name the target agent, see `Stashing`_
    * - ``s_axi_awvalid_i``, ``s_axi_awready_o``
      - in, out
      - 1, 1
@@ -898,6 +903,11 @@ so the slice never knows whether an owner is dirty and always asks it.
      - copy
      - 6
      - Owner sends a copy of its data to the slice and keeps its state
+   * - snoop
+     - stash
+     - 7
+     - Offer of a line that an I/O master has written, answered with
+       stash-accept or a snoop-ack
    * - response in
      - snoop-ack
      - 0
@@ -912,6 +922,10 @@ so the slice never knows whether an owner is dirty and always asks it.
      - done-ack
      - 2
      - The requester has its whole completion. ``state`` is not used.
+   * - response in
+     - stash-accept
+     - 3
+     - The target of a stash snoop takes the line. ``state`` is I.
    * - response out
      - upgraded
      - 0
@@ -941,11 +955,12 @@ so the slice never knows whether an owner is dirty and always asks it.
      - 2
      - Owner to requester, never through the slice
 
-Request codes 5 to 7 and snoop code 7 are unused. The atomic operations are add
+Request codes 5 to 7 are unused. The atomic operations are add
 (0), swap (1) and compare-swap (2), and code 3 is unused.
 
-The answer to a snoop is a snoop-ack, a forward-done or a snoop-data packet, and
-exactly one of them is sent per snoop. An answer whose ``state`` is other
+The answer to a snoop is a snoop-ack, a forward-done, a snoop-data packet or,
+for a stash snoop only, a stash-accept, and exactly one of them is sent per
+snoop. An answer whose ``state`` is other
 than I comes from a holder and is called a holder answer below. The tables in
 `Agent rules`_ say which answer each state gives.
 
@@ -981,6 +996,16 @@ on them and does not check them all.
    It may pick any of its refused requests. A resent request is never refused.
 #. The requester sends done-ack, with the completion's home id, once it has
    the whole completion (both beats of a data packet).
+#. A stash snoop is accepted only when the agent has no transaction on the
+   line and can take the fill without waiting on anything. No transaction
+   means no request for the line that is not yet completed (one that is
+   parked or waiting at the slice, or refused and waiting for its resend
+   grant, included) and no eviction pending. Otherwise the agent declines
+   with snoop-ack I, and it may also decline at will. From the accept until
+   the fill has arrived and its done-ack is sent, the stash is the agent's
+   transaction on that line (rule 1). An agent with an eviction of the line
+   pending holds its answer until the drop-ack, as rule 5 says, and then
+   answers as for a fresh stash snoop.
 
 .. list-table:: Snoop answers by the state held when the snoop arrives
    :header-rows: 1
@@ -1022,6 +1047,10 @@ forward snoops only to the agent it records as owner, so a forward that finds S
 or I means the owner has dropped its copy in the meantime. A forward flit
 carries ``op`` = forward, ``dst`` and ``txn`` from the snoop's ``requester`` and
 ``requester_txn``, the snoop's ``ack_hid``, the granted state (S or M) and the line.
+
+A stash snoop is not in the table, because the slice sends it only to an agent
+that holds no copy of the line by the slice's records and owes the slice no
+other answer on it. The agent answers it under rule 10.
 
 
 Home behaviour
@@ -1276,7 +1305,8 @@ granted, and it waits at the request lane for its turn (see `I/O bridge`_).
 Speculative reads
 ~~~~~~~~~~~~~~~~~
 
-A fetch-shared, fetch-owned, atomic or I/O read that arrives at an idle line with no
+A fetch-shared, fetch-owned, atomic, I/O read or stashed partial I/O write (see
+`Stashing`_) that arrives at an idle line with no
 write-back of that line pending issues a memory read before its lookup, when
 speculative reads are enabled (the default). The slice may also issue one for
 a request woken from a wait list. If the lookup then finds an owner, or a
@@ -1290,8 +1320,8 @@ The slice reads and writes whole lines on the memory master. A read uses the
 tracker number as ARID, so at most ``NUM_TRACKERS`` reads are outstanding. A
 write uses its write-back buffer entry as AWID (0 to ``WB_ENTRIES`` - 1), and
 at most 16 writes are outstanding between AW and B in both builds.
-Writes are full lines with all strobes set, except an I/O write to a line
-that no cache owned, which enables only the bytes written.
+Writes are full lines with all strobes set, except an unstashed I/O write to
+a line that no cache owned, which enables only the bytes written.
 
 Writes go out on AW in the order in which their data became complete in the
 buffer. The one exception is a write whose line already has a write on AXI.
@@ -1412,6 +1442,10 @@ order is free.
    * - Request for a line chosen as a victim
      - See `Back-invalidation`_. The request waits until the victim's slot
        ends and then misses, so an upgrade becomes a fetch-owned.
+   * - Stashed write and any request, eviction or I/O access on its line
+     - See `Stashing`_. The line is busy from the stashed write's lookup to
+       the end of its stash, so requests wait in the line's wait list and
+       evictions are absorbed as for an I/O write.
 
 Back-invalidation
 ~~~~~~~~~~~~~~~~~
@@ -1667,6 +1701,139 @@ order is the I/O interconnect's job, which must wait for a response before a
 dependent write to another slice. The bridge is never refused and never
 granted. It holds its access at the request lane and takes a free tracker on
 its turn against the park's head (see `Parked requests and retries`_).
+A write may carry a stash hint, which `Stashing`_ describes.
+
+
+Stashing
+--------
+
+An I/O master can push the line it writes into one caching agent's cache, so
+that a core that polls for DMA data finds the line there instead of in
+memory. We call this a stash. Only I/O writes stash, and caching agents
+originate none.
+
+A write asks for a stash with ``s_axi_awuser_i`` (``io_awuser_t``): bit 5 set,
+and bits 4:0 naming the target agent. The bridge samples the hint together
+with ``CTRL.STASH_EN`` at the AW handshake. With the enable clear the hint is
+ignored, and a change of the enable after the handshake does not affect the
+write. A target that is not below ``NUM_AGENTS`` (8 or more in the small
+build) names no agent. Such a write raises one class 6 event with its line,
+runs without its stash and ends with OKAY. A write that is refused with
+SLVERR has no stash and raises only its own class 6 event.
+
+A stashed write is an ordinary I/O write, as under `I/O bridge`_, followed by
+a stash phase in the same transaction. Three things differ.
+
+#. Way. The lookup takes the line's own way on a hit, or on a miss an invalid
+   way that no other transaction holds. It never takes a victim, a
+   back-invalidation slot or a wait for a way. With no such way the stash is
+   dropped and counted in ``CNT_STASH_DROPPED``, and the write runs as an
+   unstashed one.
+#. Whole line. A stashed write that does not cover all 64 bytes gets the
+   rest of the line as an atomic does: the owner gets recall and its data is
+   merged, or with no owner the line comes from memory, by a speculative read
+   or a read of its own. Memory is then written with every strobe set. A
+   stashed write of the whole line sends the owner kill, as an unstashed one
+   does.
+#. Stash phase. The slice sends a stash snoop to the target alone, and the
+   target answers once, with stash-accept or with snoop-ack I (decline), under
+   agent rule 10.
+
+The stash snoop goes out with the jobs of the write's first phase when that
+phase sends the target nothing, that is, when the target is neither the
+owner nor a listed sharer and the phase is not a kill-all or recover
+broadcast. With no other job the stash snoop is then the write's first snoop.
+When the first phase does snoop the target, the stash snoop goes only after
+the target's own answer to that snoop is in. An eviction of the target
+absorbed meanwhile is not enough, because the first-phase snoop may still be
+on its way to the target and would remove the stashed copy.
+
+The write's response is not held by the stash phase. BRESP goes out as for an
+unstashed write, once no copy is left and the line is in the write-back
+buffer. After an accept the slice sends a fill in E to the target with the
+written line, once that line is in the write-back buffer and every answer of
+the first phase is in. The fill has ``txn`` zero and the done-ack name in
+``hid`` like every fill, and the target matches it to its stash by the line
+(rule 1 leaves no other transaction on the line). The target answers with
+done-ack, and the directory entry then names the target as owner in E. Memory
+already holds the line, so E is correct. After a decline the way ends invalid
+and nothing stays cached. Accepts and declines are counted in
+``CNT_STASH_ACCEPTED`` and ``CNT_STASH_DECLINED``.
+
+The line stays busy from the lookup to the end of the stash phase, which is
+the done-ack after an accept and the decline otherwise. Every later request
+for the line, the target's own included, and the bridge's next access to the
+line wait in the line's wait list.
+
+For example, agent 3 polls a buffer in line L and holds no copy. A DMA engine
+writes all 64 bytes of L with a stash hint for agent 3. No cache holds L, so
+the stash snoop is the write's first snoop and leaves in cycle 6. BRESP goes
+out once the line is in the write-back buffer. Agent 3 has no transaction on
+L and accepts, gets L in E with the written data and sends done-ack. Its next
+load of L hits in its cache. The stash snoop leaves in cycle 6 when cycles are
+counted as in `Performance targets`_, with cycle 0 the cycle in which the
+bridge offers the write to the slice.
+
+.. list-table:: Stashed writes against other operations
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - Target with a request for the line in flight, parked, waiting in the
+       line's wait list or refused and waiting for its resend grant
+     - The target declines. Its request is served after the stash phase, in
+       its order on the line.
+   * - Target that is a listed sharer or the owner
+     - The first phase snoops it (kill, or recall for a partial write from
+       the owner). The stash snoop follows the target's answer, so the target
+       then holds no copy.
+   * - Target's eviction crossing its first-phase snoop
+     - The eviction is absorbed and acknowledged. The target holds its answer
+       until the drop-ack, and the stash snoop waits for that answer. In count
+       mode the eviction counts as one holder answer as usual.
+   * - Count-mode line
+     - The first phase is a kill-all broadcast, which reaches the target, so
+       the stash snoop waits for the target's answer to it.
+   * - Line found shared-by-all or in a set with a retired way
+     - The first phase is a recover broadcast, and the stash snoop waits for
+       the target's answer to it. The stash goes on only if a way was taken.
+   * - Eviction of the line during the stash phase
+     - Absorbed as for any transaction on the line. After the fill, the
+       target's own eviction of its new copy is absorbed or, once the line has
+       passed to a done-ack entry, handled as for an idle line.
+   * - Fetch, upgrade, atomic or I/O access to the line
+     - Waits in the line's wait list until the stash phase ends. An upgrade
+       from an agent killed in the first phase is then served as a
+       fetch-owned.
+   * - Forward or completion of an earlier transaction on the line
+     - They cannot meet. The stashed write starts only after the done-ack and
+       every answer of the earlier transaction are in.
+   * - Done-ack of the stash fill
+     - The fill names a done-ack entry when one is free as it starts, and the
+       transaction otherwise, as every fill does. The line stays busy until
+       the done-ack is in.
+   * - Back-invalidation
+     - A stash never takes a victim. A slot whose victim is the stashed line
+       finds it busy, and its request waits as for any busy victim.
+   * - Same-ID I/O writes
+     - The next write starts once the previous one's response condition
+       holds, whatever its stash phase does. A next write to the same line
+       waits in the line's wait list.
+   * - Response and stash fill
+     - Either order on the links. BRESP may leave long before the accept.
+   * - Write-back entry of the stashed line
+     - It leaves the read-after-write and write-after-write order at its B
+       response as every entry does, but is freed only when the stash has
+       ended (decline, drop, or the fill's read of its second beat).
+   * - Write-back array read port
+     - Shared per packet between AXI W and stash fills, in turn when both
+       wait. A stash fill starts only with the port for both beats and two
+       data credits, so it never holds the data link idle.
+   * - ``CTRL.STASH_EN`` cleared after the write's AW handshake
+     - The stash runs to its end.
+   * - Snoop link out of credits
+     - The stash snoop waits in order with the other snoops.
 
 
 Registers
@@ -1712,7 +1879,7 @@ event in the access phase shows in the next read.
    * - 0x010
      - ``CTRL``
      - RW
-     - 0x0000_0001
+     - 0x0000_0005
      - Control
    * - 0x014
      - ``STATUS``
@@ -1826,6 +1993,21 @@ event in the access phase shows in the next read.
      - RO
      - 0x0000_0000
      - Back-invalidation slots started
+   * - 0x0A0
+     - ``CNT_STASH_ACCEPTED``
+     - RO
+     - 0x0000_0000
+     - Stash snoops answered with stash-accept
+   * - 0x0A4
+     - ``CNT_STASH_DECLINED``
+     - RO
+     - 0x0000_0000
+     - Stash snoops answered with snoop-ack (declined)
+   * - 0x0A8
+     - ``CNT_STASH_DROPPED``
+     - RO
+     - 0x0000_0000
+     - Stashed writes whose lookup found no way, so no stash snoop was sent
 
 .. list-table:: Register fields
    :header-rows: 1
@@ -1896,6 +2078,11 @@ event in the access phase shows in the next read.
      - ``COUNTER_CLEAR``
      - 0
      - Write 1 to clear ``SF_SINGLE_COUNT`` and all event counters, reads 0
+   * - ``CTRL``
+     - 2
+     - ``STASH_EN``
+     - 1
+     - Stash hints of I/O writes are taken (see `Stashing`_)
    * - ``STATUS``
      - 0
      - ``INIT_DONE``
@@ -2049,6 +2236,10 @@ is on the request link.
        speculative read
      - cycle 6
      - idle slice, snoop credit available
+   * - Stashed I/O write to an uncached line, to its stash snoop flit
+     - cycle 6
+     - idle slice, snoop credit available, cycle 0 the cycle in which the I/O
+       bridge offers the write to the slice
    * - Sustained requests, large build
      - 0.5 per cycle with no retry
      - four requests outstanding per agent, one-way fabric delay 4 cycles on
@@ -2180,7 +2371,9 @@ in a park or refusal, up to the next relook. The rest covers the last lookup
 and its run: the victim claim and read, two snoop jobs and their answers, a
 memory read that waits for one already in flight, the completion with its
 done-ack, the memory and snoop-filter writes, the release, and one rewrite or
-repeated release for each agent's absorbed eviction. The bound holds when
+repeated release for each agent's absorbed eviction. A stashed write adds
+*S* + *D* + 3\ *A* for its stash snoop and answer, the start and last beat of
+its fill, and the target's done-ack. The bound holds when
 every snoop answer that the plan waits for comes once and every eviction
 absorbed while the tracker holds its line comes from a different agent. A
 fill from memory starts on its link behind its read data, so
