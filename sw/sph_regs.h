@@ -29,14 +29,17 @@
 #define SPH_CNT_MEM_WRITES      0x094u
 #define SPH_CNT_EVICTIONS       0x098u
 #define SPH_CNT_BACK_INVAL      0x09Cu
+#define SPH_CNT_STASH_ACCEPTED  0x0A0u
+#define SPH_CNT_STASH_DECLINED  0x0A4u
+#define SPH_CNT_STASH_DROPPED   0x0A8u
 
 /* Event counter n of SPH_CNT_COUNT, in the order above */
-#define SPH_CNT_COUNT           8u
+#define SPH_CNT_COUNT           11u
 #define SPH_CNT(n)              (SPH_CNT_REQUESTS + 4u * (n))
 
 /* Reset values */
 #define SPH_ID_RESET            0x53480100u
-#define SPH_CTRL_RESET          0x00000001u
+#define SPH_CTRL_RESET          0x00000005u
 #define SPH_INT_ENABLE_RESET    0x0000017Eu
 #define SPH_CONFIG0_LARGE       0x04104020u
 #define SPH_CONFIG0_SMALL       0x12081008u
@@ -77,6 +80,7 @@
 /* CTRL */
 #define SPH_CTRL_SPEC_READ_EN     0x00000001u
 #define SPH_CTRL_COUNTER_CLEAR    0x00000002u
+#define SPH_CTRL_STASH_EN         0x00000004u
 
 /* STATUS */
 #define SPH_STATUS_INIT_DONE            0x00000001u

@@ -94,6 +94,8 @@ module sph_ingress_lane_r
   typedef struct packed {
     home_op_e   op;
     line_addr_t line;
+    logic       io_full;
+    logic       stash;
   } wait_rec_t;
 
   function automatic logic legal_request(req_op_e op);
@@ -120,6 +122,8 @@ module sph_ingress_lane_r
     req.txn = flit.txn;
     req.line = flit.line;
     req.io_full = 1'b0;
+    req.stash = 1'b0;
+    req.stash_target = '0;
     return req;
   endfunction
 
@@ -155,11 +159,14 @@ module sph_ingress_lane_r
     req.txn = entry.txn;
     req.line = entry.line;
     req.io_full = 1'b0;
+    req.stash = 1'b0;
+    req.stash_target = '0;
     return req;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Woken waiters and the requests they carry
+  // Woken waiters and the requests they carry. The tracker already holds its
+  // request, so the record keeps only what the lookup and speculative read use.
   logic wake_head_valid_q, wake_head_valid_d;
   tracker_t wake_head_q, wake_head_d;
   logic wake_head_free;
@@ -203,6 +210,7 @@ module sph_ingress_lane_r
   trk_req_t s2_req_q;
   atomic_args_t s2_args_q;
   logic s2_lookup;
+  logic s2_stash;
   logic s2_spec_candidate;
 
   rsp_out_flit_t retry_push;
@@ -276,6 +284,8 @@ module sph_ingress_lane_r
     woken_req = '0;
     woken_req.op = wait_rec_q[wake_head_q].op;
     woken_req.line = wait_rec_q[wake_head_q].line;
+    woken_req.io_full = wait_rec_q[wake_head_q].io_full;
+    woken_req.stash = wait_rec_q[wake_head_q].stash;
   end
 
   assign hz_search_valid_o = take_alloc;
@@ -347,7 +357,12 @@ module sph_ingress_lane_r
 
   always_ff @(posedge clk_i) begin
     if (s2_alloc_q) begin
-      wait_rec_q[s2_tracker_q] <= '{op: s2_req_q.op, line: s2_req_q.line};
+      wait_rec_q[s2_tracker_q] <= '{
+          op: s2_req_q.op,
+          line: s2_req_q.line,
+          io_full: s2_req_q.io_full,
+          stash: s2_req_q.stash
+      };
     end
   end
 
@@ -400,12 +415,17 @@ module sph_ingress_lane_r
   assign lane_lk_o.hid = hid_t'(s2_tracker_q);
   assign lane_lk_o.line = s2_req_q.line;
   assign lane_lk_o.alloc = s2_req_q.op inside {HOP_FETCH_SHARED, HOP_FETCH_OWNED, HOP_UPGRADE};
+  assign lane_lk_o.stash = s2_stash;
+
+  assign s2_stash = s2_req_q.op == HOP_IO_WRITE && s2_req_q.stash;
 
   // The speculative read is only offered when the AR slot can take it, so it
-  // is never held over to a later cycle. An I/O write needs no memory data,
-  // because without an owner it writes only its own bytes.
+  // is never held over to a later cycle. An unstashed I/O write needs no
+  // memory data, because without an owner it writes only its own bytes. A
+  // stashed partial write fills in the rest of the line, as an atomic does.
   assign s2_spec_candidate = s2_lookup && spec_enable_i &&
-      (s2_req_q.op inside {HOP_FETCH_SHARED, HOP_FETCH_OWNED, HOP_ATOMIC, HOP_IO_READ});
+      ((s2_req_q.op inside {HOP_FETCH_SHARED, HOP_FETCH_OWNED, HOP_ATOMIC, HOP_IO_READ}) ||
+       (s2_stash && !s2_req_q.io_full));
   assign spec_valid_o = s2_spec_candidate && spec_ready_i;
   assign spec_o.tracker = s2_tracker_q;
   assign spec_o.line = s2_req_q.line;

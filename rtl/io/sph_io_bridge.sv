@@ -2,8 +2,9 @@
 // transaction on its line, and anything else is answered SLVERR without reaching
 // the home. Accesses live in IO_TXNS entries whose wait vectors, taken at
 // allocation, keep one transaction per line, same-ID writes one at a time and
-// the responses of each ID in order. The address holding registers are in
-// sph_io_bridge_addr.
+// the responses of each ID in order. A write's stash hint is taken with its
+// address and travels in its entry to the home. The address holding registers
+// are in sph_io_bridge_addr.
 module sph_io_bridge
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -13,35 +14,38 @@ module sph_io_bridge
     input logic link_up_i,
 
     // AXI4 slave
-    input  logic [   IO_ID_W-1:0] s_axi_awid_i,
-    input  logic [AXI_ADDR_W-1:0] s_axi_awaddr_i,
-    input  logic [           7:0] s_axi_awlen_i,
-    input  logic [           2:0] s_axi_awsize_i,
-    input  logic [           1:0] s_axi_awburst_i,
-    input  logic                  s_axi_awvalid_i,
-    output logic                  s_axi_awready_o,
-    input  logic [AXI_DATA_W-1:0] s_axi_wdata_i,
-    input  logic [AXI_STRB_W-1:0] s_axi_wstrb_i,
-    input  logic                  s_axi_wlast_i,
-    input  logic                  s_axi_wvalid_i,
-    output logic                  s_axi_wready_o,
-    output logic [   IO_ID_W-1:0] s_axi_bid_o,
-    output logic [           1:0] s_axi_bresp_o,
-    output logic                  s_axi_bvalid_o,
-    input  logic                  s_axi_bready_i,
-    input  logic [   IO_ID_W-1:0] s_axi_arid_i,
-    input  logic [AXI_ADDR_W-1:0] s_axi_araddr_i,
-    input  logic [           7:0] s_axi_arlen_i,
-    input  logic [           2:0] s_axi_arsize_i,
-    input  logic [           1:0] s_axi_arburst_i,
-    input  logic                  s_axi_arvalid_i,
-    output logic                  s_axi_arready_o,
-    output logic [   IO_ID_W-1:0] s_axi_rid_o,
-    output logic [AXI_DATA_W-1:0] s_axi_rdata_o,
-    output logic [           1:0] s_axi_rresp_o,
-    output logic                  s_axi_rlast_o,
-    output logic                  s_axi_rvalid_o,
-    input  logic                  s_axi_rready_i,
+    input  logic       [   IO_ID_W-1:0] s_axi_awid_i,
+    input  logic       [AXI_ADDR_W-1:0] s_axi_awaddr_i,
+    input  logic       [           7:0] s_axi_awlen_i,
+    input  logic       [           2:0] s_axi_awsize_i,
+    input  logic       [           1:0] s_axi_awburst_i,
+    input  io_awuser_t                  s_axi_awuser_i,
+    input  logic                        s_axi_awvalid_i,
+    output logic                        s_axi_awready_o,
+    input  logic       [AXI_DATA_W-1:0] s_axi_wdata_i,
+    input  logic       [AXI_STRB_W-1:0] s_axi_wstrb_i,
+    input  logic                        s_axi_wlast_i,
+    input  logic                        s_axi_wvalid_i,
+    output logic                        s_axi_wready_o,
+    output logic       [   IO_ID_W-1:0] s_axi_bid_o,
+    output logic       [           1:0] s_axi_bresp_o,
+    output logic                        s_axi_bvalid_o,
+    input  logic                        s_axi_bready_i,
+    input  logic       [   IO_ID_W-1:0] s_axi_arid_i,
+    input  logic       [AXI_ADDR_W-1:0] s_axi_araddr_i,
+    input  logic       [           7:0] s_axi_arlen_i,
+    input  logic       [           2:0] s_axi_arsize_i,
+    input  logic       [           1:0] s_axi_arburst_i,
+    input  logic                        s_axi_arvalid_i,
+    output logic                        s_axi_arready_o,
+    output logic       [   IO_ID_W-1:0] s_axi_rid_o,
+    output logic       [AXI_DATA_W-1:0] s_axi_rdata_o,
+    output logic       [           1:0] s_axi_rresp_o,
+    output logic                        s_axi_rlast_o,
+    output logic                        s_axi_rvalid_o,
+    input  logic                        s_axi_rready_i,
+
+    input logic stash_enable_i,
 
     // Home transactions
     output logic     req_valid_o,
@@ -113,6 +117,8 @@ module sph_io_bridge
   logic [IO_ID_W-1:0] id_q[IO_TXNS];
   logic write_q[IO_TXNS];
   logic refused_q[IO_TXNS];
+  logic stash_q[IO_TXNS];
+  agent_t stash_target_q[IO_TXNS];
   line_addr_t line_q[IO_TXNS];
   logic [2:0] size_q[IO_TXNS];
   offset_t offset_q[IO_TXNS];
@@ -159,6 +165,9 @@ module sph_io_bridge
   logic [2:0] alloc_size;
   logic alloc_refused;
   line_addr_t alloc_line;
+  logic alloc_stash;
+  agent_t alloc_stash_target;
+  logic alloc_stash_error;
   entry_vec_t alloc_issue_wait;
   entry_vec_t alloc_order_wait;
 
@@ -199,32 +208,37 @@ module sph_io_bridge
 
   // Address channels
   sph_io_bridge_addr u_addr (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .link_up_i      (link_up_i),
-      .s_axi_awid_i   (s_axi_awid_i),
-      .s_axi_awaddr_i (s_axi_awaddr_i),
-      .s_axi_awlen_i  (s_axi_awlen_i),
-      .s_axi_awsize_i (s_axi_awsize_i),
-      .s_axi_awburst_i(s_axi_awburst_i),
-      .s_axi_awvalid_i(s_axi_awvalid_i),
-      .s_axi_awready_o(s_axi_awready_o),
-      .s_axi_arid_i   (s_axi_arid_i),
-      .s_axi_araddr_i (s_axi_araddr_i),
-      .s_axi_arlen_i  (s_axi_arlen_i),
-      .s_axi_arsize_i (s_axi_arsize_i),
-      .s_axi_arburst_i(s_axi_arburst_i),
-      .s_axi_arvalid_i(s_axi_arvalid_i),
-      .s_axi_arready_o(s_axi_arready_o),
-      .free_any_i     (free_any),
-      .alloc_o        (alloc),
-      .alloc_write_o  (aw_take),
-      .alloc_id_o     (alloc_id),
-      .alloc_offset_o (alloc_offset),
-      .alloc_len_o    (alloc_len),
-      .alloc_size_o   (alloc_size),
-      .alloc_refused_o(alloc_refused),
-      .alloc_line_o   (alloc_line)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .link_up_i           (link_up_i),
+      .s_axi_awid_i        (s_axi_awid_i),
+      .s_axi_awaddr_i      (s_axi_awaddr_i),
+      .s_axi_awlen_i       (s_axi_awlen_i),
+      .s_axi_awsize_i      (s_axi_awsize_i),
+      .s_axi_awburst_i     (s_axi_awburst_i),
+      .s_axi_awuser_i      (s_axi_awuser_i),
+      .s_axi_awvalid_i     (s_axi_awvalid_i),
+      .s_axi_awready_o     (s_axi_awready_o),
+      .s_axi_arid_i        (s_axi_arid_i),
+      .s_axi_araddr_i      (s_axi_araddr_i),
+      .s_axi_arlen_i       (s_axi_arlen_i),
+      .s_axi_arsize_i      (s_axi_arsize_i),
+      .s_axi_arburst_i     (s_axi_arburst_i),
+      .s_axi_arvalid_i     (s_axi_arvalid_i),
+      .s_axi_arready_o     (s_axi_arready_o),
+      .stash_enable_i      (stash_enable_i),
+      .free_any_i          (free_any),
+      .alloc_o             (alloc),
+      .alloc_write_o       (aw_take),
+      .alloc_id_o          (alloc_id),
+      .alloc_offset_o      (alloc_offset),
+      .alloc_len_o         (alloc_len),
+      .alloc_size_o        (alloc_size),
+      .alloc_refused_o     (alloc_refused),
+      .alloc_line_o        (alloc_line),
+      .alloc_stash_o       (alloc_stash),
+      .alloc_stash_target_o(alloc_stash_target),
+      .alloc_stash_error_o (alloc_stash_error)
   );
 
   // Free entry, lowest first
@@ -317,6 +331,8 @@ module sph_io_bridge
       req_d.txn = txn_t'(issue_entry);
       req_d.line = line_q[issue_entry];
       req_d.io_full = write_q[issue_entry] && &strobe_q[issue_entry];
+      req_d.stash = stash_q[issue_entry];
+      req_d.stash_target = stash_target_q[issue_entry];
     end
   end
 
@@ -467,6 +483,8 @@ module sph_io_bridge
         id_q[e] <= '0;
         write_q[e] <= 1'b0;
         refused_q[e] <= 1'b0;
+        stash_q[e] <= 1'b0;
+        stash_target_q[e] <= '0;
         line_q[e] <= '0;
         size_q[e] <= '0;
       end
@@ -481,6 +499,8 @@ module sph_io_bridge
           id_q[e] <= alloc_id;
           write_q[e] <= aw_take;
           refused_q[e] <= alloc_refused;
+          stash_q[e] <= alloc_stash;
+          stash_target_q[e] <= alloc_stash_target;
           line_q[e] <= alloc_line;
           size_q[e] <= alloc_size;
         end
@@ -551,8 +571,8 @@ module sph_io_bridge
       bvalid_q <= bvalid_d;
       bid_q <= bid_d;
       bresp_q <= bresp_d;
-      err_valid_q <= alloc && alloc_refused;
-      if (alloc && alloc_refused) begin
+      err_valid_q <= alloc && (alloc_refused || alloc_stash_error);
+      if (alloc && (alloc_refused || alloc_stash_error)) begin
         err_q <= '{
             class_: ERR_IO_UNSUPPORTED,
             set: line_index(alloc_line),
@@ -611,6 +631,10 @@ module sph_io_bridge
               done_valid_i |-> state_q[done_entry] == TXN_HOME && write_q[done_entry], clk_i,
               rst_ni)
   `SPH_ASSERT(home_end_expected_a, (home_end & ~home_active) == '0, clk_i, rst_ni)
+  `SPH_ASSERT(stash_on_write_a, alloc_stash |-> aw_take && !alloc_refused, clk_i, rst_ni)
+  `SPH_ASSERT(stash_or_error_a, !(alloc_stash && alloc_stash_error), clk_i, rst_ni)
+  `SPH_ASSERT(stash_target_in_range_a,
+              req_valid_o && req_o.stash |-> int'(req_o.stash_target) < NUM_AGENTS, clk_i, rst_ni)
 
   // One home transaction per line, and one write per ID
   for (genvar i = 0; i < IO_TXNS; i++) begin : g_exclusive

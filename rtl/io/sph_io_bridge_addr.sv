@@ -10,20 +10,23 @@ module sph_io_bridge_addr
     input logic rst_ni,
     input logic link_up_i,
 
-    input  logic [   IO_ID_W-1:0] s_axi_awid_i,
-    input  logic [AXI_ADDR_W-1:0] s_axi_awaddr_i,
-    input  logic [           7:0] s_axi_awlen_i,
-    input  logic [           2:0] s_axi_awsize_i,
-    input  logic [           1:0] s_axi_awburst_i,
-    input  logic                  s_axi_awvalid_i,
-    output logic                  s_axi_awready_o,
-    input  logic [   IO_ID_W-1:0] s_axi_arid_i,
-    input  logic [AXI_ADDR_W-1:0] s_axi_araddr_i,
-    input  logic [           7:0] s_axi_arlen_i,
-    input  logic [           2:0] s_axi_arsize_i,
-    input  logic [           1:0] s_axi_arburst_i,
-    input  logic                  s_axi_arvalid_i,
-    output logic                  s_axi_arready_o,
+    input  logic       [   IO_ID_W-1:0] s_axi_awid_i,
+    input  logic       [AXI_ADDR_W-1:0] s_axi_awaddr_i,
+    input  logic       [           7:0] s_axi_awlen_i,
+    input  logic       [           2:0] s_axi_awsize_i,
+    input  logic       [           1:0] s_axi_awburst_i,
+    input  io_awuser_t                  s_axi_awuser_i,
+    input  logic                        s_axi_awvalid_i,
+    output logic                        s_axi_awready_o,
+    input  logic       [   IO_ID_W-1:0] s_axi_arid_i,
+    input  logic       [AXI_ADDR_W-1:0] s_axi_araddr_i,
+    input  logic       [           7:0] s_axi_arlen_i,
+    input  logic       [           2:0] s_axi_arsize_i,
+    input  logic       [           1:0] s_axi_arburst_i,
+    input  logic                        s_axi_arvalid_i,
+    output logic                        s_axi_arready_o,
+
+    input logic stash_enable_i,
 
     // Move into a free entry
     input  logic                           free_any_i,
@@ -34,7 +37,10 @@ module sph_io_bridge_addr
     output logic       [              7:0] alloc_len_o,
     output logic       [              2:0] alloc_size_o,
     output logic                           alloc_refused_o,
-    output line_addr_t                     alloc_line_o
+    output line_addr_t                     alloc_line_o,
+    output logic                           alloc_stash_o,
+    output agent_t                         alloc_stash_target_o,
+    output logic                           alloc_stash_error_o
 );
 
   `include "sph_assert.svh"
@@ -51,6 +57,7 @@ module sph_io_bridge_addr
     logic [7:0]            len;
     logic [2:0]            size;
     logic [1:0]            burst;
+    io_awuser_t            user;
   } access_t;
 
   typedef struct packed {
@@ -71,14 +78,24 @@ module sph_io_bridge_addr
     return size <= MAX_SIZE && (len == '0 || burst == BURST_INCR) && span_end <= 16'(LINE_BYTES);
   endfunction
 
+  // A stash target must name an agent of the build
+  function automatic logic target_in_range(logic [STASH_TARGET_W-1:0] target);
+    return 32'(target) < NUM_AGENTS;
+  endfunction
+
   access_t aw_in;
   access_t ar_in;
   logic aw_held_q, aw_held_d;
   logic ar_held_q, ar_held_d;
-  held_t aw_q;
-  held_t ar_q;
-  logic  aw_refused_q;
-  logic  ar_refused_q;
+  held_t  aw_q;
+  held_t  ar_q;
+  logic   aw_refused_q;
+  agent_t aw_target_q;
+  logic   aw_stash_q;
+  logic   aw_stash_error_q;
+  logic   aw_supported;
+  logic   aw_hint;
+  logic   ar_refused_q;
   logic ar_first_q, ar_first_d;
   logic aw_take;
   logic ar_take;
@@ -106,6 +123,13 @@ module sph_io_bridge_addr
     end
   end
 
+  // Stash hint, taken with the address. The enable is never looked at
+  // again, and a refused write has no stash.
+  assign aw_supported = access_supported(
+      s_axi_awaddr_i[LINE_OFFSET_W-1:0], s_axi_awlen_i, s_axi_awsize_i, s_axi_awburst_i
+  );
+  assign aw_hint = s_axi_awuser_i.stash && stash_enable_i && aw_supported;
+
   // The support check is made as the address is accepted, so that its adder
   // stays out of the allocation paths
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -115,13 +139,16 @@ module sph_io_bridge_addr
       ar_first_q <= 1'b0;
       aw_refused_q <= 1'b0;
       ar_refused_q <= 1'b0;
+      aw_stash_q <= 1'b0;
+      aw_stash_error_q <= 1'b0;
     end else begin
       aw_held_q  <= aw_held_d;
       ar_held_q  <= ar_held_d;
       ar_first_q <= ar_first_d;
       if (s_axi_awvalid_i && s_axi_awready_o) begin
-        aw_refused_q <= !access_supported(s_axi_awaddr_i[LINE_OFFSET_W-1:0], s_axi_awlen_i,
-                                          s_axi_awsize_i, s_axi_awburst_i);
+        aw_refused_q <= !aw_supported;
+        aw_stash_q <= aw_hint && target_in_range(s_axi_awuser_i.target);
+        aw_stash_error_q <= aw_hint && !target_in_range(s_axi_awuser_i.target);
       end
       if (s_axi_arvalid_i && s_axi_arready_o) begin
         ar_refused_q <= !access_supported(s_axi_araddr_i[LINE_OFFSET_W-1:0], s_axi_arlen_i,
@@ -135,19 +162,22 @@ module sph_io_bridge_addr
           addr: s_axi_awaddr_i,
           len: s_axi_awlen_i,
           size: s_axi_awsize_i,
-          burst: s_axi_awburst_i
+          burst: s_axi_awburst_i,
+          user: s_axi_awuser_i
       };
   assign ar_in = '{
           id: s_axi_arid_i,
           addr: s_axi_araddr_i,
           len: s_axi_arlen_i,
           size: s_axi_arsize_i,
-          burst: s_axi_arburst_i
+          burst: s_axi_arburst_i,
+          user: '0
       };
 
   always_ff @(posedge clk_i) begin
     if (s_axi_awvalid_i && s_axi_awready_o) begin
       aw_q <= '{id: aw_in.id, addr: aw_in.addr, len: aw_in.len, size: aw_in.size};
+      aw_target_q <= agent_t'(aw_in.user.target);
     end
     if (s_axi_arvalid_i && s_axi_arready_o) begin
       ar_q <= '{id: ar_in.id, addr: ar_in.addr, len: ar_in.len, size: ar_in.size};
@@ -164,6 +194,10 @@ module sph_io_bridge_addr
   assign alloc_refused_o = aw_take ? aw_refused_q : ar_refused_q;
   assign alloc_line_o =
       aw_take ? aw_q.addr[AXI_ADDR_W-1:LINE_OFFSET_W] : ar_q.addr[AXI_ADDR_W-1:LINE_OFFSET_W];
+
+  assign alloc_stash_o = aw_take && aw_stash_q;
+  assign alloc_stash_target_o = aw_target_q;
+  assign alloc_stash_error_o = aw_take && aw_stash_error_q;
 
   `SPH_ASSERT_STABLE(aw_stable_a, s_axi_awvalid_i, s_axi_awready_o, aw_in, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(ar_stable_a, s_axi_arvalid_i, s_axi_arready_o, ar_in, clk_i, rst_ni)

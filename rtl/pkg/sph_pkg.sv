@@ -46,6 +46,9 @@ package sph_pkg;
   // I/O bridge transactions in flight; each is named by its index in trk_req_t.txn
   localparam int unsigned IO_TXNS = 4;
   localparam int unsigned IO_TXN_W = $clog2(IO_TXNS);
+  // I/O write user field: a stash hint with its target agent
+  localparam int unsigned STASH_TARGET_W = 5;
+  localparam int unsigned IO_USER_W = STASH_TARGET_W + 1;
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
 
@@ -125,7 +128,8 @@ package sph_pkg;
     SNP_KILL_ALL   = 3'd3,
     SNP_RECALL     = 3'd4,
     SNP_RECOVER    = 3'd5,
-    SNP_COPY       = 3'd6
+    SNP_COPY       = 3'd6,
+    SNP_STASH      = 3'd7
   } snp_op_e;
 
   // hid names the entry that the target answers. ack_hid is only used by a
@@ -144,8 +148,9 @@ package sph_pkg;
   // Response link, agent to home
   typedef enum logic [1:0] {
     RIN_SNOOP_ACK = 2'd0,
-    RIN_FWD_DONE  = 2'd1,
-    RIN_DONE_ACK  = 2'd2
+    RIN_FWD_DONE = 2'd1,
+    RIN_DONE_ACK = 2'd2,
+    RIN_STASH_ACCEPT = 2'd3
   } rin_op_e;
 
   typedef struct packed {
@@ -218,13 +223,22 @@ package sph_pkg;
 
   // For I/O accesses txn is the bridge's transaction index and agent is
   // unused. io_full marks a write of all 64 bytes, which needs no old data.
+  // stash marks an I/O write whose line is then offered to stash_target.
   typedef struct packed {
     home_op_e   op;
     agent_t     agent;
     txn_t       txn;
     line_addr_t line;
     logic       io_full;
+    logic       stash;
+    agent_t     stash_target;
   } trk_req_t;
+
+  // AXI slave write user field
+  typedef struct packed {
+    logic                      stash;
+    logic [STASH_TARGET_W-1:0] target;
+  } io_awuser_t;
 
   // Atomic arguments, kept per tracker in the operand array
   typedef struct packed {
@@ -280,10 +294,13 @@ package sph_pkg;
   } dir_live_t;
 
   // Snoop filter lookup, issued by the request lane, a parked tracker or a back-invalidation slot
+  // A stash lookup reserves the hit way, or on a miss an invalid way that is
+  // not busy, and never parks or asks for a victim
   typedef struct packed {
     hid_t       hid;
     line_addr_t line;
     logic       alloc;
+    logic       stash;
   } sf_lookup_t;
 
   typedef struct packed {
@@ -297,6 +314,7 @@ package sph_pkg;
     logic      park;
     logic      wake_seen;
     logic      recover;
+    logic      stash_way;
   } sf_lookup_rsp_t;
 
   // Eviction read-modify-write for an idle line
@@ -370,7 +388,8 @@ package sph_pkg;
   } comp_kind_e;
 
   // ack_hid goes out in the completion and names the done-ack entry (or the
-  // tracker itself) that the requester's done-ack must reach
+  // tracker itself) that the requester's done-ack must reach. A stash fill
+  // reads its line from write-back entry wb_entry instead of the data slot.
   typedef struct packed {
     tracker_t   tracker;
     hid_t       ack_hid;
@@ -379,6 +398,8 @@ package sph_pkg;
     txn_t       txn;
     state_e     state;
     line_addr_t line;
+    logic       from_wb;
+    wb_t        wb_entry;
   } comp_req_t;
 
   // Memory reads and tracker-sourced memory writes
@@ -391,6 +412,8 @@ package sph_pkg;
   // buffer: the atomic ALU result at the operand's offset, or the I/O
   // bridge's written bytes of transaction txn. For an I/O merge the bytes
   // written to memory are strobe or the bridge's own strobe.
+  // A stashed write's entry stays allocated after its write response until
+  // the stash has ended, because the stash fill reads the line from it.
   typedef enum logic [1:0] {
     MODIFY_NONE   = 2'd0,
     MODIFY_ATOMIC = 2'd1,
@@ -403,6 +426,7 @@ package sph_pkg;
     logic [AXI_STRB_W*BEATS_PER_LINE-1:0] strobe;
     line_modify_e                         modify;
     txn_t                                 txn;
+    logic                                 stash;
   } mem_wr_t;
 
   // Written bytes of one I/O write, read by the data path during the merge
@@ -443,6 +467,9 @@ package sph_pkg;
     logic mem_write;
     logic eviction;
     logic back_inval;
+    logic stash_accepted;
+    logic stash_declined;
+    logic stash_dropped;
   } perf_event_t;
 
   // Home id kinds

@@ -42,6 +42,7 @@ module sph_regs
     input perf_event_t event_i,
 
     output logic spec_enable_o,
+    output logic stash_enable_o,
 
     // Error injection into the snoop filter
     output logic       inj_valid_o,
@@ -98,6 +99,7 @@ module sph_regs
 
   // Control and interrupt
   logic spec_enable_q, spec_enable_d;
+  logic stash_enable_q, stash_enable_d;
   logic [INT_W-1:0] int_enable_q, int_enable_d;
   logic [INT_W-1:0] int_status_q, int_status_d;
   logic [INT_W-1:0] int_raise;
@@ -177,7 +179,8 @@ module sph_regs
   assign offset = {apb_paddr_i[APB_ADDR_W-1:2], 2'b00};
   assign access = apb_psel_i && apb_penable_i;
 
-  // The counters sit in one aligned block, so the low offset bits index them
+  // The counters sit in one aligned block, so the low offset bits index them.
+  // The block is rounded up to a power of two, and its unused tail is unlisted.
   assign counter_hit = offset >= OFFSET_COUNTERS
       && offset < OFFSET_COUNTERS + reg_offset_t'(4 * NUM_COUNTERS);
   assign counter_index = offset[2+:COUNTER_INDEX_W];
@@ -236,6 +239,10 @@ module sph_regs
     spec_enable_d = spec_enable_q;
     if (write_ctrl && byte_mask[CTRL_SPEC_READ_EN_BIT]) begin
       spec_enable_d = apb_pwdata_i[CTRL_SPEC_READ_EN_BIT];
+    end
+    stash_enable_d = stash_enable_q;
+    if (write_ctrl && byte_mask[CTRL_STASH_EN_BIT]) begin
+      stash_enable_d = apb_pwdata_i[CTRL_STASH_EN_BIT];
     end
   end
 
@@ -367,6 +374,7 @@ module sph_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       spec_enable_q <= CTRL_SPEC_READ_EN_RESET;
+      stash_enable_q <= CTRL_STASH_EN_RESET;
       int_enable_q <= INT_ENABLE_RESET;
       int_status_q <= '0;
       irq_q <= 1'b0;
@@ -381,6 +389,7 @@ module sph_regs
       dir_mask_q <= '0;
     end else begin
       spec_enable_q <= spec_enable_d;
+      stash_enable_q <= stash_enable_d;
       int_enable_q <= int_enable_d;
       int_status_q <= int_status_d;
       irq_q <= (int_status_d & int_enable_d) != '0;
@@ -407,6 +416,9 @@ module sph_regs
     counter_inc[COUNTER_MEM_WRITES] = COUNTER_W'(event_q.mem_write);
     counter_inc[COUNTER_EVICTIONS] = COUNTER_W'(event_q.eviction);
     counter_inc[COUNTER_BACK_INVAL] = COUNTER_W'(event_q.back_inval);
+    counter_inc[COUNTER_STASH_ACCEPTED] = COUNTER_W'(event_q.stash_accepted);
+    counter_inc[COUNTER_STASH_DECLINED] = COUNTER_W'(event_q.stash_declined);
+    counter_inc[COUNTER_STASH_DROPPED] = COUNTER_W'(event_q.stash_dropped);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -444,7 +456,10 @@ module sph_regs
       OFFSET_ID: read_data = ID_VALUE;
       OFFSET_CONFIG0: read_data = CONFIG0_VALUE;
       OFFSET_CONFIG1: read_data = CONFIG1_VALUE;
-      OFFSET_CTRL: read_data[CTRL_SPEC_READ_EN_BIT] = spec_enable_q;
+      OFFSET_CTRL: begin
+        read_data[CTRL_SPEC_READ_EN_BIT] = spec_enable_q;
+        read_data[CTRL_STASH_EN_BIT] = stash_enable_q;
+      end
       OFFSET_STATUS: begin
         read_data[STATUS_INIT_DONE_BIT] = init_done_i;
         read_data[STATUS_RETIRED_WAYS_LSB+:RETIRED_WAYS_W] = retired_q;
@@ -515,6 +530,7 @@ module sph_regs
   assign apb_pslverr_o = rst_ni && access_error_q;
 
   assign spec_enable_o = spec_enable_q;
+  assign stash_enable_o = stash_enable_q;
   assign irq_o = irq_q;
 
   // Injection request, without the mask bits above the tag code word
@@ -523,9 +539,8 @@ module sph_regs
   assign inj_o.way = inject_way_q;
   assign inj_o.flip = {dir_mask_q, tag_mask_q & TAG_CODE_BITS};
 
-  if ((1 << COUNTER_INDEX_W) != NUM_COUNTERS || int'(OFFSET_COUNTERS) % (4 * NUM_COUNTERS) != 0)
-  begin : g_counter_block_check
-    $error("sph_regs: the counter block must be a power of two in size and aligned to it");
+  if (int'(OFFSET_COUNTERS) % (4 << COUNTER_INDEX_W) != 0) begin : g_counter_block_check
+    $error("sph_regs: the counter block must be aligned to its power-of-two size");
   end
 
   // APB protocol

@@ -30,18 +30,21 @@ package sph_regs_pkg;
   localparam reg_offset_t OFFSET_COUNTERS = 12'h080;
 
   // Event counters, in the order of their offsets from OFFSET_COUNTERS
-  typedef enum logic [2:0] {
-    COUNTER_REQUESTS     = 3'd0,
-    COUNTER_RETRIES      = 3'd1,
-    COUNTER_SNOOPS       = 3'd2,
-    COUNTER_MEM_READS    = 3'd3,
-    COUNTER_SPEC_DROPPED = 3'd4,
-    COUNTER_MEM_WRITES   = 3'd5,
-    COUNTER_EVICTIONS    = 3'd6,
-    COUNTER_BACK_INVAL   = 3'd7
+  typedef enum logic [3:0] {
+    COUNTER_REQUESTS       = 4'd0,
+    COUNTER_RETRIES        = 4'd1,
+    COUNTER_SNOOPS         = 4'd2,
+    COUNTER_MEM_READS      = 4'd3,
+    COUNTER_SPEC_DROPPED   = 4'd4,
+    COUNTER_MEM_WRITES     = 4'd5,
+    COUNTER_EVICTIONS      = 4'd6,
+    COUNTER_BACK_INVAL     = 4'd7,
+    COUNTER_STASH_ACCEPTED = 4'd8,
+    COUNTER_STASH_DECLINED = 4'd9,
+    COUNTER_STASH_DROPPED  = 4'd10
   } counter_e;
 
-  localparam int unsigned NUM_COUNTERS = 8;
+  localparam int unsigned NUM_COUNTERS = 11;
   localparam int unsigned COUNTER_W = 32;
 
   // ID
@@ -50,7 +53,9 @@ package sph_regs_pkg;
   // CTRL
   localparam int unsigned CTRL_SPEC_READ_EN_BIT = 0;
   localparam int unsigned CTRL_COUNTER_CLEAR_BIT = 1;
+  localparam int unsigned CTRL_STASH_EN_BIT = 2;
   localparam logic CTRL_SPEC_READ_EN_RESET = 1'b1;
+  localparam logic CTRL_STASH_EN_RESET = 1'b1;
 
   // STATUS
   localparam int unsigned STATUS_INIT_DONE_BIT = 0;

@@ -138,6 +138,7 @@ module tb_ingress;
   hid_t slot_release_hid;
   wb_t [NUM_BI_SLOTS-1:0] slot_wb_entry;
 
+  logic spec_enable;
   logic io_valid;
   logic io_ready;
   trk_req_t io_req;
@@ -151,7 +152,7 @@ module tb_ingress;
       .clk_i                (clk),
       .rst_ni               (rst_n),
       .link_up_i            (link_up),
-      .spec_enable_i        (1'b1),
+      .spec_enable_i        (spec_enable),
       .req_valid_i          (req_valid),
       .req_flit_i           (req_flit),
       .req_credit_o         (req_credit),
@@ -257,6 +258,7 @@ module tb_ingress;
   int unsigned seed;
   int unsigned pct_lane_ready, pct_spec_ready, pct_wb_free, pct_ctl_ready, pct_send, pct_claim;
   int unsigned pct_io, pct_bad_op;
+  int unsigned pct_stash, pct_spec_off;
   int unsigned hold_min, hold_max, free_delay;
   bit generate_on;
   line_addr_t pool[$];
@@ -301,6 +303,7 @@ module tb_ingress;
   int unsigned n_atomic, n_io_read_spec, n_io_wait, n_evict_events, n_bad_op;
   int unsigned n_parked, n_kept_parked, n_kept_straight, n_pass, n_io_turn, n_park_peak;
   int unsigned n_bad_resend;
+  int unsigned n_stash_lookups, n_stash_woken, n_stash_spec, n_stash_full, n_spec_off;
 
   // Link requests in arrival order, and those passed by a later one, which
   // must each be refused
@@ -316,11 +319,27 @@ module tb_ingress;
     endcase
   endfunction
 
+  function automatic bit stashed(trk_req_t req);
+    return req.op == HOP_IO_WRITE && req.stash;
+  endfunction
+
+  // A stashed partial write needs the rest of its line, as an atomic does
+  function automatic bit wants_spec(trk_req_t req);
+    return req.op inside {HOP_FETCH_SHARED, HOP_FETCH_OWNED, HOP_ATOMIC, HOP_IO_READ} ||
+        (stashed(req) && !req.io_full);
+  endfunction
+
   function automatic int request_key(agent_t agent, txn_t txn);
     return int'(agent) * (1 << TXN_W) + int'(txn);
   endfunction
   int unsigned io_wait_cycles;
   int unsigned io_park_ahead;
+
+  // Cycles in which an I/O request was first offered, looked up and given
+  // its speculative read, by txn
+  int unsigned io_offer_at[int];
+  int unsigned io_lookup_at[int];
+  int unsigned io_spec_at[int];
 
   function automatic cam_line_t cam(line_addr_t line);
     return line[LINE_ADDR_W-1:SLICE_BITS];
@@ -408,6 +427,12 @@ module tb_ingress;
       io.op = $urandom_range(1) ? HOP_IO_WRITE : HOP_IO_READ;
       io.txn = txn_t'(io_txn++);
       io.line = pool[$urandom_range(pool.size()-1)];
+      // Stash hints only in the stash phase, so the earlier phases draw as before
+      if (io.op == HOP_IO_WRITE && pct_stash != 0) begin
+        io.io_full = 1'($urandom);
+        io.stash = $urandom_range(99) < pct_stash;
+        io.stash_target = agent_t'($urandom_range(NUM_AGENTS - 1));
+      end
       io_q.push_back(io);
     end
 
@@ -564,6 +589,7 @@ module tb_ingress;
     if (io_valid) io_req = io_q[0];
     lane_ready = ($urandom_range(99) < pct_lane_ready);
     spec_ready = ($urandom_range(99) < pct_spec_ready);
+    if (pct_spec_off != 0) spec_enable = ($urandom_range(99) >= pct_spec_off);
     wb_free_valid = ($urandom_range(99) < pct_wb_free);
     wb_free_entry = wb_t'($urandom);
     ctl_ready = ($urandom_range(99) < pct_ctl_ready);
@@ -692,7 +718,7 @@ module tb_ingress;
         else void'(arrival_q.pop_front());
         flit = outstanding[alloc_req.agent][alloc_req.txn].flit;
         if (alloc_req.line != flit.line || alloc_req.op != expected_op(flit.op) ||
-            alloc_req.io_full) begin
+            alloc_req.io_full || alloc_req.stash) begin
           fail("allocated request differs from the flit");
         end
         if (alloc_req.op == HOP_ATOMIC) begin
@@ -769,30 +795,37 @@ module tb_ingress;
           begin
         fail("lookup alloc bit");
       end
+      if (lane_lk.stash != stashed(trk[t].req)) fail($sformatf("lookup stash bit, tracker %0d", t));
+      if (lane_lk.stash) begin
+        n_stash_lookups++;
+        if (!(alloc_valid && alloc_tracker == t)) n_stash_woken++;
+      end
       trk[t].looked_up = 1'b1;
     end
     if (alloc_valid && alloc_active && !(lane_lk_valid && lane_lk.hid == hid_t'(alloc_tracker)))
         begin
       fail("active allocation without its lookup");
     end
-    // Reads go out ahead of every lookup that may need memory data, I/O
-    // writes never
+    // Reads go out ahead of every lookup that may need memory data, and
+    // speculative reads are off while the enable is low. Unstashed I/O writes
+    // and stashed writes of the whole line never need one.
     if (lane_lk_valid) begin
       t = tracker_t'(lane_lk.hid);
-      if (spec_ready && (trk[t].req.op inside {HOP_FETCH_SHARED, HOP_FETCH_OWNED, HOP_ATOMIC,
-                                               HOP_IO_READ}) && !spec_valid) begin
+      if (spec_enable && spec_ready && wants_spec(trk[t].req) && !spec_valid) begin
         fail($sformatf("no speculative read for tracker %0d", t));
       end
+      if (!spec_enable && wants_spec(trk[t].req)) n_spec_off++;
+      if (stashed(trk[t].req) && trk[t].req.io_full && spec_enable && spec_ready) n_stash_full++;
     end
     if (spec_valid) begin
       n_spec++;
       if (!lane_lk_valid || spec.tracker != tracker_t'(lane_lk.hid) || !spec_ready ||
-          spec.line != trk[spec.tracker].req.line ||
-          !(trk[spec.tracker].req.op inside {HOP_FETCH_SHARED, HOP_FETCH_OWNED, HOP_ATOMIC,
-                                             HOP_IO_READ})) begin
+          !spec_enable || spec.line != trk[spec.tracker].req.line ||
+          !wants_spec(trk[spec.tracker].req)) begin
         fail("speculative read");
       end
       if (trk[spec.tracker].req.op == HOP_IO_READ) n_io_read_spec++;
+      if (stashed(trk[spec.tracker].req)) n_stash_spec++;
     end
     if (spec_issued_valid != spec_valid) fail("spec issued");
 
@@ -887,6 +920,14 @@ module tb_ingress;
     if (io_valid && dut.u_lane_r.take_park) begin
       io_park_ahead++;
       if (io_park_ahead > 1) fail("bridge access waited behind a second parked request");
+    end
+    if (io_valid && !io_offer_at.exists(int'(io_req.txn))) io_offer_at[int'(io_req.txn)] = cycle;
+    if (lane_lk_valid && trk[tracker_t'(lane_lk.hid)].req.op inside {HOP_IO_READ, HOP_IO_WRITE})
+    begin
+      io_lookup_at[int'(trk[tracker_t'(lane_lk.hid)].req.txn)] = cycle;
+    end
+    if (spec_valid && trk[spec.tracker].req.op inside {HOP_IO_READ, HOP_IO_WRITE}) begin
+      io_spec_at[int'(trk[spec.tracker].req.txn)] = cycle;
     end
     if (io_valid && io_ready) begin
       io_park_ahead = 0;
@@ -1259,6 +1300,67 @@ module tb_ingress;
     while (wait_list.num() != 0 && cycle < MAX_CYCLES - 1000) step();
   endtask
 
+  // One I/O request at a quiet front end. The latencies count from the cycle
+  // in which the bridge offers it, and are -1 for a step that never came.
+  task automatic lone_io(home_op_e op, bit full, bit stash, output int lookup_latency,
+                         output int spec_latency);
+    trk_req_t io;
+    int key;
+    pct_lane_ready = 100;
+    pct_spec_ready = 100;
+    io_offer_at.delete();
+    io_lookup_at.delete();
+    io_spec_at.delete();
+    io = '0;
+    io.op = op;
+    io.txn = txn_t'(io_txn++);
+    io.line = pool[0];
+    io.io_full = full;
+    io.stash = stash;
+    io.stash_target = agent_t'(NUM_AGENTS - 1);
+    io_q.push_back(io);
+    while ((io_q.size() != 0 || io_expect_q.size() != 0 || wait_list.num() != 0) &&
+           cycle < MAX_CYCLES - 1000) begin
+      step();
+    end
+    key = int'(io.txn);
+    lookup_latency = io_lookup_at.exists(key) ? int'(io_lookup_at[key] - io_offer_at[key]) : -1;
+    spec_latency = io_spec_at.exists(key) ? int'(io_spec_at[key] - io_offer_at[key]) : -1;
+  endtask
+
+  // A stashed partial write issues its lookup and speculative read exactly
+  // when an I/O read does, and a stashed full write or an unstashed write its
+  // lookup alone, all within the 3-cycle bound to ARVALID
+  task automatic lone_stash_latency();
+    int read_lookup, read_spec, partial_lookup, partial_spec, full_lookup, full_spec;
+    int plain_lookup, plain_spec;
+    generate_on = 1'b0;
+    spec_enable = 1'b1;
+    hold_min = 2;
+    hold_max = 4;
+    build_pool(6);
+    lone_io(HOP_IO_READ, 1'b0, 1'b0, read_lookup, read_spec);
+    lone_io(HOP_IO_WRITE, 1'b0, 1'b1, partial_lookup, partial_spec);
+    lone_io(HOP_IO_WRITE, 1'b1, 1'b1, full_lookup, full_spec);
+    lone_io(HOP_IO_WRITE, 1'b0, 1'b0, plain_lookup, plain_spec);
+    $display("lone I/O lookup and speculative read: read %0d %0d, stashed partial write %0d %0d",
+             read_lookup, read_spec, partial_lookup, partial_spec);
+    $display("lone I/O lookup: stashed full write %0d, unstashed write %0d", full_lookup,
+             plain_lookup);
+    if (read_lookup < 0 || read_lookup > 2 || read_spec != read_lookup) begin
+      fail("lone I/O read missed its lookup or speculative read cycle");
+    end
+    if (partial_lookup != read_lookup || partial_spec != read_spec) begin
+      fail("stashed partial write did not look up and read as an I/O read does");
+    end
+    if (full_lookup != read_lookup || full_spec != -1) begin
+      fail("stashed full write: lookup cycle or an unwanted speculative read");
+    end
+    if (plain_lookup != read_lookup || plain_spec != -1) begin
+      fail("unstashed write: lookup cycle or an unwanted speculative read");
+    end
+  endtask
+
   // Reset while requests are parked, grants are owed and entries are kept.
   // Nothing of it may survive: no grant or retry comes out afterwards, and a
   // request sent with the first credit back goes on as at a quiet front end.
@@ -1352,6 +1454,9 @@ module tb_ingress;
     pct_claim = 0;
     pct_io = 3;
     pct_bad_op = 0;
+    pct_stash = 0;
+    pct_spec_off = 0;
+    spec_enable = 1'b1;
     for (int i = 0; i < NUM_BI_SLOTS; i++) slot[i] = '{busy: 0, hold: 0, owed: 0, wb_entry: '0, line: '0};
     for (int i = 0; i < 4; i++) free_pipe[i] = '1;
     for (int t = 0; t < NUM_TRACKERS; t++)
@@ -1494,12 +1599,52 @@ module tb_ingress;
     resend_unused_op();
     reset_with_park_full();
 
+    // Stashed I/O writes among the traffic, two hot lines so that stashed
+    // writes wait and are woken, and the speculative-read enable toggling
+    begin
+      build_pool(2);
+      pct_lane_ready = 80;
+      pct_spec_ready = 70;
+      pct_ctl_ready = 90;
+      pct_claim = 10;
+      hold_min = 2;
+      hold_max = 30;
+      free_delay = 0;
+      pct_io = 30;
+      pct_stash = 60;
+      pct_spec_off = 20;
+      generate_on = 1'b1;
+      repeat (6000) step();
+      generate_on = 1'b0;
+      while ((count_outstanding() != 0 || evicts.size() != 0 || req_send_q.size() != 0 ||
+              dat_send_q.size() != 0 || wait_list.num() != 0 || io_q.size() != 0 ||
+              io_expect_q.size() != 0 || claim_pending || claim_in_flight) &&
+             cycle < MAX_CYCLES - 1000) begin
+        step();
+      end
+      repeat (40) step();
+      if (count_outstanding() != 0 || wait_list.num() != 0 || io_q.size() != 0 ||
+          io_expect_q.size() != 0) begin
+        fail("traffic left after the stash phase");
+      end
+      check_errors_done();
+      pct_stash = 0;
+      pct_spec_off = 0;
+      spec_enable = 1'b1;
+      pct_io = 3;
+      $display("stash phase done at cycle %0d", cycle);
+      lone_stash_latency();
+    end
+
     check_hazard_checks();
 
     $display("allocs %0d waits %0d woken %0d spec %0d retries %0d grants %0d resent %0d", n_alloc,
              n_wait, n_woken, n_spec, n_retry, n_resend_grant, n_resent);
     $display("I/O accesses %0d (speculative reads %0d, long waits %0d, turns against the park %0d)",
              n_io, n_io_read_spec, n_io_wait, n_io_turn);
+    $display("stash lookups %0d (woken %0d), stash speculative reads %0d, full stashes %0d",
+             n_stash_lookups, n_stash_woken, n_stash_spec, n_stash_full);
+    $display("lookups that wanted a speculative read with it disabled %0d", n_spec_off);
     $display("parked %0d (peak %0d), resends parked %0d, straight on %0d, pass-throughs %0d",
              n_parked, n_park_peak, n_kept_parked, n_kept_straight, n_pass);
     $display("atomics %0d, unused op codes %0d (resent %0d), error events %0d, resets in traffic %0d",
@@ -1516,7 +1661,9 @@ module tb_ingress;
         n_bad_snoop == 0 || n_first_done_ack_snoop == 0 || n_atomic == 0 || n_io_read_spec == 0 ||
         n_io_wait == 0 || n_bad_op == 0 || n_bad_resend == 0 || n_evict_events != n_absorb + n_rmw ||
         n_parked == 0 || n_kept_parked == 0 || n_kept_straight == 0 || n_io_turn == 0 ||
-        n_park_peak != PARK_ENTRIES || (PARK_ENTRIES > 32 && n_pass == 0)) begin
+        n_park_peak != PARK_ENTRIES || (PARK_ENTRIES > 32 && n_pass == 0) ||
+        n_stash_lookups == 0 || n_stash_woken == 0 || n_stash_spec == 0 || n_stash_full == 0 ||
+        n_spec_off == 0) begin
       fail("a cover point was not reached");
     end
     if (req_credits != REQ_LINK_DEPTH || dat_credits != DAT_LINK_DEPTH ||

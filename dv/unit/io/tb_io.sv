@@ -46,6 +46,10 @@ module tb_io;
     int r_beats;
     bit waited_line;
     bit waited_id;
+    io_awuser_t user;
+    bit enable_at_aw;
+    bit stash;
+    bit stash_error;
   endclass
 
   // Home stub jobs
@@ -73,6 +77,8 @@ module tb_io;
   logic [7:0] awlen;
   logic [2:0] awsize;
   logic [1:0] awburst;
+  io_awuser_t awuser;
+  logic stash_enable;
   logic awvalid;
   logic awready;
   data_t wdata;
@@ -122,6 +128,7 @@ module tb_io;
       .s_axi_awlen_i  (awlen),
       .s_axi_awsize_i (awsize),
       .s_axi_awburst_i(awburst),
+      .s_axi_awuser_i (awuser),
       .s_axi_awvalid_i(awvalid),
       .s_axi_awready_o(awready),
       .s_axi_wdata_i  (wdata),
@@ -146,6 +153,7 @@ module tb_io;
       .s_axi_rlast_o  (rlast),
       .s_axi_rvalid_o (rvalid),
       .s_axi_rready_i (rready),
+      .stash_enable_i (stash_enable),
       .req_valid_o    (req_valid),
       .req_ready_i    (req_ready),
       .req_o          (req),
@@ -176,6 +184,8 @@ module tb_io;
   int pool_size = 4;
   int id_count = 4;
   int id_base = 0;
+  int stash_pct = 0;
+  int enable_flip_pct = 0;
 
   line_addr_t line_pool[POOL_MAX];
 
@@ -219,6 +229,12 @@ module tb_io;
   int req_stalls;
   int early_offers;
   int mid_traffic_resets;
+  int stashes;
+  int stash_hints_disabled;
+  int stash_out_of_range;
+  int stash_hints_refused;
+  int enable_cleared_after_aw;
+  int enable_set_after_aw;
 
   task automatic fail(string message);
     errors++;
@@ -319,6 +335,7 @@ module tb_io;
     access.w_leads = $urandom_range(1) == 1;
     access.wline = '0;
     access.wmask = '0;
+    access.user = '0;
     if (write) begin
       for (int beat = 0; beat <= len; beat++) begin
         lanes = lanes_of(access, beat);
@@ -424,7 +441,20 @@ module tb_io;
     return build_access(write, id, line, offset, len, size, burst, random_strobe_mode());
   endfunction
 
+  // Stash hints are drawn only when asked for, so that runs without them draw
+  // as they always did. Targets past the build are picked now and then.
+  function automatic io_awuser_t random_hint();
+    io_awuser_t hint;
+    hint.stash  = $urandom_range(99) < stash_pct;
+    hint.target = ($urandom_range(3) == 0) ? STASH_TARGET_W'($urandom) :
+        STASH_TARGET_W'($urandom_range(NUM_AGENTS - 1));
+    return hint;
+  endfunction
+
   task automatic submit(io_access access);
+    if (access.write && stash_pct != 0) begin
+      access.user = random_hint();
+    end
     if (access.write) begin
       aw_pending.push_back(access);
       w_pending.push_back(access);
@@ -437,6 +467,19 @@ module tb_io;
   task automatic accept(io_access access);
     access.accepted = 1'b1;
     access.accepted_at = cycle;
+    if (access.write) begin
+      access.enable_at_aw = stash_enable;
+      if (access.user.stash && stash_enable && access.supported) begin
+        if (int'(access.user.target) < NUM_AGENTS) begin
+          access.stash = 1'b1;
+        end else begin
+          access.stash_error = 1'b1;
+          stash_out_of_range++;
+        end
+      end
+      stash_hints_disabled += (access.user.stash && !stash_enable) ? 1 : 0;
+      stash_hints_refused += (access.user.stash && !access.supported) ? 1 : 0;
+    end
     if (access.write) begin
       b_expect[access.id].push_back(access);
     end else begin
@@ -451,6 +494,9 @@ module tb_io;
         access.waited_line = 1'b1;
       end
       line_pending[access.line].push_back(access);
+      if (access.stash_error) begin
+        refused_pending.push_back(access);
+      end
       if (access.write) begin
         if (write_order[access.id].size() > 0) begin
           access.waited_id = 1'b1;
@@ -565,7 +611,7 @@ module tb_io;
       end
     end
     if (found < 0) begin
-      fail($sformatf("error event for line %h with no refused access", err.line));
+      fail($sformatf("error event for line %h with no refused access or stash error", err.line));
     end else begin
       refused_pending.delete(found);
     end
@@ -615,6 +661,25 @@ module tb_io;
       if (req.io_full != (access.wmask == '1)) begin
         fail($sformatf("write %0d: io_full %0d", access.serial, req.io_full));
       end
+      if (req.stash != access.stash) begin
+        fail($sformatf("write %0d: stash %0d, expected %0d (hint %0d target %0d enable at AW %0d)",
+                       access.serial, req.stash, access.stash, access.user.stash,
+                       access.user.target, access.enable_at_aw));
+      end
+      if (access.stash && req.stash_target != agent_t'(access.user.target)) begin
+        fail($sformatf("write %0d: stash target %0d, expected %0d", access.serial,
+                       req.stash_target, access.user.target));
+      end
+      if (access.stash_error) begin
+        foreach (refused_pending[i]) begin
+          if (refused_pending[i] == access) begin
+            fail($sformatf("write %0d reached the home before its stash error", access.serial));
+          end
+        end
+      end
+      stashes += access.stash ? 1 : 0;
+      enable_cleared_after_aw += (access.stash && !stash_enable) ? 1 : 0;
+      enable_set_after_aw += (access.user.stash && !access.enable_at_aw && stash_enable) ? 1 : 0;
       if (write_order[access.id][0] != access) begin
         fail($sformatf(
              "write %0d issued while an older write of ID %0d is not done", access.serial, access.id
@@ -627,6 +692,9 @@ module tb_io;
     end else begin
       if (req.io_full) begin
         fail("read with io_full set");
+      end
+      if (req.stash) begin
+        fail("read with stash set");
       end
       line_waits += access.waited_line ? 1 : 0;
       read_jobs.push_back('{txn: txn, beat: 0, due: cycle + $urandom_range(home_delay_max)});
@@ -793,6 +861,7 @@ module tb_io;
         awlen <= access.len;
         awsize <= access.size;
         awburst <= access.burst;
+        awuser <= access.user;
       end
     end
     if (!arvalid || arready) begin
@@ -822,6 +891,9 @@ module tb_io;
     end
     rready <= $urandom_range(99) < r_ready_pct;
     bready <= $urandom_range(99) < b_ready_pct;
+    if (enable_flip_pct != 0 && $urandom_range(99) < enable_flip_pct) begin
+      stash_enable <= !stash_enable;
+    end
   endtask
 
   task automatic drive_junk();
@@ -831,6 +903,7 @@ module tb_io;
     awlen <= 8'($urandom);
     awsize <= 3'($urandom);
     awburst <= 2'($urandom);
+    awuser <= io_awuser_t'(cycle);
     arvalid <= $urandom_range(1);
     arid <= IO_ID_W'($urandom);
     araddr <= AXI_ADDR_W'({$urandom, $urandom});
@@ -951,6 +1024,7 @@ module tb_io;
     awlen <= access.len;
     awsize <= access.size;
     awburst <= access.burst;
+    awuser <= access.user;
     wvalid <= 1'b1;
     wdata <= access.wdata[0];
     wstrb <= access.wstrb[0];
@@ -1080,6 +1154,55 @@ module tb_io;
     drain("directed read back");
   endtask
 
+  function automatic io_access stash_write(int id, line_addr_t line, int offset, int len,
+                                           int size, logic [1:0] burst, int target);
+    io_access access;
+    access = build_access(1'b1, id, line, offset, len, size, burst, 0);
+    access.user = '{stash: 1'b1, target: STASH_TARGET_W'(target)};
+    return access;
+  endfunction
+
+  // Submit a stashed write, and once its AW is taken set the enable to the
+  // given value
+  task automatic stash_then_enable(io_access access, bit enable_after);
+    submit(access);
+    while (!access.accepted) begin
+      @(negedge clk);
+    end
+    stash_enable = enable_after;
+  endtask
+
+  // Stash hints: carried targets, the enable taken at AW only, targets past
+  // the build and refused accesses with a hint
+  task automatic directed_stash();
+    line_addr_t line;
+    line = line_pool[1];
+    set_knobs(100, 100, 100, 100, 3, 1, 1);
+    stash_enable = 1'b1;
+    submit(stash_write(1, line, 0, 1, 5, BURST_INCR, 1));
+    submit(stash_write(2, line, 8, 0, 2, BURST_INCR, NUM_AGENTS - 1));
+    submit(stash_write(3, line, 0, 1, 5, BURST_INCR, 0));
+    drain("stash targets");
+
+    // Target outside the build, small build only: logged once, no stash, OKAY
+    submit(stash_write(4, line, 0, 1, 5, BURST_INCR, (1 << STASH_TARGET_W) - 1));
+    submit(stash_write(5, line, 4, 0, 2, BURST_INCR, NUM_AGENTS % (1 << STASH_TARGET_W)));
+    drain("stash target out of range");
+
+    // Refused with a hint, in range and out of range: one event each, no stash
+    submit(stash_write(6, line, 48, 1, 5, BURST_INCR, 0));
+    submit(stash_write(7, line, 0, 0, 6, BURST_INCR, (1 << STASH_TARGET_W) - 1));
+    drain("stash refused");
+
+    // The enable counts at the AW handshake and nowhere else
+    stash_enable = 1'b0;
+    stash_then_enable(stash_write(8, line, 0, 1, 5, BURST_INCR, 2), 1'b1);
+    drain("stash enable set after AW");
+    stash_then_enable(stash_write(9, line, 0, 1, 5, BURST_INCR, 3), 1'b0);
+    drain("stash enable cleared after AW");
+    stash_enable = 1'b1;
+  endtask
+
   int seed;
 
   initial begin
@@ -1089,6 +1212,7 @@ module tb_io;
     cycle = 0;
     serial = 0;
     offer_first = 1'b0;
+    stash_enable = 1'b1;
     // Start high so that the reset below is an edge the flops see
     rst_n = 1'b1;
     #1;
@@ -1138,6 +1262,17 @@ module tb_io;
       drain("after reset");
     end
 
+    // Stash hints, directed and then random with the enable flipping
+    directed_stash();
+    set_knobs(70, 70, 70, 80, 10, 3, 3);
+    stash_pct = 60;
+    enable_flip_pct = 10;
+    random_traffic(300, 80);
+    drain("stash random");
+    stash_pct = 0;
+    enable_flip_pct = 0;
+    stash_enable = 1'b1;
+
     // What the run must have exercised
     $display("reads %0d supported %0d refused, writes %0d supported %0d refused (%0d full)",
              reads_supported, reads_refused, writes_supported, writes_refused, full_writes);
@@ -1145,6 +1280,15 @@ module tb_io;
              narrow_beats, multi_beat, line_waits, id_write_waits, read_reorders);
     $display("stall cycles R %0d B %0d request %0d, early offers %0d, resets %0d, %0d cycles",
              r_stalls, b_stalls, req_stalls, early_offers, mid_traffic_resets, cycle);
+    $display("stashes %0d, hints with the enable low %0d, out of range %0d, refused %0d",
+             stashes, stash_hints_disabled, stash_out_of_range, stash_hints_refused);
+    $display("enable cleared after AW %0d, set after AW %0d", enable_cleared_after_aw,
+             enable_set_after_aw);
+    if (stashes == 0 || stash_hints_disabled == 0 || stash_hints_refused == 0 ||
+        enable_cleared_after_aw == 0 || enable_set_after_aw == 0 ||
+        (NUM_AGENTS < (1 << STASH_TARGET_W) && stash_out_of_range == 0)) begin
+      fail("a stash stimulus class was never reached");
+    end
     if (reads_refused == 0 || writes_refused == 0 || full_writes == 0 || narrow_beats == 0 ||
         multi_beat == 0 || line_waits == 0 || id_write_waits == 0 || read_reorders == 0 ||
         r_stalls == 0 || b_stalls == 0 || req_stalls == 0 || early_offers == 0 ||

@@ -31,9 +31,13 @@ module tb_regs;
   localparam logic [11:0] REG_INJECT_DIR_MASK0 = 12'h05C;
   localparam logic [11:0] REG_INJECT_DIR_MASK1 = 12'h060;
   localparam logic [11:0] REG_CNT_FIRST = 12'h080;
-  localparam logic [11:0] REG_CNT_LAST = 12'h09C;
+  localparam logic [11:0] REG_CNT_LAST = 12'h0A8;
+  localparam logic [11:0] REG_CNT_STASH_ACCEPTED = 12'h0A0;
+  localparam logic [11:0] REG_CNT_STASH_DECLINED = 12'h0A4;
+  localparam logic [11:0] REG_CNT_STASH_DROPPED = 12'h0A8;
+  localparam int unsigned NUM_COUNTERS = 11;
 
-  localparam logic [11:0] READ_ONLY_REGS[17] = '{
+  localparam logic [11:0] READ_ONLY_REGS[20] = '{
       REG_ID,
       REG_CONFIG0,
       REG_CONFIG1,
@@ -50,7 +54,10 @@ module tb_regs;
       12'h090,
       12'h094,
       12'h098,
-      12'h09C
+      12'h09C,
+      REG_CNT_STASH_ACCEPTED,
+      REG_CNT_STASH_DECLINED,
+      REG_CNT_STASH_DROPPED
   };
   localparam logic [11:0] READ_WRITE_REGS[8] = '{
       REG_CTRL,
@@ -62,7 +69,7 @@ module tb_regs;
       REG_INJECT_DIR_MASK0,
       REG_INJECT_DIR_MASK1
   };
-  localparam logic [11:0] UNLISTED_REGS[14] = '{
+  localparam logic [11:0] UNLISTED_REGS[16] = '{
       12'h00C,
       12'h034,
       12'h038,
@@ -72,8 +79,10 @@ module tb_regs;
       12'h04C,
       12'h064,
       12'h07C,
-      12'h0A0,
-      12'h0A4,
+      12'h0AC,
+      12'h0B0,
+      12'h0BC,
+      12'h0C0,
       12'h100,
       12'h800,
       12'hFFC
@@ -83,7 +92,7 @@ module tb_regs;
   localparam logic [31:0] ID_VALUE = 32'h5348_0100;
   localparam logic [31:0] CONFIG0_VALUE = (BUILD_ID == 0) ? 32'h0410_4020 : 32'h1208_1008;
   localparam logic [31:0] CONFIG1_VALUE = (BUILD_ID == 0) ? 32'h2092_1000 : 32'h1081_1000;
-  localparam logic [31:0] CTRL_RESET = 32'h0000_0001;
+  localparam logic [31:0] CTRL_RESET = 32'h0000_0005;
   localparam logic [31:0] INT_ENABLE_RESET = 32'h0000_017E;
   localparam logic [31:0] INT_FIELDS = 32'h0000_017F;
   localparam int unsigned LOG_OVERFLOW_BIT = 8;
@@ -138,6 +147,7 @@ module tb_regs;
   err_event_t [NUM_SOURCES-1:0] err;
   perf_event_t perf_event;
   logic spec_enable;
+  logic stash_enable;
   logic inj_valid;
   logic inj_ready;
   sf_inject_t inj;
@@ -164,6 +174,7 @@ module tb_regs;
       .err_i        (err),
       .event_i      (perf_event),
       .spec_enable_o(spec_enable),
+      .stash_enable_o(stash_enable),
       .inj_valid_o  (inj_valid),
       .inj_ready_i  (inj_ready),
       .inj_o        (inj),
@@ -178,6 +189,7 @@ module tb_regs;
 
   // Register model
   bit model_spec;
+  bit model_stash;
   logic [31:0] model_int_enable;
   logic [31:0] model_int_status;
   logic [15:0] model_retired;
@@ -189,7 +201,7 @@ module tb_regs;
   logic [3:0] model_inject_way;
   logic [MASK_W-1:0] model_tag_mask;
   logic [MASK_W-1:0] model_dir_mask;
-  logic [31:0] model_counter[8];
+  logic [31:0] model_counter[NUM_COUNTERS];
   bit model_irq;
 
   // Inputs taken by the block at the last edge, applied at the next
@@ -225,6 +237,8 @@ module tb_regs;
   bit [NUM_SOURCES-1:0] directed_valid;
   err_event_t [NUM_SOURCES-1:0] directed_err;
   bit preload_request;
+  bit directed_event_pending;
+  perf_event_t directed_event;
   logic [31:0] preload_single;
   logic [31:0] preload_counter;
 
@@ -314,7 +328,7 @@ module tb_regs;
       REG_ID: result.data = ID_VALUE;
       REG_CONFIG0: result.data = CONFIG0_VALUE;
       REG_CONFIG1: result.data = CONFIG1_VALUE;
-      REG_CTRL: result.data = {31'b0, model_spec};
+      REG_CTRL: result.data = {29'b0, model_stash, 1'b0, model_spec};
       REG_STATUS: result.data = {model_retired, 15'b0, init_done};
       REG_INT_ENABLE: result.data = model_int_enable;
       REG_INT_STATUS: result.data = model_int_status;
@@ -345,6 +359,7 @@ module tb_regs;
 
   function automatic void model_reset();
     model_spec = 1;
+    model_stash = 1;
     model_int_enable = INT_ENABLE_RESET;
     model_int_status = '0;
     model_retired = '0;
@@ -386,7 +401,7 @@ module tb_regs;
     logic [11:0] offset;
     logic [31:0] merged;
     bit old_arm;
-    int unsigned counter_add[8];
+    int unsigned counter_add[NUM_COUNTERS];
 
     if (!rst_n) return;
 
@@ -405,6 +420,7 @@ module tb_regs;
           if (apb_current.strb[0]) begin
             model_spec = apb_current.data[0];
             counter_clear = apb_current.data[1];
+            model_stash = apb_current.data[2];
           end
         end
         REG_INT_ENABLE: begin
@@ -515,9 +531,12 @@ module tb_regs;
         32'(pending_event.spec_dropped),
         32'(pending_event.mem_write),
         32'(pending_event.eviction),
-        32'(pending_event.back_inval)
+        32'(pending_event.back_inval),
+        32'(pending_event.stash_accepted),
+        32'(pending_event.stash_declined),
+        32'(pending_event.stash_dropped)
     };
-    for (int c = 0; c < 8; c++) begin
+    for (int c = 0; c < NUM_COUNTERS; c++) begin
       if (model_counter[c] == 32'hFFFF_FFFF && counter_add[c] != 0 && !counter_clear) begin
         cover_counter_wrapped++;
       end
@@ -542,6 +561,8 @@ module tb_regs;
     logic [COLUMN_W-1:0] tag_flip;
     if (spec_enable !== model_spec)
       fail($sformatf("spec_enable_o %b, expected %b", spec_enable, model_spec));
+    if (stash_enable !== model_stash)
+      fail($sformatf("stash_enable_o %b, expected %b", stash_enable, model_stash));
     if (!rst_n) begin
       if (irq !== 1'b0) fail("irq_o high in reset");
       if (inj_valid !== 1'b0) fail("inj_valid_o high in reset");
@@ -619,14 +640,14 @@ module tb_regs;
     txn.wait_release = 0;
     pick = $urandom_range(99);
     if (pick < 40) begin
-      txn.addr = READ_ONLY_REGS[$urandom_range(16)];
+      txn.addr = READ_ONLY_REGS[$urandom_range($size(READ_ONLY_REGS) - 1)];
     end else if (pick < 70) begin
       txn.addr = READ_WRITE_REGS[$urandom_range(7)];
     end else if (pick < 85) begin
       txn.addr  = REG_ERR_LOG_CTRL;
       txn.write = $urandom_range(9) != 0;
     end else if (pick < 95) begin
-      txn.addr = UNLISTED_REGS[$urandom_range(13)];
+      txn.addr = UNLISTED_REGS[$urandom_range($size(UNLISTED_REGS) - 1)];
     end else begin
       txn.addr = 12'($urandom);
     end
@@ -670,7 +691,7 @@ module tb_regs;
     if (preload_request) begin
       dut.single_count_q = preload_single;
       model_single = preload_single;
-      for (int c = 0; c < 8; c++) begin
+      for (int c = 0; c < NUM_COUNTERS; c++) begin
         dut.counter_q[c] = preload_counter;
         model_counter[c] = preload_counter;
       end
@@ -724,6 +745,10 @@ module tb_regs;
     perf_event = '0;
     for (int c = 0; c < $bits(perf_event_t); c++) begin
       perf_event[c] = $urandom_range(99) < event_rate;
+    end
+    if (directed_event_pending) begin
+      perf_event = directed_event;
+      directed_event_pending = 0;
     end
     retire = $urandom_range(99) < retire_rate;
     if (random_apb && $urandom_range(999) == 0) init_done_value = !init_done_value;
@@ -819,6 +844,13 @@ module tb_regs;
     wait (!directed_pending);
   endtask
 
+  task automatic fire_event(perf_event_t value);
+    @(posedge clk);
+    directed_event = value;
+    directed_event_pending = 1;
+    wait (!directed_event_pending);
+  endtask
+
   task automatic reset_block(int unsigned count);
     @(posedge clk);
     reset_request = count;
@@ -880,6 +912,7 @@ module tb_regs;
       read_expect(offset, 32'h0, "event counter");
     end
     if (spec_enable !== 1'b1) fail("spec_enable_o low after reset");
+    if (stash_enable !== 1'b1) fail("stash_enable_o low after reset");
 
     // Init done shows in STATUS
     init_done_value = 1;
@@ -957,7 +990,7 @@ module tb_regs;
     wait_cycles(3);
     write_reg(REG_CTRL, 32'h0000_0002, 4'b0000);
     write_reg(REG_CTRL, 32'h0000_0000, 4'b1110);
-    read_expect(REG_CTRL, 32'h1, "CTRL after writes without byte 0");
+    read_expect(REG_CTRL, CTRL_RESET, "CTRL after writes without byte 0");
     if (model_counter[0] == 0 && model_counter[1] == 0) fail("no counter events before the clear");
     write_reg(REG_CTRL, 32'h0000_0002);
     read_expect(REG_CTRL, 32'h0, "CTRL with SPEC_READ_EN low");
@@ -968,6 +1001,69 @@ module tb_regs;
     write_reg(REG_CTRL, 32'h0000_0003);
     read_expect(REG_CTRL, 32'h1, "CTRL with SPEC_READ_EN high");
     if (spec_enable !== 1'b1) fail("spec_enable_o does not follow SPEC_READ_EN");
+  endtask
+
+  // STASH_EN and the three stash counters
+  task automatic test_stash();
+    perf_event_t value;
+    int accepted, declined, dropped;
+
+    // The enable is bit 2 and leaves the other CTRL bits alone
+    write_reg(REG_CTRL, 32'h0000_0001);
+    read_expect(REG_CTRL, 32'h1, "CTRL with STASH_EN low");
+    if (stash_enable !== 1'b0) fail("stash_enable_o does not follow STASH_EN");
+    if (spec_enable !== 1'b1) fail("spec_enable_o moved with STASH_EN");
+    write_reg(REG_CTRL, 32'h0000_0004);
+    read_expect(REG_CTRL, 32'h4, "CTRL with STASH_EN high and SPEC_READ_EN low");
+    if (stash_enable !== 1'b1) fail("stash_enable_o does not follow STASH_EN");
+    write_reg(REG_CTRL, 32'h0000_0000, 4'b1110);
+    read_expect(REG_CTRL, 32'h4, "STASH_EN after a write without byte 0");
+    write_reg(REG_CTRL, 32'h0000_0007);
+    read_expect(REG_CTRL, 32'h5, "CTRL after COUNTER_CLEAR with both enables");
+
+    // Each stash event counts in its own counter alone
+    accepted = 0;
+    declined = 0;
+    dropped = 0;
+    for (int n = 0; n < 9; n++) begin
+      value = '0;
+      value.stash_accepted = n % 2 == 0;
+      value.stash_declined = n % 3 == 0;
+      value.stash_dropped = n == 4 || n == 7;
+      accepted += int'(value.stash_accepted);
+      declined += int'(value.stash_declined);
+      dropped += int'(value.stash_dropped);
+      fire_event(value);
+      if (n == 5) wait_cycles(3);
+    end
+    wait_cycles(3);
+    read_expect(REG_CNT_STASH_ACCEPTED, 32'(accepted), "CNT_STASH_ACCEPTED");
+    read_expect(REG_CNT_STASH_DECLINED, 32'(declined), "CNT_STASH_DECLINED");
+    read_expect(REG_CNT_STASH_DROPPED, 32'(dropped), "CNT_STASH_DROPPED");
+    for (logic [11:0] offset = REG_CNT_FIRST; offset < REG_CNT_STASH_ACCEPTED; offset += 4) begin
+      read_expect(offset, 32'h0, "release 1.0 counter after stash events");
+    end
+
+    // COUNTER_CLEAR clears them with the others, and a reset too
+    write_reg(REG_CTRL, 32'h0000_0006);
+    for (logic [11:0] offset = REG_CNT_FIRST; offset <= REG_CNT_LAST; offset += 4) begin
+      read_expect(offset, 32'h0, "event counter after COUNTER_CLEAR");
+    end
+    value = '0;
+    value.stash_accepted = 1'b1;
+    value.stash_declined = 1'b1;
+    value.stash_dropped = 1'b1;
+    fire_event(value);
+    fire_event(value);
+    wait_cycles(3);
+    read_expect(REG_CNT_STASH_DROPPED, 32'h2, "CNT_STASH_DROPPED before the reset");
+    write_reg(REG_CTRL, 32'h0000_0000);
+    reset_block(3);
+    read_expect(REG_CTRL, CTRL_RESET, "CTRL after a reset with both enables low");
+    if (stash_enable !== 1'b1) fail("stash_enable_o low after reset");
+    read_expect(REG_CNT_STASH_ACCEPTED, 32'h0, "CNT_STASH_ACCEPTED after reset");
+    read_expect(REG_CNT_STASH_DECLINED, 32'h0, "CNT_STASH_DECLINED after reset");
+    read_expect(REG_CNT_STASH_DROPPED, 32'h0, "CNT_STASH_DROPPED after reset");
   endtask
 
   task automatic test_log_order();
@@ -1190,6 +1286,7 @@ module tb_regs;
     init_done_value = 0;
     directed_pending = 0;
     preload_request = 0;
+    directed_event_pending = 0;
     err_valid = '0;
     err = '0;
     perf_event = '0;
@@ -1206,6 +1303,7 @@ module tb_regs;
     test_interrupt();
     test_injection();
     test_saturation();
+    test_stash();
 
     // Random traffic: light errors with busy software, then bursts that overflow
     random_phase(RANDOM_CYCLES / 2, 5, 60);
