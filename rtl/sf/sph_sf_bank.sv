@@ -258,13 +258,15 @@ module sph_sf_bank
   sf_dir_t named_dir;
   sf_dir_t hit_dir;
   logic hit_busy;
-  logic free_valid;
-  way_t free_way;
-  logic victim_valid;
   way_t victim_way;
   sf_entry_t victim;
   logic retired_in_set;
   logic shared_all_in_set;
+  way_t result_way;
+  logic need_victim;
+  logic park;
+  logic recover;
+  logic stash_way;
   way_mask_t repair;
   sf_word_t [SF_WAYS-1:0] repair_word;
   logic correct;
@@ -279,6 +281,8 @@ module sph_sf_bank
       .live_i             (live_i),
       .line_i             (s3_op_q.line),
       .named_way_i        (s3_op_q.way),
+      .alloc_i            (s3_op_q.alloc),
+      .stash_i            (s3_op_q.stash),
       .rotate_mask_i      (rotate_mask_q),
       .tag_syndrome_o     (tag_syndrome),
       .dir_syndrome_o     (dir_syndrome),
@@ -288,13 +292,16 @@ module sph_sf_bank
       .hit_way_o          (hit_way),
       .hit_dir_o          (hit_dir),
       .hit_busy_o         (hit_busy),
-      .free_valid_o       (free_valid),
-      .free_way_o         (free_way),
-      .victim_valid_o     (victim_valid),
       .victim_way_o       (victim_way),
       .victim_o           (victim),
       .retired_in_set_o   (retired_in_set),
       .shared_all_in_set_o(shared_all_in_set),
+      .way_o              (result_way),
+      .reserve_o          (rsp_reserve_o),
+      .need_victim_o      (need_victim),
+      .park_o             (park),
+      .recover_o          (recover),
+      .stash_way_o        (stash_way),
       .repair_o           (repair),
       .repair_word_o      (repair_word),
       .fixed_tag_o        (fixed_tag),
@@ -360,34 +367,20 @@ module sph_sf_bank
     end
   end
 
-  // Lookup result
-  always_comb begin
-    rsp_o = '0;
-    rsp_o.hid = s3_op_q.hid;
-    rsp_o.set = line_index(s3_op_q.line);
-    rsp_o.wake_seen = s3_seen_q || wake_i || wake_next_i;
-    rsp_reserve_o = 1'b0;
-    if (hit) begin
-      rsp_o.hit = 1'b1;
-      rsp_o.way = hit_way;
-      rsp_o.dir = hit_dir;
-      rsp_o.recover = hit_dir.kind == DIR_SHARED_ALL;
-      rsp_reserve_o = 1'b1;
-    end else begin
-      rsp_o.recover = retired_in_set;
-      if (s3_op_q.alloc && free_valid) begin
-        rsp_o.way = free_way;
-        rsp_reserve_o = 1'b1;
-      end else if (s3_op_q.alloc && victim_valid) begin
-        rsp_o.way = victim_way;
-        rsp_o.need_victim = 1'b1;
-        rsp_o.victim = victim;
-        rsp_reserve_o = 1'b1;
-      end else if (s3_op_q.alloc) begin
-        rsp_o.park = 1'b1;
-      end
-    end
-  end
+  // Lookup result. The directory field is zero on a miss.
+  assign rsp_o = '{
+          hid: s3_op_q.hid,
+          set: line_index(s3_op_q.line),
+          hit: hit,
+          way: result_way,
+          dir: hit_dir,
+          need_victim: need_victim,
+          victim: need_victim ? victim : '0,
+          park: park,
+          wake_seen: s3_seen_q || wake_i || wake_next_i,
+          recover: recover,
+          stash_way: stash_way
+      };
 
   assign rsp_valid_o = s3_lookup_done;
   assign rsp_hit_busy_o = hit && hit_busy;
@@ -663,6 +656,8 @@ module sph_sf_bank
               rst_ni)
   `SPH_ASSERT(no_write_in_freeze_a, !(frozen && (write_issue || s5_valid_q)), clk_i, rst_ni)
   `SPH_ASSERT(result_known_a, !rsp_valid_o || !$isunknown(rsp_o), clk_i, rst_ni)
+  `SPH_ASSERT(stash_never_waits_a,
+              !(rsp_valid_o && s3_op_q.stash) || !(rsp_o.park || rsp_o.need_victim), clk_i, rst_ni)
   `SPH_ASSERT(no_inject_in_init_a, !(init_active_i && inj_apply_o), clk_i, rst_ni)
   // verilog_format: off
   `SPH_ASSERT(victim_reads_reserved_way_a,

@@ -18,6 +18,8 @@ module sph_sf_lookup
     input  way_mask_t                live_i,
     input  line_addr_t               line_i,
     input  way_t                     named_way_i,
+    input  logic                     alloc_i,
+    input  logic                     stash_i,
     input  way_mask_t                rotate_mask_i,
     output syndrome_t  [SF_WAYS-1:0] tag_syndrome_o,
     output syndrome_t  [SF_WAYS-1:0] dir_syndrome_o,
@@ -27,13 +29,17 @@ module sph_sf_lookup
     output way_t                     hit_way_o,
     output sf_dir_t                  hit_dir_o,
     output logic                     hit_busy_o,
-    output logic                     free_valid_o,
-    output way_t                     free_way_o,
-    output logic                     victim_valid_o,
     output way_t                     victim_way_o,
     output sf_entry_t                victim_o,
     output logic                     retired_in_set_o,
     output logic                     shared_all_in_set_o,
+    // Lookup result
+    output way_t                     way_o,
+    output logic                     reserve_o,
+    output logic                     need_victim_o,
+    output logic                     park_o,
+    output logic                     recover_o,
+    output logic                     stash_way_o,
     output way_mask_t                repair_o,
     output sf_word_t   [SF_WAYS-1:0] repair_word_o,
     output sf_tag_t    [SF_WAYS-1:0] fixed_tag_o,
@@ -57,6 +63,9 @@ module sph_sf_lookup
   way_mask_t candidate;
   way_mask_t no_owner;
   way_mask_t victim_onehot;
+  logic free_valid;
+  way_t free_way;
+  logic victim_valid;
   logic [SF_WAYS-1:0] syndrome_nonzero;
 
   localparam sf_dir_t SharedAllDir = '{kind: DIR_SHARED_ALL, default: '0};
@@ -160,9 +169,9 @@ module sph_sf_lookup
       .candidate_i    (candidate),
       .no_owner_i     (no_owner),
       .rotate_mask_i  (rotate_mask_i),
-      .free_valid_o   (free_valid_o),
-      .free_way_o     (free_way_o),
-      .victim_valid_o (victim_valid_o),
+      .free_valid_o   (free_valid),
+      .free_way_o     (free_way),
+      .victim_valid_o (victim_valid),
       .victim_onehot_o(victim_onehot),
       .victim_way_o   (victim_way_o)
   );
@@ -177,6 +186,36 @@ module sph_sf_lookup
     end
   end
   assign retired_in_set_o = (retired != '0);
+
+  // Lookup result. Every hit reserves its way. A stash miss takes a free way
+  // through the same priority as an allocating miss, or nothing, so it never
+  // parks and never asks for a victim.
+  always_comb begin
+    way_o = '0;
+    reserve_o = 1'b0;
+    need_victim_o = 1'b0;
+    park_o = 1'b0;
+    stash_way_o = 1'b0;
+    if (hit_o) begin
+      way_o = hit_way_o;
+      reserve_o = 1'b1;
+      recover_o = hit_dir_o.kind == DIR_SHARED_ALL;
+      stash_way_o = stash_i;
+    end else begin
+      recover_o = retired_in_set_o;
+      if ((alloc_i || stash_i) && free_valid) begin
+        way_o = free_way;
+        reserve_o = 1'b1;
+        stash_way_o = stash_i;
+      end else if (alloc_i && victim_valid) begin
+        way_o = victim_way_o;
+        reserve_o = 1'b1;
+        need_victim_o = 1'b1;
+      end else if (alloc_i) begin
+        park_o = 1'b1;
+      end
+    end
+  end
 
   // Named way of a victim read. The way is reserved, so a lost tag can only
   // have been the victim's own, and a directory field that still shows a copy

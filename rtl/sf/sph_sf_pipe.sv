@@ -102,6 +102,7 @@ module sph_sf_pipe
           hid: lane_lk_i.hid,
           line: lane_lk_i.line,
           alloc: lane_lk_i.alloc,
+          stash: lane_lk_i.stash,
           agent: '0,
           way: '0
       };
@@ -110,6 +111,7 @@ module sph_sf_pipe
           hid: '0,
           line: lane_rmw_i.line,
           alloc: 1'b0,
+          stash: 1'b0,
           agent: lane_rmw_i.agent,
           way: '0
       };
@@ -118,6 +120,7 @@ module sph_sf_pipe
           hid: relk_buf_q.hid,
           line: relk_buf_q.line,
           alloc: relk_buf_q.alloc,
+          stash: relk_buf_q.stash,
           agent: '0,
           way: '0
       };
@@ -126,6 +129,7 @@ module sph_sf_pipe
           hid: vic_buf_q.hid,
           line: vic_buf_q.line,
           alloc: 1'b0,
+          stash: 1'b0,
           agent: '0,
           way: vic_buf_q.way
       };
@@ -605,6 +609,9 @@ module sph_sf_pipe
   // Assertions
   `SPH_ASSERT(lane_lookup_granted_a, !lane_lk_valid_i || lane_allowed_q, clk_i, rst_ni)
   `SPH_ASSERT(lane_evict_granted_a, !lane_rmw_valid_i || lane_allowed_q, clk_i, rst_ni)
+  `SPH_ASSERT(lane_stash_no_alloc_a, !(lane_lk_valid_i && lane_lk_i.stash && lane_lk_i.alloc),
+              clk_i, rst_ni)
+  `SPH_ASSERT(relk_stash_no_alloc_a, !(relk_valid_i && relk_i.stash && relk_i.alloc), clk_i, rst_ni)
   `SPH_ASSERT_ONEHOT0(one_result_a, rsp_valid, clk_i, rst_ni)
   `SPH_ASSERT_ONEHOT0(one_lookup_read_a, lookup_grant, clk_i, rst_ni)
   // verilog_format: off

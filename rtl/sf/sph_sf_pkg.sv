@@ -29,12 +29,13 @@ package sph_sf_pkg;
     OP_VICTIM = 2'd2
   } sf_op_kind_e;
 
-  // way is used by victim reads only
+  // way is used by victim reads only, stash by lookups only
   typedef struct packed {
     sf_op_kind_e kind;
     hid_t        hid;
     line_addr_t  line;
     logic        alloc;
+    logic        stash;
     agent_t      agent;
     way_t        way;
   } sf_op_t;

@@ -128,6 +128,7 @@ package sf_model_pkg;
     int hid;
     line_addr_t line;
     bit alloc;
+    bit stash;
     longint accept;
     longint seq;
   endclass
@@ -361,7 +362,9 @@ package sf_model_pkg;
     // Legality of one result against one state; an empty string is legal.
     // A victim is an invalid way, else a way with no owner, else any way that
     // is not busy, and among those allowed it is the first one above the last
-    // victim of the bank (last_victim), wrapping around.
+    // victim of the bank (last_victim), wrapping around. A stash lookup holds
+    // the hit way, or on a miss an invalid way that is not busy, or nothing,
+    // and never parks or takes a victim.
     function string judge(Lookup lookup, SetState read_state, sf_lookup_rsp_t rsp, bit hit_reserved,
                           int last_victim, output bit faults_seen);
       SetState state;
@@ -411,17 +414,28 @@ package sf_model_pkg;
         if (rsp.recover != (view[hit_way].kind == DIR_SHARED_ALL)) return "recover on hit";
         if (rsp.need_victim || rsp.park) return "hit with victim or park";
         if (hit_reserved != state.busy(hit_way)) return "reserved-way flag";
+        if (rsp.stash_way != lookup.stash) return "stash way flag on a hit";
         return "";
       end
 
       if (rsp.hit) return "unexpected hit";
       if (hit_reserved) return "reserved-way flag on a miss";
       if (rsp.recover != retired) return "recover on miss";
+      way = int'(rsp.way);
+      if (lookup.stash) begin
+        if (rsp.need_victim || rsp.park) return "stash with victim or park";
+        if (any_free && !rsp.stash_way) return "stash took no free way";
+        if (!any_free && rsp.stash_way) return "stash way without a free way";
+        if (any_free && (lost[way] || view[way].kind != DIR_INVALID || state.busy(way))) begin
+          return "stash way is not free";
+        end
+        return "";
+      end
+      if (rsp.stash_way) return "stash way without stash";
       if (!lookup.alloc) begin
         if (rsp.need_victim || rsp.park) return "victim or park without alloc";
         return "";
       end
-      way = int'(rsp.way);
       if (any_free) begin
         if (rsp.need_victim || rsp.park) return "victim or park with a free way";
         if (lost[way] || view[way].kind != DIR_INVALID || state.busy(way)) begin

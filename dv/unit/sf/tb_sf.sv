@@ -95,6 +95,15 @@ module tb_sf;
       .inj_i                (inj)
   );
 
+  // Busy records of the pipe, read to check what each result reserved
+  logic [NUM_HOME_IDS-1:0] dut_record_valid;
+  way_t dut_record_way[NUM_HOME_IDS];
+
+  for (genvar h = 0; h < NUM_HOME_IDS; h++) begin : g_record_peek
+    assign dut_record_valid[h] = u_dut.u_busy.record_q[h].valid;
+    assign dut_record_way[h]   = u_dut.u_busy.record_q[h].way;
+  end
+
   // Test pool
   SetModel sets[POOL_SETS];
   sf_index_t pool_index[POOL_SETS];
@@ -143,6 +152,8 @@ module tb_sf;
   int knob_stall_pct;
   int knob_hold_max;
   int knob_alloc_pct;
+  // Share of the lookups without alloc that stash
+  int knob_stash_pct;
   int knob_handoff_pct;
   int knob_victim_evict_pct;
   bit traffic_on;
@@ -175,6 +186,7 @@ module tb_sf;
   int home_timer[NUM_HOME_IDS];
   int home_partner[NUM_HOME_IDS];
   bit home_alloc[NUM_HOME_IDS];
+  bit home_stash[NUM_HOME_IDS];
   longint home_park_time[NUM_HOME_IDS];
 
   // Port queues
@@ -239,6 +251,11 @@ module tb_sf;
   int count_done_ack_releases;
   int count_rotations;
   int count_write_meets_read;
+  int count_stash_lookups;
+  int count_stash_hits;
+  int count_stash_ways;
+  int count_stash_dropped;
+  int count_stash_recovers;
 
   // Completion writes of the last few cycles by set, for lookups that read
   // their set in the cycle a write was taken
@@ -313,13 +330,15 @@ module tb_sf;
     return dir_encode(live);
   endfunction
 
-  function automatic void start_lookup(int hid, int line, bit alloc);
+  function automatic void start_lookup(int hid, int line, bit alloc, bit stash = 1'b0);
     sf_lookup_t lookup;
     lookup.hid = hid_t'(hid);
     lookup.line = pool_line[line];
     lookup.alloc = alloc;
+    lookup.stash = stash;
     home_line[hid] = line;
     home_alloc[hid] = alloc;
+    home_stash[hid] = stash;
     state[hid] = H_WAIT;
     if (hid < NUM_TRACKERS && lane_queue.size() < 2 && $urandom_range(99) < 80) begin
       lane_queue.push_back(lookup);
@@ -409,12 +428,14 @@ module tb_sf;
     longint chosen;
     int hid;
     int bank;
+    bit reserves;
+    string reserves_text;
 
     hid = int'(lk_rsp.hid);
     if (trace) begin
-      $display("%0d: result hid %0d hit %b way %0d victim %b park %b wake %b recover %b", cycle,
-               hid, lk_rsp.hit, lk_rsp.way, lk_rsp.need_victim, lk_rsp.park, lk_rsp.wake_seen,
-               lk_rsp.recover);
+      $display("%0d: result hid %0d hit %b way %0d victim %b park %b wake %b recover %b stash %b",
+               cycle, hid, lk_rsp.hit, lk_rsp.way, lk_rsp.need_victim, lk_rsp.park,
+               lk_rsp.wake_seen, lk_rsp.recover, lk_rsp.stash_way);
     end
     lookup = outstanding[hid];
     if (lookup == null) begin
@@ -501,12 +522,13 @@ module tb_sf;
     // A completion write taken in the cycle of this lookup's read. The way
     // stays busy until the write is in the RAM, so the lookup must not take it
     // as a free way.
-    if (lookup.alloc && clean_legal) begin
+    if ((lookup.alloc || lookup.stash) && clean_legal) begin
       foreach (recent_writes[set][i]) begin
         if (recent_writes[set][i].time_ == cycle - 2 && recent_writes[set][i].hid != hid
             && recent_writes[set][i].line != longint'(lookup.line)) begin
           count_write_meets_read++;
           if (!lk_rsp.hit && !lk_rsp.need_victim && !lk_rsp.park
+              && (lookup.alloc || lk_rsp.stash_way)
               && int'(lk_rsp.way) == recent_writes[set][i].way) begin
             fail($sformatf("home id %0d took way %0d, whose completion write was taken at its read",
                            hid, lk_rsp.way));
@@ -552,7 +574,23 @@ module tb_sf;
       end
       count_replays++;
     end
-    if (lk_rsp.hit || lk_rsp.need_victim || (lookup.alloc && !lk_rsp.park)) begin
+    // Every hit holds its way, as does a miss that takes one. The pipe's busy
+    // record of the home id must then name exactly that way.
+    reserves = lk_rsp.hit || lk_rsp.need_victim || (lookup.alloc && !lk_rsp.park)
+        || lk_rsp.stash_way;
+    reserves_text = "holds";
+    if (!reserves) reserves_text = "holds no";
+    if (dut_record_valid[hid] != reserves || (reserves && dut_record_way[hid] != lk_rsp.way)) begin
+      fail($sformatf(
+           "home id %0d: busy record valid %b way %0d after a result that %s way %0d",
+           hid,
+           dut_record_valid[hid],
+           dut_record_way[hid],
+           reserves_text,
+           lk_rsp.way
+           ));
+    end
+    if (reserves) begin
       Event e;
       e = new();
       e.kind = EV_RECORD;
@@ -573,6 +611,13 @@ module tb_sf;
     if (lk_rsp.park) count_parks++;
     if (lk_rsp_hit_reserved) count_reserved_hits++;
     if (lk_rsp.wake_seen) count_wake_seen++;
+    if (lookup.stash) begin
+      count_stash_lookups++;
+      if (lk_rsp.hit) count_stash_hits++;
+      else if (lk_rsp.stash_way) count_stash_ways++;
+      else count_stash_dropped++;
+      if (lk_rsp.recover) count_stash_recovers++;
+    end
 
     react(hid, set);
   endtask
@@ -656,6 +701,10 @@ module tb_sf;
       end
       return;
     end
+    if (home_stash[hid]) begin
+      finish_stash(hid);
+      return;
+    end
     write = $urandom_range(99) >= knob_release_pct;
     dir   = random_dir(home_dir[hid], home_hit[hid] && home_dir[hid].kind != DIR_SHARED_ALL);
     if (write && $urandom_range(99) < knob_handoff_pct) begin
@@ -671,6 +720,35 @@ module tb_sf;
       end
     end
     queue_write(hid, write, home_line[hid], home_way[hid], dir, 1'b1);
+  endfunction
+
+  // End of a stash that holds a way. An accept writes the target as the only
+  // owner in E and may hand off to a done-ack entry. A decline writes a hit
+  // way invalid and gives a reserved miss way back or writes it invalid.
+  function automatic void finish_stash(int hid);
+    dir_live_t live;
+    int outcome;
+    outcome = $urandom_range(2);
+    if (outcome == 0) begin
+      live = '0;
+      live.kind = DIR_EXACT;
+      live.owner_valid = 1'b1;
+      live.owner = agent_t'($urandom_range(NUM_AGENTS - 1));
+      if ($urandom_range(99) < knob_handoff_pct) begin
+        int entry;
+        entry = free_done_ack();
+        if (entry >= 0) begin
+          state[entry] = H_WRITING;
+          home_line[entry] = home_line[hid];
+          home_way[entry] = home_way[hid];
+          queue_write(hid, 1'b1, home_line[hid], home_way[hid], dir_encode(live), 1'b1, entry);
+          return;
+        end
+      end
+      queue_write(hid, 1'b1, home_line[hid], home_way[hid], dir_encode(live), 1'b1);
+    end else begin
+      queue_write(hid, outcome == 1 || home_hit[hid], home_line[hid], home_way[hid], '0, 1'b0);
+    end
   endfunction
 
   // Accepted write or release
@@ -893,8 +971,13 @@ module tb_sf;
         hid  = free_tracker();
         line = pick_line();
         if (hid >= 0 && line_holder[line] == -1) begin
+          bit alloc;
+          bit stash;
           line_holder[line] = hid;
-          start_lookup(hid, line, $urandom_range(99) < knob_alloc_pct);
+          alloc = $urandom_range(99) < knob_alloc_pct;
+          stash = 1'b0;
+          if (!alloc && knob_stash_pct > 0) stash = $urandom_range(99) < knob_stash_pct;
+          start_lookup(hid, line, alloc, stash);
         end
       end
       if ($urandom_range(99) < knob_evict_pct && evict_queue.size() < 2) pick_eviction();
@@ -1079,6 +1162,7 @@ module tb_sf;
     entry.hid = int'(lookup.hid);
     entry.line = lookup.line;
     entry.alloc = lookup.alloc;
+    entry.stash = lookup.stash;
     entry.accept = cycle;
     entry.seq = cycle * 4 + longint'(port);
     if (outstanding[entry.hid] != null) fail("two lookups for one home id");
@@ -1400,7 +1484,7 @@ module tb_sf;
     home_alloc[hid] = 1'b1;
     state[hid] = H_WAIT;
     relk_valid = 1'b1;
-    relk = '{hid: hid_t'(hid), line: pool_line[1], alloc: 1'b1};
+    relk = '{hid: hid_t'(hid), line: pool_line[1], alloc: 1'b1, stash: 1'b0};
     #1;
     if (!relk_ready) fail("relookup refused in the first cycle after init");
     relk_fire = relk_valid && relk_ready;
@@ -1420,7 +1504,7 @@ module tb_sf;
     home_line[hid] = 0;
     home_alloc[hid] = 1'b1;
     state[hid] = H_WAIT;
-    lane_queue.push_back('{hid: hid_t'(hid), line: pool_line[0], alloc: 1'b1});
+    lane_queue.push_back('{hid: hid_t'(hid), line: pool_line[0], alloc: 1'b1, stash: 1'b0});
     while (!lane_ready_prev) run_cycles(1);
     while (state[hid] == H_WAIT) run_cycles(1);
     if (last_latency != 2) fail($sformatf("idle lookup latency %0d cycles", last_latency));
@@ -1532,7 +1616,7 @@ module tb_sf;
     home_line[hid] = line;
     home_alloc[hid] = alloc;
     state[hid] = H_WAIT;
-    lane_queue.push_back('{hid: hid_t'(hid), line: pool_line[line], alloc: alloc});
+    lane_queue.push_back('{hid: hid_t'(hid), line: pool_line[line], alloc: alloc, stash: 1'b0});
   endfunction
 
   // Tracker A misses and reserves an invalid way. Its completion write and a
@@ -1707,7 +1791,48 @@ module tb_sf;
     drain();
   endtask
 
+  // Random traffic with stash lookups on a reset pipeline: a clean run, one
+  // hot set so that stashes find every way taken, then injected errors
+  task automatic stash_traffic(bit long_run);
+    reset_model();
+    reset_dut();
+    wait_init();
+    knob_alloc_pct = 50;
+    knob_stash_pct = 60;
+    knob_hold_max  = 30;
+    traffic_on     = 1'b1;
+    run_cycles(long_run ? 30000 : 8000);
+    drain();
+    sweep_pool();
+
+    hot_set = 3;
+    knob_hold_max = 200;
+    knob_lookup_pct = 100;
+    traffic_on = 1'b1;
+    run_cycles(long_run ? 10000 : 4000);
+    hot_set = -1;
+    knob_lookup_pct = 70;
+    drain();
+    sweep_pool();
+
+    inject_on = 1'b1;
+    knob_hold_max = 10;
+    traffic_on = 1'b1;
+    run_cycles(long_run ? 20000 : 8000);
+    drain();
+    inject_on = 1'b0;
+    sweep_pool();
+    check_errors();
+    knob_alloc_pct = 85;
+    knob_stash_pct = 0;
+    knob_hold_max  = 30;
+    $display("stash lookups %0d hits %0d free ways %0d none %0d with recover %0d",
+             count_stash_lookups, count_stash_hits, count_stash_ways, count_stash_dropped,
+             count_stash_recovers);
+  endtask
+
   `include "tb_sf_errors.svh"
+  `include "tb_sf_stash.svh"
 
   initial begin
     string test;
@@ -1736,6 +1861,7 @@ module tb_sf;
     knob_stall_pct = 20;
     knob_hold_max = 30;
     knob_alloc_pct = 85;
+    knob_stash_pct = 0;
     knob_handoff_pct = 40;
     knob_victim_evict_pct = 30;
     traffic_on = 1'b0;
@@ -1809,6 +1935,10 @@ module tb_sf;
     race_claim_fail_release();
     sweep_pool();
 
+    // Stash lookups, after everything above for the same reason
+    StashCases::stash_directed();
+    stash_traffic(test == "long");
+
     $display("lookups %0d hits %0d victims %0d parks %0d reserved-way hits %0d wake_seen %0d",
              count_lookups, count_hits, count_victims, count_parks, count_reserved_hits,
              count_wake_seen);
@@ -1827,6 +1957,10 @@ module tb_sf;
     if (count_victim_hits == count_victim_reads) fail("no victim read found its way emptied");
     if (count_done_ack_releases == 0) fail("no done-ack entry released its record");
     if (count_rotations == 0) fail("the victim pointer never wrapped");
+    if (count_stash_hits == 0) fail("no stash lookup hit");
+    if (count_stash_ways == 0) fail("no stash lookup took a free way");
+    if (count_stash_dropped == 0) fail("no stash lookup found every way taken");
+    if (count_stash_recovers == 0) fail("no stash lookup reported recover");
     if (failures != 0) $fatal(1, "%0d checks failed", failures);
     $display("TEST PASSED");
     $finish;

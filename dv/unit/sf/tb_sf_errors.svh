@@ -125,10 +125,11 @@
       repeat (count) d_step();
     endtask
 
-    static task d_lookup(int hid, line_addr_t line, bit alloc, output sf_lookup_rsp_t result);
+    static task d_lookup(int hid, line_addr_t line, bit alloc, output sf_lookup_rsp_t result,
+                         input bit stash = 1'b0);
       int waited;
       relk_valid = 1'b1;
-      relk = '{hid: hid_t'(hid), line: line, alloc: alloc};
+      relk = '{hid: hid_t'(hid), line: line, alloc: alloc, stash: stash};
       while (relk_valid) d_step();
       waited = 0;
       forever begin
@@ -414,7 +415,7 @@
 
       // Another lookup of the set, with the holder's write offset cycles later
       relk_valid = 1'b1;
-      relk = '{hid: hid_t'(2), line: make_line(set, sf_tag_t'(99)), alloc: 1'b0};
+      relk = '{hid: hid_t'(2), line: make_line(set, sf_tag_t'(99)), alloc: 1'b0, stash: 1'b0};
       for (int c = 0; c < offset; c++) d_step();
       wr_valid = 1'b1;
       wr = '0;
