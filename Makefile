@@ -91,8 +91,9 @@ model:
 	$(MAKE) -k -C model
 
 # Proofs of the ingress and its park, the hazard unit, the done-ack table, the
-# release stage and the tracker (its bound to a reduced depth), each followed
-# by the same properties as assertions in the simulator. Every proof step runs
+# release stage, the write-back buffer's stash hold and the tracker (its bound
+# to a reduced depth), each followed by the same properties as assertions in
+# the simulator. Every proof step runs
 # at most three sets at once.
 FORMAL_OUT ?= build/formal
 
@@ -122,6 +123,9 @@ formal:
 	formal/run prove formal/release/release.sby $(FORMAL_OUT) prove || status=1; \
 	formal/run sim release.sim $(FORMAL_OUT)/release.sim.log \
 	  $(call FORMAL_SIM,formal/release/sim.f,sph_release_sim_tb,1) || status=1; \
+	formal/run prove formal/wb_stash/wb_stash.sby $(FORMAL_OUT) prove || status=1; \
+	formal/run sim wb_stash.sim $(FORMAL_OUT)/wb_stash.sim.log \
+	  $(call FORMAL_SIM,formal/wb_stash/sim.f,sph_wb_stash_sim_tb,1) || status=1; \
 	formal/run prove formal/tracker/tracker.sby $(FORMAL_OUT) invariant bounded || status=1; \
 	formal/run sim tracker.sim $(FORMAL_OUT)/tracker.sim.log \
 	  $(call FORMAL_SIM,formal/tracker/sim.f,sph_tracker_sim_tb,1) || status=1; \

@@ -46,6 +46,19 @@ module sph_mem_axi
     input  mem_wr_t  mw_i,
     output logic     mw_done_valid_o,
     output tracker_t mw_done_tracker_o,
+    output wb_t      mw_done_entry_o,
+
+    // End of a declined stash, which frees its entry after its B
+    input logic stash_end_valid_i,
+    input wb_t  stash_end_entry_i,
+
+    // Stash fill reads of the buffer, both beats of one entry per grant
+    input  logic  wb_rd_valid_i,
+    output logic  wb_rd_ready_o,
+    input  wb_t   wb_rd_entry_i,
+    output logic  wb_rd_data_valid_o,
+    output logic  wb_rd_data_beat_o,
+    output data_t wb_rd_data_o,
 
     // Atomic arguments, written at allocation
     input logic         alloc_valid_i,
@@ -144,6 +157,9 @@ module sph_mem_axi
   data_t wb_ram_rd_data;
   logic [AXI_STRB_W-1:0] wb_ram_rd_strobe;
   logic [WB_ENTRIES-1:0] wb_b_done;
+  logic [WB_ENTRIES-1:0] wb_stash_ready;
+  logic wb_fill_end_valid;
+  wb_t wb_fill_end_entry;
 
   logic rd_err_valid;
   err_event_t rd_err;
@@ -234,6 +250,11 @@ module sph_mem_axi
       .mw_i                 (mw_i),
       .mw_done_valid_o      (mw_done_valid_o),
       .mw_done_tracker_o    (mw_done_tracker_o),
+      .mw_done_entry_o      (mw_done_entry_o),
+      .stash_end_valid_i    (stash_end_valid_i),
+      .stash_end_entry_i    (stash_end_entry_i),
+      .fill_end_valid_i     (wb_fill_end_valid),
+      .fill_end_entry_i     (wb_fill_end_entry),
       .wb_rsv_valid_i       (wb_rsv_valid_i),
       .wb_rsv_ready_o       (wb_rsv_ready_o),
       .wb_rsv_line_i        (wb_rsv_line_i),
@@ -266,44 +287,54 @@ module sph_mem_axi
       .ram_rd_beat_i        (wb_ram_rd_beat),
       .ram_rd_data_o        (wb_ram_rd_data),
       .ram_rd_strobe_o      (wb_ram_rd_strobe),
+      .stash_ready_o        (wb_stash_ready),
       .b_done_i             (wb_b_done)
   );
 
   sph_mem_wb_issue u_wb_issue (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .ready_i        (wb_ready),
-      .fill_i         (wb_fill),
-      .line_i         (wb_line),
-      .issue_o        (wb_issue),
-      .issue_grant_o  (wb_issue_grant),
-      .ram_rd_en_o    (wb_ram_rd_en),
-      .ram_rd_entry_o (wb_ram_rd_entry),
-      .ram_rd_beat_o  (wb_ram_rd_beat),
-      .ram_rd_data_i  (wb_ram_rd_data),
-      .ram_rd_strobe_i(wb_ram_rd_strobe),
-      .b_done_o       (wb_b_done),
-      .err_valid_o    (wb_err_valid),
-      .err_ready_i    (wb_err_ready),
-      .err_o          (wb_err),
-      .m_axi_awid_o   (m_axi_awid_o),
-      .m_axi_awaddr_o (m_axi_awaddr_o),
-      .m_axi_awlen_o  (m_axi_awlen_o),
-      .m_axi_awsize_o (m_axi_awsize_o),
-      .m_axi_awburst_o(m_axi_awburst_o),
-      .m_axi_awcache_o(m_axi_awcache_o),
-      .m_axi_awprot_o (m_axi_awprot_o),
-      .m_axi_awvalid_o(m_axi_awvalid_o),
-      .m_axi_awready_i(m_axi_awready_i),
-      .m_axi_wdata_o  (m_axi_wdata_o),
-      .m_axi_wstrb_o  (m_axi_wstrb_o),
-      .m_axi_wlast_o  (m_axi_wlast_o),
-      .m_axi_wvalid_o (m_axi_wvalid_o),
-      .m_axi_wready_i (m_axi_wready_i),
-      .m_axi_bid_i    (m_axi_bid_i),
-      .m_axi_bresp_i  (m_axi_bresp_i),
-      .m_axi_bvalid_i (m_axi_bvalid_i),
-      .m_axi_bready_o (m_axi_bready_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ready_i          (wb_ready),
+      .fill_i           (wb_fill),
+      .line_i           (wb_line),
+      .issue_o          (wb_issue),
+      .issue_grant_o    (wb_issue_grant),
+      .ram_rd_en_o      (wb_ram_rd_en),
+      .ram_rd_entry_o   (wb_ram_rd_entry),
+      .ram_rd_beat_o    (wb_ram_rd_beat),
+      .ram_rd_data_i    (wb_ram_rd_data),
+      .ram_rd_strobe_i  (wb_ram_rd_strobe),
+      .fill_rd_valid_i  (wb_rd_valid_i),
+      .fill_rd_ready_o  (wb_rd_ready_o),
+      .fill_rd_entry_i  (wb_rd_entry_i),
+      .fill_data_valid_o(wb_rd_data_valid_o),
+      .fill_data_beat_o (wb_rd_data_beat_o),
+      .fill_data_o      (wb_rd_data_o),
+      .fill_end_valid_o (wb_fill_end_valid),
+      .fill_end_entry_o (wb_fill_end_entry),
+      .stash_ready_i    (wb_stash_ready),
+      .b_done_o         (wb_b_done),
+      .err_valid_o      (wb_err_valid),
+      .err_ready_i      (wb_err_ready),
+      .err_o            (wb_err),
+      .m_axi_awid_o     (m_axi_awid_o),
+      .m_axi_awaddr_o   (m_axi_awaddr_o),
+      .m_axi_awlen_o    (m_axi_awlen_o),
+      .m_axi_awsize_o   (m_axi_awsize_o),
+      .m_axi_awburst_o  (m_axi_awburst_o),
+      .m_axi_awcache_o  (m_axi_awcache_o),
+      .m_axi_awprot_o   (m_axi_awprot_o),
+      .m_axi_awvalid_o  (m_axi_awvalid_o),
+      .m_axi_awready_i  (m_axi_awready_i),
+      .m_axi_wdata_o    (m_axi_wdata_o),
+      .m_axi_wstrb_o    (m_axi_wstrb_o),
+      .m_axi_wlast_o    (m_axi_wlast_o),
+      .m_axi_wvalid_o   (m_axi_wvalid_o),
+      .m_axi_wready_i   (m_axi_wready_i),
+      .m_axi_bid_i      (m_axi_bid_i),
+      .m_axi_bresp_i    (m_axi_bresp_i),
+      .m_axi_bvalid_i   (m_axi_bvalid_i),
+      .m_axi_bready_o   (m_axi_bready_o)
   );
 
   sph_mem_modify u_modify (

@@ -3,9 +3,11 @@
 // has its data slot copied in through the modify stage, and a back-invalidation
 // slot reserves an entry that its snoop data fills later or that it cancels.
 // An entry is ready to write once its data is complete and every older entry
-// of its line is done, and it frees at its own B or cancel. The AXI side that
-// takes ready entries is sph_mem_wb_issue. Nothing here waits on the rest of
-// the slice, so the buffer always drains.
+// of its line is done, and it frees at its own B or cancel. A stashed write's
+// entry leaves the compares at its B like any other, but frees only once its
+// stash has ended too, because the stash fill reads the line from it. The AXI
+// side that takes ready entries is sph_mem_wb_issue. Nothing here waits on the
+// rest of the slice, so the buffer always drains.
 module sph_mem_wb
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -35,6 +37,13 @@ module sph_mem_wb
     input  mem_wr_t  mw_i,
     output logic     mw_done_valid_o,
     output tracker_t mw_done_tracker_o,
+    output wb_t      mw_done_entry_o,
+
+    // End of a stash, by decline or by the fill's read of beat 1
+    input logic stash_end_valid_i,
+    input wb_t  stash_end_entry_i,
+    input logic fill_end_valid_i,
+    input wb_t  fill_end_entry_i,
 
     // Entries reserved for back-invalidation slots
     input  logic       wb_rsv_valid_i,
@@ -81,6 +90,9 @@ module sph_mem_wb
     output data_t                  ram_rd_data_o,
     output logic  [AXI_STRB_W-1:0] ram_rd_strobe_o,
 
+    // Entries that a stash fill may read: stash pending with data complete
+    output logic [WB_ENTRIES-1:0] stash_ready_o,
+
     // Entry of each B response, one-hot
     input logic [WB_ENTRIES-1:0] b_done_i
 );
@@ -121,6 +133,13 @@ module sph_mem_wb
   wb_vec_t issued_q;
   wb_vec_t issued_d;
   wb_vec_t done;
+
+  // Stash pending, and entries whose line is complete
+  wb_vec_t stash_q;
+  wb_vec_t stash_d;
+  wb_vec_t stash_end;
+  wb_vec_t filled_q;
+  wb_vec_t filled_d;
 
   // Entry offers: lane E gets the lowest free entry, the side port (copies
   // and reservations) the highest
@@ -178,6 +197,7 @@ module sph_mem_wb
   logic copy_finish;
   logic mw_done_valid_q;
   tracker_t mw_done_tracker_q;
+  wb_t mw_done_entry_q;
 
   // RAM ports
   logic ram_wr_en;
@@ -276,7 +296,7 @@ module sph_mem_wb
     if (side_valid_q) begin
       offered[side_entry_q] = 1'b1;
     end
-    spare = ~(pending_q & ~b_done_i) & ~offered;
+    spare = ~((pending_q & ~b_done_i) | stash_q) & ~offered;
     lowest_spare = '0;
     highest_spare = '0;
     for (int e = 0; e < WB_ENTRIES; e++) begin
@@ -390,17 +410,50 @@ module sph_mem_wb
     issued_d = issued_d & ~b_done_i;
   end
 
+  // Stash hold. A stashed copy marks its entry as it is taken, and the mark
+  // goes at a decline or at the fill's read of beat 1. An entry ends its
+  // stash once at most.
+  always_comb begin
+    stash_end = '0;
+    if (stash_end_valid_i) begin
+      stash_end[stash_end_entry_i] = 1'b1;
+    end
+    if (fill_end_valid_i) begin
+      stash_end[fill_end_entry_i] = 1'b1;
+    end
+    stash_d = stash_q & ~stash_end;
+    if (mw_take) begin
+      stash_d[side_entry_q] = mw_i.stash;
+    end
+  end
+
+  always_comb begin
+    filled_d = filled_q | wb_fill_o;
+    if (wb_alloc_valid_i) begin
+      filled_d[free_entry_q] = 1'b0;
+    end
+    if (side_take) begin
+      filled_d[side_entry_q] = 1'b0;
+    end
+  end
+
+  assign stash_ready_o = stash_q & filled_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q  <= '0;
       complete_q <= '0;
       issued_q   <= '0;
+      stash_q    <= '0;
+      filled_q   <= '0;
       older_q    <= '{default: '0};
       ar_wait_q  <= '{default: '0};
     end else begin
       pending_q  <= pending_d;
       complete_q <= complete_d;
       issued_q   <= issued_d;
+      stash_q    <= stash_d;
+      filled_q   <= filled_d;
       for (int e = 0; e < WB_ENTRIES; e++) begin
         older_q[e] <= older_q[e] & ~done;
         if (ar_pop_i && ar_wait_q[e] != '0) begin
@@ -468,6 +521,7 @@ module sph_mem_wb
       written_q <= '0;
       mw_done_valid_q <= 1'b0;
       mw_done_tracker_q <= '0;
+      mw_done_entry_q <= '0;
     end else begin
       if (dbuf_rd_valid_o && dbuf_rd_ready_i) begin
         copy_busy_q <= 1'b1;
@@ -488,12 +542,14 @@ module sph_mem_wb
       mw_done_valid_q <= copy_finish;
       if (copy_finish) begin
         mw_done_tracker_q <= copy_tracker_q;
+        mw_done_entry_q   <= copy_entry_q;
       end
     end
   end
 
   assign mw_done_valid_o   = mw_done_valid_q;
   assign mw_done_tracker_o = mw_done_tracker_q;
+  assign mw_done_entry_o   = mw_done_entry_q;
 
   // Buffer RAM, data and strobes side by side
   always_comb begin
@@ -589,6 +645,17 @@ module sph_mem_wb
   `SPH_ASSERT(side_free_a, side_valid_q |-> !pending_q[side_entry_q], clk_i, rst_ni)
   `SPH_ASSERT(lane_e_free_a, free_valid_q |-> !pending_q[free_entry_q], clk_i, rst_ni)
   `SPH_ASSERT(cancel_reserved_a, wb_cancel_valid_i |-> cancel_entry_open, clk_i, rst_ni)
+  `SPH_ASSERT(lane_e_not_stash_a, free_valid_q |-> !stash_q[free_entry_q], clk_i, rst_ni)
+  `SPH_ASSERT(side_not_stash_a, side_valid_q |-> !stash_q[side_entry_q], clk_i, rst_ni)
+  `SPH_ASSERT(stash_end_pending_a, stash_end_valid_i |-> stash_q[stash_end_entry_i], clk_i, rst_ni)
+  `SPH_ASSERT(fill_end_complete_a,
+              fill_end_valid_i |-> (stash_q[fill_end_entry_i] && filled_q[fill_end_entry_i]),
+              clk_i, rst_ni)
+  `SPH_ASSERT(stash_one_end_a,
+              !(stash_end_valid_i && fill_end_valid_i && stash_end_entry_i == fill_end_entry_i),
+              clk_i, rst_ni)
+  `SPH_ASSERT(stash_held_a, stash_q != '0 |=> ($past(stash_q) & ~$past(stash_end) & ~stash_q) == '0,
+              clk_i, rst_ni)
   `SPH_ASSERT(data_allocated_a, wb_data_valid_i |-> data_entry_open, clk_i, rst_ni)
   `SPH_ASSERT(b_issued_a, (b_done_i & ~issued_q) == '0, clk_i, rst_ni)
   `SPH_ASSERT_ONEHOT0(b_one_a, b_done_i, clk_i, rst_ni)

@@ -2,7 +2,9 @@
 // fill first, and an entry that is not ready (its line has a write on AXI)
 // lets younger ones pass. At most WB_AXI_WRITES writes are out between AW
 // and B. The W engine reads each entry's two rows out of the buffer RAM in AW
-// order into a small W queue, and B is reported back to the entry table.
+// order into a small W queue, and B is reported back to the entry table. The
+// RAM read port is shared with stash fills one whole line at a time, taking
+// turns when both wait.
 module sph_mem_wb_issue
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -23,6 +25,21 @@ module sph_mem_wb_issue
     output logic                   ram_rd_beat_o,
     input  data_t                  ram_rd_data_i,
     input  logic  [AXI_STRB_W-1:0] ram_rd_strobe_i,
+
+    // Stash fill reads. Ready comes from registered state alone and grants
+    // both rows, which are read in this cycle and the next.
+    input  logic                   fill_rd_valid_i,
+    output logic                   fill_rd_ready_o,
+    input  wb_t                    fill_rd_entry_i,
+    output logic                   fill_data_valid_o,
+    output logic                   fill_data_beat_o,
+    output data_t                  fill_data_o,
+    output logic                   fill_end_valid_o,
+    output wb_t                    fill_end_entry_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the assertions look at which entries a fill may read
+    input  logic  [WB_ENTRIES-1:0] stash_ready_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Entry of each B response, one-hot, one cycle after the handshake
     output logic [WB_ENTRIES-1:0] b_done_o,
@@ -104,6 +121,16 @@ module sph_mem_wb_issue
   w_entry_t w_head;
   logic [$clog2(W_DEPTH+1)-1:0] w_count;
   logic w_read;
+  logic w_want;
+
+  // Stash fill reads
+  logic fill_grant;
+  logic fill_second_q;
+  wb_t fill_entry_q;
+  logic fill_prio_q;
+  logic fill_asked_q;
+  logic fill_out_q;
+  logic fill_out_beat_q;
 
   // verilator lint_off UNUSEDSIGNAL
   // Queue occupancy is only needed as full and empty here
@@ -212,25 +239,68 @@ module sph_mem_wb_issue
       .count_o(order_count)
   );
 
-  // A RAM read is only started with room for its beat in the W queue
-  assign w_read = !order_empty && (32'(w_count) + 32'(w_read_q) < W_DEPTH);
-  assign ram_rd_en_o = w_read;
-  assign ram_rd_entry_o = order_head;
-  assign ram_rd_beat_o = w_beat_q;
+  // The W engine reads an entry's two rows in consecutive cycles, so it
+  // starts only with room for both beats in the W queue
+  assign w_want = !order_empty && !w_beat_q && (32'(w_count) + 32'(w_read_q) + 2 <= W_DEPTH);
+
+  // Read port turns. A fill is granted between W packets, when W does not
+  // wait or it is the fill's turn. The router asks only in cycles in which it
+  // can start, which may keep falling on the second row of a W packet, so
+  // after a refused ask on its turn the fill gets the next cycle's port.
+  assign fill_rd_ready_o = active_q && !w_beat_q && !fill_second_q && (!w_want || fill_prio_q);
+  assign fill_grant = fill_rd_valid_i && fill_rd_ready_o;
+  assign w_read = w_beat_q ||
+      (w_want && !fill_second_q && !fill_grant && !(fill_asked_q && fill_prio_q));
+
+  always_comb begin
+    ram_rd_en_o = w_read || fill_grant || fill_second_q;
+    ram_rd_entry_o = order_head;
+    ram_rd_beat_o = w_beat_q;
+    if (fill_grant) begin
+      ram_rd_entry_o = fill_rd_entry_i;
+      ram_rd_beat_o  = 1'b0;
+    end else if (fill_second_q) begin
+      ram_rd_entry_o = fill_entry_q;
+      ram_rd_beat_o  = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_beat_q <= 1'b0;
       w_read_q <= 1'b0;
       w_read_last_q <= 1'b0;
+      fill_second_q <= 1'b0;
+      fill_entry_q <= '0;
+      fill_prio_q <= 1'b1;
+      fill_asked_q <= 1'b0;
+      fill_out_q <= 1'b0;
+      fill_out_beat_q <= 1'b0;
     end else begin
       if (w_read) begin
         w_beat_q <= !w_beat_q;
       end
       w_read_q <= w_read;
       w_read_last_q <= w_beat_q;
+      fill_second_q <= fill_grant;
+      if (fill_grant) begin
+        fill_entry_q <= fill_rd_entry_i;
+        fill_prio_q  <= 1'b0;
+      end else if (w_read && !w_beat_q) begin
+        fill_prio_q <= 1'b1;
+      end
+      fill_asked_q <= fill_rd_valid_i && !fill_grant;
+      fill_out_q <= fill_grant || fill_second_q;
+      fill_out_beat_q <= fill_second_q;
     end
   end
+
+  // Fill beats straight off the RAM, and the end of the stash at the read of beat 1
+  assign fill_data_valid_o = fill_out_q;
+  assign fill_data_beat_o = fill_out_beat_q;
+  assign fill_data_o = ram_rd_data_i;
+  assign fill_end_valid_o = fill_second_q;
+  assign fill_end_entry_o = fill_entry_q;
 
   sph_fifo #(
       .WIDTH($bits(w_entry_t)),
@@ -298,6 +368,10 @@ module sph_mem_wb_issue
   `SPH_ASSERT(bid_in_range_a,
               (m_axi_bvalid_i && m_axi_bready_o) |-> (32'(m_axi_bid_i) < WB_ENTRIES), clk_i, rst_ni)
   `SPH_ASSERT(no_w_overflow_a, w_read_q |-> !w_full, clk_i, rst_ni)
+  `SPH_ASSERT(w_beats_together_a, (w_read && !w_beat_q) |=> w_read, clk_i, rst_ni)
+  `SPH_ASSERT(fill_rd_stash_a, fill_grant |-> stash_ready_i[fill_rd_entry_i], clk_i, rst_ni)
+  `SPH_ASSERT(fill_end_stash_a, fill_end_valid_o |-> stash_ready_i[fill_end_entry_o], clk_i, rst_ni)
+  `SPH_ASSERT(read_port_one_a, !(w_read && (fill_grant || fill_second_q)), clk_i, rst_ni)
   `SPH_ASSERT(issue_ready_a, issue_o |-> (issue_grant_o & ~ready_i) == '0, clk_i, rst_ni)
   `SPH_ASSERT_ONEHOT0(issue_one_a, issue_grant_o, clk_i, rst_ni)
   `SPH_ASSERT(issue_oldest_a, issue_any |-> oldest != '0, clk_i, rst_ni)

@@ -5,9 +5,11 @@
 // out as two beats on consecutive cycles. A data-link packet starts only with
 // two credits in hand, so it never splits, while an I/O read goes to the
 // bridge, which always has room. A completion that has no done-ack name yet
-// takes the one offered for its link in the cycle it starts. Packets of
-// different trackers may leave in any order. Both links restart their credit
-// count at link-up.
+// takes the one offered for its link in the cycle it starts. A stash fill
+// has its line in the write-back buffer, so it needs no slot. It waits in a
+// short queue and starts when the buffer's read port is granted, taking
+// turns with the other packets. Packets of different trackers may leave in
+// any order. Both links restart their credit count at link-up.
 module sph_rsp_router
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -48,6 +50,14 @@ module sph_rsp_router
     output tracker_t                    fill_done_tracker_o,
     output logic     [NUM_TRACKERS-1:0] slot_locked_o,
 
+    // Write-back buffer, stash fill read port
+    output logic  wb_rd_valid_o,
+    input  logic  wb_rd_ready_i,
+    output wb_t   wb_rd_entry_o,
+    input  logic  wb_rd_data_valid_i,
+    input  logic  wb_rd_data_beat_i,
+    input  data_t wb_rd_data_i,
+
     // Data buffer, fill read port
     output logic     fill_rd_valid_o,
     input  logic     fill_rd_ready_i,
@@ -76,6 +86,7 @@ module sph_rsp_router
   `include "sph_assert.svh"
 
   localparam int unsigned UPG_DEPTH = 2;
+  localparam int unsigned STASH_DEPTH = 4;
 
   typedef logic [CREDIT_W-1:0] credit_t;
   typedef logic [NUM_TRACKERS-1:0] tracker_vec_t;
@@ -93,11 +104,30 @@ module sph_rsp_router
     line_addr_t line;
   } fill_header_t;
 
+  typedef struct packed {
+    tracker_t     tracker;
+    logic         named;
+    wb_t          entry;
+    fill_header_t header;
+  } stash_fill_t;
+
   // Completion intake
   logic comp_upgraded;
   logic comp_take;
   logic fill_take;
+  logic slot_take;
   fill_header_t comp_header;
+
+  // Stash fills
+  logic stash_take;
+  logic stash_full;
+  logic stash_empty;
+  stash_fill_t stash_head;
+  logic stash_ask;
+  logic stash_start;
+  logic stash_second_q;
+  logic stash_prio_q;
+  logic started_q;
 
   // Upgraded completions
   logic upg_full;
@@ -156,7 +186,12 @@ module sph_rsp_router
   credit_t dat_credit_d;
   logic start_io;
   logic packet_room;
+  logic slot_start;
   logic dat_start;
+  tracker_t start_tracker;
+  logic beat_valid;
+  logic beat;
+  data_t beat_data;
   logic start_unnamed;
   logic rename_q;
   hid_t rename_hid_q;
@@ -177,14 +212,19 @@ module sph_rsp_router
   // verilator lint_off UNUSEDSIGNAL
   // Queue occupancy is only needed as full and empty here
   logic [$clog2(UPG_DEPTH+1)-1:0] upg_count;
+  logic [$clog2(STASH_DEPTH+1)-1:0] stash_count;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Completion split. Fills are always taken, because each tracker has its
-  // own place in the table.
+  // Completion split. Fills from a slot are always taken, because each
+  // tracker has its own place in the table. Stash fills are rare and leave
+  // within a few cycles, so like upgraded completions they share a short
+  // queue and are refused while it is full.
   assign comp_upgraded = (comp_i.kind == COMP_UPGRADED);
-  assign comp_ready_o = link_up_i && !(comp_upgraded && upg_full);
+  assign comp_ready_o = link_up_i && !(comp_upgraded && upg_full) && !(comp_i.from_wb && stash_full);
   assign comp_take = comp_valid_i && comp_ready_o;
   assign fill_take = comp_take && !comp_upgraded;
+  assign slot_take = fill_take && !comp_i.from_wb;
+  assign stash_take = fill_take && comp_i.from_wb;
 
   assign comp_header = '{
           kind: comp_i.kind,
@@ -292,7 +332,7 @@ module sph_rsp_router
       .DEPTH(NUM_TRACKERS)
   ) u_header_ram (
       .clk_i    (clk_i),
-      .wr_en_i  (fill_take),
+      .wr_en_i  (slot_take),
       .wr_addr_i(comp_i.tracker),
       .wr_data_i(comp_header),
       .rd_en_i  (header_read),
@@ -306,7 +346,7 @@ module sph_rsp_router
   // after this write. A last beat leaving the R queue is written unless its
   // read is dropped, and then slot_wait is low for its tracker.
   assign direct_ready = rd_last_valid_i && waiting_q[rd_last_tracker_i] && !pick_valid_q &&
-      direct_room && fill_rd_ready_i;
+      direct_room && fill_rd_ready_i && !stash_second_q;
   assign direct_fill = rd_last_valid_i && slot_wait_i[rd_last_tracker_i] &&
       waiting_q[rd_last_tracker_i];
   assign direct_try = direct_ready && slot_wait_i[rd_last_tracker_i];
@@ -341,7 +381,7 @@ module sph_rsp_router
     if (direct_start || pick_last) begin
       waiting_d[rd_last_tracker_i] = 1'b0;
     end
-    if (fill_take) begin
+    if (slot_take) begin
       waiting_d[comp_i.tracker] = 1'b1;
     end
   end
@@ -352,7 +392,7 @@ module sph_rsp_router
     if (!rst_ni) begin
       io_read_q <= '0;
       named_q   <= '0;
-    end else if (fill_take) begin
+    end else if (slot_take) begin
       io_read_q[comp_i.tracker] <= (comp_i.kind == COMP_IO_READ);
       named_q[comp_i.tracker]   <= comp_named_i;
     end
@@ -368,7 +408,7 @@ module sph_rsp_router
       if (fill_done_valid_q) begin
         locked_q[fill_done_tracker_q] <= 1'b0;
       end
-      if (fill_take) begin
+      if (slot_take) begin
         locked_q[comp_i.tracker] <= 1'b1;
       end
     end
@@ -392,29 +432,73 @@ module sph_rsp_router
     end
   end
 
-  // A packet starts with its slot read and, on the data link, both credits taken
+  // Stash fills, in the order taken
+  sph_fifo #(
+      .WIDTH($bits(stash_fill_t)),
+      .DEPTH(STASH_DEPTH)
+  ) u_stash_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (stash_take),
+      .data_i ({comp_i.tracker, comp_named_i, comp_i.wb_entry, comp_header}),
+      .full_o (stash_full),
+      .pop_i  (stash_start),
+      .data_o (stash_head),
+      .empty_o(stash_empty),
+      .count_o(stash_count)
+  );
+
+  // A stash fill asks for the read port only where it could start at once:
+  // credits in hand and no packet started in the last cycle. On the other
+  // packets' turn it asks only while no pick is held. A refused ask costs
+  // the link nothing, because the pick or direct start goes instead.
+  assign stash_ask = !stash_empty && credit_room && !started_q && (stash_prio_q || !pick_valid_q);
+  assign stash_start = stash_ask && wb_rd_ready_i;
+  assign wb_rd_valid_o = stash_ask;
+  assign wb_rd_entry_o = stash_head.entry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stash_second_q <= 1'b0;
+      stash_prio_q <= 1'b1;
+      started_q <= 1'b0;
+    end else begin
+      stash_second_q <= stash_start;
+      started_q <= dat_start;
+      if (stash_start) begin
+        stash_prio_q <= 1'b0;
+      end else if (slot_start && !stash_empty) begin
+        stash_prio_q <= 1'b1;
+      end
+    end
+  end
+
+  // A packet starts with its slot read and, on the data link, both credits
+  // taken. A stash fill holds the link for the cycle after its start.
   assign credit_room = link_up_i && dat_credit_q >= PACKET_CREDITS;
   assign direct_room = link_up_i && (io_read_q[rd_last_tracker_i] || credit_room);
   assign start_io = pick_valid_q ? io_read_q[pick_q] : io_read_q[rd_last_tracker_i];
-  assign packet_room = link_up_i && (start_io || credit_room);
+  assign packet_room = link_up_i && (start_io || credit_room) && !stash_start && !stash_second_q;
   assign pick_start = packet_room && pick_valid_q && !pick_header_due_q && fill_rd_ready_i;
-  assign direct_start = direct_try;
+  assign direct_start = direct_try && !stash_start;
   assign fill_rd_valid_o = packet_room &&
       ((pick_valid_q && !pick_header_due_q) || (direct_fill && !pick_valid_q));
   assign fill_rd_slot_o = pick_valid_q ? pick_q : rd_last_tracker_i;
-  assign dat_start = pick_start || direct_start;
+  assign slot_start = pick_start || direct_start;
+  assign dat_start = slot_start || stash_start;
+  assign start_tracker = stash_start ? stash_head.tracker : fill_rd_slot_o;
 
   // Name of a data packet, chosen in its start cycle and kept for both beats.
   // Without an offer the header's own name, the tracker, stays.
-  assign start_unnamed = !named_q[fill_rd_slot_o];
+  assign start_unnamed = stash_start ? !stash_head.named : !named_q[fill_rd_slot_o];
   assign dat_name_send_o = dat_start && start_unnamed;
-  assign dat_name_tracker_o = fill_rd_slot_o;
+  assign dat_name_tracker_o = start_tracker;
   assign dat_hid = rename_q ? rename_hid_q : header.ack_hid;
   assign header = direct_fresh_q ? header_ram_data : header_q;
 
   always_comb begin
     dat_credit_d = dat_credit_q;
-    if (dat_start && !start_io) begin
+    if (stash_start || (slot_start && !start_io)) begin
       dat_credit_d = dat_credit_d - PACKET_CREDITS;
     end
     if (dat_out_credit_i) begin
@@ -425,8 +509,13 @@ module sph_rsp_router
     end
   end
 
-  // Beats come back one and two cycles after the start. The next header can
-  // load in the cycle of the second beat, which still goes out with the old one.
+  // Beats come back one and two cycles after the start, from the slot or the
+  // write-back buffer. The next header can load in the cycle of the second
+  // beat, which still goes out with the old one.
+  assign beat_valid = fill_data_valid_i || wb_rd_data_valid_i;
+  assign beat = wb_rd_data_valid_i ? wb_rd_data_beat_i : fill_data_beat_i;
+  assign beat_data = wb_rd_data_valid_i ? wb_rd_data_i : fill_data_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dat_credit_q <= '0;
@@ -442,16 +531,18 @@ module sph_rsp_router
     end else begin
       dat_credit_q   <= dat_credit_d;
       direct_fresh_q <= direct_start;
-      if (pick_start || direct_fresh_q) begin
+      if (stash_start) begin
+        header_q <= stash_head.header;
+      end else if (pick_start || direct_fresh_q) begin
         header_q <= header_ram_data;
       end
       if (dat_start) begin
-        header_tracker_q <= fill_rd_slot_o;
+        header_tracker_q <= start_tracker;
         rename_q <= start_unnamed && dat_name_valid_i;
         rename_hid_q <= hid_t'(DONE_ACK_HID_BASE + int'(dat_name_i));
       end
-      dat_valid_q <= fill_data_valid_i && (header.kind != COMP_IO_READ);
-      if (fill_data_valid_i) begin
+      dat_valid_q <= beat_valid && (header.kind != COMP_IO_READ);
+      if (beat_valid) begin
         dat_flit_q <= '{
             op: (header.kind == COMP_ATOMIC_OLD) ? DOUT_ATOMIC_OLD : DOUT_FILL,
             dst: header.dst,
@@ -459,14 +550,14 @@ module sph_rsp_router
             hid: dat_hid,
             state: header.state,
             line: header.line,
-            beat: fill_data_beat_i,
-            data: fill_data_i
+            beat: beat,
+            data: beat_data
         };
       end
       // Beat 0 comes out of the RAM while the beat-1 row is read, so the
       // slot is free from the next cycle on
-      fill_done_valid_q <= fill_data_valid_i && !fill_data_beat_i;
-      if (fill_data_valid_i && !fill_data_beat_i) begin
+      fill_done_valid_q <= beat_valid && !beat;
+      if (beat_valid && !beat) begin
         fill_done_tracker_q <= header_tracker_q;
       end
     end
@@ -502,15 +593,25 @@ module sph_rsp_router
   `SPH_ASSERT_STABLE(comp_stable_a, comp_valid_i, comp_ready_o, comp_i, clk_i, rst_ni)
   `SPH_ASSERT(pick_held_a, (pick_valid_q && !pick_start) |=> (pick_valid_q && $stable(pick_q)),
               clk_i, rst_ni)
-  `SPH_ASSERT(start_granted_a, dat_start |-> (fill_rd_valid_o && fill_rd_ready_i), clk_i, rst_ni)
+  `SPH_ASSERT(start_granted_a, slot_start |-> (fill_rd_valid_o && fill_rd_ready_i), clk_i, rst_ni)
   `SPH_ASSERT(
       one_fill_per_tracker_a,
       fill_take |-> !(waiting_q[comp_i.tracker] || (pick_valid_q && pick_q == comp_i.tracker)),
       clk_i, rst_ni)
   `SPH_ASSERT(pick_slot_full_a, pick_valid_q |-> !slot_wait_i[pick_q], clk_i, rst_ni)
+  `SPH_ASSERT(stash_fill_kind_a, (comp_valid_i && comp_i.from_wb) |-> comp_i.kind == COMP_FILL,
+              clk_i, rst_ni)
+  `SPH_ASSERT(stash_one_start_a, !(stash_start && slot_start), clk_i, rst_ni)
+  `SPH_ASSERT(stash_credits_a, stash_start |-> credit_room, clk_i, rst_ni)
+  `SPH_ASSERT(
+      stash_data_follows_a,
+      stash_start |=> (wb_rd_data_valid_i && !wb_rd_data_beat_i) ##1
+                                      (wb_rd_data_valid_i && wb_rd_data_beat_i),
+      clk_i, rst_ni)
+  `SPH_ASSERT(one_beat_source_a, !(fill_data_valid_i && wb_rd_data_valid_i), clk_i, rst_ni)
   `SPH_ASSERT(io_read_named_a, (fill_take && comp_i.kind == COMP_IO_READ) |-> comp_named_i, clk_i,
               rst_ni)
-  `SPH_ASSERT(start_locked_a, dat_start |-> locked_q[fill_rd_slot_o], clk_i, rst_ni)
+  `SPH_ASSERT(start_locked_a, slot_start |-> locked_q[fill_rd_slot_o], clk_i, rst_ni)
   `SPH_ASSERT(rsp_credit_overflow_a,
               !(rsp_out_credit_i && !rsp_send && rsp_credit_q == CREDIT_MAX), clk_i, rst_ni)
   `SPH_ASSERT(dat_credit_overflow_a,
@@ -526,7 +627,7 @@ module sph_rsp_router
               rst_ni)
   `SPH_ASSERT(
       fill_data_follows_a,
-      dat_start |=> (fill_data_valid_i && !fill_data_beat_i) ##1
+      slot_start |=> (fill_data_valid_i && !fill_data_beat_i) ##1
                                       (fill_data_valid_i && fill_data_beat_i),
       clk_i, rst_ni)
   `SPH_ASSERT(

@@ -24,7 +24,8 @@ module tb_mem;
     T_COMP,
     T_MW_FILL,
     T_MW_SEND,
-    T_MW_WAIT
+    T_MW_WAIT,
+    T_STASH
   } tracker_state_e;
 
   typedef struct {
@@ -53,6 +54,9 @@ module tb_mem;
     line_strobe_t   mw_strobe;
     int             io_txn;
     bit             atomic_old;
+    bit             stash;
+    line_data_t     stash_data;
+    int             stash_entry;
   } tracker_rec_t;
 
   // A write-back as the reference sees it
@@ -65,7 +69,18 @@ module tb_mem;
     bit           issued;
     line_data_t   data;
     line_strobe_t strobe;
+    int           tracker;
+    int           done_entry;
   } write_rec_t;
+
+  // A write-back entry held for its stash, from the copy's mw_done until
+  // both its B and the end of the stash are in
+  typedef struct {
+    int         tracker;
+    line_data_t data;
+    bit         b_done;
+    bit         ended;
+  } stash_rec_t;
 
   // A reservation made for a back-invalidation slot, which later gets its
   // data or is cancelled
@@ -103,6 +118,7 @@ module tb_mem;
     line_data_t data;
     bit         from_memory;
     longint     read_cycle;
+    bit         named;
   } fill_exp_t;
 
   logic clk;
@@ -134,6 +150,20 @@ module tb_mem;
   mem_wr_t mw;
   logic mw_done_valid;
   tracker_t mw_done_tracker;
+  wb_t mw_done_entry;
+  logic stash_end_valid;
+  wb_t stash_end_entry;
+  logic wb_rd_valid;
+  logic wb_rd_ready;
+  wb_t wb_rd_entry;
+  logic wb_rd_data_valid;
+  logic wb_rd_data_beat;
+  data_t wb_rd_data;
+  logic dat_name_send;
+  tracker_t dat_name_tracker;
+  logic comp_named;
+  logic dat_name_valid;
+  done_ack_t dat_name;
   logic wb_rsv_valid;
   logic wb_rsv_ready;
   line_addr_t wb_rsv_line;
@@ -260,6 +290,15 @@ module tb_mem;
       .mw_i                (mw),
       .mw_done_valid_o     (mw_done_valid),
       .mw_done_tracker_o   (mw_done_tracker),
+      .mw_done_entry_o     (mw_done_entry),
+      .stash_end_valid_i   (stash_end_valid),
+      .stash_end_entry_i   (stash_end_entry),
+      .wb_rd_valid_i       (wb_rd_valid),
+      .wb_rd_ready_o       (wb_rd_ready),
+      .wb_rd_entry_i       (wb_rd_entry),
+      .wb_rd_data_valid_o  (wb_rd_data_valid),
+      .wb_rd_data_beat_o   (wb_rd_data_beat),
+      .wb_rd_data_o        (wb_rd_data),
       .alloc_valid_i       (alloc_valid),
       .alloc_tracker_i     (alloc_tracker),
       .alloc_op_i          (alloc_op),
@@ -359,11 +398,11 @@ module tb_mem;
       .comp_valid_i       (comp_valid),
       .comp_ready_o       (comp_ready),
       .comp_i             (comp),
-      .comp_named_i       (1'b1),
-      .dat_name_valid_i   (1'b0),
-      .dat_name_i         ('0),
-      .dat_name_send_o    (),
-      .dat_name_tracker_o (),
+      .comp_named_i       (comp_named),
+      .dat_name_valid_i   (dat_name_valid),
+      .dat_name_i         (dat_name),
+      .dat_name_send_o    (dat_name_send),
+      .dat_name_tracker_o (dat_name_tracker),
       .rsp_name_valid_i   (1'b0),
       .rsp_name_i         ('0),
       .rsp_name_send_o    (),
@@ -374,6 +413,12 @@ module tb_mem;
       .fill_done_valid_o  (fill_done_valid),
       .fill_done_tracker_o(fill_done_tracker),
       .slot_locked_o      (slot_locked),
+      .wb_rd_valid_o      (wb_rd_valid),
+      .wb_rd_ready_i      (wb_rd_ready),
+      .wb_rd_entry_o      (wb_rd_entry),
+      .wb_rd_data_valid_i (wb_rd_data_valid),
+      .wb_rd_data_beat_i  (wb_rd_data_beat),
+      .wb_rd_data_i       (wb_rd_data),
       .fill_rd_valid_o    (fill_rd_valid),
       .fill_rd_ready_i    (fill_rd_ready),
       .fill_rd_slot_o     (fill_rd_slot),
@@ -504,6 +549,21 @@ module tb_mem;
   longint dat_last;
   line_addr_t aw_lines[$];
 
+  // Stashes: entries held for them, names sent with the completions, and
+  // the router's data-link starts for the credit check
+  stash_rec_t stash_held[int];
+  bit comp_named_q[$];
+  int stash_end_now;
+  int dat_starts;
+  int stash_fills;
+  int stash_declines;
+  int stash_asks;
+  int stash_refused;
+  int name_sends;
+  int w_beats;
+  longint last_normal_beat;
+  longint flit_cycles[$];
+
   err_event_t err_exp[$];
   err_event_t err_seen[$];
 
@@ -544,6 +604,12 @@ module tb_mem;
   int io_read_pct;
   int io_full_pct;
   int cas_match_pct;
+  int stash_pct;
+  int stash_decline_pct;
+  bit name_offer;
+  done_ack_t name_value;
+  int dat_credit_extra;
+  bit flush_flood;
 
   int reads_done;
   int fills_checked;
@@ -772,6 +838,10 @@ module tb_mem;
     rsv_active = 0;
     err_exp.delete();
     err_seen.delete();
+    stash_held.delete();
+    comp_named_q.delete();
+    stash_end_now = -1;
+    dat_starts = 0;
     rsp_credit_given = 0;
     dat_credit_given = 0;
     rsp_flits = 0;
@@ -899,10 +969,15 @@ module tb_mem;
           entry: int'(wb_free_entry),
           issued: 1'b0,
           data: data,
-          strobe: '1
+          strobe: '1,
+          tracker: -1,
+          done_entry: -1
       };
       if (find_entry(int'(wb_free_entry)) >= 0) begin
         fail($sformatf("entry %0d allocated twice", wb_free_entry));
+      end
+      if (stash_held.exists(int'(wb_free_entry))) begin
+        fail($sformatf("entry %0d allocated while held for its stash", wb_free_entry));
       end
       writes.push_back(write);
       note_version(wb_alloc_line, data);
@@ -921,6 +996,8 @@ module tb_mem;
       line_strobe_t strobe;
       t = mw.tracker;
       expected_copy(t, mw, data, strobe);
+      if (mw.stash != trackers[t].stash) fail($sformatf("stash flag of the copy of tracker %0d", t));
+      if (trackers[t].stash) trackers[t].stash_data = merge(last_value(mw.line), data, strobe);
       write = '{
           line: mw.line,
           alloc: cycle,
@@ -929,7 +1006,9 @@ module tb_mem;
           entry: -1,
           issued: 1'b0,
           data: data,
-          strobe: strobe
+          strobe: strobe,
+          tracker: int'(t),
+          done_entry: -1
       };
       writes.push_back(write);
       note_version(mw.line, merge(last_value(mw.line), data, strobe));
@@ -945,10 +1024,13 @@ module tb_mem;
       if (find_entry(reservation.entry) >= 0) begin
         fail($sformatf("entry %0d reserved while in use", wb_rsv_entry));
       end
+      if (stash_held.exists(reservation.entry)) begin
+        fail($sformatf("entry %0d reserved while held for its stash", wb_rsv_entry));
+      end
       if (mw_valid && mw_ready) fail("copy and reservation taken in one cycle");
       writes.push_back('{line: reservation.line, alloc: cycle, copy: 1'b0, reserved: 1'b1,
                        entry: reservation.entry, issued: 1'b0, data: reservation.data,
-                       strobe: '1});
+                       strobe: '1, tracker: -1, done_entry: -1});
       if (!reservation.cancel) note_version(reservation.line, reservation.data);
       rsv_open.push_back(reservation);
       rsv_grants++;
@@ -976,6 +1058,19 @@ module tb_mem;
     end
     if (comp_valid && comp_ready) begin
       void'(comp_q.pop_front());
+      void'(comp_named_q.pop_front());
+    end
+    // A decline ends the stash of an entry whose copy is done
+    if (stash_end_valid) begin
+      int entry;
+      entry = int'(stash_end_entry);
+      if (!stash_held.exists(entry) || stash_held[entry].ended) begin
+        fail($sformatf("stash end for entry %0d that holds no stash", entry));
+      end else begin
+        stash_held[entry].ended = 1'b1;
+        release_stash(entry);
+        stash_declines++;
+      end
     end
     if (ctl_valid && ctl_ready) begin
       ctl_exp.push_back(ctl);
@@ -995,6 +1090,14 @@ module tb_mem;
       if (writes[i].line == line && !(unissued && writes[i].issued)) return i;
     end
     return -1;
+  endfunction
+
+  // A held entry frees once its B and its stash end are both in
+  function automatic void release_stash(int entry);
+    if (stash_held[entry].b_done && stash_held[entry].ended) begin
+      stash_held.delete(entry);
+      last_progress = cycle;
+    end
   endfunction
 
   // With the AR queue empty a read with no write ahead of it is on AR in
@@ -1107,6 +1210,8 @@ module tb_mem;
       end else begin
         int hid;
         hid = fill_hid_of[int'(t)];
+        dat_starts++;
+        if (fills[hid].comp.from_wb) fail($sformatf("stash fill of tracker %0d read its slot", t));
         if (fills[hid].read_cycle >= 0) fail($sformatf("fill of tracker %0d read twice", t));
         fills[hid].read_cycle = cycle;
         // Beat 0 must be in already, and beat 1 may land in this cycle
@@ -1134,6 +1239,48 @@ module tb_mem;
     end
 
 
+    // Stash fills read held entries whose copy is done, and start with two
+    // credits in hand. The read of beat 1 ends the stash.
+    if (wb_rd_valid) stash_asks++;
+    if (wb_rd_valid && !wb_rd_ready) stash_refused++;
+    if (wb_rd_valid && wb_rd_ready) begin
+      int entry;
+      int usable;
+      entry  = int'(wb_rd_entry);
+      usable = dat_credit_given - int'(dat_out_credit) - 2 * dat_starts;
+      if (usable < 2) begin
+        fail($sformatf("stash fill started with %0d credits (given %0d, starts %0d, flits %0d, router %0d)", usable, dat_credit_given, dat_starts, dat_flits, u_router.dat_credit_q));
+      end
+      dat_starts++;
+      if (!stash_held.exists(entry) || stash_held[entry].ended) begin
+        fail($sformatf("stash fill read of entry %0d that holds no stash", entry));
+      end else begin
+        tracker_t t;
+        t = tracker_t'(stash_held[entry].tracker);
+        if (!fill_hid_of.exists(int'(t))) begin
+          fail($sformatf("stash fill read of entry %0d with no fill waiting", entry));
+        end else begin
+          int hid;
+          hid = fill_hid_of[int'(t)];
+          if (!fills[hid].comp.from_wb || int'(fills[hid].comp.wb_entry) != entry) begin
+            fail($sformatf("entry %0d read for the fill of tracker %0d", entry, t));
+          end
+          if (fills[hid].read_cycle >= 0) fail($sformatf("stash fill of tracker %0d read twice", t));
+          fills[hid].read_cycle = cycle;
+          if (dat_name_send != !fills[hid].named || (dat_name_send && dat_name_tracker != t)) begin
+            fail($sformatf("done-ack name of the stash fill of tracker %0d", t));
+          end
+        end
+        stash_held[entry].ended = 1'b1;
+        release_stash(entry);
+        stash_fills++;
+      end
+    end
+    if (dat_name_send) begin
+      name_sends++;
+      if (!(wb_rd_valid && wb_rd_ready)) fail("done-ack name taken with no unnamed packet starting");
+    end
+
     // At most WB_AXI_WRITES writes between AW and B
     begin
       int open_writes;
@@ -1160,6 +1307,10 @@ module tb_mem;
         end
         if (writes[index].copy) begin
           if (find_entry(int'(awid)) >= 0) fail($sformatf("AW id %0d already in use", awid));
+          if (writes[index].done_entry >= 0 && writes[index].done_entry != int'(awid)) begin
+            fail($sformatf("AW id %0d for a copy reported in entry %0d", awid,
+                           writes[index].done_entry));
+          end
           writes[index].entry = int'(awid);
         end
         writes[index].issued = 1'b1;
@@ -1168,6 +1319,7 @@ module tb_mem;
       end
     end
 
+    if (wvalid && wready) w_beats++;
     if (wvalid && wready) begin
       int index;
       index = -1;
@@ -1207,6 +1359,10 @@ module tb_mem;
         writes.delete(index);
         flushes_done++;
         last_progress = cycle;
+        if (stash_held.exists(int'(bid))) begin
+          stash_held[int'(bid)].b_done = 1'b1;
+          release_stash(int'(bid));
+        end
       end
     end
   endtask
@@ -1269,6 +1425,24 @@ module tb_mem;
       if (trackers[t].state != T_MW_WAIT) begin
         fail($sformatf("copy done for tracker %0d without a copy", t));
       end else begin
+        if (stash_held.exists(int'(mw_done_entry))) begin
+          fail($sformatf("copy of tracker %0d went into entry %0d, held for a stash", t,
+                         mw_done_entry));
+        end
+        foreach (writes[i]) begin
+          if (writes[i].copy && writes[i].tracker == int'(t) && writes[i].done_entry < 0) begin
+            writes[i].done_entry = int'(mw_done_entry);
+          end
+        end
+        if (trackers[t].stash) begin
+          stash_held[int'(mw_done_entry)] = '{
+              tracker: int'(t),
+              data: trackers[t].stash_data,
+              b_done: 1'b0,
+              ended: 1'b0
+          };
+          trackers[t].stash_entry = int'(mw_done_entry);
+        end
         if (trackers[t].modify == MODIFY_ATOMIC) atomics_done++;
         if (trackers[t].modify == MODIFY_IO) begin
           io_writes_done++;
@@ -1284,7 +1458,7 @@ module tb_mem;
             junk = random_line_data();
             queue_link(t, junk);
           end
-          trackers[t].state = T_IDLE;
+          trackers[t].state = trackers[t].stash ? T_STASH : T_IDLE;
         end
         mw_done_count++;
         last_progress = cycle;
@@ -1296,6 +1470,7 @@ module tb_mem;
     // Data link: beats back to back, packets in any order, and fill_done
     // with the first beat
     if (dat_out_valid) begin
+      flit_cycles.push_back(cycle);
       if (dat_first < 0) dat_first = cycle;
       dat_last = cycle;
       dat_flits++;
@@ -1331,6 +1506,7 @@ module tb_mem;
           fail("data packet interleaved with another");
         end
         check_data_flit(1);
+        if (!fills[dat_hid].comp.from_wb) last_normal_beat = cycle;
         fills.delete(dat_hid);
         dat_beat_seen = 0;
         fills_checked++;
@@ -1476,7 +1652,7 @@ module tb_mem;
       hid = $urandom_range(NUM_HOME_IDS - 1);
     end while (fills.exists(
         hid
-    ));
+    ) || (name_offer && hid == DONE_ACK_HID_BASE + int'(name_value)));
     return hid_t'(hid);
   endfunction
 
@@ -1496,10 +1672,13 @@ module tb_mem;
         dst: agent_t'($urandom()),
         txn: txn_t'($urandom()),
         state: state_e'($urandom_range(4)),
-        line: trackers[t].line
+        line: trackers[t].line,
+        from_wb: 1'b0,
+        wb_entry: '0
     };
     if (kind == COMP_IO_READ) request.txn = txn_t'(txn);
     comp_q.push_back(request);
+    comp_named_q.push_back(1'b1);
     if (kind == COMP_UPGRADED) begin
       upg_exp.push_back(request);
     end else if (kind == COMP_IO_READ) begin
@@ -1507,7 +1686,8 @@ module tb_mem;
           comp: request,
           data: trackers[t].slot,
           from_memory: from_memory,
-          read_cycle: -1
+          read_cycle: -1,
+          named: 1'b1
       };
       io_of[int'(t)] = txn;
       trackers[t].comp_pushed = 1'b1;
@@ -1517,7 +1697,8 @@ module tb_mem;
           comp: request,
           data: trackers[t].slot,
           from_memory: from_memory,
-          read_cycle: -1
+          read_cycle: -1,
+          named: 1'b1
       };
       fill_hid_of[int'(t)] = int'(request.ack_hid);
       trackers[t].comp_pushed = 1'b1;
@@ -1637,15 +1818,70 @@ module tb_mem;
     request = '{
         tracker: t,
         line: trackers[t].line,
-        strobe: (trackers[t].modify == MODIFY_NONE) ? random_strobe() : trackers[t].mw_strobe,
+        strobe: (trackers[t].modify != MODIFY_NONE) ? trackers[t].mw_strobe :
+            trackers[t].stash ? '1 : random_strobe(),
         modify: trackers[t].modify,
-        txn: (trackers[t].modify == MODIFY_IO) ? txn_t'(trackers[t].io_txn) : txn_t'($urandom())
+        txn: (trackers[t].modify == MODIFY_IO) ? txn_t'(trackers[t].io_txn) : txn_t'($urandom()),
+        stash: trackers[t].stash
     };
     mw_q.push_back(request);
     // An atomic's read is done by now, so its drop flag goes down
     drop_bits[t] = 1'b0;
     if (trackers[t].atomic_old) push_comp(t, COMP_ATOMIC_OLD, 1'b0);
     trackers[t].state = T_MW_SEND;
+  endfunction
+
+  // A stashed write: a copy of the whole line, or an I/O merge over
+  // recalled data, whose entry is held for the stash
+  function automatic void start_stash_copy(tracker_t t, line_addr_t line);
+    start_copy(t, line);
+    trackers[t].stash = 1'b1;
+  endfunction
+
+  function automatic bit start_stash_io_write(tracker_t t, line_addr_t line, bit full);
+    if (!start_io_write(t, line, 1'b1, full)) return 1'b0;
+    trackers[t].stash = 1'b1;
+    return 1'b1;
+  endfunction
+
+  // Accepted stash: a fill in E from the held entry, named at send when it
+  // comes without a name
+  function automatic void push_stash_fill(tracker_t t, bit named);
+    comp_req_t request;
+    int key;
+    request = '{
+        tracker: t,
+        ack_hid: unused_hid(),
+        kind: COMP_FILL,
+        dst: agent_t'($urandom()),
+        txn: '0,
+        state: ST_E,
+        line: trackers[t].line,
+        from_wb: 1'b1,
+        wb_entry: wb_t'(trackers[t].stash_entry)
+    };
+    key = int'(request.ack_hid);
+    if (!named && name_offer) key = DONE_ACK_HID_BASE + int'(name_value);
+    if (fills.exists(key)) fail($sformatf("testbench: hid %0d of a stash fill in use", key));
+    fills[key] = '{
+        comp: request,
+        data: trackers[t].stash_data,
+        from_memory: 1'b0,
+        read_cycle: -1,
+        named: named
+    };
+    fill_hid_of[int'(t)] = key;
+    comp_q.push_back(request);
+    comp_named_q.push_back(named);
+    trackers[t].comp_pushed = 1'b1;
+    trackers[t].fill_done = 1'b0;
+    trackers[t].state = T_COMP;
+  endfunction
+
+  // Declined stash: the engine ends the stash of the entry
+  function automatic void decline_stash(tracker_t t);
+    stash_end_now = trackers[t].stash_entry;
+    trackers[t].state = T_IDLE;
   endfunction
 
   function automatic void queue_flush(line_addr_t line);
@@ -1702,11 +1938,23 @@ module tb_mem;
             push_copy(tracker_t'(t));
           end
         end
+        T_STASH: begin
+          if (stash_pct > 0 && $urandom_range(99) < 10) begin
+            if ($urandom_range(99) >= stash_decline_pct) push_stash_fill(tracker_t'(t), 1'b1);
+            else if (stash_end_now < 0) decline_stash(tracker_t'(t));
+          end
+        end
         T_IDLE: begin
           if (traffic && trackers[t].links == 0 && $urandom_range(999) < start_pct) begin
             line_addr_t line;
             line = pool[$urandom_range(pool_size-1)];
-            if ($urandom_range(99) < read_pct) begin
+            if (stash_pct > 0 && $urandom_range(99) < stash_pct) begin
+              if (!($urandom_range(1) && start_stash_io_write(
+                      tracker_t'(t), line, $urandom_range(99) < io_full_pct
+                  ))) begin
+                start_stash_copy(tracker_t'(t), line);
+              end
+            end else if ($urandom_range(99) < read_pct) begin
               int drop_mode;
               drop_mode = 0;
               if ($urandom_range(99) < drop_pct) drop_mode = $urandom_range(1, 4);
@@ -1735,6 +1983,7 @@ module tb_mem;
     if (traffic && $urandom_range(999) < flush_pct) begin
       queue_flush(pool[$urandom_range(pool_size-1)]);
     end
+    if (flush_flood && flush_line_q.size() < 4) queue_flush(random_line());
     if (traffic && $urandom_range(999) < ctl_pct) begin
       ctl_q.push_back('{op: rout_op_e'($urandom_range(1, 3)), dst: agent_t'($urandom()),
                       txn: txn_t'($urandom()), hid: hid_t'($urandom()), line: random_line()});
@@ -1793,6 +2042,7 @@ module tb_mem;
     dat_out_credit <= 1'b0;
     wb_rsv_valid <= 1'b0;
     wb_cancel_valid <= 1'b0;
+    stash_end_valid <= 1'b0;
     alloc_valid <= 1'b0;
 
     if (alloc_q.size() != 0) begin
@@ -1818,6 +2068,13 @@ module tb_mem;
       wb_cancel_entry <= wb_t'(cancel_now);
       cancel_now = -1;
     end
+    if (stash_end_now >= 0) begin
+      stash_end_valid <= 1'b1;
+      stash_end_entry <= wb_t'(stash_end_now);
+      stash_end_now = -1;
+    end
+    dat_name_valid <= name_offer;
+    dat_name <= name_value;
 
     if (spec_q.size() != 0) begin
       tracker_t t;
@@ -1862,6 +2119,7 @@ module tb_mem;
     if (comp_q.size() != 0) begin
       comp_valid <= 1'b1;
       comp <= comp_q[0];
+      comp_named <= comp_named_q[0];
     end
     if (ctl_q.size() != 0) begin
       ctl_valid <= 1'b1;
@@ -1877,13 +2135,14 @@ module tb_mem;
         rsp_credit_given++;
         if (rsp_credit_given > rsp_credit_init) rsp_owed--;
       end
-      if (!hold_dat_credits && (dat_credit_given < dat_credit_init ||
-                                (dat_owed > 0 && $urandom_range(
+      if ((!hold_dat_credits || dat_credit_extra > 0) && (dat_credit_given < dat_credit_init ||
+                                                          (dat_owed > 0 && $urandom_range(
               credit_delay_max
           ) == 0))) begin
         dat_out_credit <= 1'b1;
         dat_credit_given++;
         if (dat_credit_given > dat_credit_init) dat_owed--;
+        if (hold_dat_credits) dat_credit_extra--;
       end
     end
   endtask
@@ -1931,6 +2190,12 @@ module tb_mem;
     io_read_pct = 20;
     io_full_pct = 30;
     cas_match_pct = 50;
+    stash_pct = 0;
+    stash_decline_pct = 30;
+    name_offer = 1'b0;
+    name_value = '0;
+    dat_credit_extra = 0;
+    flush_flood = 1'b0;
     credit_delay_max = 4;
     u_slave.ar_ready_pct = 80;
     u_slave.aw_ready_pct = 80;
@@ -1956,7 +2221,8 @@ module tb_mem;
         comp_q.size() == 0 && ctl_q.size() == 0 && writes.size() == 0 &&
         fills.num() == 0 && upg_exp.size() == 0 && ctl_exp.size() == 0 &&
         io_reads.num() == 0 && alloc_q.size() == 0 &&
-        rsv_req_q.size() == 0 && rsv_open.size() == 0 && cancel_now < 0;
+        rsv_req_q.size() == 0 && rsv_open.size() == 0 && cancel_now < 0 &&
+        stash_held.num() == 0 && stash_end_now < 0;
   endfunction
 
   task automatic drain(string phase);
@@ -2516,7 +2782,280 @@ module tb_mem;
     check_phase("I/O read");
   endtask
 
-  task automatic run_random(string phase, int cycles, int pool_lines);
+  function automatic int flush_entries();
+    int count;
+    count = 0;
+    foreach (writes[i]) if (!writes[i].copy && !writes[i].reserved) count++;
+    return count;
+  endfunction
+
+  task automatic wait_state(tracker_t t, tracker_state_e state);
+    longint start;
+    start = cycle;
+    while (trackers[t].state != state) begin
+      @(negedge clk);
+      if (cycle - start > STALL_LIMIT) $fatal(1, "tracker %0d never reached state %0d", t, state);
+    end
+  endtask
+
+  task automatic wait_b_done(int entry);
+    longint start;
+    start = cycle;
+    while (stash_held.exists(entry) && !stash_held[entry].b_done) begin
+      @(negedge clk);
+      if (cycle - start > STALL_LIMIT) $fatal(1, "entry %0d never got its B", entry);
+    end
+  endtask
+
+  // With AW held, flushes take every entry that is free. We expect the
+  // given number to be allocated and no more.
+  task automatic expect_free_entries(string when, int expected);
+    for (int i = 0; i < WB_ENTRIES + 2; i++) queue_flush(pool[i%8]);
+    repeat (150) @(negedge clk);
+    if (flush_entries() != expected || wb_free_valid) begin
+      fail($sformatf("%s: %0d entries taken by flushes, expected %0d", when, flush_entries(),
+                     expected));
+    end
+  endtask
+
+  // The entry of a stashed write outlives its B until the stash ends, by a
+  // decline or by the fill's read, and then frees
+  task automatic test_stash_release();
+    int entry;
+    default_knobs();
+    set_pool(8);
+    cut_pct = 0;
+    u_slave.latency_min = 5;
+    u_slave.latency_max = 10;
+
+    // B before the decline
+    start_stash_copy(tracker_t'(0), pool[0]);
+    wait_state(tracker_t'(0), T_STASH);
+    entry = trackers[0].stash_entry;
+    wait_b_done(entry);
+    u_slave.hold_aw = 1'b1;
+    expect_free_entries("B before the decline", WB_ENTRIES - 1);
+    decline_stash(tracker_t'(0));
+    repeat (20) @(negedge clk);
+    if (flush_entries() != WB_ENTRIES || find_entry(entry) < 0) begin
+      fail($sformatf("declined entry %0d not free after its B", entry));
+    end
+    u_slave.hold_aw = 1'b0;
+    drain("stash, B before the decline");
+
+    // Decline before B: the entry stays in use until its B
+    u_slave.hold_b = 1'b1;
+    start_stash_copy(tracker_t'(1), pool[1]);
+    wait_state(tracker_t'(1), T_STASH);
+    entry = trackers[1].stash_entry;
+    decline_stash(tracker_t'(1));
+    repeat (60) @(negedge clk);
+    if (find_entry(entry) < 0 || !stash_held.exists(entry)) begin
+      fail($sformatf("declined entry %0d left before its B", entry));
+    end
+    u_slave.hold_b = 1'b0;
+    drain("stash, decline before B");
+    u_slave.hold_aw = 1'b1;
+    expect_free_entries("after a decline before B", WB_ENTRIES);
+    u_slave.hold_aw = 1'b0;
+    drain("stash, decline before B, refill");
+
+    // Fill read before B
+    u_slave.hold_b = 1'b1;
+    start_stash_copy(tracker_t'(2), pool[2]);
+    wait_state(tracker_t'(2), T_STASH);
+    entry = trackers[2].stash_entry;
+    push_stash_fill(tracker_t'(2), 1'b1);
+    wait_state(tracker_t'(2), T_IDLE);
+    repeat (40) @(negedge clk);
+    if (find_entry(entry) < 0 || !stash_held.exists(entry) || !stash_held[entry].ended) begin
+      fail($sformatf("entry %0d of a stash read before B left early", entry));
+    end
+    u_slave.hold_b = 1'b0;
+    drain("stash, fill before B");
+    u_slave.hold_aw = 1'b1;
+    expect_free_entries("after a fill before B", WB_ENTRIES);
+    u_slave.hold_aw = 1'b0;
+    drain("stash, fill before B, refill");
+
+    // Fill read after B, with the rest of the buffer full
+    start_stash_io_write(tracker_t'(3), pool[3], 1'b0);
+    wait_state(tracker_t'(3), T_STASH);
+    entry = trackers[3].stash_entry;
+    wait_b_done(entry);
+    u_slave.hold_aw = 1'b1;
+    expect_free_entries("B before the fill", WB_ENTRIES - 1);
+    push_stash_fill(tracker_t'(3), 1'b1);
+    wait_state(tracker_t'(3), T_IDLE);
+    repeat (20) @(negedge clk);
+    if (flush_entries() != WB_ENTRIES || find_entry(entry) < 0) begin
+      fail($sformatf("entry %0d not free after its B and its fill", entry));
+    end
+    u_slave.hold_aw = 1'b0;
+    drain("stash, B before the fill");
+    check_phase("stash release");
+  endtask
+
+  // A backlog of complete write-backs behind a held AW channel, which keeps
+  // the W engine reading the buffer on every cycle once AW is let go
+  task automatic build_w_backlog();
+    u_slave.hold_aw = 1'b1;
+    for (int i = 0; i < WB_ENTRIES; i++) queue_flush(random_line());
+    repeat (WB_ENTRIES + 20) @(negedge clk);
+    while (wb_beat_q.size() != 0) @(negedge clk);
+    repeat (4) @(negedge clk);
+  endtask
+
+  // Stash fills and AXI W share the buffer's read port one line at a time,
+  // by turns while both wait
+  task automatic test_stash_port();
+    int fills_before;
+    int w_before;
+    int grants;
+    longint start;
+    default_knobs();
+    set_pool(8);
+    cut_pct = 0;
+    credit_delay_max = 0;
+    lane_e_take_pct = 100;
+    u_slave.aw_ready_pct = 100;
+    u_slave.w_ready_pct = 100;
+    u_slave.b_valid_pct = 100;
+    u_slave.latency_min = 2;
+    u_slave.latency_max = 4;
+    for (int t = 0; t < 4; t++) start_stash_copy(tracker_t'(t), pool[t]);
+    for (int t = 0; t < 4; t++) wait_state(tracker_t'(t), T_STASH);
+
+    build_w_backlog();
+    u_slave.hold_aw = 1'b0;
+    flush_flood = 1'b1;
+    repeat (4) @(negedge clk);
+    fills_before = stash_fills;
+    w_before = w_beats;
+    start = cycle;
+    for (int t = 0; t < 4; t++) push_stash_fill(tracker_t'(t), 1'b1);
+    while (stash_fills - fills_before != 4 && cycle - start < 200) @(negedge clk);
+    grants = stash_fills - fills_before;
+    $display("stash port: %0d stash fills and %0d W beats in %0d cycles, %0d asks refused",
+             grants, w_beats - w_before, cycle - start, stash_refused);
+    if (grants != 4 || cycle - start > 40) begin
+      fail($sformatf("%0d stash fills read in %0d cycles under W pressure", grants, cycle - start));
+    end
+    if (w_beats - w_before < 2 * (grants - 1)) begin
+      fail($sformatf("W got %0d beats beside %0d stash fills", w_beats - w_before, grants));
+    end
+    flush_flood = 1'b0;
+    drain("stash port");
+    check_phase("stash port");
+  endtask
+
+  // Stash fills in the router: held without two credits, named at send,
+  // and never holding the link idle while another fill could go
+  task automatic test_stash_router();
+    int usable;
+    int asks_before;
+    int names_before;
+    int count;
+    longint first;
+    default_knobs();
+    set_pool(8);
+    cut_pct = 0;
+    credit_delay_max = 0;
+    upgraded_pct = 0;
+
+    // Use up the credits in hand with ordinary fills, then withhold them
+    hold_dat_credits = 1'b1;
+    usable = dat_credit_given - 2 * dat_starts;
+    for (int i = 0; i < usable / 2; i++) begin
+      tracker_t t;
+      t = tracker_t'(4 + i);
+      trackers[t].line = pool[i%8];
+      queue_link(t, random_line_data());
+    end
+    while (link_q.size() != 0) @(negedge clk);
+    repeat (4) @(negedge clk);
+    for (int i = 0; i < usable / 2; i++) begin
+      push_comp(tracker_t'(4 + i), COMP_FILL, 1'b0);
+      trackers[4+i].state = T_COMP;
+    end
+    for (int i = 0; i < usable / 2; i++) wait_state(tracker_t'(4 + i), T_IDLE);
+    if (dat_credit_given - 2 * dat_starts > 1) fail("credits left after the fills");
+
+    name_offer = 1'b1;
+    name_value = done_ack_t'(1);
+    start_stash_copy(tracker_t'(0), pool[0]);
+    wait_state(tracker_t'(0), T_STASH);
+    for (int i = 0; i < 8; i++) queue_flush(pool[i]);
+    asks_before = stash_asks;
+    names_before = name_sends;
+    push_stash_fill(tracker_t'(0), 1'b0);
+    repeat (200) @(negedge clk);
+    if (trackers[0].state != T_COMP || stash_asks != asks_before) begin
+      fail("stash fill asked for the read port with no credits");
+    end
+    if (flush_entries() != 0) fail("write-backs held up by a stash fill waiting for credits");
+    dat_credit_extra = 1;
+    repeat (60) @(negedge clk);
+    if (trackers[0].state != T_COMP || stash_asks != asks_before) begin
+      fail("stash fill asked for the read port with one credit");
+    end
+    dat_credit_extra = 1;
+    repeat (20) @(negedge clk);
+    if (trackers[0].state != T_IDLE) fail("stash fill not sent once two credits were in");
+    if (name_sends - names_before != 1) fail("stash fill not named at send");
+    hold_dat_credits = 1'b0;
+    name_offer = 1'b0;
+    drain("stash fill, credits withheld");
+
+    // Ordinary fills keep the link full while stash fills wait for the port.
+    // Whether an ask meets a W packet depends on the phase of the link
+    // against the W engine, so we shift it by a cycle a round until asks
+    // are refused.
+    lane_e_take_pct = 100;
+    u_slave.aw_ready_pct = 100;
+    u_slave.w_ready_pct = 100;
+    u_slave.b_valid_pct = 100;
+    u_slave.latency_min = 2;
+    u_slave.latency_max = 4;
+    count = (NUM_TRACKERS - 4 < 12) ? NUM_TRACKERS - 4 : 12;
+    asks_before = stash_refused;
+    for (int round = 0; round < 8 && stash_refused == asks_before; round++) begin
+      int busy;
+      for (int t = 0; t < 3; t++) start_stash_copy(tracker_t'(t), pool[t]);
+      for (int t = 0; t < 3; t++) wait_state(tracker_t'(t), T_STASH);
+      for (int i = 0; i < count; i++) begin
+        trackers[4+i].line = pool[i%8];
+        queue_link(tracker_t'(4 + i), random_line_data());
+      end
+      while (link_q.size() != 0) @(negedge clk);
+      build_w_backlog();
+      u_slave.hold_aw = 1'b0;
+      flush_flood = 1'b1;
+      repeat (round) @(negedge clk);
+      dat_first = -1;
+      flit_cycles.delete();
+      for (int i = 0; i < count; i++) begin
+        push_comp(tracker_t'(4 + i), COMP_FILL, 1'b0);
+        trackers[4+i].state = T_COMP;
+        if (i % 4 == 1) push_stash_fill(tracker_t'(i / 4), 1'b1);
+      end
+      while (fills.num() != 0) @(negedge clk);
+      first = dat_first;
+      busy  = 0;
+      foreach (flit_cycles[i]) if (flit_cycles[i] <= last_normal_beat) busy++;
+      $display("stash router: round %0d, %0d ordinary and 3 stash fills, %0d asks refused, link busy %0d of %0d cycles up to the last ordinary fill",
+               round, count, stash_refused - asks_before, busy, last_normal_beat - first + 1);
+      if (busy != last_normal_beat - first + 1) begin
+        fail("data link idle while an ordinary fill waited behind a stash fill");
+      end
+      flush_flood = 1'b0;
+      drain("stash fills beside ordinary fills");
+    end
+    if (stash_refused == asks_before) fail("no stash fill was refused the port under W pressure");
+    check_phase("stash router");
+  endtask
+
+  task automatic run_random(string phase, int cycles, int pool_lines, int stash = 0);
     default_knobs();
     set_pool(pool_lines);
     u_slave.ar_ready_pct = $urandom_range(30, 100);
@@ -2527,6 +3066,7 @@ module tb_mem;
     u_slave.latency_max = $urandom_range(5, 120);
     credit_delay_max = $urandom_range(0, 8);
     traffic = 1'b1;
+    stash_pct = stash;
     repeat (cycles) @(negedge clk);
     drain(phase);
     check_phase(phase);
@@ -2601,11 +3141,17 @@ module tb_mem;
     test_operand_reuse();
     test_io_merge();
     test_io_read();
+    test_stash_release();
+    test_stash_port();
+    test_stash_router();
     run_random("random small pool", 40_000, 4);
     run_random("random large pool", 40_000, POOL_MAX);
+    run_random("random with stashes", 30_000, 8, 25);
     run_errors();
     test_reset();
 
+    $display("stashes: %0d fills, %0d declines", stash_fills, stash_declines);
+    if (stash_fills == 0 || stash_declines == 0) fail("no stash fill or decline");
     if (atomics_done == 0 || io_writes_done == 0 || io_reads_checked == 0 || spec_drops == 0) begin
       fail($sformatf(
            "traffic missed a kind: %0d atomics, %0d I/O writes, %0d I/O reads, %0d drops",
