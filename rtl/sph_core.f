@@ -35,6 +35,7 @@ rtl/engine/sph_tracker_plan.sv
 rtl/engine/sph_tracker_absorb.sv
 rtl/engine/sph_tracker_err.sv
 rtl/engine/sph_tracker_victim.sv
+rtl/engine/sph_tracker_stash.sv
 rtl/engine/sph_tracker.sv
 rtl/engine/sph_done_ack.sv
 rtl/engine/sph_engine_release.sv

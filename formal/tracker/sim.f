@@ -11,6 +11,7 @@ rtl/engine/sph_tracker_plan.sv
 rtl/engine/sph_tracker_absorb.sv
 rtl/engine/sph_tracker_err.sv
 rtl/engine/sph_tracker_victim.sv
+rtl/engine/sph_tracker_stash.sv
 rtl/engine/sph_tracker.sv
 dv/tb/sph_tb_tracker_check.sv
 formal/tracker/sph_tracker_formal.sv

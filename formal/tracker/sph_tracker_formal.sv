@@ -42,6 +42,7 @@ module sph_tracker_formal
     input logic                     rd_accept_i,
     input logic                     mw_accept_i,
     input logic                     mw_done_i,
+    input wb_t                      mw_done_entry_i,
     input logic                     job_accept_i,
     input logic                     comp_accept_i,
     input logic                     err_accept_i
@@ -70,6 +71,11 @@ module sph_tracker_formal
   line_modify_e mw_modify;
   logic         mw_full;
   logic         io_write;
+  logic         mw_stash;
+  logic         stash_end_req;
+  wb_t          stash_end_entry;
+  logic         stash_accepted;
+  logic         stash_declined;
   logic         job_req;
   snp_job_t     job;
   logic         comp_req;
@@ -136,7 +142,14 @@ module sph_tracker_formal
       .mw_full_o         (mw_full),
       .mw_accept_i       (mw_accept_i),
       .mw_done_i         (mw_done_i),
+      .mw_done_entry_i   (mw_done_entry_i),
       .io_write_o        (io_write),
+      .mw_stash_o        (mw_stash),
+      .stash_end_req_o   (stash_end_req),
+      .stash_end_accept_i(1'b0),
+      .stash_end_entry_o (stash_end_entry),
+      .stash_accepted_o  (stash_accepted),
+      .stash_declined_o  (stash_declined),
       .job_req_o         (job_req),
       .job_o             (job),
       .job_accept_i      (job_accept_i),
@@ -222,6 +235,14 @@ module sph_tracker_formal
   // Agent numbers name one of the three agents
   logic agents_known;
 
+  // The stash is tied off: no request asks for one, no plan has one, and no
+  // agent sends a stash accept. The tracker check has no rules for the stash
+  // phase, so the proofs cover unstashed transactions only.
+  logic unstashed;
+
+  assign unstashed = !alloc_req_i.stash && !decision_i.stash_go && !decision_i.stash_whole &&
+      !(rsp_valid_i && rsp_op_i == RIN_STASH_ACCEPT);
+
   assign agents_known = int'(alloc_req_i.agent) < NUM_AGENTS &&
       int'(absorb_agent_i) < NUM_AGENTS && int'(rsp_agent_i) < NUM_AGENTS &&
       int'(snoop_data_agent_i) < NUM_AGENTS && int'(decision_i.snooped_owner) < NUM_AGENTS &&
@@ -232,6 +253,13 @@ module sph_tracker_formal
   // is loaded before it is used or does not act on the tracker's progress.
   logic clean;
   logic idle;
+  logic stash_clean;
+
+  assign stash_clean = !u_dut.u_plan.u_stash.go_q && !u_dut.u_plan.u_stash.whole_q &&
+      !u_dut.u_plan.u_stash.in_plan_q && !u_dut.u_plan.u_stash.pending_q &&
+      !u_dut.u_plan.u_stash.sent_q && !u_dut.u_plan.u_stash.owed_q &&
+      !u_dut.u_plan.u_stash.accepted_q && !u_dut.u_plan.u_stash.declined_q &&
+      !u_dut.u_plan.u_stash.fill_sent_q && !u_dut.u_plan.u_stash.entry_valid_q;
 
   assign clean = free && int'(u_dut.state_q) == 0 && int'(u_dut.in_state_q) == 1 &&
       !u_dut.comp_pending_q && !u_dut.comp_sent_q && !u_dut.fill_pending_q &&
@@ -252,8 +280,8 @@ module sph_tracker_formal
       !u_dut.u_name.done_ack_seen_q &&
       !u_dut.u_victim.victim_q && !u_dut.u_victim.victim_done_q && !u_dut.u_victim.go_seen_q &&
       !u_dut.u_victim.refused_seen_q &&
-      u_dut.u_absorb.absorbed_q == '0 && u_dut.u_absorb.absorbed_count_q == '0 &&
-      u_dut.u_absorb.evicted_owed_q == '0;
+      u_dut.u_plan.u_absorb.absorbed_q == '0 && u_dut.u_plan.u_absorb.absorbed_count_q == '0 &&
+      u_dut.u_plan.u_absorb.evicted_owed_q == '0 && stash_clean;
 
   assign idle = u_check.owing_q == '0 && !u_check.read_out_q && !u_check.mw_out_q &&
       !u_check.wr_out_q && !u_check.lookup_wait_q && !u_check.wake_wait_q &&
@@ -276,7 +304,7 @@ module sph_tracker_formal
       !u_dut.u_name.due_q && !u_dut.u_name.ack_named_q && !u_dut.u_name.entry_valid_q &&
       !u_dut.u_name.done_ack_seen_q &&
       !u_dut.u_victim.victim_q && !u_dut.u_victim.victim_done_q && !u_dut.u_victim.go_seen_q &&
-      !u_dut.u_victim.refused_seen_q && u_dut.u_absorb.evicted_owed_q == '0;
+      !u_dut.u_victim.refused_seen_q && u_dut.u_plan.u_absorb.evicted_owed_q == '0 && stash_clean;
 
   assign relook_idle = u_check.owing_q == '0 && !u_check.mw_out_q && !u_check.wr_out_q &&
       !u_check.lookup_wait_q && !u_check.wake_wait_q && !u_check.victim_wait_q &&
@@ -355,6 +383,7 @@ module sph_tracker_formal
   always_comb begin
     assume (rst_ni);
     assume (agents_known);
+    assume (unstashed);
     assume (broken == '0);
     if (start_q) begin
       assume ((clean && idle && consistent && alloc_valid_i) ||
@@ -378,6 +407,7 @@ module sph_tracker_formal
   always_comb begin
     if (rst_ni) begin
       assume (agents_known);
+      assume (unstashed);
       assume (broken == '0);
       assert ($countones(u_dut.in_state_q) == 1 && u_dut.in_state_q[u_dut.state_q]);
       assert (!free || (clean && idle));

@@ -86,6 +86,7 @@ module sph_tracker_sim_tb;
       .rd_accept_i       (rd_accept),
       .mw_accept_i       (mw_accept),
       .mw_done_i         (mw_done),
+      .mw_done_entry_i   (wb_t'(3)),
       .job_accept_i      (job_accept),
       .comp_accept_i     (comp_accept),
       .err_accept_i      (err_accept)

@@ -47,6 +47,7 @@ module sph_decide
     logic      recover;
     logic      hit;
     logic      wake_seen;
+    logic      stash_way;
     way_t      way;
     dir_live_t stored;
   } lookup_stage_t;
@@ -74,6 +75,10 @@ module sph_decide
     logic       holders_any;
     logic       absorbed_any;
     agent_cnt_t count_next;
+    logic       stash_go;
+    logic       stash_whole;
+    logic       stash_dropped;
+    agent_vec_t stash_bit;
   } plan_terms_t;
 
   logic                             valid_q;
@@ -106,6 +111,7 @@ module sph_decide
     lookup_d.recover = lk_rsp_i.recover || (lk_rsp_i.hit &&
         (lk_rsp_i.dir.kind == DIR_SHARED_ALL || lk_rsp_i.dir.kind == DIR_RETIRED));
     lookup_d.hit = lk_rsp_i.hit;
+    lookup_d.stash_way = lk_rsp_i.stash_way;
     lookup_d.way = lk_rsp_i.way;
     lookup_d.stored = lk_rsp_i.hit ? dir_decode(lk_rsp_i.dir) : '0;
     // A wake of the bank in this cycle would reach neither the snoop filter's
@@ -195,6 +201,12 @@ module sph_decide
     terms.absorbed_any = (tracker.absorbed_count != '0);
     terms.upgrade_in_place = (tracker.op == HOP_UPGRADE) &&
         (terms.owner_is_requester || (!terms.count_mode && terms.live.sharers[tracker.agent]));
+
+    // Stash of an I/O write, which goes on only with a way
+    terms.stash_go = terms.op_io_write && tracker.stash && lookup.stash_way;
+    terms.stash_whole = terms.stash_go && !tracker.io_full;
+    terms.stash_dropped = terms.op_io_write && tracker.stash && !lookup.stash_way;
+    terms.stash_bit = agent_vec_t'(1) << tracker.stash_target;
     return terms;
   endfunction
 
@@ -421,6 +433,8 @@ module sph_decide
           if (live.owner_valid && owner_job_op == SNP_RECALL) begin
             decision.data_src = SRC_RECALL;
             decision.owner_snooped = 1'b1;
+          end else if (terms.stash_whole) begin
+            decision.data_src = SRC_MEMORY;
           end
 
           // The owner's job goes first when there is no sharer to kill, so
@@ -466,6 +480,24 @@ module sph_decide
         end
       endcase
     end
+
+    // Stash phase. The stash snoop is the first job when the first phase has
+    // none, so that it takes the direct path.
+    decision.stash_target = tracker.stash_target;
+    if (!decision.park) begin
+      decision.stash_dropped = terms.stash_dropped;
+      if (terms.stash_go) begin
+        decision.way_valid = 1'b1;
+        decision.stash_go = 1'b1;
+        decision.stash_whole = terms.stash_whole;
+        decision.stash_with_first = (decision.owed & terms.stash_bit) == '0;
+        if (!decision.job_a_valid) begin
+          decision.job_a_valid = 1'b1;
+          decision.job_a_op = SNP_STASH;
+          decision.job_a_targets = terms.stash_bit;
+        end
+      end
+    end
     return decision;
   endfunction
 
@@ -480,8 +512,8 @@ module sph_decide
       read_first_q <= 1'b0;
     end else if (lk_valid_i) begin
       job_first_q <= !early.park && early.job_a_valid;
-      read_first_q <= !early.park && early.comp_needed && early.data_src == SRC_MEMORY &&
-          tracker_in_d.read_needed;
+      read_first_q <= !early.park && (early.comp_needed || early.stash_whole) &&
+          early.data_src == SRC_MEMORY && tracker_in_d.read_needed;
     end
   end
 
@@ -514,9 +546,19 @@ module sph_decide
               clk_i, rst_ni)
   // verilog_format: off
   `SPH_ASSERT(early_read_a,
-              valid_q |-> read_first_q == (!decision_o.park && decision_o.comp_needed &&
+              valid_q |-> read_first_q == (!decision_o.park &&
+                                           (decision_o.comp_needed || decision_o.stash_whole) &&
                                            decision_o.data_src == SRC_MEMORY &&
                                            tracker_in_q.read_needed), clk_i, rst_ni)
+  `SPH_ASSERT(stash_only_io_write_a,
+              valid_q |-> !(decision_o.stash_go || decision_o.stash_dropped) || terms_q.op_io_write,
+              clk_i, rst_ni)
+  `SPH_ASSERT(stash_go_or_dropped_a, valid_q |-> !(decision_o.stash_go && decision_o.stash_dropped),
+              clk_i, rst_ni)
+  `SPH_ASSERT(stash_first_job_alone_a,
+              (valid_q && decision_o.job_a_valid && decision_o.job_a_op == SNP_STASH) |->
+                  (decision_o.stash_with_first && !decision_o.job_b_valid &&
+                   decision_o.owed == '0), clk_i, rst_ni)
   // verilog_format: on
 
 endmodule

@@ -1,5 +1,6 @@
 // One-hot round robin over trackers for one engine port, with a priority requester and a
-// grant held while the port stalls, during which the round robin is bypassed and keeps its mask.
+// grant held while the port stalls. The round robin is sph_rr_arb, which sees only the held
+// request while a grant is held.
 module sph_engine_arb #(
     parameter int unsigned N = 4,
     localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
@@ -20,35 +21,30 @@ module sph_engine_arb #(
   `include "sph_assert.svh"
 
   logic [N-1:0] grant, priority_grant;
-  logic [N-1:0] rr_grant, rr_next_mask;
-  logic rr_valid, rr_wins, use_priority;
+  logic [N-1:0] rr_request, rr_grant;
+  logic rr_valid, rr_wins, rr_update, use_priority;
   logic locked_q, locked_priority_q;
-  logic [N-1:0] locked_grant_q, locked_next_mask;
-  logic [N-1:0] mask_q, mask_d, mask_ready;
-  logic [N-1:0] masked_request, masked_at_or_above, request_at_or_above;
-  logic masked_any;
+  logic [N-1:0] locked_grant_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [IDX_W-1:0] rr_index;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Bit i is set when any bit at or below i is set, in log2(N) levels
-  function automatic logic [N-1:0] fill_up(logic [N-1:0] vector);
-    logic [N-1:0] filled;
-    filled = vector;
-    for (int distance = 1; distance < N; distance = distance * 2) begin
-      filled = filled | (filled << distance);
-    end
-    return filled;
-  endfunction
+  // Round robin. A stalled grant is the only request it sees while the grant
+  // is held, so that its pointer then moves past exactly the served tracker.
+  // The held request is one of the live ones, which keeps this to an AND.
+  assign rr_request = request_i & (locked_q ? locked_grant_q : '1);
 
-  // Round robin over the live requests. A stalled grant bypasses it at the
-  // output rather than replacing its requests, so the lock flop only drives
-  // the last select and the mask update rather than the whole pick.
-  assign masked_request = request_i & mask_q;
-  assign masked_at_or_above = fill_up(masked_request);
-  assign request_at_or_above = fill_up(request_i);
-  assign masked_any = masked_at_or_above[N-1];
-  assign rr_valid = request_at_or_above[N-1];
-  assign rr_next_mask = masked_any ? (masked_at_or_above << 1) : (request_at_or_above << 1);
-  assign rr_grant = masked_any ? (masked_request & ~(masked_at_or_above << 1)) :
-      (request_i & ~(request_at_or_above << 1));
+  sph_rr_arb #(
+      .N(N)
+  ) u_rr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (rr_request),
+      .update_i     (rr_update),
+      .grant_o      (rr_grant),
+      .grant_index_o(rr_index),
+      .grant_valid_o(rr_valid)
+  );
 
   assign priority_grant = priority_valid_i ? (request_i & (N'(1) << priority_index_i)) : '0;
   assign use_priority = !locked_q && (priority_grant != '0);
@@ -65,29 +61,17 @@ module sph_engine_arb #(
     end
   end
 
-  // Priority to the requesters above the last round robin winner. The mask
-  // after a stalled grant comes from its own flops, and the port's ready,
-  // which comes late, makes the last choice.
-  assign locked_next_mask = fill_up(locked_grant_q) << 1;
-
-  always_comb begin
-    if (locked_q) begin
-      mask_ready = locked_priority_q ? mask_q : locked_next_mask;
-    end else begin
-      mask_ready = (use_priority || !rr_valid) ? mask_q : rr_next_mask;
-    end
-    mask_d = ready_i ? mask_ready : mask_q;
-  end
+  // The pointer moves on a round robin grant that the port takes, also when
+  // it was held, and stays put on a priority grant
+  assign rr_update = ready_i && rr_wins;
 
   // Stalled grant
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mask_q <= '1;
       locked_q <= 1'b0;
       locked_priority_q <= 1'b0;
       locked_grant_q <= '0;
     end else begin
-      mask_q <= mask_d;
       locked_q <= valid_o && !ready_i;
       locked_priority_q <= !rr_wins;
       locked_grant_q <= grant;
@@ -131,19 +115,19 @@ module sph_engine_arb #(
   // grants would, so a priority grant never makes it pass a waiting requester.
   logic [N-1:0] order_mask_q;
   logic [N-1:0] order_pick;
-  logic [N-1:0] rr_request;
+  logic [N-1:0] order_request;
 
-  assign rr_request = locked_q ? locked_grant_q : request_i;
+  assign order_request = locked_q ? locked_grant_q : request_i;
 
   always_comb begin
     order_pick = '0;
     for (int i = N - 1; i >= 0; i--) begin
-      if (rr_request[i]) begin
+      if (order_request[i]) begin
         order_pick = N'(1) << i;
       end
     end
     for (int i = N - 1; i >= 0; i--) begin
-      if (rr_request[i] && order_mask_q[i]) begin
+      if (order_request[i] && order_mask_q[i]) begin
         order_pick = N'(1) << i;
       end
     end

@@ -24,12 +24,18 @@ package sph_engine_pkg;
     agent_cnt_t absorbed_count;
     logic       read_needed;
     logic       io_full;
+    logic       stash;
+    agent_t     stash_target;
   } decide_in_t;
 
   // Plan for one transaction, loaded into its tracker at the end of cycle 5.
   // way_valid is low for a miss that reserved no way (atomics and I/O do not
   // allocate), and such a tracker skips its snoop filter write. write_entry
   // low gives the way back unchanged.
+  // stash_go adds the stash phase to an I/O write, and stash_whole makes a
+  // partial one take the whole line. stash_with_first is set when the target
+  // owes no first-phase answer, so its stash snoop goes with the first jobs.
+  // stash_dropped marks a stash that found no way.
   typedef struct packed {
     logic         park;
     logic         give_back;
@@ -59,6 +65,11 @@ package sph_engine_pkg;
     logic         mem_write;
     line_modify_e modify;
     logic         error;
+    logic         stash_go;
+    logic         stash_whole;
+    logic         stash_with_first;
+    logic         stash_dropped;
+    agent_t       stash_target;
   } decision_t;
 
 `ifndef SYNTHESIS

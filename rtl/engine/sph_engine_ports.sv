@@ -54,6 +54,7 @@ module sph_engine_ports
     input  logic         [N-1:0] mw_req_i,
     input  line_modify_e         mw_modify_i      [N],
     input  logic         [N-1:0] mw_full_i,
+    input  logic         [N-1:0] mw_stash_i,
     output logic         [N-1:0] mw_accept_o,
     output logic                 mw_valid_o,
     input  logic                 mw_ready_i,
@@ -98,7 +99,20 @@ module sph_engine_ports
     // Speculative reads left unused
     input  logic [                N-1:0] spec_dropped_i,
     input  logic [                N-1:0] release_accept_i,
-    output logic [SPEC_DROP_COUNT_W-1:0] spec_dropped_count_o
+    output logic [SPEC_DROP_COUNT_W-1:0] spec_dropped_count_o,
+
+    // Stash ends and counts
+    input  logic [N-1:0] stash_end_req_i,
+    output logic [N-1:0] stash_end_accept_o,
+    input  wb_t          stash_end_entry_i [N],
+    output logic         stash_end_valid_o,
+    output wb_t          stash_end_entry_o,
+    input  logic [N-1:0] stash_accepted_i,
+    input  logic [N-1:0] stash_declined_i,
+    input  logic         stash_dropped_i,
+    output logic         stash_accepted_o,
+    output logic         stash_declined_o,
+    output logic         stash_dropped_o
 );
 
   `include "sph_assert.svh"
@@ -149,7 +163,12 @@ module sph_engine_ports
       .accept_o        (relk_accept_o)
   );
 
-  assign relk_o = '{hid: hid_t'(relk_index), line: line_i[relk_index], alloc: 1'b1};
+  assign relk_o = '{
+          hid: hid_t'(relk_index),
+          line: line_i[relk_index],
+          alloc: 1'b1,
+          stash: 1'b0
+      };
 
   // Hand-off of a line to its done-ack entry, registered and dropped on an
   // absorb in the grant cycle as a release is
@@ -262,7 +281,8 @@ module sph_engine_ports
           line: line_i[mw_index],
           strobe: mw_full_i[mw_index] ? '1 : '0,
           modify: mw_modify_i[mw_index],
-          txn: txn_i[mw_index]
+          txn: txn_i[mw_index],
+          stash: mw_stash_i[mw_index]
       };
 
   // An I/O write's response may go once its line is in the write-back buffer,
@@ -378,6 +398,54 @@ module sph_engine_ports
 
   assign spec_dropped_count_o = spec_dropped_count_q;
 
+  // End of a declined stash, one a cycle, registered on the way out
+  logic     stash_end_grant;
+  tracker_t stash_end_index;
+  logic     stash_end_valid_q;
+  wb_t      stash_end_entry_q;
+
+  sph_engine_arb #(
+      .N(N)
+  ) u_stash_end_arb (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .request_i       (stash_end_req_i),
+      .priority_valid_i(1'b0),
+      .priority_index_i('0),
+      .ready_i         (1'b1),
+      .valid_o         (stash_end_grant),
+      .index_o         (stash_end_index),
+      .accept_o        (stash_end_accept_o)
+  );
+
+  // Stash answers come one a cycle on the response link, and one decision
+  // a cycle may drop a stash
+  logic stash_accepted_q;
+  logic stash_declined_q;
+  logic stash_dropped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stash_end_valid_q <= 1'b0;
+      stash_end_entry_q <= '0;
+      stash_accepted_q  <= 1'b0;
+      stash_declined_q  <= 1'b0;
+      stash_dropped_q   <= 1'b0;
+    end else begin
+      stash_end_valid_q <= stash_end_grant;
+      stash_end_entry_q <= stash_end_entry_i[stash_end_index];
+      stash_accepted_q  <= |stash_accepted_i;
+      stash_declined_q  <= |stash_declined_i;
+      stash_dropped_q   <= stash_dropped_i;
+    end
+  end
+
+  assign stash_end_valid_o = stash_end_valid_q;
+  assign stash_end_entry_o = stash_end_entry_q;
+  assign stash_accepted_o  = stash_accepted_q;
+  assign stash_declined_o  = stash_declined_q;
+  assign stash_dropped_o   = stash_dropped_q;
+
   // Handshakes and invariants
   `SPH_ASSERT_STABLE(relk_stable_a, relk_valid_o, relk_ready_i, relk_o, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(rd_stable_a, rd_valid_o, rd_ready_i, rd_o, clk_i, rst_ni)
@@ -393,5 +461,6 @@ module sph_engine_ports
   `SPH_ASSERT(direct_read_not_asked_a, direct_read_go |-> (rd_req_i & decided_bit) == '0, clk_i,
               rst_ni)
   `SPH_ASSERT_ONEHOT0(rd_accept_onehot_a, rd_accept_o, clk_i, rst_ni)
+  `SPH_ASSERT_ONEHOT0(stash_answer_one_a, stash_accepted_i | stash_declined_i, clk_i, rst_ni)
 
 endmodule

@@ -2,9 +2,10 @@
 // for its lookup (parking and looking up again while the set is full), then runs
 // the plan from sph_decide: snoops, a memory read and the completion. Meanwhile
 // we collect the answers and apply absorbed evictions to our live copy of the
-// directory entry. Once the outcome is final the entry is written, and the line
-// either passes to the done-ack entry named in the completion or is released by
-// the tracker itself, after the requester's done-ack where one is owed.
+// directory entry. A stashed I/O write adds a stash phase after its memory
+// write. Once the outcome is final the entry is written, and the line either
+// passes to the done-ack entry named in the completion or is released by the
+// tracker itself, after the requester's done-ack where one is owed.
 module sph_tracker
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -79,7 +80,16 @@ module sph_tracker
     output logic         mw_full_o,
     input  logic         mw_accept_i,
     input  logic         mw_done_i,
+    input  wb_t          mw_done_entry_i,
     output logic         io_write_o,
+    output logic         mw_stash_o,
+
+    // Stash phase
+    output logic stash_end_req_o,
+    input  logic stash_end_accept_i,
+    output wb_t  stash_end_entry_o,
+    output logic stash_accepted_o,
+    output logic stash_declined_o,
 
     // Snoops, completion and errors
     output logic       job_req_o,
@@ -115,14 +125,15 @@ module sph_tracker
     TRK_RELEASE        = 4'd11,
     TRK_DRAIN          = 4'd12,
     TRK_VICTIM         = 4'd13,
-    TRK_HANDOFF        = 4'd14
+    TRK_HANDOFF        = 4'd14,
+    TRK_STASH          = 4'd15
   } trk_state_e;
 
   trk_state_e state_q, state_d;
 
   // A one-hot copy of the state, registered alongside it, so that the late
   // paths into the plan and the live entry start from a single flop per state
-  localparam int unsigned TRK_STATES = int'(TRK_HANDOFF) + 1;
+  localparam int unsigned TRK_STATES = int'(TRK_STASH) + 1;
   logic [TRK_STATES-1:0] in_state_q, in_state_d;
   trk_req_t req_q, req_d;
 
@@ -169,12 +180,10 @@ module sph_tracker
 
   // Answers and absorbed evictions
   logic       data_expected;
-  logic       evict_owes;
   logic       needed_in;
   logic       all_in;
   agent_vec_t owed;
   agent_vec_t owed_now;
-  agent_vec_t evicted_owed;
   agent_vec_t absorbed;
   agent_cnt_t absorbed_count;
   logic       absorb_live;
@@ -183,7 +192,6 @@ module sph_tracker
 
   logic       deciding;
   logic       waiting;
-  logic       recover_planned;
   logic       req_io;
   logic       sf_skip;
   logic       slot_settled;
@@ -205,6 +213,10 @@ module sph_tracker
   logic       data_error;
   logic       absorb_error;
   logic       spec_unused;
+
+  // Stash phase
+  logic stash_go, stash_whole, stash_done, stash_job_req, stash_comp_req, stash_fill_owed;
+  logic data_taken;
 
   assign wake_now = wake_i[line_bank(req_q.line)];
   assign deciding = in_state_q[TRK_LOOKUP] && lookup_valid_i;
@@ -235,7 +247,6 @@ module sph_tracker
       .job_valid_o       (job_valid),
       .job_o             (job_o),
       .job_forward_o     (job_forward),
-      .recover_planned_o (recover_planned),
       .comp_o            (comp_o),
       .rsp_valid_i       (rsp_valid_i),
       .rsp_op_i          (rsp_op_i),
@@ -250,13 +261,13 @@ module sph_tracker
       .rsp_error_o       (rsp_error),
       .data_error_o      (data_error),
       .absorb_valid_i    (absorb_valid_i),
-      // The collector counts nothing at a go, so an eviction then is left out
-      .evict_valid_i     (absorb_valid_i && !waiting),
-      .evict_agent_i     (absorb_agent_i),
-      .evicted_owed_i    (evicted_owed),
-      .evict_owes_o      (evict_owes),
-      .remove_i          (absorb_live),
-      .evict_error_o     (absorb_error),
+      .absorb_agent_i    (absorb_agent_i),
+      .waiting_i         (waiting),
+      .absorbed_o        (absorbed),
+      .absorbed_count_o  (absorbed_count),
+      .absorb_live_o     (absorb_live),
+      .absorb_edit_o     (absorb_edit),
+      .absorb_error_o    (absorb_error),
       .owed_o            (owed),
       .owed_now_o        (owed_now),
       .needed_in_o       (needed_in),
@@ -264,7 +275,6 @@ module sph_tracker
       .way_o             (way),
       .way_valid_o       (way_valid),
       .write_entry_o     (write_entry),
-      .write_entry_i     (absorb_edit),
       .written_i         (wr_write_o && wr_accept_i),
       .live_o            (live),
       .comp_needed_o     (comp_needed),
@@ -273,7 +283,23 @@ module sph_tracker
       .data_src_next_o   (data_src_next),
       .owner_snooped_o   (owner_snooped),
       .mem_write_o       (mw_needed),
-      .modify_o          (modify)
+      .modify_o          (modify),
+      .mw_done_i         (mw_done_i),
+      .mw_done_entry_i   (mw_done_entry_i),
+      .stash_phase_i     (in_state_q[TRK_STASH]),
+      .comp_accept_i     (comp_accept_i),
+      .fill_acked_i      (!fill_pending_q && (!self_ack_owed || done_ack_seen || done_ack_now)),
+      .stash_job_req_o   (stash_job_req),
+      .stash_comp_req_o  (stash_comp_req),
+      .stash_end_req_o   (stash_end_req_o),
+      .stash_end_accept_i(stash_end_accept_i),
+      .stash_end_entry_o (stash_end_entry_o),
+      .stash_done_o      (stash_done),
+      .stash_go_o        (stash_go),
+      .stash_whole_o     (stash_whole),
+      .stash_fill_owed_o (stash_fill_owed),
+      .stash_accepted_o  (stash_accepted_o),
+      .stash_declined_o  (stash_declined_o)
   );
 
   sph_tracker_victim u_victim (
@@ -292,26 +318,11 @@ module sph_tracker
       .clear_o  (victim_clear)
   );
 
-  sph_tracker_absorb u_absorb (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .clear_i         (slot_clear),
-      .valid_i         (absorb_valid_i),
-      .agent_i         (absorb_agent_i),
-      .waiting_i       (waiting),
-      .go_i            (go_now),
-      .go_owes_i       (recover_planned),
-      .owes_i          (evict_owes),
-      .live_i          (live),
-      .absorbed_o      (absorbed),
-      .absorbed_count_o(absorbed_count),
-      .evicted_owed_o  (evicted_owed),
-      .live_o          (absorb_live),
-      .edit_o          (absorb_edit)
-  );
-
-  // Data slot and memory read
-  assign mem_wanted = in_state_q[TRK_RUN] && comp_needed && !comp_sent_q;
+  // Data slot and memory read. A stash fill reads the write-back entry, and a
+  // stashed partial write uses the slot's line in its memory write.
+  assign mem_wanted = in_state_q[TRK_RUN] && ((comp_needed && !comp_sent_q) || stash_whole);
+  assign data_taken = (comp_accept_i && comp_kind != COMP_UPGRADED && !stash_comp_req) ||
+      (mw_accept_i && stash_whole);
 
   // The line is let go and the tracker freed by a decode of the current state,
   // so the flags cleared at free are off the next-state logic. An eviction
@@ -332,7 +343,7 @@ module sph_tracker
       .rd_done_i         (rd_done_i),
       .flush_i           (absorb_valid_i && absorb_flush_i),
       .snoop_data_i      (snoop_data_valid_i && data_expected),
-      .data_taken_i      (comp_accept_i && comp_kind != COMP_UPGRADED),
+      .data_taken_i      (data_taken),
       .memory_source_i   (data_src == SRC_MEMORY),
       .read_wanted_i     (mem_wanted),
       .recall_i          (data_src_next == SRC_RECALL),
@@ -353,8 +364,9 @@ module sph_tracker
       (comp_kind == COMP_UPGRADED || data_ready) && needed_in;
   // The memory write copies the slot, so a line from memory must have landed.
   // An I/O write without owner data in the slot writes only the bridge's bytes,
-  // and the choice is kept while the write waits for its port.
-  assign slot_settled = link_data || mem_valid || (modify == MODIFY_IO);
+  // and the choice is kept while the write waits for its port. A stashed
+  // partial write needs the whole line.
+  assign slot_settled = link_data || mem_valid || (modify == MODIFY_IO && !stash_whole);
 
   sph_tracker_name #(
       .ID(ID)
@@ -362,7 +374,7 @@ module sph_tracker
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (slot_clear),
-      .no_ack_i       (req_io),
+      .no_ack_i       (req_io && !stash_fill_owed),
       .comp_accept_i  (comp_accept_i),
       .job_accept_i   (job_accept_i),
       .job_forward_i  (job_forward),
@@ -460,7 +472,7 @@ module sph_tracker
       TRK_RUN: begin
         if (finished && mw_needed) begin
           state_d   = slot_settled ? TRK_MEM_WRITE : TRK_RUN;
-          mw_full_d = (modify != MODIFY_IO) || link_data;
+          mw_full_d = (modify != MODIFY_IO) || link_data || stash_whole;
         end else if (write_now && sf_skip) begin
           state_d = entry_valid ? TRK_HANDOFF : TRK_RELEASE;
         end else if (write_now && wr_accept_i) begin
@@ -480,6 +492,13 @@ module sph_tracker
 
       TRK_MEM_WRITE_WAIT: begin
         if (mw_done_i) begin
+          state_d = stash_go ? TRK_STASH : TRK_WRITE;
+        end
+      end
+
+      // The fill or the end of the stash, then the write as for any entry
+      TRK_STASH: begin
+        if (stash_done) begin
           state_d = TRK_WRITE;
         end
       end
@@ -626,7 +645,9 @@ module sph_tracker
           absorbed: absorbed,
           absorbed_count: absorbed_count,
           read_needed: read_needed,
-          io_full: req_q.io_full
+          io_full: req_q.io_full,
+          stash: req_q.stash,
+          stash_target: req_q.stash_target
       };
 
   assign relk_req_o = in_state_q[TRK_RELOOK];
@@ -645,10 +666,11 @@ module sph_tracker
   assign mw_modify_o = modify;
   assign mw_full_o = mw_full_q;
   assign io_write_o = (req_q.op == HOP_IO_WRITE);
+  assign mw_stash_o = stash_go;
 
-  assign job_req_o = in_state_q[TRK_RUN] && job_valid;
+  assign job_req_o = (in_state_q[TRK_RUN] && job_valid) || stash_job_req;
 
-  assign comp_req_o = comp_ready || comp_pending_q;
+  assign comp_req_o = comp_ready || comp_pending_q || stash_comp_req;
 
   assign line_o = req_q.line;
   assign txn_o = req_q.txn;

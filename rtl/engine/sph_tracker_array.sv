@@ -64,6 +64,9 @@ module sph_tracker_array
     output mem_wr_t                     mw_o,
     input  logic                        mw_done_valid_i,
     input  tracker_t                    mw_done_tracker_i,
+    input  wb_t                         mw_done_entry_i,
+    output logic                        stash_end_valid_o,
+    output wb_t                         stash_end_entry_o,
 
     // I/O bridge: a write's response may go
     output logic io_done_valid_o,
@@ -105,7 +108,10 @@ module sph_tracker_array
     output logic       err_valid_o,
     output err_event_t err_o,
 
-    output logic [SPEC_DROP_COUNT_W-1:0] spec_dropped_count_o
+    output logic [SPEC_DROP_COUNT_W-1:0] spec_dropped_count_o,
+    output logic                         stash_accepted_o,
+    output logic                         stash_declined_o,
+    output logic                         stash_dropped_o
 );
 
   `include "sph_assert.svh"
@@ -113,15 +119,15 @@ module sph_tracker_array
   localparam int unsigned N = NUM_TRACKERS;
 
   // Per-tracker signals
-  decide_in_t           decide_in       [N];
-  line_addr_t           line            [N];
-  dir_live_t            live            [N];
-  way_t                 way             [N];
-  snp_job_t             job             [N];
-  comp_req_t            comp            [N];
-  err_event_t           err             [N];
-  txn_t                 txn             [N];
-  line_modify_e         mw_modify       [N];
+  decide_in_t           decide_in        [N];
+  line_addr_t           line             [N];
+  dir_live_t            live             [N];
+  way_t                 way              [N];
+  snp_job_t             job              [N];
+  comp_req_t            comp             [N];
+  err_event_t           err              [N];
+  txn_t                 txn              [N];
+  line_modify_e         mw_modify        [N];
 
   logic         [N-1:0] alloc_hit;
   logic         [N-1:0] spec_hit;
@@ -139,13 +145,19 @@ module sph_tracker_array
   logic         [N-1:0] wr_handoff;
   logic         [N-1:0] way_valid;
   logic         [N-1:0] mw_full;
+  logic         [N-1:0] mw_stash;
+  logic         [N-1:0] stash_end_req;
+  logic         [N-1:0] stash_end_accept;
+  wb_t                  stash_end_entry  [N];
+  logic         [N-1:0] stash_accepted;
+  logic         [N-1:0] stash_declined;
   logic         [N-1:0] io_write;
   logic         [N-1:0] ack_named;
   logic         [N-1:0] name_send;
   logic         [N-1:0] bind_valid;
-  done_ack_t            bind_entry      [N];
+  done_ack_t            bind_entry       [N];
   logic         [N-1:0] spec_dropped;
-  done_ack_t            entry           [N];
+  done_ack_t            entry            [N];
 
   logic [N-1:0] relk_req, relk_accept;
   logic [N-1:0] wr_req, wr_accept, wr_write;
@@ -318,7 +330,14 @@ module sph_tracker_array
         .mw_full_o         (mw_full[t]),
         .mw_accept_i       (mw_accept[t]),
         .mw_done_i         (mw_done_hit[t]),
+        .mw_done_entry_i   (mw_done_entry_i),
         .io_write_o        (io_write[t]),
+        .mw_stash_o        (mw_stash[t]),
+        .stash_end_req_o   (stash_end_req[t]),
+        .stash_end_accept_i(stash_end_accept[t]),
+        .stash_end_entry_o (stash_end_entry[t]),
+        .stash_accepted_o  (stash_accepted[t]),
+        .stash_declined_o  (stash_declined[t]),
         .job_req_o         (job_req[t]),
         .job_o             (job[t]),
         .job_accept_i      (job_accept[t]),
@@ -456,6 +475,7 @@ module sph_tracker_array
       .mw_req_i            (mw_req),
       .mw_modify_i         (mw_modify),
       .mw_full_i           (mw_full),
+      .mw_stash_i          (mw_stash),
       .mw_accept_o         (mw_accept),
       .mw_valid_o          (mw_valid_o),
       .mw_ready_i          (mw_ready_i),
@@ -489,7 +509,18 @@ module sph_tracker_array
       .err_o               (err_o),
       .spec_dropped_i      (spec_dropped),
       .release_accept_i    (release_accept),
-      .spec_dropped_count_o(spec_dropped_count_o)
+      .spec_dropped_count_o(spec_dropped_count_o),
+      .stash_end_req_i     (stash_end_req),
+      .stash_end_accept_o  (stash_end_accept),
+      .stash_end_entry_i   (stash_end_entry),
+      .stash_end_valid_o   (stash_end_valid_o),
+      .stash_end_entry_o   (stash_end_entry_o),
+      .stash_accepted_i    (stash_accepted),
+      .stash_declined_i    (stash_declined),
+      .stash_dropped_i     ((decision_hit != '0) && decision.stash_dropped),
+      .stash_accepted_o    (stash_accepted_o),
+      .stash_declined_o    (stash_declined_o),
+      .stash_dropped_o     (stash_dropped_o)
   );
 
   assign handoff_valid_o = handoff_valid_q;

@@ -3,6 +3,8 @@
 // forwarded may stay as a sharer, and an owner with no copy left turns the fill
 // over to memory. Absorbed evictions are taken out of the live entry last, so
 // the entry written back to the snoop filter sees every change of the cycle.
+// The stash phase of an I/O write shares the plan's snoop and completion
+// requests, and makes the target the owner when its fill goes.
 module sph_tracker_plan
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -32,7 +34,6 @@ module sph_tracker_plan
     output logic      job_valid_o,
     output snp_job_t  job_o,
     output logic      job_forward_o,
-    output logic      recover_planned_o,
     output comp_req_t comp_o,
 
     // Answers
@@ -49,14 +50,16 @@ module sph_tracker_plan
     output logic    rsp_error_o,
     output logic    data_error_o,
 
-    // Evictions after the plan
+    // Absorbed evictions, collected before the plan for the decision and
+    // applied to the live entry after it
     input  logic       absorb_valid_i,
-    input  logic       evict_valid_i,
-    input  agent_t     evict_agent_i,
-    input  agent_vec_t evicted_owed_i,
-    output logic       evict_owes_o,
-    input  logic       remove_i,
-    output logic       evict_error_o,
+    input  agent_t     absorb_agent_i,
+    input  logic       waiting_i,
+    output agent_vec_t absorbed_o,
+    output agent_cnt_t absorbed_count_o,
+    output logic       absorb_live_o,
+    output logic       absorb_edit_o,
+    output logic       absorb_error_o,
 
     output agent_vec_t owed_o,
     output agent_vec_t owed_now_o,
@@ -66,7 +69,6 @@ module sph_tracker_plan
     output way_t         way_o,
     output logic         way_valid_o,
     output logic         write_entry_o,
-    input  logic         write_entry_i,
     input  logic         written_i,
     output dir_live_t    live_o,
     output logic         comp_needed_o,
@@ -75,7 +77,25 @@ module sph_tracker_plan
     output data_src_e    data_src_next_o,
     output logic         owner_snooped_o,
     output logic         mem_write_o,
-    output line_modify_e modify_o
+    output line_modify_e modify_o,
+
+    // Stash phase, after the memory write is done
+    input  logic mw_done_i,
+    input  wb_t  mw_done_entry_i,
+    input  logic stash_phase_i,
+    input  logic comp_accept_i,
+    input  logic fill_acked_i,
+    output logic stash_job_req_o,
+    output logic stash_comp_req_o,
+    output logic stash_end_req_o,
+    input  logic stash_end_accept_i,
+    output wb_t  stash_end_entry_o,
+    output logic stash_done_o,
+    output logic stash_go_o,
+    output logic stash_whole_o,
+    output logic stash_fill_owed_o,
+    output logic stash_accepted_o,
+    output logic stash_declined_o
 );
 
   `include "sph_assert.svh"
@@ -136,6 +156,21 @@ module sph_tracker_plan
   logic       sharer_add;
   logic       unlisted;
 
+  // Absorbed evictions
+  logic       evict_valid;
+  logic       evict_owes;
+  agent_vec_t evicted_owed;
+  logic       absorb_live;
+  logic       absorb_edit;
+
+  // Stash phase
+  logic       rsp_valid;
+  logic       stash_rsp_error;
+  logic       owner_load;
+  agent_t     stash_target;
+  snp_job_t   plan_job;
+  comp_req_t  plan_comp;
+
   assign load = decide_i && !decision_i.park;
 
   // A held miss has no snoops, or a recover broadcast when its set has a
@@ -143,7 +178,7 @@ module sph_tracker_plan
   assign held_recover = job_a_valid_q && (job_a_op_q == SNP_RECOVER);
   assign collect_load = (load && !victim_i) || go_i;
   assign collect_owed = go_i ? (held_recover ? '1 : '0) : decision_i.owed;
-  assign rsp_answer = rsp_valid_i && (rsp_op_i != RIN_DONE_ACK);
+  assign rsp_answer = rsp_valid && (rsp_op_i inside {RIN_SNOOP_ACK, RIN_FWD_DONE});
 
   // Only a tracker past its decision and its victim's go has a snooped owner,
   // so the owner's answer is checked against the held owed vector, and the
@@ -153,13 +188,13 @@ module sph_tracker_plan
 
   // An owner's eviction can be absorbed in the cycle its forward-done arrives,
   // and the answer must already see it
-  assign owner_evicted = evicted_owed_i[rsp_agent_i] ||
-      (absorb_valid_i && owed[evict_agent_i] && (evict_agent_i == rsp_agent_i));
+  assign owner_evicted = evicted_owed[rsp_agent_i] ||
+      (absorb_valid_i && owed[absorb_agent_i] && (absorb_agent_i == rsp_agent_i));
 
   // A copy answer can reach us after the same owner's later flush was set
   // aside for it, so the flush is applied when the copy arrives
-  assign copy_evicted = owner_keeps_q && (evicted_owed_i[snoop_data_agent_i] ||
-      (absorb_valid_i && owed[evict_agent_i] && (evict_agent_i == snoop_data_agent_i)));
+  assign copy_evicted = owner_keeps_q && (evicted_owed[snoop_data_agent_i] ||
+      (absorb_valid_i && owed[absorb_agent_i] && (absorb_agent_i == snoop_data_agent_i)));
 
   sph_snoop_collect u_collect (
       .clk_i           (clk_i),
@@ -178,19 +213,79 @@ module sph_tracker_plan
       .data_valid_i    (snoop_data_valid_i),
       .data_agent_i    (snoop_data_agent_i),
       .data_expected_o (data_expected),
-      .evict_valid_i   (evict_valid_i),
-      .evict_agent_i   (evict_agent_i),
-      .evict_owes_o    (evict_owes_o),
+      .evict_valid_i   (evict_valid),
+      .evict_agent_i   (absorb_agent_i),
+      .evict_owes_o    (evict_owes),
       .owed_o          (owed),
       .needed_in_o     (needed_in_o),
       .all_in_o        (all_in_o)
+  );
+
+  // The collector counts nothing at a go, so an eviction then is left out
+  assign evict_valid = absorb_valid_i && !waiting_i;
+
+  sph_tracker_absorb u_absorb (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear_i),
+      .valid_i         (absorb_valid_i),
+      .agent_i         (absorb_agent_i),
+      .waiting_i       (waiting_i),
+      .go_i            (go_i),
+      .go_owes_i       (held_recover),
+      .owes_i          (evict_owes),
+      .live_i          (live),
+      .absorbed_o      (absorbed_o),
+      .absorbed_count_o(absorbed_count_o),
+      .evicted_owed_o  (evicted_owed),
+      .live_o          (absorb_live),
+      .edit_o          (absorb_edit)
+  );
+
+  sph_tracker_stash u_stash (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear_i),
+      .load_i          (load),
+      .decision_i      (decision_i),
+      .owed_i          (owed),
+      .plan_job_valid_i(job_a_valid_q || job_b_valid_q),
+      .plan_job_i      (plan_job),
+      .job_accept_i    (job_accept_i),
+      .job_req_o       (stash_job_req_o),
+      .job_o           (job_o),
+      .rsp_valid_i     (rsp_valid_i),
+      .rsp_op_i        (rsp_op_i),
+      .rsp_agent_i     (rsp_agent_i),
+      .rsp_state_i     (rsp_state_i),
+      .rsp_valid_o     (rsp_valid),
+      .rsp_error_o     (stash_rsp_error),
+      .accepted_o      (stash_accepted_o),
+      .declined_o      (stash_declined_o),
+      .mw_done_i       (mw_done_i),
+      .mw_done_entry_i (mw_done_entry_i),
+      .phase_i         (stash_phase_i),
+      .plan_comp_i     (plan_comp),
+      .comp_accept_i   (comp_accept_i),
+      .comp_req_o      (stash_comp_req_o),
+      .comp_o          (comp_o),
+      .fill_acked_i    (fill_acked_i),
+      .owner_load_o    (owner_load),
+      .end_req_o       (stash_end_req_o),
+      .end_accept_i    (stash_end_accept_i),
+      .end_entry_o     (stash_end_entry_o),
+      .done_o          (stash_done_o),
+      .go_o            (stash_go_o),
+      .whole_o         (stash_whole_o),
+      .fill_owed_o     (stash_fill_owed_o),
+      .target_o        (stash_target)
   );
 
   // An eviction absorbed in the deciding cycle is taken out of the loaded
   // entry in the next cycle, and every reader sees the entry with it applied.
   // We form that entry in the deciding cycle and register it beside the
   // loaded one, so only a select is left on the late paths.
-  assign removed = dir_remove(decision_i.live, evict_agent_i);
+  assign removed = dir_remove(decision_i.live, absorb_agent_i);
 
   always_comb begin
     live = live_q;
@@ -277,7 +372,8 @@ module sph_tracker_plan
     end
 
     // Snoop answers
-    if (rsp_answer && !rsp_expected) begin
+    // A stash accept reaches us only when no stash snoop asked for it
+    if ((rsp_answer && !rsp_expected) || (rsp_valid && rsp_op_i == RIN_STASH_ACCEPT)) begin
       rsp_error = 1'b1;
     end
     if (owner_answer) begin
@@ -334,6 +430,12 @@ module sph_tracker_plan
     // the entry already held, and the decision's entry goes straight into the
     // register.
     answered = wide ? counted : live;
+    if (owner_load) begin
+      answered = '0;
+      answered.kind = DIR_EXACT;
+      answered.owner_valid = 1'b1;
+      answered.owner = stash_target;
+    end
     if (owner_clear) begin
       answered.owner_valid = 1'b0;
     end
@@ -344,8 +446,8 @@ module sph_tracker_plan
         answered.sharers[rsp_agent_i] = 1'b1;
       end
     end
-    if (remove_i) begin
-      answered = dir_remove(answered, evict_agent_i);
+    if (absorb_live) begin
+      answered = dir_remove(answered, absorb_agent_i);
     end
     live_d = load ? decision_i.live : answered;
 
@@ -354,18 +456,18 @@ module sph_tracker_plan
     // are written out so that the late answer flags pass few gates.
     if (load) begin
       unlisted = (decision_i.live.kind inside {DIR_EXACT, DIR_INVALID}) &&
-          !decision_i.live.sharers[evict_agent_i] &&
-          !(decision_i.live.owner_valid && decision_i.live.owner == evict_agent_i);
+          !decision_i.live.sharers[absorb_agent_i] &&
+          !(decision_i.live.owner_valid && decision_i.live.owner == absorb_agent_i);
     end else begin
       unlisted = (live.kind inside {DIR_EXACT, DIR_INVALID}) &&
-          !(live.sharers[evict_agent_i] || (sharer_add && rsp_agent_i == evict_agent_i)) &&
-          !(live.owner_valid && !owner_clear && live.owner == evict_agent_i);
+          !(live.sharers[absorb_agent_i] || (sharer_add && rsp_agent_i == absorb_agent_i)) &&
+          !(live.owner_valid && !owner_clear && live.owner == absorb_agent_i);
     end
 
     // A drop in the deciding cycle is only taken out of the entry a cycle
     // later, and an I/O read plans no write of its own, so the drop must set
     // the write here or the stored entry keeps the dropped agent.
-    if (write_entry_i || (load && remove_i && !unlisted)) begin
+    if (absorb_edit || (load && absorb_live && !unlisted)) begin
       write_entry_d = 1'b1;
     end
 
@@ -416,7 +518,7 @@ module sph_tracker_plan
       way_valid_q <= way_valid_d;
       write_entry_q <= write_entry_d;
       live_q <= live_d;
-      deferred_q <= load && remove_i;
+      deferred_q <= load && absorb_live;
       removed_owner_valid_q <= removed.owner_valid;
       removed_sharers_q <= removed.sharers;
       removed_count_q <= removed.count;
@@ -441,8 +543,7 @@ module sph_tracker_plan
   end
 
   assign job_valid_o = job_a_valid_q || job_b_valid_q;
-  assign recover_planned_o = held_recover;
-  assign job_o = '{
+  assign plan_job = '{
           hid: hid_t'(ID),
           ack_hid: ack_hid_i,
           op: job_a_valid_q ? job_a_op_q : job_b_op_q,
@@ -456,9 +557,11 @@ module sph_tracker_plan
       (job_a_valid_q && (job_a_op_q inside {SNP_FWD_SHARED, SNP_FWD_OWNED}));
 
   assign data_expected_o = data_expected;
-  assign rsp_error_o = rsp_error;
+  assign rsp_error_o = rsp_error || stash_rsp_error;
   assign data_error_o = data_error;
-  assign evict_error_o = remove_i && unlisted;
+  assign absorb_error_o = absorb_live && unlisted;
+  assign absorb_live_o = absorb_live;
+  assign absorb_edit_o = absorb_edit;
   assign owed_o = owed;
   assign owed_now_o = collect_load ? collect_owed : owed;
 
@@ -468,14 +571,16 @@ module sph_tracker_plan
   assign live_o = live;
   assign comp_needed_o = comp_needed_q;
   assign comp_kind_o = comp_kind_q;
-  assign comp_o = '{
+  assign plan_comp = '{
           tracker: tracker_t'(ID),
           ack_hid: ack_hid_i,
           kind: comp_kind_q,
           dst: req_i.agent,
           txn: req_i.txn,
           state: grant_q,
-          line: req_i.line
+          line: req_i.line,
+          from_wb: 1'b0,
+          wb_entry: '0
       };
   assign data_src_o = data_src_q;
   assign data_src_next_o = data_src_d;

@@ -55,6 +55,12 @@ module tb_engine;
   mem_wr_t mw;
   logic mw_done_valid;
   tracker_t mw_done_tracker;
+  wb_t mw_done_entry;
+  logic stash_end_valid;
+  wb_t stash_end_entry;
+  logic stash_accepted;
+  logic stash_declined;
+  logic stash_dropped;
   logic io_done_valid;
   txn_t io_done_txn;
   logic comp_valid;
@@ -138,6 +144,9 @@ module tb_engine;
       .mw_o                 (mw),
       .mw_done_valid_i      (mw_done_valid),
       .mw_done_tracker_i    (mw_done_tracker),
+      .mw_done_entry_i      (mw_done_entry),
+      .stash_end_valid_o    (stash_end_valid),
+      .stash_end_entry_o    (stash_end_entry),
       .io_done_valid_o      (io_done_valid),
       .io_done_txn_o        (io_done_txn),
       .comp_valid_o         (comp_valid),
@@ -167,7 +176,10 @@ module tb_engine;
       .snp_flit_o           (snp_flit),
       .snp_credit_i         (snp_credit),
       .err_valid_o          (err_valid),
-      .err_o                (err)
+      .err_o                (err),
+      .stash_accepted_o     (stash_accepted),
+      .stash_declined_o     (stash_declined),
+      .stash_dropped_o      (stash_dropped)
   );
 
   // Clock, cycle count and watchdog
@@ -234,7 +246,18 @@ module tb_engine;
   err_event_t      errors    [$];
   io_done_seen_t   io_dones  [$];
   int unsigned     mw_done_cycles[$];
+  wb_t             mw_done_entries[$];
   int unsigned     rd_done_cycles[$];
+
+  typedef struct {
+    int unsigned cycle;
+    wb_t         entry;
+  } stash_end_seen_t;
+
+  stash_end_seen_t stash_ends[$];
+  int unsigned     stash_accepts;
+  int unsigned     stash_declines;
+  int unsigned     stash_drops;
 
   // Name that each agent and tracker must see acknowledged, from the last
   // completion or forward snoop that carried one
@@ -281,7 +304,14 @@ module tb_engine;
       if (relk_valid && relk_ready) relooks.push_back(relk);
       if (err_valid) errors.push_back(err);
       if (io_done_valid) io_dones.push_back('{cycle, io_done_txn});
-      if (mw_done_valid) mw_done_cycles.push_back(cycle);
+      if (mw_done_valid) begin
+        mw_done_cycles.push_back(cycle);
+        mw_done_entries.push_back(mw_done_entry);
+      end
+      if (stash_end_valid) stash_ends.push_back('{cycle, stash_end_entry});
+      if (stash_accepted) stash_accepts++;
+      if (stash_declined) stash_declines++;
+      if (stash_dropped) stash_drops++;
       if (rd_done_valid) rd_done_cycles.push_back(cycle);
     end
   end
@@ -315,19 +345,28 @@ module tb_engine;
   int unsigned write_latency = 4;
   int unsigned write_done_due;
   tracker_t write_done_tracker;
+  wb_t write_done_entry;
+  wb_t next_write_entry;
 
+  // Each write takes another write-back entry, so the entry a stash fill
+  // names shows that the tracker kept its own
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_done_due <= 0;
       write_done_tracker <= '0;
+      write_done_entry <= '0;
+      next_write_entry <= wb_t'(5);
     end else if (mw_valid && mw_ready) begin
       write_done_due <= cycle + write_latency;
       write_done_tracker <= mw.tracker;
+      write_done_entry <= next_write_entry;
+      next_write_entry <= next_write_entry + wb_t'(3);
     end
   end
 
   assign mw_done_valid   = write_done_due != 0 && write_done_due == cycle;
   assign mw_done_tracker = write_done_tracker;
+  assign mw_done_entry   = write_done_entry;
 
   // Random stalls on the outbound handshakes. The tests also set these ports,
   // so they are assigned blocking here, half a cycle away from any sampling edge.
@@ -651,7 +690,12 @@ module tb_engine;
       errors.delete();
       io_dones.delete();
       mw_done_cycles.delete();
+      mw_done_entries.delete();
       rd_done_cycles.delete();
+      stash_ends.delete();
+      stash_accepts = 0;
+      stash_declines = 0;
+      stash_drops = 0;
       ack_of_agent.delete();
       ack_of_tracker.delete();
       comp_slot.delete();
@@ -788,6 +832,7 @@ module tb_engine;
     endtask
 
     `include "tb_engine_io.svh"
+    `include "tb_engine_stash.svh"
 
     // Tests
     static task test_shared_alone();
@@ -1791,7 +1836,19 @@ module tb_engine;
       test_recover_io_read();
       test_recover_io_write();
       test_io_errors();
+      test_stash_accept_uncached();
+      test_stash_decline_with_kill();
+      test_stash_dropped();
+      test_stash_after_target_answer();
+      test_stash_partial_memory();
+      test_stash_partial_owner();
+      test_stash_early_answer();
+      test_stash_recover();
+      test_stash_errors();
+      test_stash_self_named();
+      test_stash_target_evicts();
       if (SF_POINTER_MODE) begin
+        test_stash_count();
         test_atomic_count();
         test_io_write_count();
         test_count_upgrade();
