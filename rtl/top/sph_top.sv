@@ -71,35 +71,36 @@ module sph_top
     output logic                  m_axi_rready_o,
 
     // I/O masters, AXI4 slave
-    input  logic [   IO_ID_W-1:0] s_axi_awid_i,
-    input  logic [AXI_ADDR_W-1:0] s_axi_awaddr_i,
-    input  logic [           7:0] s_axi_awlen_i,
-    input  logic [           2:0] s_axi_awsize_i,
-    input  logic [           1:0] s_axi_awburst_i,
-    input  logic                  s_axi_awvalid_i,
-    output logic                  s_axi_awready_o,
-    input  logic [AXI_DATA_W-1:0] s_axi_wdata_i,
-    input  logic [AXI_STRB_W-1:0] s_axi_wstrb_i,
-    input  logic                  s_axi_wlast_i,
-    input  logic                  s_axi_wvalid_i,
-    output logic                  s_axi_wready_o,
-    output logic [   IO_ID_W-1:0] s_axi_bid_o,
-    output logic [           1:0] s_axi_bresp_o,
-    output logic                  s_axi_bvalid_o,
-    input  logic                  s_axi_bready_i,
-    input  logic [   IO_ID_W-1:0] s_axi_arid_i,
-    input  logic [AXI_ADDR_W-1:0] s_axi_araddr_i,
-    input  logic [           7:0] s_axi_arlen_i,
-    input  logic [           2:0] s_axi_arsize_i,
-    input  logic [           1:0] s_axi_arburst_i,
-    input  logic                  s_axi_arvalid_i,
-    output logic                  s_axi_arready_o,
-    output logic [   IO_ID_W-1:0] s_axi_rid_o,
-    output logic [AXI_DATA_W-1:0] s_axi_rdata_o,
-    output logic [           1:0] s_axi_rresp_o,
-    output logic                  s_axi_rlast_o,
-    output logic                  s_axi_rvalid_o,
-    input  logic                  s_axi_rready_i,
+    input  logic       [   IO_ID_W-1:0] s_axi_awid_i,
+    input  logic       [AXI_ADDR_W-1:0] s_axi_awaddr_i,
+    input  logic       [           7:0] s_axi_awlen_i,
+    input  logic       [           2:0] s_axi_awsize_i,
+    input  logic       [           1:0] s_axi_awburst_i,
+    input  io_awuser_t                  s_axi_awuser_i,
+    input  logic                        s_axi_awvalid_i,
+    output logic                        s_axi_awready_o,
+    input  logic       [AXI_DATA_W-1:0] s_axi_wdata_i,
+    input  logic       [AXI_STRB_W-1:0] s_axi_wstrb_i,
+    input  logic                        s_axi_wlast_i,
+    input  logic                        s_axi_wvalid_i,
+    output logic                        s_axi_wready_o,
+    output logic       [   IO_ID_W-1:0] s_axi_bid_o,
+    output logic       [           1:0] s_axi_bresp_o,
+    output logic                        s_axi_bvalid_o,
+    input  logic                        s_axi_bready_i,
+    input  logic       [   IO_ID_W-1:0] s_axi_arid_i,
+    input  logic       [AXI_ADDR_W-1:0] s_axi_araddr_i,
+    input  logic       [           7:0] s_axi_arlen_i,
+    input  logic       [           2:0] s_axi_arsize_i,
+    input  logic       [           1:0] s_axi_arburst_i,
+    input  logic                        s_axi_arvalid_i,
+    output logic                        s_axi_arready_o,
+    output logic       [   IO_ID_W-1:0] s_axi_rid_o,
+    output logic       [AXI_DATA_W-1:0] s_axi_rdata_o,
+    output logic       [           1:0] s_axi_rresp_o,
+    output logic                        s_axi_rlast_o,
+    output logic                        s_axi_rvalid_o,
+    input  logic                        s_axi_rready_i,
 
     // Registers, APB4
     input  logic [APB_ADDR_W-1:0] apb_paddr_i,
@@ -230,6 +231,15 @@ module sph_top
   mem_wr_t mw;
   logic mw_done_valid;
   tracker_t mw_done_tracker;
+  wb_t mw_done_entry;
+  logic stash_end_valid;
+  wb_t stash_end_entry;
+  logic wb_rd_valid;
+  logic wb_rd_ready;
+  wb_t wb_rd_entry;
+  logic wb_rd_data_valid;
+  logic wb_rd_data_beat;
+  data_t wb_rd_data;
   logic [NUM_TRACKERS-1:0] slot_wait;
   logic rd_last_valid;
   tracker_t rd_last_tracker;
@@ -297,6 +307,10 @@ module sph_top
   logic [NUM_ERR_SOURCES-1:0] err_valid;
   err_event_t [NUM_ERR_SOURCES-1:0] err;
   logic spec_enable;
+  logic stash_enable;
+  logic stash_accepted;
+  logic stash_declined;
+  logic stash_dropped;
   logic sf_retire;
   logic inj_valid;
   logic inj_ready;
@@ -508,6 +522,9 @@ module sph_top
       .mw_o                 (mw),
       .mw_done_valid_i      (mw_done_valid),
       .mw_done_tracker_i    (mw_done_tracker),
+      .mw_done_entry_i      (mw_done_entry),
+      .stash_end_valid_o    (stash_end_valid),
+      .stash_end_entry_o    (stash_end_entry),
       .comp_valid_o         (comp_valid),
       .comp_ready_i         (comp_ready),
       .comp_o               (comp),
@@ -538,7 +555,10 @@ module sph_top
       .io_done_txn_o        (io_done_txn),
       .err_valid_o          (err_valid[2]),
       .err_o                (err[2]),
-      .spec_dropped_count_o (spec_dropped_count)
+      .spec_dropped_count_o (spec_dropped_count),
+      .stash_accepted_o     (stash_accepted),
+      .stash_declined_o     (stash_declined),
+      .stash_dropped_o      (stash_dropped)
   );
 
   // Back-invalidation engine
@@ -619,6 +639,15 @@ module sph_top
       .mw_i                (mw),
       .mw_done_valid_o     (mw_done_valid),
       .mw_done_tracker_o   (mw_done_tracker),
+      .mw_done_entry_o     (mw_done_entry),
+      .stash_end_valid_i   (stash_end_valid),
+      .stash_end_entry_i   (stash_end_entry),
+      .wb_rd_valid_i       (wb_rd_valid),
+      .wb_rd_ready_o       (wb_rd_ready),
+      .wb_rd_entry_i       (wb_rd_entry),
+      .wb_rd_data_valid_o  (wb_rd_data_valid),
+      .wb_rd_data_beat_o   (wb_rd_data_beat),
+      .wb_rd_data_o        (wb_rd_data),
       .wb_rsv_valid_i      (wb_rsv_valid),
       .wb_rsv_ready_o      (wb_rsv_ready),
       .wb_rsv_line_i       (wb_rsv_line),
@@ -741,6 +770,12 @@ module sph_top
       .fill_data_valid_i  (fill_data_valid),
       .fill_data_beat_i   (fill_data_beat),
       .fill_data_i        (fill_data),
+      .wb_rd_valid_o      (wb_rd_valid),
+      .wb_rd_ready_i      (wb_rd_ready),
+      .wb_rd_entry_o      (wb_rd_entry),
+      .wb_rd_data_valid_i (wb_rd_data_valid),
+      .wb_rd_data_beat_i  (wb_rd_data_beat),
+      .wb_rd_data_i       (wb_rd_data),
       .io_rd_valid_o      (io_rd_valid),
       .io_rd_txn_o        (io_rd_txn),
       .io_rd_beat_o       (io_rd_beat),
@@ -758,11 +793,13 @@ module sph_top
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .link_up_i      (link_up),
+      .stash_enable_i (stash_enable),
       .s_axi_awid_i   (s_axi_awid_i),
       .s_axi_awaddr_i (s_axi_awaddr_i),
       .s_axi_awlen_i  (s_axi_awlen_i),
       .s_axi_awsize_i (s_axi_awsize_i),
       .s_axi_awburst_i(s_axi_awburst_i),
+      .s_axi_awuser_i (s_axi_awuser_i),
       .s_axi_awvalid_i(s_axi_awvalid_i),
       .s_axi_awready_o(s_axi_awready_o),
       .s_axi_wdata_i  (s_axi_wdata_i),
@@ -811,35 +848,39 @@ module sph_top
           spec_dropped: spec_dropped_count,
           mem_write: m_axi_awvalid_o && m_axi_awready_i,
           eviction: evict_event,
-          back_inval: bi_go_valid && !bi_go_refused
+          back_inval: bi_go_valid && !bi_go_refused,
+          stash_accepted: stash_accepted,
+          stash_declined: stash_declined,
+          stash_dropped: stash_dropped
       };
 
   // Registers and error log
   sph_regs #(
       .NUM_ERR_SOURCES(NUM_ERR_SOURCES)
   ) u_regs (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .apb_paddr_i  (apb_paddr_i),
-      .apb_psel_i   (apb_psel_i),
-      .apb_penable_i(apb_penable_i),
-      .apb_pwrite_i (apb_pwrite_i),
-      .apb_pwdata_i (apb_pwdata_i),
-      .apb_pstrb_i  (apb_pstrb_i),
-      .apb_pprot_i  (apb_pprot_i),
-      .apb_pready_o (apb_pready_o),
-      .apb_prdata_o (apb_prdata_o),
-      .apb_pslverr_o(apb_pslverr_o),
-      .init_done_i  (link_up),
-      .retire_i     (sf_retire),
-      .err_valid_i  (err_valid),
-      .err_i        (err),
-      .event_i      (perf_event),
-      .spec_enable_o(spec_enable),
-      .inj_valid_o  (inj_valid),
-      .inj_ready_i  (inj_ready),
-      .inj_o        (inj),
-      .irq_o        (irq_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .apb_paddr_i   (apb_paddr_i),
+      .apb_psel_i    (apb_psel_i),
+      .apb_penable_i (apb_penable_i),
+      .apb_pwrite_i  (apb_pwrite_i),
+      .apb_pwdata_i  (apb_pwdata_i),
+      .apb_pstrb_i   (apb_pstrb_i),
+      .apb_pprot_i   (apb_pprot_i),
+      .apb_pready_o  (apb_pready_o),
+      .apb_prdata_o  (apb_prdata_o),
+      .apb_pslverr_o (apb_pslverr_o),
+      .init_done_i   (link_up),
+      .retire_i      (sf_retire),
+      .err_valid_i   (err_valid),
+      .err_i         (err),
+      .event_i       (perf_event),
+      .spec_enable_o (spec_enable),
+      .stash_enable_o(stash_enable),
+      .inj_valid_o   (inj_valid),
+      .inj_ready_i   (inj_ready),
+      .inj_o         (inj),
+      .irq_o         (irq_o)
   );
 
   // The strap is checked from the reset input, which releases ahead of the
