@@ -503,9 +503,13 @@ module sph_regs
       OFFSET_INJECT_DIR_MASK1: begin
         read_data[INJECT_MASK_HI_W-1:0] = dir_mask_q[COLUMN_W-1:INJECT_MASK_LO_W];
       end
+      // The counter block is not a power of two long, so each counter is
+      // picked by its own compare and no index reads past the array
       default: begin
-        if (counter_hit) begin
-          read_data = counter_q[counter_index];
+        for (int c = 0; c < NUM_COUNTERS; c++) begin
+          if (counter_hit && counter_index == COUNTER_INDEX_W'(c)) begin
+            read_data = counter_q[c];
+          end
         end
       end
     endcase
