@@ -9,7 +9,8 @@ specification states. Rows 33 to 36 come from the review of the tracker
 hand-off to the done-ack table, rows 37 to 41 from the review of naming
 done-ack entries at send and of the deeper write-back buffer, and rows 42 to
 46 from the review of the park, which holds requests that find no tracker
-instead of refusing them. The protocol model and the SF pipeline model are the
+instead of refusing them. Rows 47 to 53 come from the review of stashing I/O
+writes into a named agent. The protocol model and the SF pipeline model are the
 two Murphi models run by ``make model``.
 
 Tests are named as they are run. A top-level test runs on both builds unless
@@ -440,6 +441,73 @@ the table says large build, a unit testbench goes by the name of its runs in
        rules and its table of meeting operations describe the park.
      - ``protocol_errors``, ``park_resend_parks`` (resends that park with and
        without a grant), ``park_stray_resend_refused``
+   * - 47
+     - Agent T is a listed sharer of line A and drops it. A stashed I/O write
+       to A sends T a kill, which the fabric delays. T's drop is absorbed and
+       counted, every copy is gone, and the stash snoop goes out. The drop-ack
+       and then the stash snoop reach T, T accepts, takes the fill in E and
+       stores to it, and the old kill then arrives and removes the dirty
+       line. The directory lists T as owner while T is in I. In count mode a
+       late kill-all makes T answer as a holder, and the count is off by one.
+     - serious
+     - The stash snoop goes with the first phase only when that phase sends
+       the target nothing. Otherwise it waits for the target's own
+       first-phase answer. The fill waits for every first-phase answer and
+       for the merged line in the write-back buffer.
+     - ``stash_evict_crossing_kill``, ``stash_count_mode`` (large build),
+       protocol model (``protocol_stash``)
+   * - 48
+     - The write response of a stashed write returns before the target's
+       accept (snoop credits withheld, slow fabric). The write-back entry is
+       freed as if the stash were over, a flush of line Z takes it, and the
+       accepted fill then sends Z's data to T as line A.
+     - serious
+     - The entry is marked stash-pending when the write's line enters it, and
+       it is freed only when its B response is in and the stash has ended
+       (decline, drop or the fill's second read).
+     - ``stash_bresp_before_accept``, ``unit_mem`` (release rule and its
+       assertion)
+   * - 49
+     - The plan gave the stash 2F + 4 cycles of line busy time, but snoop
+       issue, answer, fill start, fill flight and done-ack take about
+       4F + 8 (24 at F = 4).
+     - minor
+     - The figure was corrected. The hold-time bound gains *S* + *D* +
+       3\ *A* for a stashed write.
+     - ``stash_latency_idle`` (busy time reported), tracker check in every
+       stash test
+   * - 50
+     - A stashed full-line write to an uncached line at an idle slice has no
+       first-phase snoop, so its first snoop (the stash snoop) came after the
+       merge at about cycle 10, past the 6-cycle bound.
+     - minor
+     - With nothing sent to the target in the first phase, the stash snoop
+       goes out with the decision on the direct path.
+     - ``stash_latency_idle``
+   * - 51
+     - T's fetch of line A was refused and waits for its resend grant. Under
+       the first wording of the agent rule T could accept, and then either
+       resend a fetch for a line it owns or drop the resend and leave a kept
+       park entry unused.
+     - minor
+     - Agent rule 10 declines while any request for the line is not yet
+       completed, a refused one included.
+     - ``stash_target_refused``, protocol model
+   * - 52
+     - Clearing ``CTRL.STASH_EN`` in mid-stash, if the enable were sampled at
+       the stash phase, would leave a stash-pending write-back entry waiting
+       for a fill that never goes.
+     - minor
+     - The enable is sampled once, at the AW handshake, and a stash that
+       holds a way runs to its end.
+     - ``stash_enable_cleared``, ``unit_io``
+   * - 53
+     - The router commits to a stash fill while AXI W holds the write-back
+       array's read port, and the data link idles for up to two cycles.
+     - minor
+     - A stash fill starts only when the read port is granted for both beats.
+     - ``stash_throughput`` (data-link idle cycles reported), ``unit_mem``
+
 
 The review of the park also replaced the claim that a freed tracker is taken by
 a parked request in the next cycle at the latest. A woken request or the

@@ -235,8 +235,19 @@ Signal (at ``sph_ingress``)                 Direction  Meaning
 Lane R picks a woken waiter first, then the park head or the I/O bridge, then
 the request link head while nothing is parked (see `Park`_ below). The
 bridge's request is held on ``io_i`` until ``io_ready_o``. A speculative read
-goes out for a fetch, an atomic and an I/O read, never for an upgrade or an
-I/O write.
+goes out for a fetch, an atomic, an I/O read and a stashed I/O write that does
+not cover its whole line (``io_full`` low), under the same conditions for all of
+them, and never for an upgrade or another I/O write. The stashed partial write
+needs the rest of the line for its merge, as an atomic does.
+
+A stashed write is an ``HOP_IO_WRITE`` with ``stash`` set. It looks up with
+``lane_lk_o.stash`` set and ``alloc`` low, when it is new and when it is woken
+alike, and ``alloc_req_o`` passes ``stash`` and ``stash_target`` to the tracker
+unchanged. Requests from the link and the park carry both low. Note that a
+woken waiter has no ``trk_req_t`` in lane R, only the wait record written at
+its allocation, so the record keeps ``io_full`` and ``stash`` next to the op
+and the line. Nothing else in lane R looks at the stash, so the lane's cycles
+are those of any other request.
 
 Lane R keeps one registered wake head, and wakes that find the head busy queue
 behind it in arrival order. The queue is a ring of ``NUM_TRACKERS`` tracker
@@ -344,12 +355,51 @@ starts per cycle. An operation never reads a set while an earlier operation on
 the same set is still queued ahead of it or in the bank's pipeline.
 
 A lookup with ``alloc`` set that misses takes a way. We take an invalid way if
-there is one, otherwise a valid way with no owner, otherwise any valid way. A
-way that is busy is never taken. Among the ways allowed, the bank takes the
-first one above the last victim it chose, wrapping around to the lowest, so
-with eight ways and way 5 taken last, the next victim among ways 2, 5 and 7 is
-way 7 and the one after that is way 2. A lookup that finds no way it may take
-returns ``park``.
+there is one, the lowest-numbered first, otherwise a valid way with no owner,
+otherwise any valid way. A way that is busy is never taken. Among the valid
+ways allowed, the bank takes the first one above the last victim it chose,
+wrapping around to the lowest, so with eight ways and way 5 taken last, the
+next victim among ways 2, 5 and 7 is way 7 and the one after that is way 2. A
+lookup that finds no way it may take returns ``park``.
+
+A stashed I/O write looks up with ``stash`` set and ``alloc`` low. Its hit
+holds the hit way as every hit does. Its miss takes an invalid way that is not
+busy, chosen by the same priority as for an allocating miss, and otherwise
+takes nothing. It never returns ``park`` or ``need_victim`` and never moves
+the victim pointer, so a stash never waits for a way and never evicts a line.
+``stash_way`` is set whenever the stash holds a way, which is then the one in
+``way``, and the home id gives it back with its ``wr_i`` like any other
+reservation. A stash reads its set only after every earlier operation on the
+set has left the bank's pipeline, like any lookup, so a stash and an
+allocating miss never take the same invalid way. With one invalid way left,
+whichever of the two enters the bank queue first takes it, and the other gets
+a victim or nothing.
+
+.. list-table:: Way held by a lookup result
+   :header-rows: 1
+   :widths: 16 24 30 30
+
+   * - Lookup
+     - Hit
+     - Miss with an invalid way free
+     - Miss with no invalid way free
+   * - ``alloc``
+     - Hit way
+     - Invalid way
+     - Victim way with ``need_victim``, or none with ``park`` when every
+       valid way is busy too
+   * - ``stash``
+     - Hit way, ``stash_way`` set
+     - Invalid way, ``stash_way`` set
+     - None
+   * - Neither
+     - Hit way
+     - None
+     - None
+
+The kind of lookup does not change ``recover``, which is set on a hit of a
+shared-by-all entry and on every miss in a set with a retired way. A stash
+that reports ``recover`` still holds its way when it found one.
 
 A way is busy while a home id holds a record of it. A lookup result that hits
 or reserves a way sets the record of its home id. A completion write or a
@@ -762,9 +812,21 @@ AXI R writes one.
    * - ``mw_valid_i/ready_o``, ``mw_i``
      - in
      - Memory write of a tracker's data slot (``mem_wr_t``).
-   * - ``mw_done_valid_o``, ``mw_done_tracker_o``
+   * - ``mw_done_valid_o``, ``mw_done_tracker_o``, ``mw_done_entry_o``
      - out
-     - The copy is in its write-back entry.
+     - The copy is in its write-back entry, which ``mw_done_entry_o`` names.
+   * - ``stash_end_valid_i``, ``stash_end_entry_i``
+     - in
+     - The stash of the entry was declined. The entry frees once its B is in.
+   * - ``wb_rd_valid_i/ready_o``, ``wb_rd_entry_i``
+     - in
+     - Stash fill read of a write-back entry. The grant covers both beats,
+       which are read in the granted cycle and the next. ``wb_rd_ready_o``
+       depends only on registered state.
+   * - ``wb_rd_data_valid_o``, ``wb_rd_data_beat_o``, ``wb_rd_data_o``
+     - out
+     - Beat of a stash fill read, beat 0 one cycle after the grant and beat 1
+       two cycles after it.
    * - ``err_valid_o``, ``err_o``
      - out
      - AXI error response, class 4 (read) or 5 (write).
@@ -779,9 +841,10 @@ AXI R writes one.
    * - ``comp_valid_i/ready_o``, ``comp_i``
      - in
      - Completion (``comp_req_t``). ``comp_ready_o`` is low before link-up,
-       and for an upgraded completion while its two-entry queue is full. A
-       fill or atomic-old is always taken, whether or not its data is in the
-       slot.
+       for an upgraded completion while its two-entry queue is full, and for
+       a stash fill (``from_wb`` set) while its four-entry queue is full. Any
+       other fill or atomic-old is always taken, whether or not its data is
+       in the slot.
    * - ``slot_wait_i[NUM_TRACKERS]``, ``rd_last_valid_i``, ``rd_last_tracker_i``
      - in
      - From the memory master's outputs of the same names.
@@ -790,6 +853,13 @@ AXI R writes one.
      - Registered pulse in the cycle in which beat 0 of a fill or atomic-old
        leaves on the data link. The beat-1 row of the slot was read one cycle
        earlier, so the slot may be written from this cycle on.
+   * - ``wb_rd_valid_o/ready_i``, ``wb_rd_entry_o``
+     - out
+     - Read of a stash fill's write-back entry, to the memory master's port
+       of the same name. The packet starts in the granted cycle.
+   * - ``wb_rd_data_valid_i``, ``wb_rd_data_beat_i``, ``wb_rd_data_i``
+     - in
+     - The stash fill's beats from the write-back buffer.
    * - ``ctl_valid_i/ready_o``, ``ctl_i``
      - in
      - Retry, resend and drop-ack flits from the ingress.
@@ -897,6 +967,40 @@ Neither side can therefore starve the other. For example, with the buffer full
 and both lane E and a slot waiting, the next two entries that free go one to
 each.
 
+A copy with ``mw_i.stash`` set marks its entry as stashed when it is taken, and
+``mw_done_entry_o`` tells the tracker which entry that is. The entry is written
+to memory as usual and leaves the read and write-after-write compares at its B
+like any other. It is freed only once its B is in and its stash has ended,
+because the stash fill reads the line from the entry. The stash ends either
+with a decline, which the tracker reports on ``stash_end_valid_i``, or in the
+cycle in which the fill reads the entry's beat-1 row, and either end may come
+before or after the B. A marked entry is never offered. The tracker issues the
+fill only after ``mw_done``, so both beats are in the entry when the fill
+reads it.
+
+The buffer RAM has one read port, which the W engine and stash fills share one
+whole line at a time. The W engine reads an entry's two rows in consecutive
+cycles and starts an entry only when the W queue has room for both beats, so a
+fill never splits a W packet. A fill is granted both rows at once, reads them
+in the granted cycle and the next, and its beats reach the router one and two
+cycles after the grant. When both wait they take turns by packet, so the fill
+goes first after a W packet and W goes first after a fill. The router asks for
+the port only in cycles in which it could start the packet, and those cycles
+may keep falling on the second row of a W packet. To avoid starving the fill,
+W holds off its next entry for one cycle when the router's request was refused
+on the fill's turn. For example, a request refused while W reads the second
+row of entry 5 is followed by a cycle in which W starts nothing. The fill is
+granted in that cycle if the router asks again, and W starts its next entry
+two cycles later.
+
+The proof in ``formal/wb_stash`` checks the stash hold on a two-entry buffer.
+Its top drives ``sph_mem_wb`` and ``sph_mem_wb_issue`` from free inputs and
+keeps a reference of each entry's use, in which a stashed copy's entry is held
+until both its B and the end of its stash are in and every other entry until
+its B or cancel. The proof is complete and shows that every entry is held
+exactly as long as the reference says, that no entry in use is offered, and
+that ``mw_done_entry_o`` names the entry of the copy that just finished.
+
 Data buffer
 ~~~~~~~~~~~
 
@@ -975,13 +1079,36 @@ taken.
 At most one fill or atomic-old per tracker waits in the router, and the
 tracker issues its next one only after ``fill_done``.
 
+A stash fill (``COMP_FILL`` with ``from_wb`` set) takes its line from write-back
+entry ``wb_entry`` and has no data in the slot. It goes into a four-entry queue
+of its own, in the order taken, with its header and entry, and never uses the
+header table, the slot lock or ``slot_wait``. Like every data packet without a
+name, it takes the data link's offer of a done-ack name as it starts, and it
+raises ``fill_done`` when its beat 0 leaves, as any fill does.
+
+The head of the queue asks for the write-back buffer's read port only in a
+cycle in which it could start at once. Two data-link credits must be in hand,
+and no packet may have started in the cycle before, because that packet's
+beat 1 comes back in the cycle in which the fill's beat 0 would. The packet
+starts in the granted cycle, and its beats come back one and two cycles later
+and then leave on the data link as a slot's beats do. For example, a grant in
+cycle N puts beat 0 and ``fill_done`` on the link in cycle N+2 and beat 1 in
+N+3. No other packet starts in the granted cycle or the next.
+
+Stash fills and fills from slots take turns by packet. After a fill from a
+slot has started while a stash fill waited, the stash fill has the turn and
+asks in every cycle in which it could start. Otherwise it asks only while no
+pick is held. A refused request costs the link nothing, because a pick or a
+direct start can go in that cycle instead, so a waiting stash fill never keeps
+another packet off the data link.
+
 Reset
 ~~~~~
 
 In reset and in the first cycle after it, the data path offers and accepts
 nothing: ``spec_ready_o``, ``rd_ready_o``, ``mw_ready_o``, ``wb_rsv_ready_o``,
-``wb_free_valid_o``, ``comp_ready_o``, ``ctl_ready_o``, every AXI valid and
-ready output and every other valid output are low. Reads, flushes and
+``wb_rd_ready_o``, ``wb_free_valid_o``, ``comp_ready_o``, ``ctl_ready_o``,
+every AXI valid and ready output and every other valid output are low. Reads, flushes and
 reservations offered in that first cycle are refused.
 
 .. list-table:: New ports of ``sph_mem_axi``
@@ -1354,6 +1481,14 @@ the decision treats it as nobody. Agent 0 is snooped like any other holder.
      - no completion
      - memory write with ``MODIFY_IO`` and ``txn``, then ``io_done``, then the
        entry is written invalid. No done-ack.
+   * - stashed I/O write
+     - as an I/O write, and a stash snoop (``SNP_STASH``) to the target alone
+     - for a partial write, the owner's snoop data or memory. After an
+       accept, a fill in E to the target from the write-back entry.
+     - memory write as for an I/O write, with ``stash`` set and all strobes
+       for a partial write, then ``io_done``, then the stash phase. The
+       entry is written with the target as owner in E after an accept and
+       invalid after a decline. Done-ack after an accept.
 
 An I/O read writes its entry only when an eviction changed it. A drop that
 the tracker absorbs in its deciding cycle is taken out of the loaded entry one
@@ -1375,6 +1510,36 @@ from memory waits until its read has landed before it asks for the write. The
 atomic-old may leave earlier, cut through from memory as a fill does, and both
 only read the slot.
 
+A stashed write is an I/O write with ``stash`` set in its request, and
+``sph_decide`` gives it a stash phase only when its lookup holds a way for the
+stash. The decision then sets ``stash_go`` (``stash`` and the result's
+``stash_way``) and keeps the way (``way_valid``) even on a miss, because the
+reserved invalid way is written at the end. Without a way it sets
+``stash_dropped`` instead, which the array counts, and the tracker runs an
+ordinary I/O write. A speculative read issued for it is then left unused.
+
+``stash_whole`` is set when a stashed write does not cover its line
+(``io_full`` low). Such a write needs the whole line for the stash fill, as an
+atomic does. The owner is recalled as for any partial I/O write, and with no
+owner the data source is memory, either the speculative read that lane R
+issued or a read of the tracker's own, which goes on the direct path in cycle
+5 like the first read of a fetch. The memory write then has every strobe set.
+In this case the memory write, not a completion, takes the slot's line, so it
+settles the slot and marks a speculative read as used. A stashed write of the
+whole line kills the owner and reads nothing, as an unstashed one does.
+
+``stash_with_first`` is set when the target owes no answer to the first
+phase, that is, when it is neither the owner nor a listed sharer and the first
+phase is not a kill-all or recover broadcast, which every agent answers. The
+stash snoop then goes with the first phase. When the first phase has no job,
+the decision makes the stash snoop job A, so that it takes the direct path and
+leaves in cycle 6 as the owner's snoop does above. When there are other jobs,
+the tracker offers it as soon as they have all been taken. Without
+``stash_with_first`` the stash snoop waits until the target's first-phase
+answer is in. An eviction from the target absorbed meanwhile is not enough,
+because the first-phase snoop may still be on its way to the target and would
+then remove the stashed copy.
+
 Ending without a way
 ^^^^^^^^^^^^^^^^^^^^
 
@@ -1383,7 +1548,9 @@ after them. A miss then reserves no way, and the tracker skips its snoop filter
 write and goes straight to the hand-off or the release. A done-ack entry that
 takes such a line records that it has no way and releases the line at the
 hazard unit without the give-back write. A miss in a set with a retired way is
-recovered by broadcast as before, and it also ends without a write.
+recovered by broadcast as before, and it also ends without a write. A stashed
+write is the exception, because its miss may hold an invalid way, which the
+tracker always writes at the end.
 
 Order of the last steps
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -1394,6 +1561,8 @@ order once every answer is in and the completion (if any) is accepted:
 
 #. memory write request, and ``mw_done`` once the line is in the buffer,
 #. for an I/O write, ``io_done_valid_o`` one cycle after ``mw_done``,
+#. for a stashed write, the stash phase (see `Stash phase`_), which starts in
+   the cycle of ``io_done_valid_o`` and never holds it back,
 #. the snoop filter write, then the hand-off or the release.
 
 For example, a partial I/O write to a line that agent 4 holds in M and agents
@@ -1429,6 +1598,99 @@ response, which breaks the hammering bound.
      - out
      - Now carries ``modify``, ``txn`` and ``strobe`` as above.
 
+Stash phase
+^^^^^^^^^^^
+
+The stash phase is kept in ``sph_tracker_stash``, which sits inside
+``sph_tracker_plan``. It sends the stash snoop, takes the target's answer and,
+once the merged line is in the write-back buffer, either sends the fill or
+ends the stash.
+
+The target's answer is taken out before ``sph_snoop_collect`` sees it. An
+answer is the stash answer when it is a stash-accept or a snoop-ack from the
+target, the stash snoop has been handed to the snoop unit, no stash answer
+has been taken yet and the target owes no first-phase answer. Every other
+answer goes to the collector as before. The last condition tells a decline
+from the target's answer to a first-phase kill, which is also a snoop-ack I,
+and it is exact because the stash snoop never goes before that answer is in.
+A stash-accept that is not taken is logged as a protocol error.
+
+We take the answer only after the stash snoop has been handed to the snoop
+unit. The snoop reaches the link one cycle later at the earliest, so a real
+answer cannot come sooner, and a stray snoop-ack from the target before then
+is logged by the collector as an unexpected answer instead of ending the
+stash. A snoop-ack from the target in a state other than I is still taken as
+the decline, and it is also logged as a protocol error. The target answers a
+stash snoop only once, so the tracker would otherwise hold the line for good.
+
+The tracker goes from ``TRK_MEM_WRITE_WAIT`` to ``TRK_STASH`` in the cycle
+after ``mw_done`` and keeps the write-back entry that ``mw_done_entry`` names.
+Every first-phase answer is in by then, because the memory write waits for
+them. The stash answer may come before or after ``mw_done``, and the tracker
+waits in ``TRK_STASH`` until it has one.
+
+After an accept the tracker requests the stash fill on the completion port.
+It is the plan's completion with ``COMP_FILL``, state E, ``dst`` the target,
+``txn`` zero, ``from_wb`` set and ``wb_entry`` the entry, and the router reads
+its line from that entry, not from the tracker's slot. While the fill is
+requested the live entry is loaded with the target as its exact owner, so an
+eviction of the target absorbed after the fill is taken out of the entry as
+any owner's is. An I/O write owes no done-ack, but after an accept
+``sph_tracker_name`` expects one for the fill, which therefore takes the data
+link's offer of a done-ack entry as it starts, or names the tracker, like
+every fill. The stash phase ends at the fill's ``fill_done`` and, when the
+fill named the tracker, once the target's done-ack is in as well. The tracker
+then writes the entry (the target as owner in E) and hands the line off or
+releases it as after any fill.
+
+After a decline the tracker asks the memory master to end the stash of its
+entry. The trackers' requests share one ``sph_engine_arb`` whose port is
+always ready, and its grant ends the stash phase and is registered onto
+``stash_end_valid_o`` and ``stash_end_entry_o``. The live entry still holds
+the outcome of the first phase, which lists nobody, so the way is then written
+invalid, the hit way and a reserved miss way alike, and the line is released.
+
+For example, a stashed write of a whole line for agent 3 finds the line
+shared by agents 3 and 5. The decision plans kill to both as job A, and
+``stash_with_first`` is low because agent 3 owes an answer. Agent 3's
+snoop-ack I goes to the collector as its kill answer, and only then does the
+tracker offer the stash snoop. With both kills answered the tracker asks for
+the memory write, and BRESP may go one cycle after ``mw_done``. Agent 3
+accepts, and the tracker, by then in ``TRK_STASH``, sends the fill. After
+``fill_done``, and agent 3's done-ack if the fill named the tracker, the entry
+is written with agent 3 as owner in E and the line passes to the done-ack
+entry or is released.
+
+The register block counts the stash outcomes from one-cycle pulses on
+``stash_accepted_o``, ``stash_declined_o`` and ``stash_dropped_o``. The first
+two are the OR of the trackers' taken answers and the third comes from the
+decision, each registered. Stash answers come on the one response link and
+decisions one a cycle, so each pulse stands for exactly one event.
+
+.. list-table:: Stash ports of ``sph_tracker_array``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``mw_done_entry_i``
+     - in
+     - With ``mw_done_valid_i``. The write-back entry that holds the copy.
+   * - ``mw_o``
+     - out
+     - Also carries ``stash``, set for a write with ``stash_go``, so that
+       its write-back entry is held until the stash ends.
+   * - ``comp_o``
+     - out
+     - ``from_wb`` and ``wb_entry`` are set for a stash fill only.
+   * - ``stash_end_valid_o``, ``stash_end_entry_o``
+     - out
+     - Registered. The stash of the write-back entry was declined.
+   * - ``stash_accepted_o``, ``stash_declined_o``, ``stash_dropped_o``
+     - out
+     - Registered. One pulse per stash accepted, declined or dropped.
+
 Errors
 ^^^^^^
 
@@ -1449,14 +1711,16 @@ write-back buffer, which may wait for a free entry. Its hold on the line is
 therefore up to *H* + *M*, one *M* more than the *H* of the specification's
 Hold-time bounds. The specification's tracker bound covers it with its read
 behind a read in flight (2\ *M*) and its write-back copy (*W*). I/O reads and
-writes stay within *H*.
+unstashed writes stay within *H*. A stashed write keeps its line through the
+stash phase as well, and the specification's tracker bound has terms of its
+own for that phase.
 
 Structure
 ^^^^^^^^^
 
 A tracker is built from the modules below. ``sph_tracker`` itself keeps the
 lifecycle state, the request, the completion handshake and the order of the
-memory write, the snoop filter write and the release.
+memory write, the stash phase, the snoop filter write and the release.
 
 ========================  ==========================================================================
 Module                    Contents
@@ -1464,10 +1728,15 @@ Module                    Contents
 ``sph_tracker_plan``      The plan loaded from the decision (snoop jobs, completion kind and grant,
                           data source, the snooped owner, memory write) and the live copy of the
                           directory entry. Snoop answers change both here, and the answers owed
-                          are counted by its ``sph_snoop_collect``.
+                          are counted by its ``sph_snoop_collect``. It also holds
+                          ``sph_tracker_absorb`` (``u_absorb``) and ``sph_tracker_stash``
+                          (``u_stash``).
 ``sph_tracker_absorb``    Evictions absorbed before the plan, which the decision takes out of the
                           entry it reads, and those from agents that still owe an answer. Any other
                           absorbed eviction is taken out of the live entry in its own cycle.
+``sph_tracker_stash``     The stash phase: the stash snoop, the target's answer taken ahead of the
+                          collector, the write-back entry named by ``mw_done``, the stash fill and
+                          the end of a declined stash.
 ``sph_tracker_victim``    Go or refusal of the victim claim for a held miss, and the end of the
                           victim read.
 ``sph_tracker_err``       The protocol error record, built from registered causes.
@@ -1476,16 +1745,18 @@ Module                    Contents
 ``sph_tracker_name``      The done-ack name that the tracker's messages carry.
 ========================  ==========================================================================
 
-Within one cycle the live entry is changed in a fixed order: the decision
-loads it, the answers change it, and an absorbed eviction is taken out last.
+Within one cycle the live entry is changed in a fixed order: the decision or
+the stash fill loads it, the answers change it, and an absorbed eviction is
+taken out last.
 ``sph_engine_release`` holds the array's snoop filter write stage, with its
 arbiter and encoder, and the line release port. ``sph_engine_decide``
 (``u_decide_stage``) holds the decision stage, which is ``sph_decide`` behind
 the filter of the lookup results for trackers. ``sph_engine_ports`` (``u_ports``) holds the
 arbiters of the other outbound ports (lookup again, hand-off, memory read and
-write, snoop job, completion, error), the mux of each granted tracker's request,
-the direct path of the decision's first job and read, and the registers behind
-the hand-off, error and I/O-done outputs.
+write, snoop job, completion, error, stash end), the mux of each granted
+tracker's request, the direct path of the decision's first job and read, and
+the registers behind the hand-off, error, I/O-done, stash-end and stash count
+outputs.
 
 Timing and arbitration
 ----------------------
@@ -1601,19 +1872,23 @@ the lowest masked request, or the lowest request when none is masked. The
 lowest set bit and the new mask both come from a prefix fill of the request
 vector (``x | x << 1``, ``x | x << 2`` and so on), which takes log2(N) gate
 levels where ``x & (~x + 1)`` would build a carry chain through all N bits. The
-grant is one-hot, and the index output is an OR of the set positions.
+grant is one-hot, and the index output is an OR of the set positions. The mask
+moves only in a cycle with ``update_i`` set, so its user decides which grants
+count as served.
 
 ``sph_engine_arb`` shares one engine port between the 64 trackers (16 in the
-small build). Its grant stays one-hot up to ``accept_o``. A grant that the port
-does not take in its cycle is held in a register and goes out from there, past
-the round robin, whose pointer then moves past exactly the tracker that was
-served. The held grant replaces the pick at the output rather than the
-requests at the input, so the lock flop drives only the last select and the
-pointer update, and the pointer after a held grant comes from that grant's
-register. The priority requester is the direct path described above. The read
-port's arbiter has no priority requester. Its ``ready_i`` is the load of the
-held read register, so a pick waits in the arbiter while that register is
-full.
+small build), with a ``sph_rr_arb`` for its round robin. Its grant stays
+one-hot up to ``accept_o``. A grant that the port does not take in its cycle is
+held in a register and goes out from there. While it is held, the round
+robin's requests are masked with it, so the round robin sees only the held
+tracker, and when the port takes the grant the pointer moves past exactly that
+tracker. The held tracker keeps its request up, so the mask is one AND per
+request in front of the pick. ``update_i`` is raised when the port takes a
+round-robin grant, held or not, and never for a priority grant, which leaves
+the pointer where it was. The priority requester is the direct path described
+above. The read port's arbiter has no priority requester. Its ``ready_i`` is
+the load of the held read register, so a pick waits in the arbiter while that
+register is full.
 
 Both arbiters are fair in the same sense. While a requester stays asserted,
 every other requester is granted at most once by the round robin, so it waits
@@ -1796,6 +2071,24 @@ and are supported, and the same burst from offset 40 is refused. A refused acces
 with class ``ERR_IO_UNSUPPORTED``, the line of its start address and that line's
 set, and way and agent zero.
 
+A write can carry a stash hint on ``s_axi_awuser_i``. ``sph_io_bridge_addr``
+takes the hint together with ``stash_enable_i`` (``CTRL.STASH_EN``) at the AW
+handshake, and the enable is never looked at again, so clearing it later does
+not touch a write whose address is already in. The support check and the
+target's range check are made in the same cycle, and two flops hand the
+result to the allocation:
+
+* a supported write whose hint names an agent below ``NUM_AGENTS`` keeps
+  ``stash`` and the target in its entry, and they leave on ``req_o.stash`` and
+  ``req_o.stash_target``
+* a supported write whose target is outside the build (8 to 31 in the small
+  build) raises one class 6 event at allocation, exactly as a refused access
+  does, and then runs without its stash and gets OKAY
+* a refused write drops its hint and raises only its own class 6 event
+
+Reads carry no hint. The stash changes none of the bridge's order rules, and a
+stashed write leaves its entry on its done like any other write.
+
 .. list-table:: Latencies
    :header-rows: 1
    :widths: 60 40
@@ -1836,9 +2129,13 @@ combinationally on a valid. The three ready outputs are low while
    * - ``line_txn_i``, ``line_o``
      - in, out
      - Written bytes of a transaction (``io_line_t``), read by the data path.
+   * - ``stash_enable_i``
+     - in
+     - ``CTRL.STASH_EN``, sampled with each AW handshake
    * - ``err_valid_o``, ``err_o``
      - out
-     - Unsupported access (``err_event_t``).
+     - Unsupported access or stash target outside the build
+       (``err_event_t``).
 
 Register block
 --------------
@@ -1895,6 +2192,9 @@ block's ports. Software cannot see that cycle.
    * - ``spec_enable_o``
      - out
      - ``CTRL.SPEC_READ_EN``
+   * - ``stash_enable_o``
+     - out
+     - ``CTRL.STASH_EN``, to the I/O bridge
    * - ``inj_valid_o``, ``inj_ready_i``, ``inj_o``
      - out, in, out
      - Injection request, ``sf_inject_t``. Valid is ``INJECT_CTRL.ARM``.
@@ -1928,7 +2228,7 @@ Counts and clears
 
 ``SF_SINGLE_COUNT`` adds the class 0 events of each cycle and stops at
 0xFFFF_FFFF. The class 0 events are counted as the events are registered, so
-the 32-bit add starts from a flop. ``RETIRED_WAYS`` and ``OVERFLOW`` stop at 0xFFFF. The eight
+the 32-bit add starts from a flop. ``RETIRED_WAYS`` and ``OVERFLOW`` stop at 0xFFFF. The eleven
 event counters wrap. A clear never loses an event of its own cycle: the count
 restarts from that cycle's events, and an ``INT_STATUS`` bit that is written
 with 1 in the cycle in which its class fires stays set. The clears only
@@ -1936,6 +2236,14 @@ select between the full sum and that cycle's events, because they arrive
 late from the APB inputs. ``irq_o`` is
 registered from the next values of ``INT_STATUS`` and ``INT_ENABLE``, so it
 changes in the same cycle as the registers that software reads.
+
+The event counters sit in one block from 0x080, one word per field of
+``perf_event_t``, and the low offset bits index them. The three stash counters
+(0x0A0 to 0x0A8) take the last three fields and count like the others. We round
+the block up to 16 words so that the index stays a plain bit field, and the
+five words from 0x0AC to 0x0BC are unlisted. ``CTRL.STASH_EN`` (bit 2) resets
+to 1 and drives ``stash_enable_o``, so ``CTRL`` reads 0x0000_0005 after
+reset.
 
 Injection
 ~~~~~~~~~

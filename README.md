@@ -72,10 +72,15 @@ Two builds come from one source set:
 - An I/O-coherent AXI4 slave: one home transaction per access, partial writes
   merged with the owner's data, SLVERR for unsupported accesses, one
   transaction per line, same-ID writes issued in order.
-- APB4 registers: identity and build parameters, speculative-read enable,
-  interrupt enables and causes, an 8-record error log with an overflow count,
-  the corrected-error and retired-way counts, error injection into a chosen
-  snoop-filter entry, and event counters. Double-bit errors are recovered by a
+- Stashing of I/O writes into a named caching agent: a write user field
+  (`s_axi_awuser_i`) names the target, the slice offers it the written line
+  with a stash snoop once the other copies are gone, and a target that accepts
+  gets the line in E. A stash takes the line's own way or a free one and is
+  dropped otherwise, and `CTRL.STASH_EN` turns stashing off.
+- APB4 registers: identity and build parameters, speculative-read and stash
+  enables, interrupt enables and causes, an 8-record error log with an
+  overflow count, the corrected-error and retired-way counts, error injection
+  into a chosen snoop-filter entry, and event counters. Double-bit errors are recovered by a
   recover broadcast, and a lost tag retires its way.
 
 ## Documents
