@@ -2082,7 +2082,9 @@ event in the access phase shows in the next read.
      - 2
      - ``STASH_EN``
      - 1
-     - Stash hints of I/O writes are taken (see `Stashing`_)
+     - Stash hints of I/O writes are taken (see `Stashing`_). Every write of
+       ``CTRL`` sets it, so a write that clears the counters and keeps
+       stashing on is 0x0000_0007.
    * - ``STATUS``
      - 0
      - ``INIT_DONE``

@@ -672,5 +672,7 @@ module sph_mem_wb
   `SPH_ASSERT_KNOWN(rsv_valid_known_a, wb_rsv_valid_i, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(cancel_valid_known_a, wb_cancel_valid_i, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(b_done_known_a, b_done_i, clk_i, rst_ni)
+  `SPH_ASSERT_KNOWN(stash_end_known_a, stash_end_valid_i, clk_i, rst_ni)
+  `SPH_ASSERT_KNOWN(fill_end_known_a, fill_end_valid_i, clk_i, rst_ni)
 
 endmodule

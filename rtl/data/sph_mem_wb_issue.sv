@@ -384,5 +384,6 @@ module sph_mem_wb_issue
                                                                   m_axi_wlast_o}, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(err_stable_a, err_valid_o, err_ready_i, err_o, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(bvalid_known_a, m_axi_bvalid_i, clk_i, rst_ni)
+  `SPH_ASSERT_KNOWN(fill_rd_valid_known_a, fill_rd_valid_i, clk_i, rst_ni)
 
 endmodule

@@ -646,6 +646,8 @@ module sph_rsp_router
   `SPH_ASSERT_KNOWN(ctl_valid_known_a, ctl_valid_i, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(comp_valid_known_a, comp_valid_i, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(slot_wait_known_a, slot_wait_i, clk_i, rst_ni)
+  `SPH_ASSERT_KNOWN(wb_rd_ready_known_a, wb_rd_ready_i, clk_i, rst_ni)
+  `SPH_ASSERT_KNOWN(wb_rd_data_valid_known_a, wb_rd_data_valid_i, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(credit_known_a, {rsp_out_credit_i, dat_out_credit_i}, clk_i, rst_ni)
 
 endmodule

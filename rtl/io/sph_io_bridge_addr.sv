@@ -204,5 +204,7 @@ module sph_io_bridge_addr
   `SPH_ASSERT(no_ready_before_link_a, !link_up_i |-> !(s_axi_awready_o || s_axi_arready_o), clk_i,
               rst_ni)
   `SPH_ASSERT(one_take_a, !(aw_take && ar_take), clk_i, rst_ni)
+  `SPH_ASSERT(aw_user_known_a,
+              (s_axi_awvalid_i && s_axi_awready_o) |-> !$isunknown(s_axi_awuser_i), clk_i, rst_ni)
 
 endmodule
