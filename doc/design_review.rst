@@ -455,7 +455,8 @@ the table says large build, a unit testbench goes by the name of its runs in
        first-phase answer. The fill waits for every first-phase answer and
        for the merged line in the write-back buffer.
      - ``stash_evict_crossing_kill``, ``stash_count_mode`` (large build),
-       protocol model (``protocol_stash``)
+       protocol model (``protocol_stash``, and a variant that sends the stash
+       snoop with a listed target's kill fails at once)
    * - 48
      - The write response of a stashed write returns before the target's
        accept (snoop credits withheld, slow fabric). The write-back entry is
@@ -492,7 +493,7 @@ the table says large build, a unit testbench goes by the name of its runs in
      - minor
      - Agent rule 10 declines while any request for the line is not yet
        completed, a refused one included.
-     - ``stash_target_refused``, protocol model
+     - ``stash_target_refused``, protocol model (``protocol_stash_park``)
    * - 52
      - Clearing ``CTRL.STASH_EN`` in mid-stash, if the enable were sampled at
        the stash phase, would leave a stash-pending write-back entry waiting

@@ -1732,9 +1732,10 @@ a stash phase in the same transaction. Three things differ.
 #. Whole line. A stashed write that does not cover all 64 bytes gets the
    rest of the line as an atomic does: the owner gets recall and its data is
    merged, or with no owner the line comes from memory, by a speculative read
-   or a read of its own. Memory is then written with every strobe set. A
-   stashed write of the whole line sends the owner kill, as an unstashed one
-   does.
+   or a read of its own. An owner's flush absorbed meanwhile supplies the
+   data instead, and an owner that answers the recall with no copy leaves the
+   line to memory. Memory is then written with every strobe set. A stashed
+   write of the whole line sends the owner kill, as an unstashed one does.
 #. Stash phase. The slice sends a stash snoop to the target alone, and the
    target answers once, with stash-accept or with snoop-ack I (decline), under
    agent rule 10.
@@ -1746,7 +1747,9 @@ broadcast. With no other job the stash snoop is then the write's first snoop.
 When the first phase does snoop the target, the stash snoop goes only after
 the target's own answer to that snoop is in. An eviction of the target
 absorbed meanwhile is not enough, because the first-phase snoop may still be
-on its way to the target and would remove the stashed copy.
+on its way to the target and would remove the stashed copy. The target
+therefore never owes a first-phase answer and a stash answer at once, and a
+snoop-ack I from it while the stash snoop is unanswered is the decline.
 
 The write's response is not held by the stash phase. BRESP goes out as for an
 unstashed write, once no copy is left and the line is in the write-back
@@ -1755,9 +1758,12 @@ written line, once that line is in the write-back buffer and every answer of
 the first phase is in. The fill has ``txn`` zero and the done-ack name in
 ``hid`` like every fill, and the target matches it to its stash by the line
 (rule 1 leaves no other transaction on the line). The target answers with
-done-ack, and the directory entry then names the target as owner in E. Memory
-already holds the line, so E is correct. After a decline the way ends invalid
-and nothing stays cached. Accepts and declines are counted in
+done-ack. The directory entry names the target as owner in E from the fill on,
+as for every fill, so an eviction of the target absorbed after the fill is
+applied to it. Memory already holds the line, so E is correct. After a decline
+the way ends invalid and nothing stays cached, and the line is released once
+the line is in the write-back buffer and every first-phase answer is in, since
+a decline can arrive before either. Accepts and declines are counted in
 ``CNT_STASH_ACCEPTED`` and ``CNT_STASH_DECLINED``.
 
 The line stays busy from the lookup to the end of the stash phase, which is

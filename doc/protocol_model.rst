@@ -14,12 +14,12 @@ fails and prints how many states it explored and what it left out. Generated
 files and logs go to ``build/model/``.
 
 The message model runs on two lines with one agent transaction per line at a
-time, and on one line with atomics added and two agent transactions in
-flight (see the contents below). Only the one-line run checks progress (the
-liveness property), because rumur proves it one backward step over every
-state per pass. The pipeline model runs once with correctable errors, once
-with completions held for their done-ack, and once with write-backs and
-speculative reads.
+time, on one line with atomics added and two agent transactions in flight,
+and twice more on one line with stashed I/O writes (see the contents below).
+Every run but the two-line one checks progress (the liveness property), which
+rumur proves one backward step over every state per pass. The pipeline model
+runs once with correctable errors, once with completions held for their
+done-ack, and once with write-backs and speculative reads.
 
 .. list-table:: Results of ``make model``
    :header-rows: 1
@@ -31,46 +31,68 @@ speculative reads.
      - Memory
      - Result
    * - ``protocol`` (two lines, one transaction per line at a time)
-     - 2,429,566
-     - 77 s
-     - 388 MiB
+     - 2,429,600
+     - 87 s
+     - 444 MiB
      - no error, no deadlock, every cover point reached
    * - ``protocol_one_line`` (one line with atomics, at most two
        transactions in flight)
      - 3,855,921
-     - 186 s
-     - 422 MiB
+     - 210 s
+     - 482 MiB
+     - no error, no deadlock, every cover point reached, liveness holds
+   * - ``protocol_stash`` (one line with stashed writes, two trackers, one
+       agent transaction at a time)
+     - 1,288,061
+     - 90 s
+     - 157 MiB
+     - no error, no deadlock, every cover point reached, liveness holds
+   * - ``protocol_stash_park`` (one line with stashed writes, one tracker,
+       two agent transactions)
+     - 2,858,778
+     - 189 s
+     - 343 MiB
      - no error, no deadlock, every cover point reached, liveness holds
    * - ``sf_pipe`` (correctable errors and scrubs)
      - 1,348,034
-     - 89 s
-     - 142 MiB
+     - 92 s
+     - 143 MiB
      - no error, no deadlock
    * - ``sf_pipe_done_ack`` (ways held for the done-ack)
      - 819,098
-     - 57 s
-     - 99 MiB
+     - 62 s
+     - 98 MiB
      - no error, no deadlock
    * - ``sf_pipe_memory`` (write-backs and reads)
      - 1,030,292
-     - 89 s
+     - 95 s
      - 113 MiB
      - no error, no deadlock
 
-The figures come from ``make model`` on revision 73be461, whose model files
-are those of commit a750f88, one run at a time beside a CI run on the same
-8 cores. The times are wall-clock times of the checkers alone, without
-code generation and compiling, and the memory is the peak resident size.
-Clearing unused tracker data took the one-line run down from 4,690,603
-states.
+The figures come from one ``make model`` on revision f707310 with the stash
+added to the message model, one run at a time while other work kept the
+8 cores at a load average of 4 to 7. The whole target took 18 minutes. The
+times are wall-clock times of the checkers alone, without code generation
+and compiling, and the memory is the peak resident size. Clearing unused
+tracker data took the one-line run down from 4,690,603 states. The search of
+``protocol_stash_park`` takes 62 s, and its progress check the rest.
+
+The two-line run counted 2,429,566 states before the stash was added. The
+model of that revision with only the new state variables added, and no rule
+changed, counts 2,429,600 states with the same 8,829,440 rule firings. rumur's
+symmetry reduction is heuristic and depends on how the state is laid out,
+so the difference comes from the layout and not from a change of
+behaviour.
 
 The times grow about threefold under heavy load, and two runs then reach the
-limit. In a ``make -j2 model`` run on the same files, two runs at a time at a
-load average of about 45, the two-line run took 231 s, ``sf_pipe`` 277 s and
-``sf_pipe_done_ack`` 180 s. The one-line run searched all of its states in
-about 281 s with no error, no deadlock and every cover point reached, and the
-limit stopped its progress check. ``sf_pipe_memory`` stopped after 840,000
-states with no error.
+limit. In a ``make -j2 model`` run on the files of commit a750f88, two runs at
+a time at a load average of about 45, the two-line run took 231 s,
+``sf_pipe`` 277 s and ``sf_pipe_done_ack`` 180 s. The one-line run searched
+all of its states in about 281 s with no error, no deadlock and every cover
+point reached, and the limit stopped its progress check. ``sf_pipe_memory``
+stopped after 840,000 states with no error. The stash runs were not measured
+under such load. At the same factor ``protocol_stash_park`` would reach the
+limit in its progress check.
 
 Message model
 -------------
@@ -89,33 +111,57 @@ active transaction with a FIFO of waiters. The two lines share two trackers,
 which serve active and waiting requests, a park of one entry, the retry and
 resend bookkeeping, and a done-ack table of one entry.
 
-We run the model twice, and the two runs split the races between them:
+We run the model four times, and the runs split the races between them:
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 36 36
+   :widths: 16 21 21 21 21
 
    * - Setting
      - ``protocol_one_line``
      - ``protocol``
+     - ``protocol_stash``
+     - ``protocol_stash_park``
    * - Lines
      - one
      - two
+     - one
+     - one
+   * - Trackers
+     - two
+     - two
+     - two
+     - one
    * - Agent transactions
      - at most two in flight, on the one line
      - one per line at a time, so two at most
+     - one at a time
+     - at most two in flight
    * - Pointer limit
      - one, so a second sharer puts the entry in count mode
      - three, so the entry never enters count mode
+     - one
+     - three
    * - Atomics
      - yes
      - no
+     - yes
+     - no
+   * - Stashed I/O writes
+     - no
+     - no
+     - yes
+     - yes
    * - Done-ack name
      - a message may take the free entry or name its tracker
      - a message takes the entry whenever it is free
+     - free choice
+     - free choice
    * - Progress check
      - yes
      - no
+     - yes
+     - yes
 
 In the two-line run a line takes a new request or eviction only once its
 last transaction has left every link and the home, so the races between two
@@ -196,6 +242,45 @@ answer while their own eviction waits for its drop-ack. A refused agent
 resends only when it holds both a retry and a resend grant, in either arrival
 order. An agent echoes the name of its completion in its done-ack.
 
+The two stash runs add an I/O master that writes the line, whole or in part,
+with one of the three agents as stash target. It stands outside the agent
+scalarset, takes a tracker whenever one is free, since the bridge is never
+parked or refused, and may start its next write to the line once the last
+one has had its response. That write then waits in the line's wait list
+behind the stash. The tracker records the target as its requester, so the
+stash fill, its done-ack name and the hand-off are those of any fill.
+
+At the decision the stashed write starts the I/O write's first phase: recall
+to the owner of a partial line and kill to the owner of a whole one, kill to
+every listed sharer, or in count mode kill-all to every agent but the owner.
+When that phase sends the target nothing, the stash snoop goes out with it.
+Otherwise the tracker holds the stash snoop back until the target's own
+first-phase answer has arrived. An absorbed eviction of the target does not
+release it. A stashed partial write issues a speculative read like a fetch,
+and merges into recalled or flushed owner data, or into memory data when
+there is no owner or the owner answers without a copy. Once no copy is left
+(every answer in, or in count mode the counted holders and every pointer
+snoop) and its data is settled, the merged line goes to memory and the I/O
+master gets its response.
+
+After an accept, once the line has merged and every first-phase answer is
+in, the tracker sends the target a fill in E and makes it the owner. The
+entry write and hand-off then follow as for any fill, and an eviction of the
+target absorbed before the entry write leaves the entry invalid. After a
+decline, under the same two conditions, the tracker writes the entry invalid
+and releases the line without waiting for a done-ack.
+
+The target answers under agent rule 10. It accepts only while it has no
+transaction on the line, so a request in flight, parked, waiting in the
+line's wait list or refused makes it decline, and it may also decline at
+will. A target whose eviction is pending holds the stash snoop until its
+drop-ack and then answers as for a fresh one. From the accept until its fill
+arrives the stash is the target's transaction on the line, and it counts
+toward the limit on agent transactions, which the I/O writes do not. The
+stash snoop and its answer have link slots of their own, so that a model in
+which they meet a first-phase snoop or answer of the same target can still
+run and be caught by the checks below.
+
 A copy's data is a single bit that says whether it is the latest version. A
 store by the M holder clears that bit in memory, in the tracker's speculative
 and flush data, in a completion waiting for its link and in every data message
@@ -203,7 +288,9 @@ in flight, so any later use of an older version shows up as a stale copy.
 Once a tracker has decided its completion and waits for no forward answer,
 or once flush or snoop data has replaced memory as its source, it clears the
 speculative and flush data that can no longer be used. States that differ
-only in such data are then merged.
+only in such data are then merged. The merge of a stashed write works the
+other way round: memory and the merged line become the latest version, and
+every other copy, message and tracker source of the line becomes stale.
 
 Checks
 ~~~~~~
@@ -215,10 +302,22 @@ Single writer or many readers               invariant over all agents
 Every load returns the last write           invariant: every valid copy is the latest
                                             version, and an atomic works on the latest
                                             version (assertion)
+Memory and the stashed copy hold the        assertions: a stashed partial write merges
+written data                                the latest line, the stash fill carries the
+                                            merged line, memory still holds it when a
+                                            declined stash ends, and no flush of an
+                                            older version reaches memory. A copy left
+                                            at the merge turns stale and fails the
+                                            invariant above.
 Directory and count match the caches        invariant on every idle line and every line
                                             held by its done-ack entry, assertion at every
                                             decision (an eviction or a data completion
                                             still in flight counts as a copy)
+Directory after a stash                     assertion at the entry write: the target is
+                                            the only holder listed, or nobody is once it
+                                            has evicted. A declined stash writes the
+                                            entry invalid, and the invariant above
+                                            checks both against the caches.
 Pointer limit                               invariant on the stored entry
 Holder answers never exceed the count       assertion at every holder answer
 One name per transaction                    assertion when a name is chosen, and the
@@ -230,12 +329,21 @@ Done-ack reaches its own transaction        assertion at every done-ack: an entr
 Unexpected messages                         assertion in every receive rule (drop-ack
                                             without an eviction, upgraded without a copy,
                                             data for a holder, an answer nobody waits for)
-Every transaction can complete              liveness, one-line run only: from every
-                                            state a state with every line idle,
-                                            nothing pending, no entry held, every
-                                            tracker free and the park empty is
-                                            reachable
-Deadlock                                    rumur's default check, both runs
+Stash snoop only where it is expected       assertion at its arrival: the target holds no
+                                            copy, no data is on its way to it, no
+                                            first-phase snoop is still in its slot and no
+                                            other answer is held. No other snoop may reach
+                                            an agent whose accepted stash is pending.
+Stash answer tells accept from decline      assertion at the slice: the target owes the
+                                            tracker no first-phase answer, so its
+                                            snoop-ack I can only be the decline
+One response per I/O write                  assertion at the merge
+Every transaction can complete              liveness, every run but the two-line one:
+                                            from every state a state with every line
+                                            idle, nothing pending, no entry held, every
+                                            tracker free, the park empty and no I/O
+                                            write waiting for its response is reachable
+Deadlock                                    rumur's default check, every run
 ==========================================  =============================================
 
 The model also carries cover points, so a run fails if one of the races below
@@ -270,6 +378,37 @@ per line, both trackers are full only when speculative reads that outlived
 their lines hold them, so neither line holds a tracker when a request is
 refused. No run of the model reaches that point.
 
+The stash runs must also reach the points of the stash, which the other runs
+count as reached:
+
+* a stash to a listed sharer, to the dirty owner of a partial write, and in
+  count mode
+* a stash snoop that goes out with a first phase snooping other agents
+* the target's eviction crossing its first-phase snoop while that snoop is
+  still on its way, and the stash snoop sent on the target's answer after
+  that eviction (design review, row 47)
+* in count mode, the merge and the stash snoop while the kill-all broadcast
+  is still going out (row 47)
+* a stash snoop meeting the target's refused request (row 51), its parked
+  request, and its request waiting in the line's wait list
+* a stash snoop held for a drop-ack, and one accepted after it
+* a decline by a target with a transaction, and one at will
+* an accept while first-phase answers are still due, and one before the merge
+* accept and decline after an empty, a pointer and a count-mode first phase
+* a partial write merging owner data, and one merging memory data
+* a stash fill that names an entry, and one that names its tracker
+* the target evicting its stashed line before the hand-off
+* an I/O write waiting behind a stash
+
+One agent transaction is never refused, so ``protocol_stash`` counts as
+reached the stash snoop meeting a refused request, the points of refusals,
+resends and grants, and a home fill replacing a forward, which needs an
+eviction crossing another agent's request. With one tracker no request waits
+in a line's wait list, and with three pointers there is no count mode, so
+``protocol_stash_park`` counts as reached the stash snoop meeting a waiting
+request, the I/O write waiting behind a stash, and every point of count mode
+and of atomics. Both count the points of the second line as reached.
+
 Left out
 ~~~~~~~~
 
@@ -289,9 +428,9 @@ of them on its line:
   two lines, so a request that waits for ever while other traffic goes on
   is found only on one line.
 
-The one-line run leaves out the second line, so the races between lines
+The one-line runs leave out the second line, so the races between lines
 through the trackers, the park, the grants and the done-ack entry are checked
-only by the two-line run, with the limits above. Both runs leave out:
+only by the two-line run, with the limits above. Every run leaves out:
 
 * Three or more agent transactions in flight at once (requests, refused and
   parked ones included, and evictions).
@@ -302,11 +441,10 @@ only by the two-line run, with the limits above. Both runs leave out:
   lines held the trackers at the refusal.
 * A park of more than one entry, so a request never parks behind another
   parked request, and a request never parks in the cycle a tracker frees.
-* I/O reads and writes, the copy snoop, recovery after a lost directory field
-  (shared-by-all and retired entries) and back-invalidation. The I/O bridge is
-  a requester outside the agent scalarset with retries and grants of its own,
-  and a recover broadcast adds an answer from every agent, so each would add a
-  run of its own.
+* I/O reads, unstashed I/O writes, the copy snoop, recovery after a lost
+  directory field (shared-by-all and retired entries) and back-invalidation.
+  A recover broadcast adds an answer from every agent, and the I/O accesses
+  other than stashed writes would each add a run of their own.
 * Memory writes and their responses. A write-back is in memory once the home
   takes it, so no hand-off waits for a write response.
 * A woken request that issues no speculative read. The specification lets
@@ -314,6 +452,37 @@ only by the two-line run, with the limits above. Both runs leave out:
 * Link credits, link-up, resets, SECDED and memory errors.
 * The round robin over agents with retries owed. Grants go to any such agent,
   which covers every order the round robin can produce.
+
+The stash runs also leave out:
+
+* A stash that finds no way, which is dropped and counted and then runs as an
+  unstashed write. The message model has no snoop-filter capacity, so every
+  stash holds a way. The stash never takes a victim, so the pipeline model
+  has nothing to add here either.
+* A recover broadcast as the first phase, as in every run.
+* The write-back entry of the stashed line, its stash-pending mark, its
+  release at the later of its write response and the stash's end, and the
+  read port that the stash fill shares with AXI W. Memory takes the merged
+  line at the merge, and the fill carries that line, so the model checks
+  what the fill carries but not where it is kept meanwhile.
+* The stash-enable bit, targets outside the build and refused (SLVERR)
+  writes, which the bridge settles before a write reaches the slice.
+* I/O writes to the other line, so the order of same-ID writes to two lines
+  is not checked. The next write to the same line starts at the previous
+  one's response, as the bridge allows.
+* Two agent transactions together with count mode or with a request waiting
+  in the line's wait list. ``protocol_stash`` has one agent transaction at a
+  time, and ``protocol_stash_park`` one tracker and three pointers. So two
+  holders evicting across a count-mode stash broadcast, and a stash snoop
+  meeting a refused request beside a request waiting behind the stash, are
+  not checked. With two trackers, count mode and two agent transactions the
+  checker had explored 19 million states in ten minutes with about a million
+  still queued. With one tracker and count mode it finished in 5.6 million
+  states and 143 s once, but reached the limit in another run at a load
+  average of 7.5, so the park run leaves count mode out.
+* Atomics in ``protocol_stash_park``. ``protocol_stash`` has them, and an
+  atomic meets a stash only in the line's wait list or as a pending
+  transaction of the target.
 
 Decisions
 ~~~~~~~~~
@@ -353,6 +522,38 @@ Decisions
 * A tracker that named itself releases the line at its done-ack, after its
   entry write and the start of its completion, in the same step that frees
   it.
+
+The stash added these:
+
+* The write's response (the merge) needs no copy left. In the exact modes
+  that is every first-phase answer. In count mode it is the counted holder
+  answers and the owner's answer, and the kill-all answers of the other
+  agents, the target's own included, may still be on their way.
+* The stash snoop that was held back goes in the step in which the target's
+  own first-phase answer arrives. An absorbed eviction of the target
+  releases nothing, although in count mode it completes the count.
+* A stashed partial write whose owner answers the recall with no copy (its
+  drop was absorbed) merges into memory data, its speculative read or a
+  read at the merge. One whose owner's flush was absorbed merges into the
+  flushed data.
+* The target never owes the tracker a first-phase answer and a stash answer
+  at once. A snoop-ack I from the target is therefore the decline exactly
+  when its first-phase answer is already in, although the flit carries no
+  snoop code.
+* After an accept the entry is written when the fill has started, as for
+  any fill, and not at the done-ack. An eviction of the target absorbed
+  before that write leaves the entry invalid, and one absorbed after it
+  rewrites the entry.
+* After a decline the line is released only when the merged line is in the
+  write-back buffer and every first-phase answer is in. A decline can come
+  before both, for example from a target that the first phase did not snoop.
+* A stash snoop that reaches an agent holding a copy, or any snoop that
+  reaches an agent while its accepted stash is pending, is an error. Agent
+  rule 10 says nothing about either, because the slice never sends them.
+* The fill waits for every first-phase answer as the specification says,
+  although the model does not need it (see `Checking the checks`_). Only in
+  count mode can answers still be due after the merge, and they come from
+  agents that hold nothing.
 
 Snoop-filter pipeline model
 ---------------------------
@@ -502,10 +703,13 @@ Counterexamples
 ---------------
 
 Each counterexample below was found by a model run and fixed in the model as
-described, and each has a directed test under the name in its row. Four of
+described, and each has a directed test under the name in its row. Five of
 them are top-level tests of ``dv/tests.txt`` on both builds
 (race_forward_then_evict, same_cycle_writeback_and_read,
-done_ack_ways_then_miss and race_victim_completion_early). The other three are
+done_ack_ways_then_miss, race_victim_completion_early and
+stash_evict_crossing_kill). The stash runs found no counterexample to the
+specification's rules for stashed writes. Their row was found with the rule
+that they were written to check taken out. The other three are
 races inside one unit, so we line them up at that unit's ports.
 race_completion_vs_lookup and race_claim_fail_release are directed phases of
 the snoop filter unit testbench, and race_claim_vs_request is a directed
@@ -591,14 +795,31 @@ named after it, so ``dv/bin/run_tests --test race_claim_vs_request`` runs it.
      - Every release of a busy record wakes its bank. The test holds every
        way of a set for its done-ack and expects the miss to take a victim
        once the acks arrive.
+   * - stash_evict_crossing_kill
+     - Found with the stash snoop sent with the first phase although the
+       target is listed. Agent 0 holds the line in E after an earlier
+       accepted stash. A stashed whole-line write for agent 0 sends it kill
+       and the stash snoop together, and the stash snoop arrives first and
+       finds agent 0 holding the line. If holders declined instead, the
+       decline (snoop-ack I) would reach the slice while agent 0 still owed
+       its kill answer, and the slice could not tell the two apart.
+     - None needed, the stash snoop waits for the target's own first-phase
+       answer in the design. The test holds the snoop link to the target,
+       so its kill or recall waits in the fabric while the target evicts, and
+       fails if a stash snoop leaves before the target's answer. It expects
+       the accept, the target in E and the written line in memory, with
+       every strobe set in its partial round. stash_listed_sharer sends the same write to an E owner
+       without the eviction.
 
 Checking the checks
 -------------------
 
 To see that the checks can fail, we ran each model once with one rule of the
-design taken out. Every run but the scrub guard's found the fault. The
-message model runs were made on its one-line form, before the second line
-and the park were added, and have not been repeated since.
+design taken out. Every run found the fault except those of the scrub guard
+and of the stash fill's wait. The message model runs were made on its
+one-line form, before the second line and the park were added, and have not
+been repeated since, except the two stash rows, which were run on
+``protocol_stash``.
 
 .. list-table::
    :header-rows: 1
@@ -630,3 +851,11 @@ and the park were added, and have not been repeated since.
    * - A read is compared with the write-back buffer when it goes to memory
      - pipeline model (memory side), a read passes an earlier write-back,
        same_cycle_writeback_and_read
+   * - The stash snoop waits for the target's own first-phase answer when
+       the first phase snoops the target
+     - message model, stash snoop to a holder, stash_evict_crossing_kill.
+       With holders declining instead, the decline reaches the slice while
+       the target still owes its kill answer.
+   * - The stash fill waits for every first-phase answer, not only for the
+       merge
+     - nothing, in 2,071,203 states, as explained under the decisions

@@ -6,7 +6,7 @@ RUMUR ?= rumur
 RUMUR_FLAGS ?= --threads 2 --pack-state off
 CC ?= cc
 MODEL_CFLAGS := -O2 -mcx16
-MODELS := protocol_one_line protocol sf_pipe sf_pipe_done_ack sf_pipe_memory
+MODELS := protocol_one_line protocol protocol_stash protocol_stash_park sf_pipe sf_pipe_done_ack sf_pipe_memory
 
 # The specification's wall-clock limit, in seconds, for every run. A checker
 # that reaches it fails.
@@ -39,6 +39,26 @@ $(BUILD)/%.c: %.m | rumur $(BUILD)
 $(BUILD)/protocol_one_line.m: protocol.m | $(BUILD)
 	sed 's/^  NUM_LINES: 2;/  NUM_LINES: 1;/; s/^  MAX_POINTERS: 3;/  MAX_POINTERS: 1;/; s/^  MAX_IN_FLIGHT: 0;/  MAX_IN_FLIGHT: 2;/; s/^  ONE_PER_LINE: true;/  ONE_PER_LINE: false;/; s/^  NAME_CHOICE: false;/  NAME_CHOICE: true;/; s/^  ATOMICS: false;/  ATOMICS: true;/; s/^  CHECK_PROGRESS: false;/  CHECK_PROGRESS: true;/' $< > $@
 	for setting in 'NUM_LINES: 1' 'MAX_POINTERS: 1' 'MAX_IN_FLIGHT: 2' 'ONE_PER_LINE: false' 'NAME_CHOICE: true' 'ATOMICS: true' 'CHECK_PROGRESS: true'; do \
+	  grep -q "^  $$setting;" $@ || exit 1; \
+	done
+
+# Two one-line runs add stashed I/O writes. protocol_stash has two trackers,
+# count mode, atomics and one agent transaction at a time, so that requests
+# wait behind a stash. protocol_stash_park has one tracker, three pointers
+# and two agent transactions, so that a target's request is parked or
+# refused.
+STASH_SETTINGS := s/^  NUM_LINES: 2;/  NUM_LINES: 1;/; s/^  ONE_PER_LINE: true;/  ONE_PER_LINE: false;/; s/^  NAME_CHOICE: false;/  NAME_CHOICE: true;/; s/^  CHECK_PROGRESS: false;/  CHECK_PROGRESS: true;/; s/^  STASH: false;/  STASH: true;/
+STASH_CHECKS := 'NUM_LINES: 1' 'ONE_PER_LINE: false' 'NAME_CHOICE: true' 'CHECK_PROGRESS: true' 'STASH: true'
+
+$(BUILD)/protocol_stash.m: protocol.m | $(BUILD)
+	sed '$(STASH_SETTINGS); s/^  MAX_POINTERS: 3;/  MAX_POINTERS: 1;/; s/^  MAX_IN_FLIGHT: 0;/  MAX_IN_FLIGHT: 1;/; s/^  ATOMICS: false;/  ATOMICS: true;/' $< > $@
+	for setting in $(STASH_CHECKS) 'MAX_POINTERS: 1' 'NUM_TRACKERS: 2' 'MAX_IN_FLIGHT: 1' 'ATOMICS: true'; do \
+	  grep -q "^  $$setting;" $@ || exit 1; \
+	done
+
+$(BUILD)/protocol_stash_park.m: protocol.m | $(BUILD)
+	sed '$(STASH_SETTINGS); s/^  NUM_TRACKERS: 2;/  NUM_TRACKERS: 1;/; s/^  MAX_IN_FLIGHT: 0;/  MAX_IN_FLIGHT: 2;/' $< > $@
+	for setting in $(STASH_CHECKS) 'MAX_POINTERS: 3' 'NUM_TRACKERS: 1' 'MAX_IN_FLIGHT: 2' 'ATOMICS: false'; do \
 	  grep -q "^  $$setting;" $@ || exit 1; \
 	done
 
@@ -91,5 +111,6 @@ $(MODELS:%=run-%): run-%: $(BUILD)/%
 
 clean:
 	rm -f $(MODELS:%=$(BUILD)/%) $(MODELS:%=$(BUILD)/%.c) $(MODELS:%=$(BUILD)/%.log) \
-	  $(MODELS:%=$(BUILD)/%.mem) $(BUILD)/protocol_one_line.m \
+	  $(MODELS:%=$(BUILD)/%.mem) $(BUILD)/protocol_one_line.m $(BUILD)/protocol_stash.m \
+	  $(BUILD)/protocol_stash_park.m \
 	  $(BUILD)/sf_pipe_done_ack.m $(BUILD)/sf_pipe_memory.m

@@ -21,6 +21,8 @@ const
   -- rumur's liveness pass proves about one backward step over every state per
   -- pass, too slow for the two-line run, so it is switched off there
   CHECK_PROGRESS: false;
+  -- the I/O master writes lines with a stash target
+  STASH: false;
 
 type
   Agent: scalarset(NUM_AGENTS);
@@ -32,14 +34,19 @@ type
   QueueIndex: 0 .. NUM_AGENTS - 1;
 
   CacheState: enum { I, S, E, O, M };
-  Pending: enum { NOTHING, FETCHING_SHARED, FETCHING_OWNED, UPGRADING, EVICTING, ATOMIC_PENDING };
+  Pending: enum {
+    NOTHING, FETCHING_SHARED, FETCHING_OWNED, UPGRADING, EVICTING, ATOMIC_PENDING,
+    -- a stash accepted and its fill not yet in
+    STASHING
+  };
 
   Op: enum {
     FETCH_SHARED, FETCH_OWNED, UPGRADE, DROP, FLUSH,
     FORWARD_SHARED, FORWARD_OWNED, KILL, KILL_ALL, RECALL,
     SNOOP_ACK, FORWARD_DONE, SNOOP_DATA,
     UPGRADED, DROP_ACK, RETRY, FILL, FORWARD,
-    ATOMIC, ATOMIC_OLD
+    ATOMIC, ATOMIC_OLD,
+    IO_WRITE_FULL, IO_WRITE_PARTIAL, STASH_SNOOP, STASH_ACCEPT
   };
 
   -- The done-ack name chosen when the completion or forward is sent
@@ -65,6 +72,8 @@ type
     fresh: boolean;
     pending: Pending;
     held: boolean;
+    -- a stash snoop held for the drop-ack
+    stash_held: boolean;
     refused: boolean;
   end;
 
@@ -79,7 +88,24 @@ type
   end;
 
   Phase: enum { LOOKUP, ACTIVE };
-  Plan: enum { PLAN_FORWARD, PLAN_FILL, PLAN_UPGRADE, PLAN_ATOMIC };
+  Plan: enum { PLAN_FORWARD, PLAN_FILL, PLAN_UPGRADE, PLAN_ATOMIC, PLAN_STASH };
+  -- held back until the target's first-phase answer, offered, answered
+  StashPhase: enum { STASH_HELD_BACK, STASH_OFFERED, STASH_ACCEPTED, STASH_DECLINED };
+  -- cover points that some runs cannot reach
+  Point: enum {
+    REQUEST_REFUSED, REFUSED_OTHER_LINE_BUSY, REFUSED_BOTH_LINES,
+    RESENT_STRAIGHT_ON, RESENT_JOINS_PARK, GRANT_BEFORE_RETRY,
+    STASH_TO_SHARER, STASH_TO_DIRTY_OWNER, STASH_IN_COUNT_MODE,
+    STASH_WITH_FIRST_PHASE, TARGET_EVICTION_CROSSES, STASH_AFTER_EVICTION,
+    STASH_DURING_BROADCAST, MERGE_DURING_BROADCAST, MERGE_OWNER_DATA,
+    MERGE_MEMORY_DATA, MEETS_REFUSED, MEETS_PARKED, MEETS_WAITING, HELD,
+    HELD_ACCEPTED, DECLINED_BUSY, DECLINED_AT_WILL, ACCEPTED_ANSWERING,
+    ACCEPTED_BEFORE_MERGE, ACCEPTED_EMPTY, ACCEPTED_POINTER, ACCEPTED_COUNT,
+    DECLINED_EMPTY, DECLINED_POINTER, DECLINED_COUNT, FILL_NAMES_ENTRY,
+    FILL_NAMES_TRACKER, TARGET_EVICTS, WRITE_WAITS
+  };
+
+  FirstPhase: enum { PHASE_EMPTY, PHASE_POINTER, PHASE_COUNT };
   Source: enum { SOURCE_MEMORY, SOURCE_FLUSH, SOURCE_SNOOP };
   Speculation: enum { SPEC_NONE, SPEC_PENDING, SPEC_RETURNED };
 
@@ -106,6 +132,12 @@ type
     name: Name;
     written: boolean;
     done: boolean;
+    -- a stashed write names its target as requester
+    stash: StashPhase;
+    first_phase: FirstPhase;
+    -- the merged line is in the write-back buffer, and its data
+    merged: boolean;
+    line_fresh: boolean;
   end;
 
   DoneEntry: record
@@ -146,6 +178,11 @@ var
   done_link: array [Agent] of array [Line] of Name;
   snoop_link: array [Agent] of array [Line] of Message;
   response_link: array [Agent] of array [Line] of Message;
+  -- the stash snoop and its answer have slots of their own
+  stash_link: array [Agent] of array [Line] of Message;
+  stash_answer_link: array [Agent] of array [Line] of Message;
+  -- an I/O write to the line has not had its response yet
+  io_pending: array [Line] of boolean;
   grants_in_flight: array [Agent] of 0 .. NUM_LINES;
   grants_held: array [Agent] of 0 .. NUM_LINES;
   retries_owed: array [Agent] of 0 .. NUM_LINES;
@@ -155,6 +192,69 @@ var
   trackers_used: TrackerCount;
   late_reads: TrackerCount;
   entries: array [Entry] of DoneEntry;
+
+-- Refusals need two agent transactions, and waiting behind a busy line needs
+-- two trackers. The start state calls every point with hit low, which counts
+-- it as reached in a run that cannot reach it.
+
+function CountedAsReached(point: Point): boolean;
+begin
+  switch point
+  case REQUEST_REFUSED, REFUSED_OTHER_LINE_BUSY, REFUSED_BOTH_LINES,
+       RESENT_STRAIGHT_ON, RESENT_JOINS_PARK, GRANT_BEFORE_RETRY:
+    return MAX_IN_FLIGHT = 1;
+  case MEETS_REFUSED:
+    return !STASH | MAX_IN_FLIGHT = 1;
+  case MEETS_WAITING, WRITE_WAITS:
+    return !STASH | NUM_TRACKERS = 1;
+  else
+    return !STASH;
+  end;
+end;
+
+procedure CoverPoint(point: Point; hit: boolean);
+var
+  reached: boolean;
+begin
+  reached := CountedAsReached(point) | hit;
+  switch point
+  case REQUEST_REFUSED: cover "request refused" reached;
+  case REFUSED_OTHER_LINE_BUSY: cover "request refused while the other line holds a tracker" reached;
+  case REFUSED_BOTH_LINES: cover "agent refused on both lines" reached;
+  case RESENT_STRAIGHT_ON: cover "resent request goes straight on" reached;
+  case RESENT_JOINS_PARK: cover "resent request joins the park" reached;
+  case GRANT_BEFORE_RETRY: cover "grant arrives before its retry" reached;
+  case STASH_TO_SHARER: cover "stash to a listed sharer" reached;
+  case STASH_TO_DIRTY_OWNER: cover "stash to the dirty owner of a partial write" reached;
+  case STASH_IN_COUNT_MODE: cover "stash in count mode" reached;
+  case STASH_WITH_FIRST_PHASE: cover "stash snoop goes out with a first phase" reached;
+  case TARGET_EVICTION_CROSSES: cover "target's eviction crosses its first-phase snoop" reached;
+  case STASH_AFTER_EVICTION: cover "stash snoop sent on the target's answer after its eviction" reached;
+  case STASH_DURING_BROADCAST: cover "count-mode stash snoop sent with the broadcast still going out" reached;
+  case MERGE_DURING_BROADCAST: cover "count-mode merge with the broadcast still going out" reached;
+  case MERGE_OWNER_DATA: cover "stashed partial write merges owner data" reached;
+  case MERGE_MEMORY_DATA: cover "stashed partial write merges memory data" reached;
+  case MEETS_REFUSED: cover "stash snoop meets a refused request" reached;
+  case MEETS_PARKED: cover "stash snoop meets a parked request" reached;
+  case MEETS_WAITING: cover "stash snoop meets a request waiting behind it" reached;
+  case HELD: cover "stash snoop held for a drop-ack" reached;
+  case HELD_ACCEPTED: cover "held stash snoop accepted after its drop-ack" reached;
+  case DECLINED_BUSY: cover "stash declined by a target with a transaction" reached;
+  case DECLINED_AT_WILL: cover "stash declined at will" reached;
+  case ACCEPTED_ANSWERING: cover "stash accepted while the first phase is still answering" reached;
+  case ACCEPTED_BEFORE_MERGE: cover "stash accepted before the merge" reached;
+  case ACCEPTED_EMPTY: cover "stash accepted after an empty first phase" reached;
+  case ACCEPTED_POINTER: cover "stash accepted after a pointer first phase" reached;
+  case ACCEPTED_COUNT: cover "stash accepted after a count-mode first phase" reached;
+  case DECLINED_EMPTY: cover "stash declined after an empty first phase" reached;
+  case DECLINED_POINTER: cover "stash declined after a pointer first phase" reached;
+  case DECLINED_COUNT: cover "stash declined after a count-mode first phase" reached;
+  case FILL_NAMES_ENTRY: cover "stash fill names an entry" reached;
+  case FILL_NAMES_TRACKER: cover "stash fill names its tracker" reached;
+  case TARGET_EVICTS: cover "target evicts its stashed line before the hand-off" reached;
+  case WRITE_WAITS: cover "I/O write waits behind a stash" reached;
+  end;
+end;
 
 -- Directory helpers
 
@@ -259,6 +359,17 @@ begin
   else
     d.sharers[a] := true;
   end;
+end;
+
+procedure ClearDirectory(var d: Directory);
+begin
+  d.kind := DIR_EXACT;
+  d.owner_valid := false;
+  undefine d.owner;
+  for b: Agent do
+    d.sharers[b] := false;
+  end;
+  undefine d.count;
 end;
 
 procedure MakeExclusive(var d: Directory; a: Agent);
@@ -481,7 +592,7 @@ begin
     t.started := false;
     t.written := false;
     t.done := false;
-    if op = FETCH_SHARED | op = FETCH_OWNED | op = ATOMIC then
+    if op = FETCH_SHARED | op = FETCH_OWNED | op = ATOMIC | op = IO_WRITE_PARTIAL then
       t.spec := SPEC_PENDING;
       t.spec_fresh := home[l].memory_fresh;
     else
@@ -590,29 +701,29 @@ begin
   end;
 end;
 
-procedure Store(a: Agent; l: Line);
+-- Every older version of the line in flight or at the home goes stale
+
+procedure StaleMessages(b: Agent; l: Line);
 begin
-  home[l].memory_fresh := false;
-  for b: Agent do
-    if b != a & cache[b][l].state != I then
-      cache[b][l].fresh := false;
-    end;
-    if !isundefined(request_link[b][l].op) then
-      if request_link[b][l].op = FLUSH then
-        request_link[b][l].fresh := false;
-      end;
-    end;
-    if !isundefined(answer_link[b][l].op) then
-      if answer_link[b][l].op = SNOOP_DATA then
-        answer_link[b][l].fresh := false;
-      end;
-    end;
-    if !isundefined(response_link[b][l].op) then
-      if response_link[b][l].op = FILL | response_link[b][l].op = FORWARD then
-        response_link[b][l].fresh := false;
-      end;
+  if !isundefined(request_link[b][l].op) then
+    if request_link[b][l].op = FLUSH then
+      request_link[b][l].fresh := false;
     end;
   end;
+  if !isundefined(answer_link[b][l].op) then
+    if answer_link[b][l].op = SNOOP_DATA then
+      answer_link[b][l].fresh := false;
+    end;
+  end;
+  if !isundefined(response_link[b][l].op) then
+    if response_link[b][l].op = FILL | response_link[b][l].op = FORWARD then
+      response_link[b][l].fresh := false;
+    end;
+  end;
+end;
+
+procedure StaleTracker(l: Line);
+begin
   if home[l].busy & !home[l].handed then
     if !isundefined(home[l].tracker.spec_fresh) then
       home[l].tracker.spec_fresh := false;
@@ -625,7 +736,37 @@ begin
         home[l].tracker.completion.fresh := false;
       end;
     end;
+    if !isundefined(home[l].tracker.line_fresh) then
+      home[l].tracker.line_fresh := false;
+    end;
   end;
+end;
+
+procedure Store(a: Agent; l: Line);
+begin
+  home[l].memory_fresh := false;
+  for b: Agent do
+    if b != a & cache[b][l].state != I then
+      cache[b][l].fresh := false;
+    end;
+    StaleMessages(b, l);
+  end;
+  StaleTracker(l);
+end;
+
+-- The I/O write's merged line goes to memory and is the only fresh version.
+-- Any copy left anywhere is therefore caught as stale.
+procedure IoWrite(l: Line);
+begin
+  for b: Agent do
+    if cache[b][l].state != I then
+      cache[b][l].fresh := false;
+    end;
+    StaleMessages(b, l);
+  end;
+  StaleTracker(l);
+  home[l].memory_fresh := true;
+  home[l].tracker.line_fresh := true;
 end;
 
 function ForwardOwed(l: Line): boolean;
@@ -650,7 +791,106 @@ begin
           undefine t.source_fresh;
           undefine t.spec_fresh;
         end;
+        if t.plan = PLAN_STASH then
+          if t.merged then
+            t.source := SOURCE_MEMORY;
+            undefine t.source_fresh;
+            undefine t.spec_fresh;
+          end;
+          if t.completed then
+            undefine t.line_fresh;
+          end;
+        end;
       end;
+    end;
+  end;
+end;
+
+-- Stashed I/O write
+
+procedure SendStash(l: Line);
+var
+  r: Agent;
+begin
+  r := home[l].tracker.requester;
+  assert isundefined(stash_link[r][l].op) "stash slot taken";
+  stash_link[r][l].op := STASH_SNOOP;
+  home[l].tracker.stash := STASH_OFFERED;
+end;
+
+-- No copy is left: every answer is in, or in count mode the counted holders
+-- and every pointer snoop
+function CopiesGone(l: Line): boolean;
+begin
+  alias t: home[l].tracker do
+    if t.counting then
+      if t.holders_seen != t.holders_needed then
+        return false;
+      end;
+    end;
+    for a: Agent do
+      if Owed(l, a) then
+        if !t.counting | t.snoop[a] != KILL_ALL then
+          return false;
+        end;
+      end;
+    end;
+    return true;
+  end;
+end;
+
+function SnoopGoingOut(l: Line): boolean;
+begin
+  return exists a: Agent do !isundefined(snoop_link[a][l].op) end;
+end;
+
+procedure StashStep(l: Line);
+var
+  settled: boolean;
+  fresh: boolean;
+begin
+  alias t: home[l].tracker do
+    -- merge into the write-back buffer and answer the I/O master
+    if !t.merged & CopiesGone(l) then
+      settled := true;
+      if t.op = IO_WRITE_PARTIAL then
+        if t.source != SOURCE_MEMORY then
+          fresh := t.source_fresh;
+          CoverPoint(MERGE_OWNER_DATA, true);
+        elsif t.spec = SPEC_PENDING then
+          settled := false;
+        elsif t.spec = SPEC_RETURNED then
+          fresh := t.spec_fresh;
+          CoverPoint(MERGE_MEMORY_DATA, true);
+        else
+          fresh := home[l].memory_fresh;
+        end;
+        if settled then
+          assert fresh "stashed partial write merges a stale line";
+        end;
+      end;
+      if settled then
+        CoverPoint(MERGE_DURING_BROADCAST, MAX_POINTERS >= NUM_AGENTS | (t.counting & SnoopGoingOut(l)));
+        IoWrite(l);
+        t.merged := true;
+        assert io_pending[l] "I/O response without its write";
+        io_pending[l] := false;
+      end;
+    end;
+
+    -- held back until the target's own first-phase answer is in
+    if t.stash = STASH_HELD_BACK & !Owed(l, t.requester) then
+      SendStash(l);
+    end;
+
+    -- the fill waits for every first-phase answer and the merged line
+    if t.stash = STASH_ACCEPTED & t.merged & NoneOwed(l) & !t.completed then
+      assert t.line_fresh "stash fill of an old line";
+      t.completion.op := FILL;
+      t.completion.state := E;
+      t.completion.fresh := t.line_fresh;
+      MakeExclusive(t.live, t.requester);
+      t.completed := true;
     end;
   end;
 end;
@@ -664,7 +904,9 @@ begin
     if t.phase != ACTIVE then
       return;
     end;
-    if !t.completed & AnswersIn(l) then
+    if t.plan = PLAN_STASH then
+      StashStep(l);
+    elsif !t.completed & AnswersIn(l) then
       if t.plan = PLAN_UPGRADE then
         t.completion.op := UPGRADED;
         MakeExclusive(t.live, t.requester);
@@ -684,13 +926,7 @@ begin
           -- the new value goes to memory, and every other version is stale
           Store(t.requester, l);
           home[l].memory_fresh := true;
-          t.live.kind := DIR_EXACT;
-          t.live.owner_valid := false;
-          undefine t.live.owner;
-          for a: Agent do
-            t.live.sharers[a] := false;
-          end;
-          undefine t.live.count;
+          ClearDirectory(t.live);
           t.completion.op := ATOMIC_OLD;
           t.completed := true;
         else
@@ -716,6 +952,11 @@ begin
 
     -- the entry is written once the outcome is final and the name is out
     if t.completed & t.started & !t.written & NoneOwed(l) then
+      if t.plan = PLAN_STASH then
+        -- the target as owner in E, unless it has evicted since the fill
+        assert SharerCount(t.live) = 0 & (t.live.owner_valid -> t.live.owner = t.requester)
+          "stash leaves another holder listed";
+      end;
       home[l].dir := Encode(t.live);
       cover "count mode entered" MAX_POINTERS >= NUM_AGENTS | home[l].dir.kind = DIR_COUNT;
       t.written := true;
@@ -726,6 +967,15 @@ begin
       if t.name.kind = NAME_ENTRY then
         HandOff(l);
       elsif t.done then
+        FreeTracker(l);
+        ReleaseLine(l);
+      end;
+    elsif t.plan = PLAN_STASH then
+      -- a declined stash leaves the line invalid once every answer is in
+      if t.stash = STASH_DECLINED & t.merged & NoneOwed(l) then
+        assert home[l].memory_fresh "memory lost the stashed write";
+        ClearDirectory(t.live);
+        home[l].dir := Encode(t.live);
         FreeTracker(l);
         ReleaseLine(l);
       end;
@@ -783,8 +1033,46 @@ begin
     cover "upgrader snooped by its own kill-all"
       MAX_POINTERS >= NUM_AGENTS | (t.op = UPGRADE & !IsOwner(t.live, r) & t.live.kind = DIR_COUNT);
 
+    -- A stashed write kills every copy and recalls the owner of a partial
+    -- line. The stash snoop goes with that first phase only when it snoops
+    -- nothing at the target, because an older snoop still on its way would
+    -- otherwise meet the stashed copy.
+    if t.op = IO_WRITE_FULL | t.op = IO_WRITE_PARTIAL then
+      t.plan := PLAN_STASH;
+      t.merged := false;
+      CoverPoint(STASH_TO_SHARER, t.live.kind = DIR_EXACT & t.live.sharers[r]);
+      CoverPoint(STASH_TO_DIRTY_OWNER,
+        t.op = IO_WRITE_PARTIAL & IsOwner(t.live, r) & (cache[r][l].state = M | cache[r][l].state = O));
+      CoverPoint(STASH_IN_COUNT_MODE, MAX_POINTERS >= NUM_AGENTS | t.live.kind = DIR_COUNT);
+      if t.live.owner_valid then
+        SendSnoop(t.live.owner, l, (t.op = IO_WRITE_PARTIAL) ? RECALL : KILL);
+      end;
+      if t.live.kind = DIR_COUNT then
+        CountHolders(l);
+        for a: Agent do
+          if !IsOwner(t.live, a) then
+            SendSnoop(a, l, KILL_ALL);
+          end;
+        end;
+      else
+        KillSharers(l);
+      end;
+      if t.counting then
+        t.first_phase := PHASE_COUNT;
+      elsif NoneOwed(l) then
+        t.first_phase := PHASE_EMPTY;
+      else
+        t.first_phase := PHASE_POINTER;
+      end;
+      if Owed(l, r) then
+        t.stash := STASH_HELD_BACK;
+      else
+        CoverPoint(STASH_WITH_FIRST_PHASE, !NoneOwed(l));
+        SendStash(l);
+      end;
+
     -- an atomic recalls every copy, the requester's own included
-    if t.op = ATOMIC then
+    elsif t.op = ATOMIC then
       t.plan := PLAN_ATOMIC;
       if t.live.owner_valid then
         SendSnoop(t.live.owner, l, RECALL);
@@ -905,13 +1193,20 @@ begin
   cover "eviction crosses a forward"
     ONE_PER_LINE | EvictionMeets(a, l, FORWARD_SHARED) | EvictionMeets(a, l, FORWARD_OWNED);
   cover "eviction crosses a recall" ONE_PER_LINE | EvictionMeets(a, l, RECALL);
-  cover "eviction counted as a holder answer" ONE_PER_LINE | EvictionMeets(a, l, KILL_ALL);
+  cover "eviction counted as a holder answer"
+    ONE_PER_LINE | MAX_POINTERS >= NUM_AGENTS | EvictionMeets(a, l, KILL_ALL);
   cover "requester evicts before its done-ack"
     ONE_PER_LINE | (Absorbed(a, l) & a = home[l].tracker.requester & !home[l].tracker.done);
   cover "eviction rewrites a written entry" ONE_PER_LINE | (Absorbed(a, l) & home[l].tracker.written);
+  CoverPoint(TARGET_EVICTION_CROSSES,
+    TrackerActive(l) & home[l].tracker.plan = PLAN_STASH & a = home[l].tracker.requester
+    & Owed(l, a) & !isundefined(snoop_link[a][l].op));
+  CoverPoint(TARGET_EVICTS, Absorbed(a, l) & home[l].tracker.plan = PLAN_STASH & a = home[l].tracker.requester);
 
   Respond(a, l, DROP_ACK);
   if m.op = FLUSH then
+    -- memory never goes back to an older version
+    assert m.fresh "flush of an old version";
     home[l].memory_fresh := m.fresh;
   end;
 
@@ -1008,7 +1303,8 @@ begin
     if cache[a][l].pending != NOTHING
        | !isundefined(request_link[a][l].op) | !isundefined(answer_link[a][l].op)
        | !isundefined(done_link[a][l].kind) | !isundefined(snoop_link[a][l].op)
-       | !isundefined(response_link[a][l].op) then
+       | !isundefined(response_link[a][l].op)
+       | !isundefined(stash_link[a][l].op) | !isundefined(stash_answer_link[a][l].op) then
       return false;
     end;
   end;
@@ -1046,6 +1342,33 @@ begin
   end;
 end;
 
+-- Agent rule 10: accept only with no transaction on the line, or decline
+procedure AnswerStash(a: Agent; l: Line; accept: boolean);
+begin
+  alias c: cache[a][l] do
+    assert isundefined(stash_answer_link[a][l].op) "stash answer slot taken";
+    CoverPoint(MEETS_REFUSED, c.refused);
+    CoverPoint(MEETS_PARKED,
+      exists i: 0 .. PARK_ENTRIES - 1 do
+        i < park_length & park[i].agent = a & park[i].line = l
+      end);
+    CoverPoint(MEETS_WAITING,
+      exists i: QueueIndex do
+        i < home[l].queue_length & home[l].queue[i].agent = a
+        & home[l].queue[i].op != IO_WRITE_FULL & home[l].queue[i].op != IO_WRITE_PARTIAL
+      end);
+    if accept & c.pending = NOTHING then
+      stash_answer_link[a][l].op := STASH_ACCEPT;
+      c.pending := STASHING;
+    else
+      CoverPoint(DECLINED_BUSY, c.pending != NOTHING);
+      CoverPoint(DECLINED_AT_WILL, c.pending = NOTHING);
+      stash_answer_link[a][l].op := SNOOP_ACK;
+      stash_answer_link[a][l].state := I;
+    end;
+  end;
+end;
+
 startstate
 begin
   undefine cache;
@@ -1054,6 +1377,8 @@ begin
   undefine answer_link;
   undefine snoop_link;
   undefine response_link;
+  undefine stash_link;
+  undefine stash_answer_link;
   undefine done_link;
   undefine entries;
   undefine park;
@@ -1063,6 +1388,7 @@ begin
       cache[a][l].state := I;
       cache[a][l].pending := NOTHING;
       cache[a][l].held := false;
+      cache[a][l].stash_held := false;
       cache[a][l].refused := false;
     end;
     grants_in_flight[a] := 0;
@@ -1080,12 +1406,16 @@ begin
     home[l].busy := false;
     home[l].handed := false;
     home[l].queue_length := 0;
+    io_pending[l] := false;
   end;
   for e: Entry do
     entries[e].busy := false;
   end;
   trackers_used := 0;
   late_reads := 0;
+  for point: Point do
+    CoverPoint(point, false);
+  end;
 end;
 
 ruleset a: Agent; l: Line do
@@ -1173,6 +1503,7 @@ ruleset a: Agent; l: Line do
     begin
       m := snoop_link[a][l];
       undefine snoop_link[a][l];
+      assert c.pending != STASHING "snoop meets an accepted stash";
       cover "snoop overtaken by its drop-ack"
         ONE_PER_LINE | c.pending != EVICTING & home[l].busy & !home[l].handed & home[l].tracker.evicted_owing[a];
       cover "snoop meets a pending upgrade" ONE_PER_LINE | (c.pending = UPGRADING & c.state = S);
@@ -1185,8 +1516,43 @@ ruleset a: Agent; l: Line do
       end;
     end;
 
+    -- The slice sends a stash snoop only to an agent that holds no copy and
+    -- owes no other answer on the line, with nothing of the first phase still
+    -- on its way to it.
+    ruleset accept: boolean do
+      rule "stash snoop arrives"
+        !isundefined(stash_link[a][l].op)
+      ==>
+      begin
+        undefine stash_link[a][l];
+        assert c.state = I & !DataInFlight(a, l) "stash snoop to a holder";
+        assert isundefined(snoop_link[a][l].op) "stash snoop overtakes a first-phase snoop";
+        assert !c.held & !c.stash_held "stash snoop meets a held answer";
+        if c.pending = EVICTING then
+          CoverPoint(HELD, true);
+          c.stash_held := true;
+        else
+          AnswerStash(a, l, accept);
+        end;
+      end;
+
+      rule "drop-ack releases a held stash snoop"
+        c.stash_held & !isundefined(response_link[a][l].op)
+      ==>
+      begin
+        assert response_link[a][l].op = DROP_ACK "held stash snoop meets another response";
+        assert c.pending = EVICTING "held stash snoop without an eviction";
+        assert !c.held "snoop and stash snoop both held";
+        undefine response_link[a][l];
+        c.pending := NOTHING;
+        c.stash_held := false;
+        CoverPoint(HELD_ACCEPTED, accept);
+        AnswerStash(a, l, accept);
+      end;
+    end;
+
     rule "response arrives"
-      !isundefined(response_link[a][l].op)
+      !isundefined(response_link[a][l].op) & !c.stash_held
     ==>
     var
       m: Message;
@@ -1208,15 +1574,19 @@ ruleset a: Agent; l: Line do
         c.pending := NOTHING;
         SendDone(a, l, m.name);
       case FILL, FORWARD:
-        assert c.pending = FETCHING_SHARED | c.pending = FETCHING_OWNED
-               | c.pending = UPGRADING "data without a request";
-        assert !c.refused "data for a refused request";
-        assert c.state = I "data for a holder";
-        if c.pending = FETCHING_SHARED then
-          assert m.state = S | m.state = E "wrong state for fetch-shared";
+        if c.pending = STASHING then
+          assert m.op = FILL & m.state = E "stash completion not a fill in E";
         else
-          assert m.state = M "wrong state for a store";
+          assert c.pending = FETCHING_SHARED | c.pending = FETCHING_OWNED
+                 | c.pending = UPGRADING "data without a request";
+          assert !c.refused "data for a refused request";
+          if c.pending = FETCHING_SHARED then
+            assert m.state = S | m.state = E "wrong state for fetch-shared";
+          else
+            assert m.state = M "wrong state for a store";
+          end;
         end;
+        assert c.state = I "data for a holder";
         c.state := m.state;
         c.fresh := m.fresh;
         c.pending := NOTHING;
@@ -1231,8 +1601,7 @@ ruleset a: Agent; l: Line do
         assert (c.pending = FETCHING_SHARED | c.pending = FETCHING_OWNED
                 | c.pending = UPGRADING | c.pending = ATOMIC_PENDING)
                & !c.refused "retry without a request";
-        cover "agent refused on both lines"
-          NUM_LINES = 1 | exists k: Line do k != l & cache[a][k].refused end;
+        CoverPoint(REFUSED_BOTH_LINES, NUM_LINES = 1 | exists k: Line do k != l & cache[a][k].refused end);
         c.refused := true;
       else
         error "unexpected response";
@@ -1256,10 +1625,10 @@ ruleset a: Agent; l: Line do
         assert kept[a] > 0 "resend without a kept park entry";
         kept[a] := kept[a] - 1;
         if park_length = 0 & TrackerFree() then
-          cover "resent request goes straight on" true;
+          CoverPoint(RESENT_STRAIGHT_ON, true);
           Admit(l, m.op, a);
         else
-          cover "resent request joins the park" true;
+          CoverPoint(RESENT_JOINS_PARK, true);
           ParkRequest(l, m.op, a);
         end;
       elsif park_length = 0 & TrackerFree() then
@@ -1270,9 +1639,9 @@ ruleset a: Agent; l: Line do
       else
         Respond(a, l, RETRY);
         retries_owed[a] := retries_owed[a] + 1;
-        cover "request refused" true;
-        cover "request refused while the other line holds a tracker"
-          NUM_LINES = 1 | ONE_PER_LINE | exists k: Line do k != l & home[k].busy end;
+        CoverPoint(REQUEST_REFUSED, true);
+        CoverPoint(REFUSED_OTHER_LINE_BUSY,
+          NUM_LINES = 1 | ONE_PER_LINE | exists k: Line do k != l & home[k].busy end);
       end;
     end;
 
@@ -1291,7 +1660,10 @@ ruleset a: Agent; l: Line do
         op := t.snoop[a];
         undefine t.snoop[a];
         cover "home fill replaces a forward"
-          ONE_PER_LINE | (m.op = SNOOP_ACK & (op = FORWARD_SHARED | op = FORWARD_OWNED));
+          ONE_PER_LINE | MAX_IN_FLIGHT = 1 | (m.op = SNOOP_ACK & (op = FORWARD_SHARED | op = FORWARD_OWNED));
+        CoverPoint(STASH_AFTER_EVICTION, t.plan = PLAN_STASH & a = t.requester & t.evicted_owing[a]);
+        CoverPoint(STASH_DURING_BROADCAST,
+          MAX_POINTERS >= NUM_AGENTS | (t.plan = PLAN_STASH & a = t.requester & op = KILL_ALL & SnoopGoingOut(l)));
         switch m.op
         case SNOOP_ACK:
           if op = KILL_ALL & m.state != I then
@@ -1338,6 +1710,39 @@ ruleset a: Agent; l: Line do
       TryFinish(l);
     end;
 
+    rule "stash answer arrives"
+      !isundefined(stash_answer_link[a][l].op)
+    ==>
+    var
+      m: Message;
+    begin
+      m := stash_answer_link[a][l];
+      undefine stash_answer_link[a][l];
+      assert home[l].busy & !home[l].handed "stash answer to a line without its tracker";
+      alias t: home[l].tracker do
+        assert t.phase = ACTIVE "stash answer before the decision";
+        assert t.plan = PLAN_STASH & t.requester = a & t.stash = STASH_OFFERED "stash answer nobody waits for";
+        -- a snoop-ack for the stash could not be told from a first-phase one
+        assert !Owed(l, a) "stash answer while a first-phase answer is owed";
+        if m.op = STASH_ACCEPT then
+          CoverPoint(ACCEPTED_ANSWERING, !NoneOwed(l));
+          CoverPoint(ACCEPTED_BEFORE_MERGE, !t.merged);
+          CoverPoint(ACCEPTED_EMPTY, t.first_phase = PHASE_EMPTY);
+          CoverPoint(ACCEPTED_POINTER, t.first_phase = PHASE_POINTER);
+          CoverPoint(ACCEPTED_COUNT, MAX_POINTERS >= NUM_AGENTS | t.first_phase = PHASE_COUNT);
+          t.stash := STASH_ACCEPTED;
+        else
+          assert m.op = SNOOP_ACK & m.state = I "bad stash answer";
+          CoverPoint(DECLINED_EMPTY, t.first_phase = PHASE_EMPTY);
+          CoverPoint(DECLINED_POINTER, t.first_phase = PHASE_POINTER);
+          CoverPoint(DECLINED_COUNT, MAX_POINTERS >= NUM_AGENTS | t.first_phase = PHASE_COUNT);
+          t.stash := STASH_DECLINED;
+        end;
+        undefine t.first_phase;
+      end;
+      TryFinish(l);
+    end;
+
     rule "done-ack arrives"
       !isundefined(done_link[a][l].kind)
     ==>
@@ -1367,6 +1772,22 @@ ruleset a: Agent; l: Line do
       end;
     end;
 
+  end;
+end;
+
+-- The I/O master writes a line, whole or in part, with a stash target. The
+-- bridge takes a free tracker on its turn and is never parked or refused, and
+-- it starts the next write to a line once the last one has had its response.
+
+ruleset l: Line; target: Agent; partial: boolean do
+  rule "I/O write with a stash"
+    STASH & !io_pending[l] & TrackerFree()
+  ==>
+  begin
+    CoverPoint(WRITE_WAITS, home[l].busy & !home[l].handed
+      & (home[l].tracker.op = IO_WRITE_FULL | home[l].tracker.op = IO_WRITE_PARTIAL));
+    io_pending[l] := true;
+    Admit(l, partial ? IO_WRITE_PARTIAL : IO_WRITE_FULL, target);
   end;
 end;
 
@@ -1405,8 +1826,7 @@ ruleset a: Agent do
   begin
     grants_in_flight[a] := grants_in_flight[a] - 1;
     grants_held[a] := grants_held[a] + 1;
-    cover "grant arrives before its retry"
-      forall l: Line do !cache[a][l].refused end;
+    CoverPoint(GRANT_BEFORE_RETRY, forall l: Line do !cache[a][l].refused end);
   end;
 end;
 
@@ -1429,6 +1849,8 @@ ruleset l: Line; use_entry: boolean do
       if isundefined(t.name.kind) then
         NameCompletion(l, use_entry);
       end;
+      CoverPoint(FILL_NAMES_ENTRY, t.plan = PLAN_STASH & t.name.kind = NAME_ENTRY);
+      CoverPoint(FILL_NAMES_TRACKER, t.plan = PLAN_STASH & t.name.kind = NAME_TRACKER);
       assert isundefined(response_link[t.requester][l].op) "response slot taken";
       response_link[t.requester][l] := t.completion;
       response_link[t.requester][l].name := t.name;
@@ -1499,5 +1921,6 @@ liveness "every transaction can complete"
          end
      end
      & forall e: Entry do !entries[e].busy end
+     & forall l: Line do !io_pending[l] end
      & trackers_used = 0
      & park_length = 0);
