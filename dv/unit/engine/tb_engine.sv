@@ -1847,6 +1847,7 @@ module tb_engine;
       test_stash_errors();
       test_stash_self_named();
       test_stash_target_evicts();
+      test_stash_end_order();
       if (SF_POINTER_MODE) begin
         test_stash_count();
         test_atomic_count();

@@ -485,3 +485,60 @@
       expect_finish(15, '0);
       expect_stash_counts(1, 0, 0);
     endtask
+
+    // Two declined stashes that ask to end in the same cycle. The stash end
+    // port is a plain round robin, so after tracker 0's own end the pointer
+    // is past it and tracker 5 goes first.
+    static task test_stash_end_order();
+      int unsigned entry_first;
+      int unsigned entry_second;
+      $display("test: stash ends asked in one cycle go in round-robin order");
+      clear_seen();
+      start_stash(0, 250, 1, 1'b1, 1'b0);
+      lookup_stash(0, 1'b0, '0, 1'b1);
+      wait_for(SEEN_SNOOPS, 1, "stash snoop");
+      expect_snoop(0, SNP_STASH, 1, 0);
+      answer(0, RIN_SNOOP_ACK, 1, ST_I);
+      expect_stash_mem_write(0, make_line(250), 1'b0);
+      expect_stash_end();
+      expect_finish(0, '0);
+
+      // Tracker 0 waits in its stash phase for the answer, and tracker 5 has
+      // its decline and waits for its memory write
+      clear_seen();
+      start_stash(0, 251, 1, 1'b1, 1'b0);
+      lookup_stash(0, 1'b0, '0, 1'b1);
+      wait_for(SEEN_SNOOPS, 1, "stash snoop");
+      expect_stash_mem_write(0, make_line(251), 1'b0);
+      expect_io_done(0);
+      mw_ready = 1'b0;
+      start_stash(5, 252, 2, 1'b1, 1'b0);
+      lookup_stash(5, 1'b0, '0, 1'b1);
+      wait_for(SEEN_SNOOPS, 2, "second stash snoop");
+      expect_snoop(1, SNP_STASH, 2, 5);
+      answer(5, RIN_SNOOP_ACK, 2, ST_I);
+      step(2);
+      mw_ready = 1'b1;
+
+      // Tracker 0's decline in the cycle of tracker 5's mw_done
+      for (int n = 0; n < 40 && !(mw_done_valid && mw_done_tracker == tracker_t'(5)); n++) step();
+      check(mw_done_valid && mw_done_tracker == tracker_t'(5),
+            "memory write of tracker 5 not done");
+      answer(0, RIN_SNOOP_ACK, 1, ST_I);
+      for (int n = 0; n < 40 && stash_ends.size() < 2; n++) step();
+      check(stash_ends.size() == 2 && mw_done_entries.size() == 2,
+            $sformatf("%0d stash ends after two declines", stash_ends.size()));
+      if (stash_ends.size() == 2 && mw_done_entries.size() == 2) begin
+        entry_first  = mw_done_entries[0];
+        entry_second = mw_done_entries[1];
+        check(stash_ends[1].cycle == stash_ends[0].cycle + 1, "stash ends not asked in one cycle");
+        check(stash_ends[0].entry == entry_second && stash_ends[1].entry == entry_first,
+              $sformatf("stash ends for entries %0d then %0d, expected %0d (tracker 5) then %0d",
+                        stash_ends[0].entry, stash_ends[1].entry, entry_second, entry_first));
+      end
+      wait_for(SEEN_RELEASES, 2, "both releases");
+      step(MEMORY_LATENCY + 4);
+      check(trk_free[0] && trk_free[5], "trackers not free after their stash ends");
+      check(errors.size() == 0, "unexpected error event");
+      expect_stash_counts(0, 2, 0);
+    endtask

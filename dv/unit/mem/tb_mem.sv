@@ -560,6 +560,10 @@ module tb_mem;
   int stash_asks;
   int stash_refused;
   int name_sends;
+  // First stash fill request and first AW since reset
+  longint first_ask_cycle;
+  bit first_ask_granted;
+  longint first_aw_cycle;
   int w_beats;
   longint last_normal_beat;
   longint flit_cycles[$];
@@ -842,6 +846,9 @@ module tb_mem;
     comp_named_q.delete();
     stash_end_now = -1;
     dat_starts = 0;
+    first_ask_cycle = -1;
+    first_ask_granted = 1'b0;
+    first_aw_cycle = -1;
     rsp_credit_given = 0;
     dat_credit_given = 0;
     rsp_flits = 0;
@@ -1243,6 +1250,11 @@ module tb_mem;
     // credits in hand. The read of beat 1 ends the stash.
     if (wb_rd_valid) stash_asks++;
     if (wb_rd_valid && !wb_rd_ready) stash_refused++;
+    if (wb_rd_valid && first_ask_cycle < 0) begin
+      first_ask_cycle   = cycle;
+      first_ask_granted = wb_rd_ready;
+    end
+    if (awvalid && first_aw_cycle < 0) first_aw_cycle = cycle;
     if (wb_rd_valid && wb_rd_ready) begin
       int entry;
       int usable;
@@ -3055,6 +3067,56 @@ module tb_mem;
     check_phase("stash router");
   endtask
 
+  // After reset the fill has the first turn at the buffer's read port. The
+  // first write-back waits behind a reservation of its line, and the stash
+  // fill of it behind withheld data-link credits. The cancel and the credits
+  // then let both go, a cycle further apart in each round, each from reset,
+  // until the fill first asks in the cycle in which the entry's AW is first
+  // offered, which is when W first waits for the port.
+  task automatic test_stash_port_after_reset();
+    bit met;
+    met = 1'b0;
+    for (int offset = -6; offset <= 6 && !met; offset++) begin
+      default_knobs();
+      set_pool(2);
+      cut_pct = 0;
+      hold_dat_credits = 1'b1;
+      rsv_delay_min = 100_000;
+      rsv_delay_max = 100_000;
+      do_reset(5);
+      bring_link_up(10);
+      repeat (10) @(negedge clk);
+      queue_reservation(pool[0], 1'b1);
+      wait_reserved(1);
+      start_stash_copy(tracker_t'(0), pool[0]);
+      wait_state(tracker_t'(0), T_STASH);
+      push_stash_fill(tracker_t'(0), 1'b1);
+      repeat (20) @(negedge clk);
+      if (first_ask_cycle >= 0 || first_aw_cycle >= 0) begin
+        fail("stash fill or write-back went before the credits or the cancel");
+      end
+
+      for (int c = 0; c <= 12; c++) begin
+        if (c == 6) rsv_open[0].due = cycle;
+        if (c == 6 + offset) dat_credit_extra = 2;
+        @(negedge clk);
+      end
+      for (int c = 0; c < 200 && (first_ask_cycle < 0 || first_aw_cycle < 0); c++) @(negedge clk);
+      if (first_ask_cycle < 0 || first_aw_cycle < 0) fail("no stash fill request or no AW");
+      $display(
+          "stash port after reset: offset %0d, first request in cycle %0d (%s), first AW in cycle %0d",
+          offset, first_ask_cycle, first_ask_granted ? "granted" : "refused", first_aw_cycle);
+      if (first_ask_cycle == first_aw_cycle) begin
+        met = 1'b1;
+        if (!first_ask_granted) fail("W went ahead of the first stash fill after reset");
+      end
+      hold_dat_credits = 1'b0;
+      drain("stash port after reset");
+      check_phase("stash port after reset");
+    end
+    if (!met) fail("no round put the first stash fill request in the cycle of the first AW");
+  endtask
+
   task automatic run_random(string phase, int cycles, int pool_lines, int stash = 0);
     default_knobs();
     set_pool(pool_lines);
@@ -3144,6 +3206,7 @@ module tb_mem;
     test_stash_release();
     test_stash_port();
     test_stash_router();
+    test_stash_port_after_reset();
     run_random("random small pool", 40_000, 4);
     run_random("random large pool", 40_000, POOL_MAX);
     run_random("random with stashes", 30_000, 8, 25);
