@@ -42,6 +42,9 @@ module sph_tb_agent
   int unsigned resends_seen;
   int unsigned snoops_seen;
   int unsigned atomics_done;
+  int unsigned stash_accepts;
+  int unsigned stash_declines;
+  int unsigned stash_fills;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -76,6 +79,9 @@ module sph_tb_agent
     resends_seen <= core.resends_seen;
     snoops_seen <= core.snoops_seen;
     atomics_done <= core.atomics_done;
+    stash_accepts <= core.stash_accepts;
+    stash_declines <= core.stash_declines;
+    stash_fills <= core.stash_fills;
   end
 
   // Test interface

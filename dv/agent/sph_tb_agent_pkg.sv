@@ -26,6 +26,7 @@ package sph_tb_agent_pkg;
     logic [2:0]      atomic_ops;         // add, swap, compare-swap
     int unsigned     pct_wide;
     longint unsigned operand_max;        // 0 for any 64-bit operand
+    int unsigned     pct_stash_decline;  // stash snoops declined at will; 0 accepts whenever allowed
   } agent_knobs_t;
 
   function automatic agent_knobs_t default_knobs();
@@ -46,6 +47,7 @@ package sph_tb_agent_pkg;
     knobs.atomic_ops = 3'b111;
     knobs.pct_wide = 50;
     knobs.operand_max = 0;
+    knobs.pct_stash_decline = 0;
     return knobs;
   endfunction
 
@@ -101,7 +103,8 @@ package sph_tb_agent_pkg;
     PENDING_UPGRADE,
     PENDING_DROP,
     PENDING_FLUSH,
-    PENDING_ATOMIC
+    PENDING_ATOMIC,
+    PENDING_STASH
   } pending_e;
 
   typedef enum int {
@@ -159,6 +162,9 @@ package sph_tb_agent_pkg;
     int unsigned resends_seen;
     int unsigned snoops_seen;
     int unsigned atomics_done;
+    int unsigned stash_accepts;
+    int unsigned stash_declines;
+    int unsigned stash_fills;
     longint unsigned last_atomic_old;
 
     agent_line_c lines[longint unsigned];
@@ -488,11 +494,13 @@ package sph_tb_agent_pkg;
       endcase
     endfunction
 
-    // Answers held during the eviction go out as no copy once its ack is in
+    // Answers held during the eviction go out as no copy once its ack is in,
+    // and a held stash snoop is then answered as a fresh one
     function void release_held(longint unsigned line);
       for (int i = 0; i < parked_q.size();) begin
         if (longint'(parked_q[i].line) == line) begin
-          send_response(RIN_SNOOP_ACK, parked_q[i].hid, ST_I);
+          if (parked_q[i].op == SNP_STASH) answer_stash(parked_q[i]);
+          else send_response(RIN_SNOOP_ACK, parked_q[i].hid, ST_I);
           parked_q.delete(i);
         end else begin
           i++;
@@ -525,6 +533,10 @@ package sph_tb_agent_pkg;
       longint unsigned version;
       bit bad;
 
+      if (record != null && record.op == PENDING_STASH && flit.op == DOUT_FILL) begin
+        take_stash_fill(record, flit, beat1);
+        return;
+      end
       if (record == null || record.txn != flit.txn || record.retried ||
           (flit.op == DOUT_ATOMIC_OLD) != (record.op == PENDING_ATOMIC) ||
           !(record.op inside {PENDING_FETCH_SHARED, PENDING_FETCH_OWNED, PENDING_UPGRADE, PENDING_ATOMIC})) begin
@@ -581,6 +593,54 @@ package sph_tb_agent_pkg;
       close_transaction(record);
     endfunction
 
+    // The fill of an accepted stash is matched by its line, and its txn is zero
+    function void take_stash_fill(agent_line_c record, dat_out_flit_t flit, data_t beat1);
+      longint version;
+      if (flit.txn != '0 || flit.state != ST_E) begin
+        $error("agent %0d line 0x%0h: stash fill with txn %0d in %s, expected txn 0 in E", id, record.line,
+               flit.txn, flit.state.name());
+      end
+      if ($isunknown({beat1, flit.data})) $error("agent %0d line 0x%0h: stash fill with unknown data", id, record.line);
+      version = sph_model_stash_fill(int'(id), longint'(record.line), {beat1, flit.data});
+      record.version = $unsigned(version);
+      record.op = PENDING_NONE;
+      outstanding--;
+      stash_fills++;
+      set_state(record, ST_E);
+      send_done_ack(record, flit.hid);
+      make_room(record.line);
+    endfunction
+
+    // A stash is taken only with no transaction on the line, and otherwise or
+    // at will the agent declines. The slice never offers a line the agent holds.
+    function void answer_stash(snp_flit_t snoop);
+      longint unsigned line = longint'(snoop.line);
+      agent_line_c record = line_get(line);
+      bit decline;
+      if (record.state != ST_I) begin
+        $error("agent %0d line 0x%0h: stash snoop while the line is held in %s", id, line, record.state.name());
+      end
+      decline = record.state != ST_I || line_busy(line) || knobs.pct_stash_decline >= 100 ||
+          (knobs.pct_stash_decline != 0 && ($urandom % 100) < knobs.pct_stash_decline);
+      if (decline) begin
+        stash_declines++;
+        send_response(RIN_SNOOP_ACK, snoop.hid, ST_I);
+        return;
+      end
+
+      // From the accept until the fill's done-ack leaves, the stash is the line's transaction
+      record.op = PENDING_STASH;
+      record.retried = 1'b0;
+      record.resent = 1'b0;
+      record.timed_out = 1'b0;
+      record.issued = cycle;
+      record.follow = FOLLOW_NONE;
+      record.directed = -1;
+      outstanding++;
+      stash_accepts++;
+      send_response(RIN_STASH_ACCEPT, snoop.hid, ST_I);
+    endfunction
+
     // Snoops are answered from the stable state whatever the line has pending
 
     function void take_snoop(snp_flit_t snoop);
@@ -630,6 +690,8 @@ package sph_tb_agent_pkg;
           if (is_owner(state)) send_data(DIN_SNOOP_DATA, record, '0, snoop.hid, state);
           else send_response(RIN_SNOOP_ACK, snoop.hid, state);
         end
+
+        SNP_STASH: answer_stash(snoop);
 
         default: begin
           $error("agent %0d line 0x%0h: unknown snoop %0d", id, line, snoop.op);

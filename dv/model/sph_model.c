@@ -798,6 +798,13 @@ typedef struct home_txn {
   int recover;
   int io_id;
 
+  /* Stash phase of a stashed I/O write; ended_once keeps a reopened
+     transaction from counting its end twice */
+  int stash_state;
+  int stash_target;
+  int stash_io_id;
+  int ended_once;
+
   /* Coverage */
   uint8_t owner_state[MAX_AGENTS];
   int8_t answer_state[MAX_AGENTS];
@@ -859,6 +866,15 @@ static void io_boundary(line_entry_t *entry);
 static void io_txn_ended(line_entry_t *entry, const home_txn_t *txn);
 static void io_clear(line_entry_t *entry);
 static void io_report(void);
+static void io_stash_first(line_entry_t *entry, const home_txn_t *txn);
+static void stash_settle(line_entry_t *entry, int hid);
+static void stash_reset(void);
+static void stash_report(void);
+
+/* Stash outcome of a stashed I/O write, kept both in its access and in the
+   transaction that serves it */
+enum { STASH_NONE = 0, STASH_OPEN = 1, STASH_SNOOPED = 2, STASH_ACCEPTED = 3, STASH_FILLED = 4, STASH_DONE = 5,
+       STASH_DECLINED = 6, STASH_DROPPED = 7 };
 
 /* Snoop filter geometry and the sets and lines whose entries were lost */
 #define SF_SETS 4096
@@ -1177,6 +1193,7 @@ static void txn_update(line_entry_t *entry) {
   if (txn->kind == TXN_REQUEST) {
     endable = endable && txn->identified && (txn->op >= OP_IO_READ || (txn->completion && txn->done_ack));
   }
+  if (txn->stash_state >= STASH_SNOOPED && txn->stash_state <= STASH_FILLED) endable = 0;
   if (endable && txn->ev_count <= MAX_POSSIBLE_EVICTIONS) {
     endable = home_consistent(txn, 1);
   }
@@ -1185,8 +1202,11 @@ static void txn_update(line_entry_t *entry) {
     entry->base_cycle = now;
     entry->mode = mode_after(txn, entry);
     entry->base_mode = entry->mode;
-    cover_txn_end(entry, txn, 1);
-    if (txn->kind == TXN_REQUEST && txn->op >= OP_IO_READ) io_txn_ended(entry, txn);
+    if (!txn->ended_once) {
+      cover_txn_end(entry, txn, 1);
+      if (txn->kind == TXN_REQUEST && txn->op >= OP_IO_READ) io_txn_ended(entry, txn);
+    }
+    txn->ended_once = 1;
     io_boundary(entry);
   }
   txn->endable = endable;
@@ -1282,6 +1302,7 @@ static void home_reset(void) {
   memset(snoop_open, 0, sizeof(snoop_open));
   memset(recover_sets, 0, sizeof(recover_sets));
   cover_reset();
+  stash_reset();
 }
 
 void sph_home_config(int num_trackers, int slot_base, int done_base, int num_ids, int pointer_mode,
@@ -1394,7 +1415,14 @@ void sph_home_snoop(int dst, int hid, int op, long long line) {
   /* Same transaction unless that one is complete and cannot owe this snoop */
   if (!txn || txn->hid != hid || txn->kind != kind || txn->snoop_op[dst] >= 0 ||
       (kind == TXN_REQUEST && txn->endable)) {
+    stash_settle(entry, hid);
     txn = txn_start(entry, kind, hid);
+  }
+
+  /* A first-phase snoop that follows the stash snoop could take the stashed copy */
+  if (txn->stash_state >= STASH_SNOOPED && txn->stash_target == dst) {
+    snprintf(detail, sizeof(detail), "hid %d to agent %d after its stash snoop", hid, dst);
+    home_error(entry, "first-phase snoop to the stash target", detail);
   }
   txn->snoop_op[dst] = (int8_t)op;
   txn->snooped |= BIT(dst);
@@ -1456,7 +1484,10 @@ void sph_home_completion(int agent, int txn_tag, int kind, int state, long long 
   if (txn && txn->kind == TXN_REQUEST && !txn->identified) {
     io_before_completion(entry, txn, agent, txn_tag & 255, request->op, completion);
   }
-  if (!txn || txn->kind != TXN_REQUEST || txn->identified) txn = txn_start(entry, TXN_REQUEST, -1);
+  if (!txn || txn->kind != TXN_REQUEST || txn->identified) {
+    stash_settle(entry, -1);
+    txn = txn_start(entry, TXN_REQUEST, -1);
+  }
   txn->identified = 1;
   txn->agent = agent;
   txn->txn = txn_tag & 255;
@@ -1510,6 +1541,7 @@ void sph_home_sf_begin(void) {
   memset(sweep_untracked, 0, sizeof(sweep_untracked));
   for (size_t i = 0; i < table_size; i++) {
     if (table[i].used && table[i].txn) txn_close(&table[i], "transaction still open at a quiet point");
+    if (table[i].used) stash_settle(&table[i], -2);
   }
 }
 
@@ -1625,6 +1657,7 @@ void sph_home_report(void) {
          home_snoops, home_completions, home_checked, home_unchecked, sf_entries, sf_count_entries,
          home_errors);
   io_report();
+  stash_report();
   if (sf_shared_all || recover_unexpected) {
     printf("sph_model: %ld shared-by-all entries read, %ld unexpected recover broadcasts\n", sf_shared_all,
            recover_unexpected);
@@ -1877,6 +1910,11 @@ typedef struct io_access {
   int eligible;
   int found;
   int request_fit;
+  int txn_hid;
+  int stash_target;
+  int stash_state;
+  int stash_first;
+  int partial_written;
   struct io_access *next;
 } io_access_t;
 
@@ -1905,7 +1943,8 @@ static void io_prune(line_entry_t *entry) {
   io_access_t **link = &entry->io_queue;
   while (*link) {
     io_access_t *access = *link;
-    if (access->placed != IO_OPEN && access->end >= 0 && now - access->end > IO_KEEP_CYCLES) {
+    int stash_open = access->stash_state >= STASH_OPEN && access->stash_state <= STASH_FILLED;
+    if (access->placed != IO_OPEN && access->end >= 0 && now - access->end > IO_KEEP_CYCLES && !stash_open) {
       *link = access->next;
       free(access);
     } else {
@@ -1947,13 +1986,24 @@ static int request_fits(home_txn_t *txn, int agent, int tag, int op, unsigned co
 /* The access a transaction can belong to, up to last if given. The bridge
    starts a line's accesses in the order it accepted them, so every open access
    ahead of the match must have been served earlier without a snoop. */
+static int io_stash_filter = -1;
+
 static io_access_t *io_candidate(const line_entry_t *entry, home_txn_t *txn, int final, int reads_only,
                                  const io_access_t *last) {
   for (io_access_t *access = entry->io_queue; access; access = access->next) {
     int open = access->placed == IO_OPEN;
     int movable = access->placed >= IO_QUIET && access->end >= txn->first_cycle;
+    int fits_stash = 1;
+
+    /* A stash snoop belongs to a write with a stash for its target that is
+       still to come, which may have answered already without a snoop */
+    if (io_stash_filter >= 0) {
+      fits_stash = access->stash_target == io_stash_filter && access->stash_state == STASH_OPEN;
+      if (fits_stash && access->placed >= IO_QUIET) movable = 1;
+    }
     if (access->start > txn->first_cycle) return NULL;
-    if ((open || movable) && (!reads_only || access->op == OP_IO_READ) && io_fits(txn, access, final)) {
+    if ((open || movable) && fits_stash && (!reads_only || access->op == OP_IO_READ) &&
+        io_fits(txn, access, final)) {
       return access;
     }
     if (open && !access->eligible && !access->request_fit) return NULL;
@@ -2015,6 +2065,7 @@ static void io_place(line_entry_t *entry, home_txn_t *txn, io_access_t *access, 
   access->placed = IO_SNOOPED;
   access->sure = sure;
   access->txn_first = txn->first_cycle;
+  access->txn_hid = txn->hid;
   io_snooped++;
   txn->identified = 1;
   txn->agent = -1;
@@ -2067,6 +2118,7 @@ static void io_before_completion(line_entry_t *entry, home_txn_t *txn, int agent
    later copy of the line must carry it */
 static void io_txn_ended(line_entry_t *entry, const home_txn_t *txn) {
   io_access_t *access = io_find(entry, txn->io_id);
+  io_stash_first(entry, txn);
   if (access && access->sure && access->op != OP_IO_READ && access->data_handle) {
     sph_model_io_write_done((long long)entry->line, access->data_handle);
   }
@@ -2082,6 +2134,8 @@ int sph_home_io_begin(long long line, int write, long long mask) {
   access->op = !write ? OP_IO_READ : (uint64_t)mask == ~0ULL ? OP_IO_WRITE_FULL : OP_IO_WRITE;
   access->start = now;
   access->end = -1;
+  access->txn_hid = -1;
+  access->stash_target = -1;
   while (*tail) tail = &(*tail)->next;
   *tail = access;
   if (!entry->txn || entry->txn->endable) io_boundary(entry);
@@ -2206,6 +2260,357 @@ static void io_report(void) {
     for (int o = 0; o < 6; o++) printf(" %s %ld", outcome_names[o], io_outcome_count[kind][o]);
     printf("\n");
   }
+}
+
+
+/* ------------------------------------------------------------------------ */
+/* Stashed I/O writes. The I/O master names the target of every write whose
+   stash the bridge takes (hint, enable at AW, a supported access and a target
+   of the build). The stash snoop joins the write's transaction, or starts it
+   when the first phase snoops nobody, and the target answers it once. After
+   an accept the fill must carry the written line and the directory ends with
+   the target as owner in E; after a decline or a drop it ends empty. */
+
+#define STASH_COVER_QUEUE 64
+
+static uint8_t stash_open[MAX_AGENTS][MAX_HIDS];
+static uint64_t stash_line[MAX_AGENTS][MAX_HIDS];
+static long stash_snoops;
+static long stash_accepted;
+static long stash_declined;
+static long stash_dropped;
+static long stash_fills;
+static long stash_checks;
+static long stash_outcomes[3];
+static int stash_queue[STASH_COVER_QUEUE][2];
+static int stash_head;
+static int stash_count;
+
+static void stash_reset(void) {
+  memset(stash_open, 0, sizeof(stash_open));
+  stash_accepted = 0;
+  stash_declined = 0;
+  stash_dropped = 0;
+  stash_head = 0;
+  stash_count = 0;
+}
+
+/* First phase: 0 none, 1 pointer or presence snoops, 2 count-mode kill-all, 3 recover */
+static int stash_first_phase(const home_txn_t *txn) {
+  int kind = 0;
+  if (txn->recover) return 3;
+  for (int a = 0; a < agents; a++) {
+    if (txn->snoop_op[a] == SNP_KILL_ALL) return 2;
+    if (txn->snoop_op[a] >= 0) kind = 1;
+  }
+  return kind;
+}
+
+static void stash_push(int outcome, int first) {
+  int tail;
+  stash_outcomes[outcome]++;
+  if (stash_count == STASH_COVER_QUEUE) return;
+  tail = (stash_head + stash_count) % STASH_COVER_QUEUE;
+  stash_queue[tail][0] = outcome;
+  stash_queue[tail][1] = first;
+  stash_count++;
+}
+
+int sph_home_stash_sample(int *outcome, int *first_phase) {
+  if (!stash_count) return 0;
+  *outcome = stash_queue[stash_head][0];
+  *first_phase = stash_queue[stash_head][1];
+  stash_head = (stash_head + 1) % STASH_COVER_QUEUE;
+  stash_count--;
+  return 1;
+}
+
+void sph_model_stash_counts(int *accepted, int *declined, int *dropped) {
+  *accepted = (int)stash_accepted;
+  *declined = (int)stash_declined;
+  *dropped = (int)stash_dropped;
+}
+
+void sph_model_stash_clear(void) {
+  stash_accepted = 0;
+  stash_declined = 0;
+  stash_dropped = 0;
+}
+
+static void io_stash_first(line_entry_t *entry, const home_txn_t *txn) {
+  io_access_t *access = io_find(entry, txn->io_id);
+  if (access && access->stash_state == STASH_OPEN) access->stash_first = stash_first_phase(txn);
+}
+
+/* A lookup that hit the line's entry always keeps its way, so only a miss
+   may drop the stash */
+static void stash_drop(line_entry_t *entry, io_access_t *access) {
+  char detail[96];
+  access->stash_state = STASH_DROPPED;
+  stash_dropped++;
+  stash_push(2, access->stash_first);
+  if (access->sure && (access->stash_first == 1 || access->stash_first == 2)) {
+    snprintf(detail, sizeof(detail), "write accepted at cycle %lld with a stash for agent %d",
+             (long long)access->start, access->stash_target);
+    home_error(entry, "stash dropped although the lookup found the line's entry", detail);
+  }
+}
+
+/* A stashed write whose response is out was dropped once the line has moved
+   on without its stash snoop: a completion (hid -1), a slot, another
+   tracker's snoop after the write's own transaction, or a quiet point (-2).
+   A snoop may still be the write's own first phase when the write was never
+   matched, so that case waits for a later sign. */
+static void stash_settle(line_entry_t *entry, int hid) {
+  for (io_access_t *access = entry->io_queue; access; access = access->next) {
+    int moved_on;
+    if (access->stash_state != STASH_OPEN || access->end < 0 || (hid != -2 && access->end >= now)) continue;
+    moved_on = hid < 0 || (hid >= home_slot_base && hid < home_done_base) ||
+               (access->placed == IO_SNOOPED && access->txn_hid != hid);
+    if (moved_on) stash_drop(entry, access);
+  }
+}
+
+void sph_home_io_stash(long long line, int id, int target) {
+  io_access_t *access = io_find(lookup((uint64_t)line), id);
+  if (!access || target < 0 || target >= agents) return;
+  access->stash_target = target;
+  access->stash_state = STASH_OPEN;
+}
+
+/* A memory write with partial strobes that the I/O master gave to access id.
+   Returns 1 when that write's stash went ahead, which needs every strobe. */
+int sph_home_io_partial(long long line, int id) {
+  io_access_t *access = io_find(lookup((uint64_t)line), id);
+  if (!access) return 0;
+  access->partial_written = 1;
+  return access->stash_state >= STASH_SNOOPED && access->stash_state <= STASH_DECLINED;
+}
+
+/* Returns the I/O access the stash snoop belongs to, 0 for none */
+int sph_home_stash_snoop(int dst, int hid, long long line) {
+  line_entry_t *entry = lookup((uint64_t)line);
+  home_txn_t *txn = entry->txn;
+  io_access_t *access = NULL;
+  int reuse;
+  char detail[160];
+  if (dst < 0 || dst >= agents || hid < 0 || hid >= MAX_HIDS) return 0;
+  stash_snoops++;
+  snprintf(detail, sizeof(detail), "hid %d to agent %d", hid, dst);
+  if (stash_open[dst][hid]) home_error(entry, "second stash snoop before the first one's answer", detail);
+  stash_open[dst][hid] = 1;
+  stash_line[dst][hid] = (uint64_t)line;
+  if (hid >= home_trackers) {
+    home_error(entry, "stash snoop from a home id that is no tracker", detail);
+    return 0;
+  }
+
+  /* The target owes the write no answer and holds no copy by the directory */
+  if (snoop_open[dst][hid]) home_error(entry, "stash snoop before the target's answer to its first-phase snoop", detail);
+  if (entry->home.owner == dst || (entry->home.sharers & BIT(dst))) {
+    home_error(entry, "stash snoop to an agent that the directory lists", detail);
+  }
+
+  /* The write's own transaction, reopened if its first phase has ended. A
+     transaction of the same tracker that served another access has ended. */
+  reuse = txn && txn->kind == TXN_REQUEST && txn->hid == hid && txn->stash_state == STASH_NONE &&
+          !(txn->identified && txn->agent >= 0);
+  if (reuse && txn->identified) {
+    access = io_find(entry, txn->io_id);
+    if (!access || access->stash_target != dst || access->stash_state != STASH_OPEN) {
+      access = NULL;
+      reuse = 0;
+    }
+  }
+  if (!reuse) txn = txn_start(entry, TXN_REQUEST, hid);
+  if (!txn->identified) {
+    io_stash_filter = dst;
+    access = io_candidate(entry, txn, 0, 0, NULL);
+    io_stash_filter = -1;
+    if (access) io_place(entry, txn, access, 1);
+  }
+  if (!access) {
+    home_error(entry, "stash snoop with no write open on the line that stashes to its target", detail);
+    txn->failed = 1;
+    return 0;
+  }
+
+  /* Earlier stashed writes of the line were served first, without a stash */
+  for (io_access_t *earlier = entry->io_queue; earlier && earlier != access; earlier = earlier->next) {
+    if (earlier->stash_state == STASH_OPEN) stash_drop(entry, earlier);
+  }
+  if (access->partial_written) {
+    snprintf(detail, sizeof(detail), "stash to agent %d of a write accepted at cycle %lld", dst,
+             (long long)access->start);
+    home_error(entry, "stashed partial write reached memory with partial strobes", detail);
+  }
+  access->stash_state = STASH_SNOOPED;
+  txn->stash_state = STASH_SNOOPED;
+  txn->stash_target = dst;
+  txn->stash_io_id = access->id;
+  txn->endable = 0;
+  return access->id;
+}
+
+void sph_home_stash_answer(int agent, int hid, int accepted, int state) {
+  line_entry_t *entry;
+  home_txn_t *txn;
+  io_access_t *access;
+  char detail[96];
+  if (agent < 0 || agent >= agents || hid < 0 || hid >= MAX_HIDS || !stash_open[agent][hid]) return;
+  stash_open[agent][hid] = 0;
+  entry = lookup(stash_line[agent][hid]);
+  txn = entry->txn;
+  snprintf(detail, sizeof(detail), "agent %d hid %d, state %c", agent, hid, state_char(state));
+  if (accepted) stash_accepted++;
+  else stash_declined++;
+  if (state != STATE_I) home_error(entry, "stash answer with a state other than I", detail);
+  if (!txn || txn->stash_state != STASH_SNOOPED || txn->stash_target != agent || txn->hid != hid) {
+    home_error(entry, "stash answer for a transaction that is no longer open", detail);
+    return;
+  }
+  access = io_find(entry, txn->stash_io_id);
+  if (accepted) {
+    txn->stash_state = STASH_ACCEPTED;
+    if (access) access->stash_state = STASH_ACCEPTED;
+  } else {
+    txn->stash_state = STASH_DECLINED;
+    if (access) access->stash_state = STASH_DECLINED;
+    stash_push(1, stash_first_phase(txn));
+  }
+  txn_update(entry);
+}
+
+/* The stash fill at the slice's port, beat 0 */
+void sph_home_stash_fill(int agent, int hid, long long line) {
+  line_entry_t *entry = lookup((uint64_t)line);
+  home_txn_t *txn = entry->txn;
+  io_access_t *access;
+  char detail[MAX_AGENTS * 4 + 64];
+  if (agent < 0 || agent >= agents) return;
+  if (!txn || txn->stash_state != STASH_ACCEPTED || txn->stash_target != agent) {
+    snprintf(detail, sizeof(detail), "agent %d hid %d", agent, hid);
+    home_error(entry, "stash fill without an accepted stash", detail);
+    return;
+  }
+  if (txn->answered != txn->snooped) {
+    snprintf(detail, sizeof(detail), "to agent %d, answers owed by 0x%llx", agent,
+             (unsigned long long)(txn->snooped & ~txn->answered));
+    home_error(entry, "stash fill before every first-phase answer is in", detail);
+  }
+  if (entry->home.owner >= 0 || entry->home.sharers) {
+    dir_text(entry->home, detail, sizeof(detail));
+    home_error(entry, "stash fill while the directory lists holders", detail);
+  }
+  access = io_find(entry, txn->stash_io_id);
+  txn->stash_state = STASH_FILLED;
+  if (access) access->stash_state = STASH_FILLED;
+  entry->home.owner = agent;
+  entry->home.sharers = 0;
+  txn->granted_exclusive = 1;
+  stash_fills++;
+  txn_update(entry);
+}
+
+/* The target's done-ack for the stash fill */
+void sph_home_stash_done(int agent, long long line) {
+  line_entry_t *entry = lookup((uint64_t)line);
+  home_txn_t *txn = entry->txn;
+  io_access_t *access;
+  char detail[48];
+  if (agent < 0 || agent >= agents) return;
+  if (!txn || txn->stash_state != STASH_FILLED || txn->stash_target != agent) {
+    snprintf(detail, sizeof(detail), "agent %d", agent);
+    home_error(entry, "done-ack of a stash fill that the transaction did not send", detail);
+    return;
+  }
+  access = io_find(entry, txn->stash_io_id);
+  txn->stash_state = STASH_DONE;
+  if (access) access->stash_state = STASH_DONE;
+  stash_push(0, stash_first_phase(txn));
+  txn_update(entry);
+}
+
+/* Content of the line once every I/O write accepted no later than the
+   stashed one has landed, in acceptance order */
+static void stash_content(line_entry_t *entry, const io_access_t *stash, uint64_t word[]) {
+  int64_t last = -1;
+  content_of(entry, entry->version, word);
+  for (;;) {
+    io_write_t *next = NULL;
+    for (io_write_t *write = entry->pending; write; write = write->next) {
+      if (write->atomic || write->accepted < 0 || write->accepted > stash->start || write->accepted <= last) continue;
+      if (!next || write->accepted < next->accepted) next = write;
+    }
+    if (!next) break;
+    merge_write(word, next);
+    last = next->accepted;
+  }
+}
+
+/* The stash fill at its target. The fill must carry the written line, merged
+   over the line as it stood, so the stashed write lands here. The stash
+   snoop was given to the oldest open write stashing to this target, and a
+   later one of those may be the one that was served, when the older one was
+   dropped with its response held back. Returns the version filled. */
+long long sph_model_stash_fill(int agent, long long line, const uint32_t *data) {
+  line_entry_t *entry = lookup((uint64_t)line);
+  io_access_t *given = NULL;
+  uint64_t seen[LINE_WORDS];
+  uint64_t content[LINE_WORDS];
+  char expected[64];
+  char seen_text[64];
+  int64_t version;
+
+  stash_checks++;
+  words_of(data, seen);
+  for (io_access_t *access = entry->io_queue; access && !given; access = access->next) {
+    if (access->stash_target == agent && access->stash_state == STASH_FILLED) given = access;
+  }
+  if (!given) {
+    violation(agent, (uint64_t)line, "stash fill", "a fill after the agent's accept", "no accepted stash");
+    return identify(entry, seen);
+  }
+  for (io_access_t *access = given; access; access = access->next) {
+    io_write_t *write;
+    if (access != given && !(access->stash_target == agent && access->stash_state == STASH_OPEN)) continue;
+    if (!access->data_handle) continue;
+    stash_content(entry, access, content);
+    if (memcmp(content, seen, sizeof(content))) continue;
+    write = pending_find(entry, access->data_handle);
+    if (write) io_write_land(entry, write);
+    if (access != given) {
+      home_txn_t *txn = entry->txn;
+      access->stash_state = STASH_FILLED;
+      access->placed = IO_SNOOPED;
+      access->sure = 0;
+      given->stash_state = STASH_OPEN;
+      stash_drop(entry, given);
+      if (txn && txn->stash_io_id == given->id) {
+        txn->stash_io_id = access->id;
+        txn->io_id = access->id;
+      }
+    }
+    content_of(entry, entry->version, content);
+    if (memcmp(content, seen, sizeof(content))) {
+      violation(agent, (uint64_t)line, "stash fill data", "the current line", "a line that landed other writes");
+    }
+    return entry->version;
+  }
+  version = identify(entry, seen);
+  stash_content(entry, given, content);
+  snprintf(expected, sizeof(expected), "the written line merged over version %lld", (long long)entry->version);
+  if (version < 0) snprintf(seen_text, sizeof(seen_text), "unknown data");
+  else snprintf(seen_text, sizeof(seen_text), "version %lld", (long long)version);
+  violation(agent, (uint64_t)line, "stash fill data", expected, seen_text);
+  return version;
+}
+
+static void stash_report(void) {
+  if (!stash_snoops && !stash_outcomes[2]) return;
+  printf("sph_model: stash %ld snoops, %ld fills, %ld fill data checks; stashes ended %ld accepted, %ld declined, "
+         "%ld dropped\n",
+         stash_snoops, stash_fills, stash_checks, stash_outcomes[0], stash_outcomes[1], stash_outcomes[2]);
 }
 
 

@@ -26,13 +26,19 @@ package sph_tb_bound_pkg;
   // read, two jobs and their answers, a read that waits behind one in flight,
   // the completion and its done-ack, the memory and snoop filter writes, the
   // release, and one rewrite or release again for each absorbed eviction
-  function automatic cycles_t run_bound(terms_t t, int unsigned agents);
+  function automatic cycles_t run_bound(terms_t t, int unsigned agents, bit stash = 1'b0);
     return t.lookup + 2 * t.victim + t.snoop + 2 * t.memory_read + t.memory_write + t.done_ack +
-        9 * t.accept + cycles_t'(agents) * (2 * t.accept + 2) + 14;
+        9 * t.accept + cycles_t'(agents) * (2 * t.accept + 2) + 14 + (stash ? stash_bound(t) : '0);
   endfunction
 
-  function automatic cycles_t tracker_bound(terms_t t, int unsigned agents, int unsigned rounds);
-    return cycles_t'(rounds) * round_bound(t) + run_bound(t, agents);
+  // What a stashed write adds: the stash snoop's answer, the fill's start and
+  // last beat with the port it waits for, and the target's done-ack
+  function automatic cycles_t stash_bound(terms_t t);
+    return t.snoop + t.done_ack + 3 * t.accept;
+  endfunction
+
+  function automatic cycles_t tracker_bound(terms_t t, int unsigned agents, int unsigned rounds, bit stash = 1'b0);
+    return cycles_t'(rounds) * round_bound(t) + run_bound(t, agents, stash);
   endfunction
 
   // Latencies of the tracker proof. A segment's bound in simulation takes each

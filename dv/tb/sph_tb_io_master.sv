@@ -9,6 +9,8 @@ module sph_tb_io_master
   import sph_tb_agent_pkg::sph_home_io_begin;
   import sph_tb_agent_pkg::sph_home_io_data;
   import sph_tb_agent_pkg::sph_home_io_end;
+  import sph_tb_agent_pkg::sph_home_io_stash;
+  import sph_tb_agent_pkg::sph_home_io_partial;
 (
     input  logic                  clk_i,
     input  logic                  rst_ni,
@@ -20,6 +22,7 @@ module sph_tb_io_master
     output logic [7:0]            awlen_o,
     output logic [2:0]            awsize_o,
     output logic [1:0]            awburst_o,
+    output io_awuser_t            awuser_o,
     output logic                  awvalid_o,
     input  logic                  awready_i,
     output logic [AXI_DATA_W-1:0] wdata_o,
@@ -54,6 +57,9 @@ module sph_tb_io_master
   localparam int unsigned LINE_BYTES = 64;
   localparam int unsigned BUS_BYTES = AXI_STRB_W;
   localparam longint unsigned PROBE_REGION = 64'h3e0_0000;
+  // CTRL and its STASH_EN bit, as the register map gives them
+  localparam logic [APB_ADDR_W-1:0] CTRL_OFFSET = 12'h010;
+  localparam int unsigned STASH_EN_BIT = 2;
 
   typedef logic [LINE_BYTES*8-1:0] line_image_t;
 
@@ -65,6 +71,11 @@ module sph_tb_io_master
     int unsigned     len;
     int unsigned     size;
     logic [1:0]      burst;
+    // Stash hint as sent, and whether the bridge takes it: enabled at AW, a
+    // supported access and a target of this build
+    bit              stash;
+    int unsigned     target;
+    bit              stash_taken;
     logic [AXI_DATA_W-1:0] wdata[$];
     logic [AXI_STRB_W-1:0] wstrb[$];
     bit              supported;
@@ -95,6 +106,14 @@ module sph_tb_io_master
   bit          trace = 1'b0;
   // The probe after a reset is a read, plus a write where the test allows new data in memory
   bit          probe_write = 1'b0;
+  // Stash hints of post_random: the share of writes that carry one, the share
+  // of those that name an agent past the build's last, and the agents named
+  int unsigned stash_pct = 0;
+  int unsigned stash_bad_pct = 0;
+  logic [31:0] stash_targets = '1;
+
+  // CTRL.STASH_EN as the bridge samples it, followed from the APB writes
+  bit          stash_enable = 1'b1;
 
   // Accesses by handle and their queues
   io_access_c  accesses[int];
@@ -110,7 +129,13 @@ module sph_tb_io_master
   int unsigned open_count = 0;
 
   // Supported writes that may reach memory with partial strobes, per line
-  longint unsigned partial_writes[longint unsigned][$];
+  typedef struct {
+    longint unsigned mask;
+    bit              stash_taken;
+    int              home_id;
+  } partial_t;
+
+  partial_t    partial_writes[longint unsigned][$];
 
   // Statistics
   int unsigned writes_done;
@@ -118,6 +143,8 @@ module sph_tb_io_master
   int unsigned refused_done;
   int unsigned probes_done;
   int unsigned errors_seen;
+  int unsigned stash_writes;
+  int unsigned stash_ignored;
 
   // Presented transfers
   io_access_c            aw_current;
@@ -130,6 +157,7 @@ module sph_tb_io_master
   logic [7:0]            aw_len_q;
   logic [2:0]            aw_size_q;
   logic [1:0]            aw_burst_q;
+  io_awuser_t            aw_user_q;
   logic                  ar_valid_q;
   logic [IO_ID_W-1:0]    ar_id_q;
   logic [AXI_ADDR_W-1:0] ar_addr_q;
@@ -195,10 +223,14 @@ module sph_tb_io_master
     return access;
   endfunction
 
-  // A write of the bytes of image under mask, in the beats the shape gives
+  // A write of the bytes of image under mask, in the beats the shape gives,
+  // with a stash hint for target when stash is set
   function automatic int post_write(int unsigned id, longint unsigned addr, int unsigned len, int unsigned size,
-                                    logic [1:0] burst, line_image_t image, longint unsigned mask);
+                                    logic [1:0] burst, line_image_t image, longint unsigned mask, bit stash = 1'b0,
+                                    int unsigned target = 0);
     io_access_c access = make_access(1'b1, id, addr, len, size, burst);
+    access.stash = stash;
+    access.target = target % (1 << STASH_TARGET_W);
     for (int unsigned beat = 0; beat <= len; beat++) begin
       logic [AXI_STRB_W-1:0] lanes = beat_lanes(access, beat);
       longint unsigned base = beat_address(access, beat) & ~longint'(BUS_BYTES - 1);
@@ -220,6 +252,13 @@ module sph_tb_io_master
     end
     aw_queue.push_back(access.handle);
     return access.handle;
+  endfunction
+
+  // A stashed write of the bytes of image under mask
+  function automatic int post_stash_write(int unsigned id, longint unsigned addr, int unsigned len, int unsigned size,
+                                          logic [1:0] burst, line_image_t image, longint unsigned mask,
+                                          int unsigned target);
+    return post_write(id, addr, len, size, burst, image, mask, 1'b1, target);
   endfunction
 
   function automatic int post_read(int unsigned id, longint unsigned addr, int unsigned len, int unsigned size,
@@ -282,8 +321,25 @@ module sph_tb_io_master
     if (chance(pct_refused)) refused_shape(line, addr, len, size, burst);
     else random_shape(line, addr, len, size);
     if (len == 0 && burst == BURST_INCR && chance(10)) burst = chance(50) ? BURST_FIXED : BURST_WRAP;
+    if (write && stash_pct != 0 && chance(stash_pct)) begin
+      return post_write(id, addr, len, size, burst, image, mask, 1'b1, random_target());
+    end
     if (write) return post_write(id, addr, len, size, burst, image, mask);
     return post_read(id, addr, len, size, burst);
+  endfunction
+
+  // A target among stash_targets, or past the last agent for stash_bad_pct of
+  // the hints where the build leaves target numbers unused
+  function automatic int unsigned random_target();
+    int unsigned choices[$];
+    if (sph_cfg_pkg::NUM_AGENTS < (1 << STASH_TARGET_W) && chance(stash_bad_pct)) begin
+      return $urandom_range((1 << STASH_TARGET_W) - 1, sph_cfg_pkg::NUM_AGENTS);
+    end
+    for (int unsigned a = 0; a < sph_cfg_pkg::NUM_AGENTS; a++) begin
+      if (stash_targets[a]) choices.push_back(a);
+    end
+    if (choices.size() == 0) return 0;
+    return choices[$urandom_range(choices.size() - 1, 0)];
   endfunction
 
   function automatic bit is_done(int handle);
@@ -336,16 +392,27 @@ module sph_tb_io_master
     foreach (done_handles[i]) accesses.delete(done_handles[i]);
   endfunction
 
-  // Memory may see partial strobes only for a supported write to a line that no cache owned
+  // Memory may see partial strobes only for a supported write to a line that
+  // no cache owned, and never for one whose stash went ahead. An unstashed
+  // write of the same bytes is taken first.
   function automatic bit take_partial(longint unsigned line, longint unsigned strobes);
+    int chosen = -1;
+    partial_t partial;
     if (!partial_writes.exists(line)) return 1'b0;
     foreach (partial_writes[line][i]) begin
-      if (partial_writes[line][i] == strobes) begin
-        partial_writes[line].delete(i);
-        return 1'b1;
+      if (partial_writes[line][i].mask == strobes &&
+          (chosen < 0 || (partial_writes[line][chosen].stash_taken && !partial_writes[line][i].stash_taken))) begin
+        chosen = i;
       end
     end
-    return 1'b0;
+    if (chosen < 0) return 1'b0;
+    partial = partial_writes[line][chosen];
+    partial_writes[line].delete(chosen);
+    if (partial.stash_taken && sph_home_io_partial(longint'(line), partial.home_id) != 0) begin
+      $error("I/O master: stashed write of line 0x%0h went to memory with strobes %h, not every strobe", line,
+             strobes);
+    end
+    return 1'b1;
   endfunction
 
   function automatic void reset_state();
@@ -496,6 +563,7 @@ module sph_tb_io_master
     aw_len_q <= 8'(aw_current.len);
     aw_size_q <= 3'(aw_current.size);
     aw_burst_q <= aw_current.burst;
+    aw_user_q <= '{stash: aw_current.stash, target: STASH_TARGET_W'(aw_current.target)};
   endfunction
 
   function automatic void present_ar();
@@ -513,6 +581,7 @@ module sph_tb_io_master
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reset_state();
+      stash_enable = 1'b1;
       aw_valid_q <= 1'b0;
       ar_valid_q <= 1'b0;
       w_valid_q <= 1'b0;
@@ -542,10 +611,20 @@ module sph_tb_io_master
         automatic io_access_c access = accesses[aw_queue.pop_front()];
         access.accepted = cycle;
         if (access.supported) access.home_id = sph_home_io_begin(longint'(access.line), 1, longint'(access.mask));
+        access.stash_taken = access.stash && stash_enable && access.supported &&
+            access.target < sph_cfg_pkg::NUM_AGENTS;
+        if (access.stash_taken) begin
+          stash_writes++;
+          sph_home_io_stash(longint'(access.line), access.home_id, int'(access.target));
+        end else if (access.stash) begin
+          stash_ignored++;
+        end
         b_wait[access.id].push_back(access.handle);
         w_queue.push_back(access.handle);
-        if (trace) $display("%0d io   AW id %0d addr 0x%0h len %0d size %0d", cycle, access.id, access.addr,
-                            access.len, access.size);
+        if (trace) $display("%0d io   AW id %0d addr 0x%0h len %0d size %0d%s", cycle, access.id, access.addr,
+                            access.len, access.size,
+                            access.stash ? $sformatf(" stash %0d%s", access.target, access.stash_taken ? "" : " ignored") :
+                                           "");
       end
       if (ar_done) begin
         automatic io_access_c access = accesses[ar_queue.pop_front()];
@@ -569,7 +648,8 @@ module sph_tb_io_master
             w_current.model_handle = sph_model_io_write_begin(longint'(w_current.line), longint'(w_current.mask),
                                                               w_current.image);
             sph_home_io_data(longint'(w_current.line), w_current.home_id, w_current.model_handle);
-            partial_writes[w_current.line].push_back(w_current.mask);
+            partial_writes[w_current.line].push_back('{mask: w_current.mask, stash_taken: w_current.stash_taken,
+                                                        home_id: w_current.home_id});
           end
           void'(w_queue.pop_front());
           w_beat = 0;
@@ -610,6 +690,13 @@ module sph_tb_io_master
       end
       bready_q <= !hold_b && chance(bready_pct);
       rready_q <= !hold_r && chance(rready_pct);
+
+      // A CTRL write of this edge counts from the next AW on, as the bridge
+      // takes the enable from the register
+      if (sph_tb_top.apb_psel && sph_tb_top.apb_penable && sph_tb_top.apb_pwrite && sph_tb_top.apb_pready &&
+          sph_tb_top.apb_paddr[APB_ADDR_W-1:2] == CTRL_OFFSET[APB_ADDR_W-1:2] && sph_tb_top.apb_pstrb[0]) begin
+        stash_enable = sph_tb_top.apb_pwdata[STASH_EN_BIT];
+      end
     end
   end
 
@@ -626,6 +713,7 @@ module sph_tb_io_master
   assign awlen_o = aw_valid_q ? aw_len_q : 8'd0;
   assign awsize_o = aw_valid_q ? aw_size_q : 3'd3;
   assign awburst_o = aw_valid_q ? aw_burst_q : BURST_INCR;
+  assign awuser_o = aw_valid_q ? aw_user_q : '0;
   assign arvalid_o = ar_valid_q || probe;
   assign arid_o = ar_valid_q ? ar_id_q : '0;
   assign araddr_o = ar_valid_q ? ar_addr_q : probe_addr;

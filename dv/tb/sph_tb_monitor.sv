@@ -12,6 +12,10 @@ module sph_tb_monitor
   import sph_tb_agent_pkg::sph_home_answer;
   import sph_tb_agent_pkg::sph_home_completion;
   import sph_tb_agent_pkg::sph_home_done_ack;
+  import sph_tb_agent_pkg::sph_home_stash_snoop;
+  import sph_tb_agent_pkg::sph_home_stash_answer;
+  import sph_tb_agent_pkg::sph_home_stash_fill;
+  import sph_tb_agent_pkg::sph_home_stash_done;
 #(
     parameter int unsigned NUM_PORTS = 8
 ) (
@@ -122,6 +126,22 @@ module sph_tb_monitor
   // Version carried by the latest flush of each line
   longint      flush_version[longint];
 
+  // Stashes: snoops waiting for their answer by agent and home id, accepted
+  // stashes waiting for their fill by agent and line, and fills waiting for
+  // their done-ack by agent and the fill's home id
+  longint      stash_open[int];
+  int          stash_accepted[longint];
+  longint      stash_filled[int];
+  int unsigned stash_snoops;
+  int unsigned stash_accepts;
+  int unsigned stash_declines;
+  int unsigned stash_fills;
+  int unsigned stash_done_acks;
+  // Cycle of the latest stash snoop, answer and fill (beat 0) of each line
+  longint      stash_snoop_cycle[longint];
+  longint      stash_answer_cycle[longint];
+  longint      stash_fill_cycle[longint];
+
   function automatic int request_key(int agent, int txn);
     return agent * 256 + txn;
   endfunction
@@ -165,6 +185,9 @@ module sph_tb_monitor
     evictions.delete();
     snoops_open.delete();
     served.delete();
+    stash_open.delete();
+    stash_accepted.delete();
+    stash_filled.delete();
     clear_latency();
     in_home = 0;
     for (int a = 0; a < NUM_PORTS; a++) begin
@@ -231,7 +254,95 @@ module sph_tb_monitor
         count++;
       end
     end
+    foreach (stash_accepted[key]) begin
+      $display("monitor: stash of line 0x%0h accepted by agent %0d, no fill yet", key / 64, key % 64);
+      count++;
+    end
+    foreach (stash_filled[key]) begin
+      $display("monitor: stash fill of line 0x%0h to agent %0d (hid %0d) without its done-ack", stash_filled[key],
+               key / 1024, key % 1024);
+      count++;
+    end
     return count;
+  endfunction
+
+  function automatic bit stash_snoop_open(int agent, longint line);
+    foreach (stash_open[key]) begin
+      if (key / 1024 == agent && stash_open[key] == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A stash snoop goes to an agent that owes its home id no other answer
+  function automatic void stash_snoop(int agent, int hid, longint line);
+    int key = hid_key(agent, hid);
+    int access;
+    if (snoops_open.exists(key) && snoops_open[key] != 0) begin
+      $error("monitor: stash snoop to agent %0d line 0x%0h from hid %0d before the agent's answer to that hid",
+             agent, line, hid);
+    end
+    if (stash_open.exists(key) || stash_accepted.exists(eviction_key(agent, line))) begin
+      $error("monitor: second stash snoop to agent %0d line 0x%0h before the first one ended", agent, line);
+    end
+    stash_open[key] = line;
+    stash_snoops++;
+    stash_snoop_cycle[line] = cycle;
+    access = sph_home_stash_snoop(agent, hid, line);
+  endfunction
+
+  // Stash-accept or decline (snoop-ack I), one per stash snoop
+  function automatic void stash_answer(int agent, int hid, bit accepted, state_e state);
+    int key = hid_key(agent, hid);
+    longint line;
+    if (!stash_open.exists(key)) begin
+      $error("monitor: stash-accept from agent %0d hid %0d without a stash snoop", agent, hid);
+      return;
+    end
+    line = stash_open[key];
+    stash_open.delete(key);
+    if (snoops_open.exists(key) && snoops_open[key] > 0) snoops_open[key]--;
+    if (snoops_open.exists(key) && snoops_open[key] == 0) snoops_open.delete(key);
+    if (state != ST_I) begin
+      $error("monitor: agent %0d answered the stash snoop of line 0x%0h with state %s", agent, line, state.name());
+    end
+    if (accepted) begin
+      stash_accepts++;
+      stash_accepted[eviction_key(agent, line)] = hid;
+    end else begin
+      stash_declines++;
+    end
+    stash_answer_cycle[line] = cycle;
+    if (watch_targets.exists(hid)) begin
+      if (!watch_answers.exists(hid)) begin
+        watch_answers[hid] = 0;
+        watch_holder_answers[hid] = 0;
+      end
+      watch_answers[hid]++;
+    end
+    sph_home_stash_answer(agent, hid, int'(accepted), int'(state));
+  endfunction
+
+  // A fill to an agent that has accepted a stash of its line is the stash fill
+  function automatic bit stash_fill(dat_out_flit_t flit);
+    longint line = longint'(flit.line);
+    longint key = eviction_key(int'(flit.dst), line);
+    if (flit.op != DOUT_FILL) return 1'b0;
+    if (!stash_accepted.exists(key)) begin
+      if (stash_snoop_open(int'(flit.dst), line)) begin
+        $error("monitor: fill of line 0x%0h to agent %0d before its answer to the stash snoop", line, flit.dst);
+      end
+      return 1'b0;
+    end
+    stash_accepted.delete(key);
+    if (flit.txn != '0 || flit.state != ST_E) begin
+      $error("monitor: stash fill of line 0x%0h to agent %0d with txn %0d in %s, expected txn 0 in E", line,
+             flit.dst, flit.txn, flit.state.name());
+    end
+    stash_filled[hid_key(int'(flit.dst), int'(flit.hid))] = line;
+    stash_fills++;
+    stash_fill_cycle[line] = cycle;
+    sph_home_stash_fill(int'(flit.dst), int'(flit.hid), line);
+    return 1'b1;
   endfunction
 
   function automatic void completion(int agent, int txn, int hid, longint line, int op, state_e state);
@@ -363,6 +474,11 @@ module sph_tb_monitor
     retries_seen = 0;
     grants_seen = 0;
     snoops_seen = 0;
+    stash_snoops = 0;
+    stash_accepts = 0;
+    stash_declines = 0;
+    stash_fills = 0;
+    stash_done_acks = 0;
     grants_before_retry = 0;
     max_served_ahead = 0;
     max_retries = 0;
@@ -443,11 +559,14 @@ module sph_tb_monitor
         line = longint'(snp_flit_i.line);
         if (line == JUNK_LINE) $error("monitor: snoop for the line offered during reset");
         key = hid_key(int'(snp_flit_i.dst), int'(snp_flit_i.hid));
+        if (snp_flit_i.op == SNP_STASH) stash_snoop(int'(snp_flit_i.dst), int'(snp_flit_i.hid), line);
         if (!snoops_open.exists(key)) snoops_open[key] = 0;
         snoops_open[key]++;
         snoops_seen++;
         snoop_op_count[snp_flit_i.op]++;
-        sph_home_snoop(int'(snp_flit_i.dst), int'(snp_flit_i.hid), int'(snp_flit_i.op), line);
+        if (snp_flit_i.op != SNP_STASH) begin
+          sph_home_snoop(int'(snp_flit_i.dst), int'(snp_flit_i.hid), int'(snp_flit_i.op), line);
+        end
         if (latency_on && latency_request.exists(line)) begin
           if (!latency_first.exists(line)) latency_first[line] = cycle - latency_request[line];
           if (!latency_snoop.exists(line)) latency_snoop[line] = cycle - latency_request[line];
@@ -470,8 +589,17 @@ module sph_tb_monitor
 
       // Answers and completion acknowledgments
       if (rsp_in_valid_i && !junk_i) begin
-        if (rsp_in_flit_i.op == RIN_DONE_ACK) begin
-          key = hid_key(int'(rsp_in_flit_i.src), int'(rsp_in_flit_i.hid));
+        key = hid_key(int'(rsp_in_flit_i.src), int'(rsp_in_flit_i.hid));
+        if (rsp_in_flit_i.op == RIN_DONE_ACK && stash_filled.exists(key)) begin
+          sph_home_stash_done(int'(rsp_in_flit_i.src), stash_filled[key]);
+          stash_filled.delete(key);
+          stash_done_acks++;
+        end else if (rsp_in_flit_i.op == RIN_STASH_ACCEPT ||
+                     (rsp_in_flit_i.op == RIN_SNOOP_ACK && stash_open.exists(key) &&
+                      (!snoops_open.exists(key) || snoops_open[key] <= 1))) begin
+          stash_answer(int'(rsp_in_flit_i.src), int'(rsp_in_flit_i.hid), rsp_in_flit_i.op == RIN_STASH_ACCEPT,
+                       rsp_in_flit_i.state);
+        end else if (rsp_in_flit_i.op == RIN_DONE_ACK) begin
           if (!request_of_hid.exists(key)) begin
             $error("monitor: done-ack from agent %0d hid %0d without a completion", rsp_in_flit_i.src,
                    rsp_in_flit_i.hid);
@@ -538,8 +666,10 @@ module sph_tb_monitor
       // Fills and atomic results, counted at beat 0
       if (dat_out_valid_i && dat_out_flit_i.beat == 1'b0) begin
         if (longint'(dat_out_flit_i.line) == JUNK_LINE) $error("monitor: data for the line offered during reset");
-        completion(int'(dat_out_flit_i.dst), int'(dat_out_flit_i.txn), int'(dat_out_flit_i.hid),
-                   longint'(dat_out_flit_i.line), int'(dat_out_flit_i.op), dat_out_flit_i.state);
+        if (!stash_fill(dat_out_flit_i)) begin
+          completion(int'(dat_out_flit_i.dst), int'(dat_out_flit_i.txn), int'(dat_out_flit_i.hid),
+                     longint'(dat_out_flit_i.line), int'(dat_out_flit_i.op), dat_out_flit_i.state);
+        end
       end
 
       // Forwards from owners

@@ -119,13 +119,19 @@ module sph_tb_tracker_check
   endfunction
 
   // A legal plan: the answers owed are exactly the agents snooped, each by
-  // one job, and every completion has a source of data
+  // one job, and every completion has a source of data. A stash snoop in the
+  // first job goes to the stashed write's target alone, and its answer is
+  // not among the first phase's.
   function automatic logic legal_plan(trk_req_t req, decision_t plan, logic victim);
     agent_vec_t targets;
+    logic stash_job;
     logic legal;
-    targets = (plan.job_a_valid ? plan.job_a_targets : '0) |
+    stash_job = plan.job_a_valid && plan.job_a_op == SNP_STASH;
+    targets = (plan.job_a_valid && !stash_job ? plan.job_a_targets : '0) |
         (plan.job_b_valid ? plan.job_b_targets : '0);
     legal = plan.owed == targets;
+    legal &= !stash_job || (req.op == HOP_IO_WRITE && req.stash &&
+        plan.job_a_targets == (agent_vec_t'(1) << req.stash_target) && (targets & plan.job_a_targets) == '0);
     legal &= !(plan.job_a_valid && plan.job_b_valid && (plan.job_a_targets & plan.job_b_targets) != '0);
     legal &= (plan.must & ~plan.owed) == '0 && (plan.counted & ~plan.owed) == '0;
     legal &= !plan.owner_snooped || plan.owed[plan.snooped_owner];
@@ -221,8 +227,9 @@ module sph_tb_tracker_check
   assign deciding_run = lookup_valid_i && !decision_i.park && !lookup_victim_i;
   assign wake_seen = lookup_valid_i ? (decision_i.wake_seen || wake_i) : (wake_seen_q || wake_i);
   assign direct_job = deciding_run && decision_i.job_a_valid;
-  assign direct_read = deciding_run && decision_i.comp_needed && decision_i.data_src == SRC_MEMORY &&
-      read_needed_q;
+  // A stashed partial write needs the rest of its line from memory as a fill does
+  assign direct_read = deciding_run && (decision_i.comp_needed || req_q.op == HOP_IO_WRITE && req_q.stash) &&
+      decision_i.data_src == SRC_MEMORY && read_needed_q;
   assign job_targets = (lookup_valid_i && direct_job) ? decision_i.job_a_targets : job_i.targets;
   assign job_op = (lookup_valid_i && direct_job) ? decision_i.job_a_op : job_i.op;
   assign forward_taken = job_accept_i && job_op inside {SNP_FWD_SHARED, SNP_FWD_OWNED};
@@ -489,9 +496,10 @@ module sph_tb_tracker_check
       end
 
       // Names: the first completion or forward taken owes one, unless the
-      // request came from the I/O bridge. Cycles with a memory read under way
-      // do not count, because a fill cuts through behind its read.
-      if (!name_due_q && !io &&
+      // request came from the I/O bridge and it is no stash fill. Cycles with
+      // a memory read under way do not count, because a fill cuts through
+      // behind its read.
+      if (!name_due_q && (!io || (comp_accept_i && comp_i.from_wb)) &&
           (comp_accept_i || forward_taken)) begin
         name_due_q <= 1'b1;
         name_age_q <= '0;
@@ -598,7 +606,7 @@ module sph_tb_tracker_check
       run_limit_q <= run_bound(PROOF_TERMS, NUM_AGENTS);
     end else if (alloc_valid_i || relk_accept_i) begin
       seen_q <= '0;
-      run_limit_q <= run_bound(PROOF_TERMS, NUM_AGENTS);
+      run_limit_q <= run_bound(PROOF_TERMS, NUM_AGENTS, alloc_valid_i ? alloc_req_i.stash : req_q.stash);
     end else if (busy_q && wait_ends) begin
       terms_t t;
       t = seen_q;
@@ -624,7 +632,7 @@ module sph_tb_tracker_check
       if ((victim_go_i || victim_refused_i) && victim_wait_q) t.victim = at_least(t.victim, victim_age_q);
       if (victim_done_i && victim_read_q) t.victim = at_least(t.victim, victim_read_age_q);
       seen_q <= t;
-      run_limit_q <= run_bound(larger_terms(t, PROOF_TERMS), NUM_AGENTS);
+      run_limit_q <= run_bound(larger_terms(t, PROOF_TERMS), NUM_AGENTS, req_q.stash);
     end
   end
 
@@ -641,7 +649,7 @@ module sph_tb_tracker_check
       ends = relk_accept_i || free_i;
       if (ends || length >= run_limit_q) begin
         t = seen_now();
-        limit = relk_accept_i ? round_bound(t) : run_bound(t, NUM_AGENTS);
+        limit = relk_accept_i ? round_bound(t) : run_bound(t, NUM_AGENTS, req_q.stash);
         if (ends) record_segment(length, limit, tracker_name);
         if (!segment_reported_q && (relk_accept_i ? length > limit : !free_i && length >= limit)) begin
           $error("tracker check: %m held a %s segment %0d cycles, bound %0d (terms S %0d R %0d W %0d A %0d D %0d L %0d V %0d, %0d rounds)",
@@ -703,6 +711,6 @@ module sph_tb_tracker_check
   assign rounds_o = rounds_q;
   // A tracker allocated in cycle t is free again by cycle t + bound
   assign late_o = busy_q && !free_i &&
-      cycles_t'(age_q) >= tracker_bound(terms_i, NUM_AGENTS, int'(rounds_q));
+      cycles_t'(age_q) >= tracker_bound(terms_i, NUM_AGENTS, int'(rounds_q), req_q.stash);
 
 endmodule

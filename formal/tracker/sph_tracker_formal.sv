@@ -236,8 +236,9 @@ module sph_tracker_formal
   logic agents_known;
 
   // The stash is tied off: no request asks for one, no plan has one, and no
-  // agent sends a stash accept. The tracker check has no rules for the stash
-  // phase, so the proofs cover unstashed transactions only.
+  // agent sends a stash accept. The tracker check judges a stash's plan and
+  // bound but not its answer and fill, so the proofs cover unstashed
+  // transactions only.
   logic unstashed;
 
   assign unstashed = !alloc_req_i.stash && !decision_i.stash_go && !decision_i.stash_whole &&
