@@ -5,6 +5,7 @@ module sph_tb_cover
   import sph_tb_agent_pkg::sph_home_cover_config;
   import sph_tb_agent_pkg::sph_home_cover_sample;
   import sph_tb_agent_pkg::sph_home_cover_events;
+  import sph_tb_agent_pkg::sph_home_stash_sample;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -95,6 +96,13 @@ module sph_tb_cover
   localparam int OUT_UPGRADE = 3;
   localparam int OUT_VICTIM = 4;
   localparam int OUT_PARKED = 5;
+  localparam int STASH_ACCEPT = 0;
+  localparam int STASH_DECLINE = 1;
+  localparam int STASH_DROP = 2;
+  localparam int PHASE_NONE = 0;
+  localparam int PHASE_POINTER = 1;
+  localparam int PHASE_COUNT = 2;
+  localparam int PHASE_RECOVER = 3;
 
   typedef enum int {
     EV_UPGRADE_LOST              = 0,
@@ -182,6 +190,11 @@ module sph_tb_cover
   int             cover_found;
   int             cover_outcome;
   int unsigned    model_events;
+  int             cover_stash_outcome;
+  int             cover_stash_phase;
+
+  // Targets snooped by a tracker, by target and home id, for the stash snoop that follows
+  line_addr_t     target_snooped[int];
 
   // Requirement races and corner cases
   logic evict_crosses_forward;
@@ -229,6 +242,8 @@ module sph_tb_cover
   logic forward_names_done_ack;
   logic done_ack_while_write_open;
   logic fill_after_data_credit_stall;
+  logic stash_after_target_answer;
+  logic stash_bresp_before_answer;
 
   // Park, from the ingress occupancy probe and lane R. These are the only
   // points that look inside the design, because a parked request is not
@@ -280,6 +295,23 @@ module sph_tb_cover
   endgroup
 
   request_outcomes_cg request_outcomes = new;
+
+  covergroup stash_outcomes_cg;
+    outcome: coverpoint cover_stash_outcome {
+      bins accept = {STASH_ACCEPT};
+      bins decline = {STASH_DECLINE};
+      bins drop = {STASH_DROP};
+    }
+    first_phase: coverpoint cover_stash_phase {
+      bins none = {PHASE_NONE};
+      bins pointer = {PHASE_POINTER};
+      bins count = {PHASE_COUNT};
+      bins recover = {PHASE_RECOVER};
+    }
+    outcome_x_first_phase: cross outcome, first_phase;
+  endgroup
+
+  stash_outcomes_cg stash_outcomes = new;
 
   initial sph_home_cover_config(int'(SF_WAYS), int'(NUM_BI_SLOTS));
 
@@ -391,6 +423,7 @@ module sph_tb_cover
     kill_all_last.delete();
     io_open.delete();
     last_retry.delete();
+    target_snooped.delete();
     foreach (io_writes[id]) io_writes[id].delete();
     foreach (io_reads[id]) io_reads[id].delete();
     foreach (read_open[id]) begin
@@ -430,7 +463,7 @@ module sph_tb_cover
        io_served_while_grants_owed, error_log_overflow, kill_all_to_every_agent, io_accesses_share_line,
        evict_before_forward_done, evict_before_lookup, upgrade_from_owner, recover_dirty_written,
        grant_soon_after_retry, forward_names_tracker, forward_names_done_ack, done_ack_while_write_open,
-       fill_after_data_credit_stall} <= '0;
+       fill_after_data_credit_stall, stash_after_target_answer, stash_bresp_before_answer} <= '0;
     end else begin
       line_addr_t line;
       int key;
@@ -447,7 +480,8 @@ module sph_tb_cover
        forward_done_after_exclusive, request_waited_on_busy_line, eviction_during_recover,
        io_served_while_grants_owed, error_log_overflow, kill_all_to_every_agent, io_accesses_share_line,
        evict_before_forward_done, evict_before_lookup, grant_soon_after_retry, forward_names_tracker,
-       forward_names_done_ack, done_ack_while_write_open, fill_after_data_credit_stall} <= '0;
+       forward_names_done_ack, done_ack_while_write_open, fill_after_data_credit_stall, stash_after_target_answer,
+       stash_bresp_before_answer} <= '0;
       reset_under_traffic <= reset_with_traffic;
       reset_with_traffic = 1'b0;
 
@@ -458,6 +492,7 @@ module sph_tb_cover
         cover_outcome = outcome;
         request_outcomes.sample();
       end
+      while (sph_home_stash_sample(cover_stash_outcome, cover_stash_phase) != 0) stash_outcomes.sample();
       model_events = int'(sph_home_cover_events());
       upgrade_lost_becomes_miss <= model_events[EV_UPGRADE_LOST];
       upgrade_from_owner <= model_events[EV_UPGRADE_FROM_OWNER];
@@ -542,6 +577,12 @@ module sph_tb_cover
           if (kill_all_count[int'(snp_flit_o.hid)] == NUM_AGENTS - 1) kill_all_to_every_agent <= 1'b1;
         end
         if (latency_armed && line == latency_line && cycle - latency_start <= 6) first_snoop_within_6 <= 1'b1;
+        if (snp_flit_o.op == SNP_STASH) begin
+          if (target_snooped.exists(key) && target_snooped[key] == line) stash_after_target_answer <= 1'b1;
+          target_snooped.delete(key);
+        end else if (hid_is_tracker(snp_flit_o.hid)) begin
+          target_snooped[key] = line;
+        end
         snoops[key] = '{op: snp_flit_o.op, line: line, requester: int'(snp_flit_o.requester),
                         requester_txn: int'(snp_flit_o.requester_txn), evict_crossed: 1'b0};
       end
@@ -729,6 +770,7 @@ module sph_tb_cover
       end
       if (s_axi_bvalid_o && s_axi_bready_i && io_writes[s_axi_bid_o].size() != 0) begin
         line = io_writes[s_axi_bid_o].pop_front();
+        if (snoop_of_kind_open(line, SNP_STASH)) stash_bresp_before_answer <= 1'b1;
         if (io_open.exists(line) && io_open[line] > 0) io_open[line]--;
         if (retries_sent > grants_sent) io_served_while_grants_owed <= 1'b1;
       end
@@ -807,6 +849,8 @@ module sph_tb_cover
   park_full_c : cover property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) park_full);
   park_entry_kept_c : cover property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) park_entry_kept);
   park_write_into_head_c : cover property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) park_write_into_head);
+  stash_after_target_answer_c : cover property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) stash_after_target_answer);
+  stash_bresp_before_answer_c : cover property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) stash_bresp_before_answer);
   bridge_turn_against_park_c : cover property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) bridge_turn_against_park);
 
 endmodule

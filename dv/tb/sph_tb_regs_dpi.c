@@ -42,6 +42,9 @@ static const named_value_t registers[] = {
     NAMED(CNT_MEM_WRITES),
     NAMED(CNT_EVICTIONS),
     NAMED(CNT_BACK_INVAL),
+    NAMED(CNT_STASH_ACCEPTED),
+    NAMED(CNT_STASH_DECLINED),
+    NAMED(CNT_STASH_DROPPED),
 };
 
 /* Fields, classes and reset values */
@@ -71,6 +74,7 @@ static const named_value_t constants[] = {
     NAMED(CONFIG1_WB_ENTRIES_SHIFT),
     NAMED(CTRL_SPEC_READ_EN),
     NAMED(CTRL_COUNTER_CLEAR),
+    NAMED(CTRL_STASH_EN),
     NAMED(STATUS_INIT_DONE),
     NAMED(STATUS_RETIRED_WAYS_SHIFT),
     NAMED(STATUS_RETIRED_WAYS_MASK),

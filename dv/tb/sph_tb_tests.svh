@@ -2286,6 +2286,7 @@ bit   test_known;
 `include "sph_tb_tests_count.svh"
 `include "sph_tb_tests_data.svh"
 `include "sph_tb_tests_park.svh"
+`include "sph_tb_tests_stash.svh"
 
 initial begin
   @(tests_start);

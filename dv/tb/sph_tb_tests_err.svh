@@ -98,7 +98,7 @@ class ErrorTests extends TopTests;
     map.push_back('{"ID", 'h000, ACCESS_RO, ID_VALUE, '0});
     map.push_back('{"CONFIG0", 'h004, ACCESS_RO, config0_of_build(), '0});
     map.push_back('{"CONFIG1", 'h008, ACCESS_RO, config1_of_build(), '0});
-    map.push_back('{"CTRL", 'h010, ACCESS_RW, 32'h0000_0001, 32'h0000_0001});
+    map.push_back('{"CTRL", 'h010, ACCESS_RW, 32'h0000_0005, 32'h0000_0005});
     map.push_back('{"STATUS", 'h014, ACCESS_RO, '0, '0});
     map.push_back('{"INT_ENABLE", 'h018, ACCESS_RW, 32'h0000_017E, 32'h0000_017F});
     map.push_back('{"INT_STATUS", 'h01C, ACCESS_W1C, '0, '0});
@@ -121,6 +121,9 @@ class ErrorTests extends TopTests;
     map.push_back('{"CNT_MEM_WRITES", 'h094, ACCESS_RO, '0, '0});
     map.push_back('{"CNT_EVICTIONS", 'h098, ACCESS_RO, '0, '0});
     map.push_back('{"CNT_BACK_INVAL", 'h09C, ACCESS_RO, '0, '0});
+    map.push_back('{"CNT_STASH_ACCEPTED", 'h0A0, ACCESS_RO, '0, '0});
+    map.push_back('{"CNT_STASH_DECLINED", 'h0A4, ACCESS_RO, '0, '0});
+    map.push_back('{"CNT_STASH_DROPPED", 'h0A8, ACCESS_RO, '0, '0});
   endfunction
 
   // Register access
@@ -450,15 +453,22 @@ class ErrorTests extends TopTests;
     return counts;
   endfunction
 
-  static task read_counters(output logic [31:0] values[8]);
-    string names[8] = '{"CNT_REQUESTS", "CNT_RETRIES", "CNT_SNOOPS", "CNT_MEM_READS", "CNT_SPEC_DROPPED", "CNT_MEM_WRITES",
-                        "CNT_EVICTIONS", "CNT_BACK_INVAL"};
-    foreach (names[i]) register_read(names[i], values[i]);
+  static function string counter_name(int index);
+    string names[11] = '{"CNT_REQUESTS", "CNT_RETRIES", "CNT_SNOOPS", "CNT_MEM_READS", "CNT_SPEC_DROPPED", "CNT_MEM_WRITES",
+                         "CNT_EVICTIONS", "CNT_BACK_INVAL", "CNT_STASH_ACCEPTED", "CNT_STASH_DECLINED",
+                         "CNT_STASH_DROPPED"};
+    return names[index];
+  endfunction
+
+  // The names come from a function: a string array local to this task
+  // crashed the simulator once the task waited on the bus
+  static task read_counters(output logic [31:0] values[11]);
+    for (int i = 0; i < 11; i++) register_read(counter_name(i), values[i]);
   endtask
 
   static task counter_rules();
-    logic [31:0] prior[8];
-    logic [31:0] later[8];
+    logic [31:0] prior[11];
+    logic [31:0] later[11];
     port_counts_t ports_before;
     port_counts_t ports_after;
     longint line = line_of(60, 1);
@@ -489,6 +499,7 @@ class ErrorTests extends TopTests;
           $sformatf("CNT_MEM_WRITES moved by %0d, %0d writes", later[5] - prior[5], ports_after.writes - ports_before.writes));
     check(later[6] - prior[6] == 1, $sformatf("CNT_EVICTIONS moved by %0d, expected 1", later[6] - prior[6]));
     check(later[7] == prior[7], "CNT_BACK_INVAL moved without a victim");
+    for (int i = 8; i < 11; i++) check(later[i] == prior[i], $sformatf("stash counter %0d moved without a stash", i - 8));
     spec_dropped = later[4] - prior[4];
 
     // Without speculative reads a forwarded fetch reads nothing from memory
@@ -503,11 +514,11 @@ class ErrorTests extends TopTests;
     ports_after = port_counts();
     check(ports_after.reads == ports_before.reads, "a forwarded fetch read memory with speculative reads off");
     check(later[4] == prior[4], "CNT_SPEC_DROPPED moved with speculative reads off");
-    register_write("CTRL", header_value("CTRL_SPEC_READ_EN"));
+    register_write("CTRL", header_value("CTRL_RESET"));
 
     // Clear
-    register_write("CTRL", header_value("CTRL_SPEC_READ_EN") | header_value("CTRL_COUNTER_CLEAR"));
-    expect_register("CTRL", header_value("CTRL_SPEC_READ_EN"));
+    register_write("CTRL", header_value("CTRL_RESET") | header_value("CTRL_COUNTER_CLEAR"));
+    expect_register("CTRL", header_value("CTRL_RESET"));
     read_counters(later);
     foreach (later[i]) check(later[i] == 0, $sformatf("event counter %0d reads %0d after the clear", i, later[i]));
     expect_register("SF_SINGLE_COUNT", 32'h0);
@@ -1353,7 +1364,7 @@ class ErrorTests extends TopTests;
       // Fetch-owned with no holders
       measure_read_latency(first, CMD_STORE, b_line);
     end
-    register_write("CTRL", header_value("CTRL_SPEC_READ_EN"));
+    register_write("CTRL", header_value("CTRL_RESET"));
   endtask
 
   // Protocol errors on the data link, and answers that no snoop asked for

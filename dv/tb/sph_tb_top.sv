@@ -93,6 +93,7 @@ module sph_tb_top;
   logic [7:0]            io_awlen;
   logic [2:0]            io_awsize;
   logic [1:0]            io_awburst;
+  io_awuser_t            io_awuser;
   logic                  io_awvalid;
   logic                  io_awready;
   logic [AXI_DATA_W-1:0] io_wdata;
@@ -212,6 +213,7 @@ module sph_tb_top;
       .s_axi_awlen_i   (io_awlen),
       .s_axi_awsize_i  (io_awsize),
       .s_axi_awburst_i (io_awburst),
+      .s_axi_awuser_i  (io_awuser),
       .s_axi_awvalid_i (io_awvalid),
       .s_axi_awready_o (io_awready),
       .s_axi_wdata_i   (io_wdata),
@@ -260,6 +262,7 @@ module sph_tb_top;
       .awlen_o  (io_awlen),
       .awsize_o (io_awsize),
       .awburst_o(io_awburst),
+      .awuser_o (io_awuser),
       .awvalid_o(io_awvalid),
       .awready_i(io_awready),
       .wdata_o  (io_wdata),
@@ -480,6 +483,7 @@ module sph_tb_top;
   logic [2*AXI_STRB_W-1:0]       mem_write_strobes[$];
   logic [2*AXI_STRB_W-1:0]       mem_strobes;
   int unsigned                   mem_beat;
+  logic [2*AXI_STRB_W-1:0]       strobes_of_line[longint];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -499,6 +503,7 @@ module sph_tb_top;
       while (mem_write_lines.size() != 0 && mem_write_strobes.size() != 0) begin
         automatic longint unsigned line = mem_write_lines.pop_front();
         automatic logic [2*AXI_STRB_W-1:0] strobes = mem_write_strobes.pop_front();
+        strobes_of_line[longint'(line)] = strobes;
         if (strobes != '1 && !u_io.take_partial(line, strobes)) begin
           $error("memory write of line 0x%0h with strobes %h, and no I/O write to an unowned line wrote those bytes",
                  line, strobes);
@@ -816,6 +821,230 @@ module sph_tb_top;
         if (park_used > park_peak) park_peak = park_used;
         if (park_used + park_kept == PARK_SIZE) park_full_cycles++;
       end
+    end
+  end
+
+  // Stashes at the slice's ports: each stash snoop with its answer, its fill
+  // and the fill's done-ack, and the stashed writes' AW and B handshakes
+  typedef struct {
+    longint line;
+    int     target;
+    int     hid;
+    longint sent;
+    longint answered;
+    bit     accepted;
+    longint fill_sent;
+    longint fill_last;
+    longint fill_delivered;
+    int     fill_hid;
+    longint done_ack;
+    bit     target_unallocated;
+    int     write;
+  } stash_record_t;
+
+  typedef struct {
+    longint     line;
+    int         id;
+    io_awuser_t user;
+    longint     aw;
+    longint     bresp;
+  } stash_write_t;
+
+  stash_record_t stash_log[$];
+  stash_write_t  stash_writes[$];
+  int            stash_waiting_answer[int];
+  int            stash_waiting_fill[longint];
+  int            stash_waiting_ack[int];
+  int            stash_waiting_last[int];
+  int            stash_waiting_delivery[int];
+  longint        first_phase_open[int];
+  int            io_write_order[int][$];
+  int unsigned   stash_snoops_seen;
+  int unsigned   stash_accepts_seen;
+  int unsigned   stash_declines_seen;
+  int unsigned   stash_fills_seen;
+  int unsigned   stash_rule_errors;
+  longint        io_request_seen[longint];
+  bit            io_request_probe = 1'b0;
+
+  function automatic void clear_stash_log();
+    stash_log.delete();
+    stash_writes.delete();
+    stash_waiting_answer.delete();
+    stash_waiting_fill.delete();
+    stash_waiting_ack.delete();
+    stash_waiting_last.delete();
+    stash_waiting_delivery.delete();
+    io_request_seen.delete();
+    strobes_of_line.delete();
+  endfunction
+
+  function automatic void stash_rule(string what);
+    stash_rule_errors++;
+    $error("stash: %s", what);
+  endfunction
+
+  function automatic longint stash_fill_key(longint line, int agent);
+    return line * 64 + longint'(agent);
+  endfunction
+
+  // An accepted stash whose write has had its response waits for its fill
+  function automatic int stash_fills_owed();
+    int owed = 0;
+    foreach (stash_waiting_fill[key]) begin
+      int write = stash_log[stash_waiting_fill[key]].write;
+      if (write >= 0 && stash_writes[write].bresp >= 0) owed++;
+    end
+    return owed;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stash_waiting_answer.delete();
+      stash_waiting_fill.delete();
+      stash_waiting_ack.delete();
+      stash_waiting_last.delete();
+      stash_waiting_delivery.delete();
+      first_phase_open.delete();
+      io_write_order.delete();
+    end else begin
+      int key;
+      int index;
+
+      // A stash snoop leaves only once the target has answered every first
+      // phase snoop of its tracker, and names a tracker
+      if (snp_valid && snp_flit.op == SNP_STASH) begin
+        key = int'(snp_flit.dst) * 1024 + int'(snp_flit.hid);
+        stash_snoops_seen++;
+        if (!hid_is_tracker(snp_flit.hid)) begin
+          stash_rule($sformatf("stash snoop of line 0x%0h from home id %0d, which is no tracker", snp_flit.line,
+                               snp_flit.hid));
+        end
+        if (first_phase_open.exists(key) && first_phase_open[key] == longint'(snp_flit.line)) begin
+          stash_rule($sformatf("stash snoop of line 0x%0h to agent %0d before its answer to the first phase",
+                               snp_flit.line, snp_flit.dst));
+        end
+        if (stash_waiting_answer.exists(key)) begin
+          stash_rule($sformatf("second stash snoop to agent %0d from home id %0d", snp_flit.dst, snp_flit.hid));
+        end
+        stash_log.push_back('{line: longint'(snp_flit.line), target: int'(snp_flit.dst), hid: int'(snp_flit.hid),
+                              sent: cycle, answered: -1, accepted: 1'b0, fill_sent: -1, fill_last: -1,
+                              fill_delivered: -1, fill_hid: -1, done_ack: -1, target_unallocated: 1'b0,
+                              write: -1});
+        for (int w = stash_writes.size() - 1; w >= 0; w--) begin
+          if (stash_writes[w].line == longint'(snp_flit.line)) begin
+            stash_log[$].write = w;
+            break;
+          end
+        end
+        foreach (arrival_queue[i]) begin
+          if (arrival_queue[i] / 256 == int'(snp_flit.dst)) stash_log[$].target_unallocated = 1'b1;
+        end
+        stash_waiting_answer[key] = stash_log.size() - 1;
+      end else if (snp_valid) begin
+        first_phase_open[int'(snp_flit.dst) * 1024 + int'(snp_flit.hid)] = longint'(snp_flit.line);
+      end
+
+      // Answers: stash-accept, or snoop-ack I for a decline, and nothing else
+      if (rsp_in_valid && !junk) begin
+        key = int'(rsp_in_flit.src) * 1024 + int'(rsp_in_flit.hid);
+        if (rsp_in_flit.op == RIN_DONE_ACK) begin
+          if (stash_waiting_ack.exists(key)) begin
+            stash_log[stash_waiting_ack[key]].done_ack = cycle;
+            stash_waiting_ack.delete(key);
+          end
+        end else if (stash_waiting_answer.exists(key)) begin
+          index = stash_waiting_answer[key];
+          stash_waiting_answer.delete(key);
+          stash_log[index].answered = cycle;
+          if (rsp_in_flit.state != ST_I || !(rsp_in_flit.op inside {RIN_STASH_ACCEPT, RIN_SNOOP_ACK})) begin
+            stash_rule($sformatf("agent %0d answered the stash of line 0x%0h with %s in %s", rsp_in_flit.src,
+                                 stash_log[index].line, rsp_in_flit.op.name(), rsp_in_flit.state.name()));
+          end
+          if (rsp_in_flit.op == RIN_STASH_ACCEPT) begin
+            stash_log[index].accepted = 1'b1;
+            stash_accepts_seen++;
+            stash_waiting_fill[stash_fill_key(stash_log[index].line, stash_log[index].target)] = index;
+          end else begin
+            stash_declines_seen++;
+          end
+        end else if (rsp_in_flit.op == RIN_STASH_ACCEPT) begin
+          stash_rule($sformatf("stash-accept from agent %0d for home id %0d, which sent it no stash snoop",
+                               rsp_in_flit.src, rsp_in_flit.hid));
+        end else if (first_phase_open.exists(key)) begin
+          first_phase_open.delete(key);
+        end
+      end
+      if (dat_in_valid && !junk && dat_in_flit.beat == 1'b0 && dat_in_flit.op == DIN_SNOOP_DATA) begin
+        key = int'(dat_in_flit.src) * 1024 + int'(dat_in_flit.hid);
+        if (stash_waiting_answer.exists(key)) begin
+          stash_rule($sformatf("agent %0d answered the stash of line 0x%0h with snoop data", dat_in_flit.src,
+                               dat_in_flit.line));
+        end
+        if (first_phase_open.exists(key)) first_phase_open.delete(key);
+      end
+
+      // The stash fill: state E, txn 0, after the accept and after every
+      // answer of the first phase
+      if (dat_out_valid && dat_out_flit.op == DOUT_FILL) begin
+        longint fill_key;
+        fill_key = stash_fill_key(longint'(dat_out_flit.line), int'(dat_out_flit.dst));
+        if (dat_out_flit.beat == 1'b0 && stash_waiting_fill.exists(fill_key)) begin
+          index = stash_waiting_fill[fill_key];
+          stash_waiting_fill.delete(fill_key);
+          stash_fills_seen++;
+          stash_log[index].fill_sent = cycle;
+          stash_log[index].fill_hid = int'(dat_out_flit.hid);
+          if (dat_out_flit.state != ST_E || dat_out_flit.txn != '0) begin
+            stash_rule($sformatf("stash fill of line 0x%0h to agent %0d in %s with txn %0d", dat_out_flit.line,
+                                 dat_out_flit.dst, dat_out_flit.state.name(), dat_out_flit.txn));
+          end
+          foreach (first_phase_open[k]) begin
+            if (k % 1024 == stash_log[index].hid && first_phase_open[k] == longint'(dat_out_flit.line)) begin
+              stash_rule($sformatf("stash fill of line 0x%0h before agent %0d answered the first phase",
+                                   dat_out_flit.line, k / 1024));
+            end
+          end
+          stash_waiting_ack[int'(dat_out_flit.dst) * 1024 + int'(dat_out_flit.hid)] = index;
+          stash_waiting_last[int'(dat_out_flit.dst)] = index;
+          stash_waiting_delivery[int'(dat_out_flit.dst)] = index;
+        end else if (dat_out_flit.beat == 1'b1 && stash_waiting_last.exists(int'(dat_out_flit.dst))) begin
+          stash_log[stash_waiting_last[int'(dat_out_flit.dst)]].fill_last = cycle;
+          stash_waiting_last.delete(int'(dat_out_flit.dst));
+        end else if (dat_out_flit.beat == 1'b0) begin
+          foreach (stash_waiting_answer[k]) begin
+            if (k / 1024 == int'(dat_out_flit.dst) && stash_log[stash_waiting_answer[k]].line ==
+                longint'(dat_out_flit.line)) begin
+              stash_rule($sformatf("fill of line 0x%0h to agent %0d before it answered its stash snoop",
+                                   dat_out_flit.line, dat_out_flit.dst));
+            end
+          end
+        end
+      end
+      for (int a = 0; a < NUM_PORTS; a++) begin
+        if (agent_dat_out_valid[a] && agent_dat_out_flit[a].beat == 1'b0 && stash_waiting_delivery.exists(a) &&
+            longint'(agent_dat_out_flit[a].line) == stash_log[stash_waiting_delivery[a]].line) begin
+          stash_log[stash_waiting_delivery[a]].fill_delivered = cycle;
+          stash_waiting_delivery.delete(a);
+        end
+      end
+
+      // Stashed writes on the I/O port, and which lines are in the write-back buffer
+      if (io_awvalid && io_awready) begin
+        io_write_order[int'(io_awid)].push_back(stash_writes.size());
+        stash_writes.push_back('{line: longint'(io_awaddr >> LINE_OFFSET_W), id: int'(io_awid), user: io_awuser,
+                                 aw: cycle, bresp: -1});
+      end
+      if (io_bvalid && io_bready && io_write_order.exists(int'(io_bid)) && io_write_order[int'(io_bid)].size() != 0) begin
+        index = io_write_order[int'(io_bid)].pop_front();
+        if (index < stash_writes.size()) stash_writes[index].bresp = cycle;
+      end
+`ifndef SPH_NETLIST
+      if (io_request_probe && u_dut.u_ingress.io_valid_i === 1'b1 &&
+          !io_request_seen.exists(longint'(u_dut.u_ingress.io_i.line))) begin
+        io_request_seen[longint'(u_dut.u_ingress.io_i.line)] = cycle;
+      end
+`endif
     end
   end
 
