@@ -475,8 +475,8 @@ the table says large build, a unit testbench goes by the name of its runs in
      - minor
      - The figure was corrected. The hold-time bound gains *S* + *D* +
        3\ *A* for a stashed write.
-     - ``stash_latency_idle`` (busy time reported), tracker check in every
-       stash test
+     - tracker check in every stash test, ``stash_latency_idle`` (stash
+       snoop cycle, cycles from AW to the first fill beat and to BRESP)
    * - 50
      - A stashed full-line write to an uncached line at an idle slice has no
        first-phase snoop, so its first snoop (the stash snoop) came after the
@@ -507,7 +507,8 @@ the table says large build, a unit testbench goes by the name of its runs in
        array's read port, and the data link idles for up to two cycles.
      - minor
      - A stash fill starts only when the read port is granted for both beats.
-     - ``stash_throughput`` (data-link idle cycles reported), ``unit_mem``
+     - ``throughput_stash_mix`` (data-link idle cycles reported),
+       ``unit_mem``
 
 
 The review of the park also replaced the claim that a freed tracker is taken by

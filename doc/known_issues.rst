@@ -168,6 +168,45 @@ measured it.
      - Both come from storing each read's write-back compare in the AR queue
        to shorten the read port's first cycle. ``throughput_uniform`` still
        reaches 0.500 a cycle with AXI R busy in every cycle.
+   * - After the stash was added, synthesis meets 2083 ps after repair by
+       only 0.3 ps on the large build and 3.9 ps on the small one, and misses
+       it before repair by 147.2 ps (large, the hand-off port's tracker into
+       a back-invalidation slot's owed answers) and 71.8 ps (small, the
+       response queue's count into the release stage), on revision 4234f8b
+       (``make synth``).
+     - The stash logic itself adds one path near the limit (the stash
+       target into the snoop unit's head, -3.9 ps before repair on the small
+       build). The other paths moved with the new cell mapping, as the
+       synthesis document describes. The layout was not run on the stash
+       revision.
+   * - Faults M51 and M60 survive their tests and are listed in
+       ``dv/known_failures.txt`` (``make mutants``).
+     - Both are equivalent by reading. M51 sets a stash flag at a tracker's
+       free that every decision loads before it is read, and a miter of
+       ``sph_tracker`` fails only on a memory-write accept that the array
+       never gives, while one of ``sph_tracker_array`` ran out of time. M60
+       sets the stash bit of a victim read's operation, which reaches only
+       the lookup result that a victim read never raises, and no miter fits
+       around the directory arrays. The waiver limit of two is used by M43
+       and M49.
+   * - With no stash in the traffic, the write-back buffer now starts an AXI
+       write one cycle later than release 1.0 when AXI W holds back its
+       beats.
+     - The W engine starts an entry only with room for both of its beats,
+       so that a stash fill never waits behind half a W packet. W carries the
+       same beats in the same order, and ``throughput_uniform`` still reaches
+       0.500 a cycle.
+   * - The tracker proof ties the stash off, so the stash phase's hold time
+       is checked only by the top-level tracker check (``make formal``).
+     - The proof's harness has no rules for the stash answer and fill. The
+       simulation holds every stashed write to the bound with its extra
+       *S* + *D* + 3\ *A*.
+   * - The protocol model's stash runs leave out the stash that finds no
+       way and the recover broadcast, and ``protocol_stash_park`` took 189 s
+       of the five-minute limit at a load of 4 to 7 (``make model``).
+     - The model has no snoop-filter capacity and no lost directory field.
+       Both cases have directed tests (``stash_no_way``,
+       ``stash_on_lost_directory``).
 
 The plan left the points below open, and the interface specification settles
 them as follows.
@@ -241,3 +280,19 @@ them as follows.
    * - A back-invalidation slot writes victim data to memory only when the
        owner answered M or O.
      - Data from an E owner equals memory.
+   * - A stash is declined with snoop-ack I, and only the accept is a new
+       answer code.
+     - A decline is a non-holder's answer, and the target owes one answer
+       at a time, so the snoop-ack cannot be mistaken for another answer.
+   * - A stash fill carries ``txn`` zero, and the target matches it by its
+       line.
+     - The target sent no request, and agent rule 1 leaves it no other
+       transaction on the line.
+   * - The stash enable is bit 2 of ``CTRL``, and a target outside the build
+       is logged as class 6.
+     - Both reuse fields that exist, and software already handles class 6
+       as an I/O error.
+   * - A snoop-ack in a holder state from a stash target counts as the
+       decline and is logged as a protocol error.
+     - The target can hold no copy by then, so the answer breaks the agent
+       rules, and taking it as the decline keeps the line from hanging.

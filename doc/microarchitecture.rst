@@ -984,7 +984,10 @@ cycles and starts an entry only when the W queue has room for both beats, so a
 fill never splits a W packet. A fill is granted both rows at once, reads them
 in the granted cycle and the next, and its beats reach the router one and two
 cycles after the grant. When both wait they take turns by packet, so the fill
-goes first after a W packet and W goes first after a fill. The router asks for
+goes first after a W packet and W goes first after a fill. After reset the
+fill has the turn. For example, when the first entry after reset offers its
+AW in cycle N, W waits for the port from cycle N, and a fill that asks in
+cycle N as well is granted first. The router asks for
 the port only in cycles in which it could start the packet, and those cycles
 may keep falling on the second row of a W packet. To avoid starving the fill,
 W holds off its next entry for one cycle when the router's request was refused
@@ -1646,9 +1649,13 @@ releases it as after any fill.
 After a decline the tracker asks the memory master to end the stash of its
 entry. The trackers' requests share one ``sph_engine_arb`` whose port is
 always ready, and its grant ends the stash phase and is registered onto
-``stash_end_valid_o`` and ``stash_end_entry_o``. The live entry still holds
-the outcome of the first phase, which lists nobody, so the way is then written
-invalid, the hit way and a reserved miss way alike, and the line is released.
+``stash_end_valid_o`` and ``stash_end_entry_o``. The arbiter has no priority
+requester, so ends asked for in the same cycle leave one a cycle in
+round-robin order. For example, after tracker 0's own end, tracker 0 and
+tracker 5 asking together end tracker 5's stash first. The live entry still
+holds the outcome of the first phase, which lists nobody, so the way is then
+written invalid, the hit way and a reserved miss way alike, and the line is
+released.
 
 For example, a stashed write of a whole line for agent 3 finds the line
 shared by agents 3 and 5. The decision plans kill to both as job A, and

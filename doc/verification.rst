@@ -124,6 +124,38 @@ the agents' stores to the same pool of lines. The model's summary gives the
 I/O reads and writes by the directory found and by outcome, the same classes
 that the request covergroup counts for them.
 
+Stashed writes
+~~~~~~~~~~~~~~
+
+The I/O master tells the model, at the AW handshake, which writes stash and
+into which agent. It decides this as the bridge does: the hint set,
+``CTRL.STASH_EN`` set at that edge, a supported access and a target below
+``NUM_AGENTS``. The monitor then reports the stash snoop, its answer, the
+stash fill and the fill's done-ack.
+
+A stash snoop joins the write's own transaction, or starts it when the first
+phase snoops nobody, and it is given to the oldest open stashed write on the
+line with that target. The model checks that it comes from a tracker, that the
+target owes that home id no first-phase answer and is not listed in the
+directory, and that no first-phase snoop reaches the target after it. The
+answer must be in state I. A stash fill may come only after the accept and
+after every first-phase answer, with the directory empty, and its data must be
+exactly the line with the stashed write merged in, together with every write
+accepted before it. From the fill on the directory holds the target as owner
+in E, and at quiet points the snoop filter must agree. After a decline or a
+drop the directory stays empty. A stashed partial write that reaches memory
+with partial strobes after its stash went ahead is an error.
+
+A drop shows no flit, so the model infers it when the line moves on without
+the write's stash snoop: a completion, a back-invalidation slot, another
+tracker's snoop of the line, a later stash snoop or a quiet point. A drop is
+an error when the first phase found the line listed, because a hit always
+keeps its way. The model counts accepts, declines and drops since reset
+(``sph_model_stash_counts``, cleared by ``sph_model_stash_clear``), so tests
+compare them with the three ``CNT_STASH_*`` registers after ``wait_quiet``.
+It also queues one sample per ended stash, with its outcome and the kind of
+its first phase, for the stash covergroup (``sph_home_stash_sample``).
+
 Snoop filter against the caches
 -------------------------------
 
@@ -203,6 +235,13 @@ Checks in every test
   (flush or snoop-data), in the order it took it in. Superseded versions may
   be skipped. This check is off for tests that use atomics or the I/O bridge,
   whose writes carry new data.
+* A stash snoop names a tracker and goes to an agent that owes that tracker
+  no first-phase answer, with at most one stash snoop open per agent and
+  home id. It is answered once, by stash-accept or snoop-ack I. The stash
+  fill is in E with txn 0, comes only after the accept and after every
+  first-phase answer, and its done-ack is counted. The monitor and the
+  testbench's own stash log both check this, and the stash log keeps the
+  cycles of each stash snoop, answer, fill and done-ack for the tests.
 
 Back-invalidation
 ~~~~~~~~~~~~~~~~~
@@ -620,7 +659,8 @@ level for each flit that breaks the protocol on purpose.
        write-one-to-clear, the interrupt against ``INT_ENABLE``. The event
        counters against the flits and AXI handshakes seen at the ports,
        ``SPEC_READ_EN`` off (a forwarded fetch reads no memory) and
-       ``COUNTER_CLEAR``.
+       ``COUNTER_CLEAR``. ``CTRL`` resets to 0x0000_0005, and the three stash
+       counters must not move in a run without stashes.
    * - ``sf_error_recovery``
      - Random traffic on a pool of eight lines while a single-bit error, a
        directory double error and a tag double error are injected, each in a
@@ -928,6 +968,189 @@ can pass ``NUM_AGENTS`` with the slice in order. ``io_hammer_long_bursts``
 uses 64-beat writes and reads so that both happen often, checks the count
 between the handshakes and reports the old count as well.
 
+Stashing
+~~~~~~~~
+
+The I/O master sends a stash hint on ``s_axi_awuser_i`` with every write that
+asks for one (``post_write`` with ``stash`` and ``target``, or
+``post_stash_write``). Random writes of ``post_random`` carry a hint for
+``stash_pct`` percent of writes, aimed at the agents in ``stash_targets`` or,
+for ``stash_bad_pct`` percent of hints in the small build, at a target of 8 or
+more. Both shares are zero by default, so older tests draw exactly as before.
+The master follows ``CTRL.STASH_EN`` from the APB writes to ``CTRL``, counts
+the hints that the bridge takes and those it ignores, and fails a run when a
+stashed partial write whose stash went ahead reaches memory with partial
+strobes.
+
+The agents keep agent rule 10. An agent declines a stash snoop while it has
+any transaction on the line (a request not yet completed, whether in flight,
+parked, waiting or refused and waiting for its grant, or a done-ack not yet
+sent). With an eviction pending it holds the snoop until the drop-ack and then
+answers it as a fresh one. From its accept until it has sent the fill's
+done-ack, it sends no request or eviction for the line. The knob
+``pct_stash_decline`` adds declines at will: 0 accepts whenever the rule
+allows, and 100 always declines. An agent flags a stash snoop for a line it
+holds, a stash fill that is not in E with txn 0, a fill it did not ask for or
+accept, and an accepted stash with no fill within its 20,000-cycle timeout.
+It counts its accepts, declines and stash fills.
+
+Every stash test compares the moves of ``CNT_STASH_ACCEPTED``,
+``CNT_STASH_DECLINED`` and ``CNT_STASH_DROPPED`` with the model's counts, and
+with the test's own numbers where it gives them. The tests run on both builds
+except ``stash_count_mode`` (large) and ``stash_target_out_of_range``
+(small). The last column gives the row of the stash review in
+``doc/design_review.rst`` that a test covers. ``stash_latency_idle`` and
+``throughput_stash_mix`` print their figures in the run log, and no figures
+are given here.
+
+.. list-table:: Stash tests
+   :header-rows: 1
+   :widths: 26 62 12
+
+   * - Test
+     - What it drives and checks
+     - Row
+   * - ``stash_accept``
+     - Six whole-line stashed writes to idle uncached lines, each into
+       another agent. The stash snoop must be the write's only snoop, and
+       the target accepts, gets both fill beats back to back, sends done-ack
+       and holds E with an entry in the snoop filter. Its load and store then
+       send no request, and another agent's load finds it as owner.
+     - none
+   * - ``stash_decline``
+     - The same writes, two of them partial, with every agent declining.
+       Nothing is cached, the line has no entry, a partial write reaches
+       memory with every strobe, and the lines are then fetched in E as
+       usual.
+     - none
+   * - ``stash_target_in_flight``
+     - The target's fetch is held in the fabric when the stash snoop
+       arrives, so it declines and is filled afterwards. In a second round
+       the target's fill is held, so a partial stashed write waits behind
+       it, recalls the target and stashes into it after its answer.
+     - none
+   * - ``stash_target_parked``
+     - Trackers are full and the target's fetch is parked behind three
+       others. The target declines, nothing is refused, and the fetch ends
+       in E.
+     - none
+   * - ``stash_target_waiting``
+     - The stash snoop is held while the target's load (whole-line write) or
+       store (partial write) waits in the line's wait list. The request is
+       not served during the stash phase, the target declines, and it then
+       gets exactly one completion.
+     - none
+   * - ``stash_target_refused``
+     - The park is full, the target's fetch is refused and its resend grant
+       is held. The target declines, resends only after its answer and
+       exactly once, and ends in E.
+     - 51
+   * - ``stash_evict_crossing_kill``
+     - The target's kill or recall is held and the target drops or flushes
+       the line, and in the last round its drop-ack is held as well. No
+       stash snoop may leave on the absorbed eviction alone or queue behind
+       the held snoop. It follows the target's own answer and is accepted.
+     - 47
+   * - ``stash_count_mode``
+     - Large build. The agents share the line and the slice has four snoop
+       credits, so the kill-all is still going out when the target answers. Rounds with the target's
+       kill-all held while it evicts, with a target that is no sharer, and
+       with a decline. Each agent gets one kill-all, the stash snoop waits
+       for the target's answer, and after an accept the next writer snoops
+       the target alone. Prints the gap from the last kill-all to the stash
+       snoop.
+     - 47
+   * - ``stash_bresp_before_accept``
+     - Every other write-back entry holds a flush with a slow response, and
+       the stash snoop is held, so BRESP leaves first. A late flush must not
+       get an entry until the stash fill's second beat (or the decline in
+       the second round), and the fill must carry the stashed line. Prints
+       the cycles of BRESP, the answer and the late flush.
+     - 48
+   * - ``stash_listed_sharer``
+     - The target is a sharer, an E owner, an O owner, or a sharer beside an
+       O owner (partial write), with random fabric delays, and declines in a
+       fifth round. The target gets one kill, the other holder one kill or
+       recall, and the stash snoop follows the target's answer.
+     - none
+   * - ``stash_owner_partial``
+     - Partial stashed writes with the target as M, O or E owner, and with
+       another agent as M owner. The owner is recalled once, the stash snoop
+       follows the target's recall or goes out with the other owner's, and
+       memory gets the merged line with every strobe.
+     - none
+   * - ``stash_partial_no_owner``
+     - Partial stashed writes to uncached and shared lines, and with
+       speculative reads off (once declined). Exactly one memory read of the
+       line supplies the rest, and memory gets every strobe.
+     - none
+   * - ``stash_no_way``
+     - Whole and partial stashed writes that miss in a full set, and one
+       whose only invalid way is held by a fetch. They are dropped and
+       counted, take no victim, leave no entry, and a partial one writes
+       only its own strobes. A hit in the full set keeps its way and is
+       accepted.
+     - none
+   * - ``stash_target_out_of_range``
+     - Small build. Targets 8, 9, 31 and 12 (partial). Each write ends OKAY
+       with one class 6 record of its line and no stash snoop. Refused
+       writes with a hint log only their own record, and a hint with the
+       enable clear logs nothing.
+     - none
+   * - ``stash_enable_cleared``
+     - ``CTRL.STASH_EN`` cleared or set after the AW handshake while the
+       line is busy, and clear or set at it. Only the enable at AW counts,
+       and a stash that was taken runs to its end.
+     - 52
+   * - ``stash_snoop_credits``
+     - One snoop credit. Stashes to a target among four sharers and beside
+       five, a stash snoop waiting while credits are withheld, then random
+       traffic with 30 % declines. No stash snoop leaves without a credit,
+       credits held plus snoop flits in the fabric never pass one, and more
+       than 20 stash snoops must be answered.
+     - none
+   * - ``stash_reset_mid``
+     - Three resets under random stash traffic, with a directed stash held
+       at its snoop, its fill or its done-ack. A stashed write offered in
+       the first cycle after reset is served after link-up and accepted,
+       ``CTRL`` reads its reset value and the counters read 1, 0 and 0.
+     - none
+   * - ``stash_io_ordering``
+     - ``io_ordering`` with every write stashed into one poller, which
+       declines a quarter of them, and a second poller that is never named.
+       The flag order must hold, with some accepts and some declines.
+     - none
+   * - ``stash_random_mix``
+     - Random agent traffic with atomics, and random I/O reads and writes
+       with stash hints to any agent, on pools of 8, 4 (long delay) and 16
+       lines. Needs at least 10 accepts (1 in the long-delay run) and 10
+       declines. Prints the I/O and stash counts.
+     - none
+   * - ``stash_latency_idle``
+     - Whole-line and partial stashed writes to idle lines at an idle slice,
+       and whole-line writes to a line with an E owner, with memory at a
+       fixed 20 cycles. The first snoop must leave within 6 cycles of the
+       bridge's offer, and on an uncached line it must be the stash snoop.
+       Prints the stash snoop's cycle, and the cycles from AW to the first
+       fill beat at the target and to BRESP.
+     - 49, 50
+   * - ``throughput_stash_mix``
+     - The throughput traffic with whole-line stashed writes to random lines
+       and targets, about one every 40 cycles. No target. Prints the stashes
+       in the window, the outbound data link's idle cycles while a stash
+       fill or an agent's fill was owed, and how often stash fills were
+       refused the write-back array's read port.
+     - 53
+   * - ``stash_on_lost_directory``
+     - A stashed write to a shared-by-all line (accepted, then declined), and
+       misses in a set with a freshly retired way, with room (accepted) and
+       full (dropped). Recover goes to every agent, and the stash snoop
+       follows the target's recover answer.
+     - none
+
+The tracker check holds every stashed write to the tracker bound with the
+stash terms (see Tracker under Formal properties) in each of these tests.
+
 Results
 -------
 
@@ -1180,6 +1403,45 @@ specification.
        phase (events of class 4 and 5 with the line, data delivered and
        written unchanged).
 
+For stashes the testbench's reference holds a stashed copy's write-back
+entry from its ``mw_done`` until both its B and the end of its stash are in.
+An entry that
+is allocated or reserved while held, a stash end or stash fill read of an
+entry that holds no stash, a stash fill that reads its tracker's slot, and a
+stash fill that starts with fewer than two data credits all fail the run.
+``test_stash_release`` ends stashes by decline and by the fill's read, each
+before and after B, the last with the rest of the buffer full.
+``test_stash_port`` puts stash fills beside a backlog of AXI W, and both must
+get turns at the read port. ``test_stash_router`` withholds data credits
+while a stash fill waits, which must not ask for the port or hold up the
+write-backs, and checks its done-ack name at send.
+``test_stash_port_after_reset`` lets the first stash fill after reset ask for
+the port in the cycle of the first AW, and the fill must win that turn.
+A random phase adds stashed copies with 30 % declines, and the run fails
+without a stash fill and a decline.
+
+Engine unit testbench
+~~~~~~~~~~~~~~~~~~~~~
+
+``tb_engine`` drives the tracker array from its ports. Its stash cases
+(``tb_engine_stash.svh``) check the decision, the snoops, the fill and the
+counter pulses of a stashed write. An accepted stash to an uncached line
+sends its stash snoop two cycles after the lookup result (cycle 6), reads no
+memory for a whole line, and sends the fill in E with txn 0 from the
+write-back entry that ``mw_done`` named, only after that ``mw_done``, named
+by a done-ack entry. The entry is written with the target as owner after
+``fill_done``. A decline sends one stash end for that entry and releases
+the line after it, and a stash with no way is dropped and runs unstashed.
+Further cases cover a stash snoop that waits for the target's own kill,
+recall, kill-all or recover answer and not for its eviction, partial writes
+merged from the speculative read, from a read of the tracker's own or from a
+recalled owner, BRESP before the stash snoop has a credit, a full done-ack
+table (the fill names its tracker), the target's eviction of its new copy
+before the hand-off, two stash ends asked in one cycle (round robin), and
+stash-accepts that no stash snoop asked for (to a free tracker, before the
+target's kill answer, to an unstashed write), which must be logged as class 3
+and not taken as answers.
+
 Atomic ALU unit testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1222,6 +1484,16 @@ offered in the first cycle after reset and link-up raised later. The run then
 checks that each stimulus class was reached. Seeds ``io_mix_a``, ``io_mix_b``
 and ``io_mix_c`` run in both builds.
 
+A last phase sends stash hints, first directed and then on 60 % of random
+writes while ``stash_enable_i`` flips at random. A write must reach the home
+with ``stash`` set exactly when its hint, the enable at its AW handshake, a
+supported access and a target below ``NUM_AGENTS`` all hold, and with the
+target it was given. A target out of range must raise one error event with
+the line before the write reaches the home. The run fails unless it saw
+stashes, hints with the enable low, refused accesses with hints, the enable
+cleared and set after an AW handshake, and in the small build a target out of
+range.
+
 Register block unit testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1239,6 +1511,13 @@ then mixes APB traffic, error bursts that overflow the log, counter events,
 retire pulses, injection answers and resets for 60,000 cycles, and the run
 fails unless every cover point was reached. Seeds ``regs_mix_a`` and
 ``regs_mix_b`` run in both builds.
+
+The model also checks ``stash_enable_o`` in every cycle. A directed stash
+part sets and clears ``CTRL.STASH_EN`` with and without ``SPEC_READ_EN`` and
+with byte 0 unwritten, fires the three stash events in mixed combinations, and
+reads each count from its own counter alone, with the release 1.0 counters
+still zero. ``COUNTER_CLEAR`` and a reset then clear them, and
+``stash_enable_o`` is high again after the reset.
 
 Snoop filter and ingress error cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1270,6 +1549,21 @@ Done-ack ways                Two lost tags and a lost directory field in ways he
                              a shared-by-all entry.
 ===========================  ============================================================
 
+A stash phase runs the random traffic with 60 % of the lookups without
+``alloc`` stashing, then on one hot set so that stashes find every way taken,
+then with injected errors, and the model predicts ``stash_way`` and the way
+of every result. The run fails unless a stash found no way and a stash
+reported recover. Directed stash cases (``tb_sf_stash.svh``) then check that
+a stash result never parks or asks for a victim: a stash hit holds its way
+like any hit, a stash miss takes an invalid way that nobody holds or holds
+nothing and leaves the victim pointer alone, a decline writes the way
+invalid and a give-back frees it, and an accepted stash's way stays busy
+under its done-ack entry until that gives it back. A stash miss from the lane
+and one looked up again race for the last invalid way at offsets of up to
+three cycles, and the first in the bank's queue must get it. With a retired
+way and a shared-by-all entry in the set, stash lookups report recover and
+still take an invalid way.
+
 The ingress testbench checks every allocation's op, line and
 ``alloc_args_o`` against its flit, a speculative read with every lookup of a
 fetch, atomic or I/O read when the memory master can take it and none for an
@@ -1300,6 +1594,17 @@ reach its allocation in as many cycles as one sent to a quiet front end (two
 cycles from the link). The testbench builds the park from the simulation
 models of its register-file macros, as synthesis does in the large build, so
 the read-ahead and the pass-through run in the form that is taped out.
+
+A stash phase adds stash hints to 60 % of the I/O writes on two hot lines,
+so that stashed writes wait and are woken, while the speculative-read enable
+toggles. Lane R must set ``stash`` in the lookup of every stashed write, new
+or woken, pass the hint and target to the allocation, and issue a
+speculative read for a stashed partial write as for an atomic and none for a
+stashed whole-line write. A lone stashed partial write must look up and read
+in the same cycles as a lone I/O read, and a stashed whole-line write must
+look up when an unstashed write does. The run fails unless it saw stash
+lookups, woken ones among them, stash speculative reads and whole-line
+stashes.
 
 One-line faults
 ---------------
@@ -1369,7 +1674,13 @@ allows. A waived row still runs in ``make mutants`` and is reported as waived.
        directory arrays, which are far too large for the proof.
 
 CI runs every row of the table with ``make mutants``. The table below gives
-each row's result on the revision in its caption. A row is caught when its
+each row's result on the revision in its caption. Rows M51 to M60 were drawn
+over the stash changes after that revision with ``dv/bin/mutants draw 10
+stash_draw "front sf engine data bi regs io" any f707310``, and their results
+come from one ``make mutants`` run on the working tree that became revision
+548378c. M51 and M60 survive and are listed in ``dv/known_failures.txt``,
+because both are equivalent by reading and no miter of them finished (see
+the known issues). A row is caught when its
 test fails a check on the faulty copy (the testbench's cycle watchdog
 included). A copy that does not build, or a run stopped by the runner's
 900 s wall-clock limit, is not a catch and fails the target. A proof row
@@ -1417,6 +1728,16 @@ counts one miter for each instance that it proves.
    M48  engine  sph_tracker.sv:322         ``unit_engine_small``                         caught
    M49  sf      sph_sf_pipe.sv:332         ``unit_sf_small``                             survived, waived
    M50  engine  sph_tracker_victim.sv:43   ``top_small.victim_under_load.two_sets_a``    caught
+   M51  engine  sph_tracker_stash.sv:130   ``unit_engine_small``                         survived, known
+   M52  engine  sph_engine_ports.sv:413    ``unit_engine_small``                         caught
+   M53  engine  sph_engine_ports.sv:429    ``top_small.smoke.first``                     caught
+   M54  engine  sph_tracker.sv:323         ``unit_engine_small``                         caught
+   M55  engine  sph_tracker_stash.sv:121   ``unit_engine_small``                         caught
+   M56  sf      sph_sf_lookup.sv:213       ``unit_sf_small``                             caught
+   M57  data    sph_mem_wb_issue.sv:275    ``unit_mem_small``                            caught
+   M58  data    sph_mem_wb_issue.sv:277    ``unit_mem_small``                            caught
+   M59  sf      sph_sf_lookup.sv:201       ``unit_sf_small``                             caught
+   M60  sf      sph_sf_pipe.sv:132         ``unit_sf_small``                             survived, known
    ===  ======  =========================  ============================================  =============================
 
 Deliberate test bugs
@@ -1762,6 +2083,16 @@ A point is hit when any passing run of either build hits it.
        cycles, and a data packet starts within 4 cycles of the credit that
        makes two.
      - ``fills_stalled_on_credits``
+   * - ``sph_tb_cover.stash_after_target_answer_c``
+     - 47
+     - A stash snoop leaves for an agent that the same tracker snooped for
+       the same line in the first phase.
+     - ``stash_listed_sharer``, ``stash_evict_crossing_kill``
+   * - ``sph_tb_cover.stash_bresp_before_answer_c``
+     - 48
+     - A stashed write's B response leaves while a stash snoop of its line is
+       unanswered.
+     - ``stash_bresp_before_accept``
 
 The park's points below read the ingress occupancy probe
 (``park_used_o``, ``park_kept_o``) and two lane R signals, because a parked
@@ -1795,7 +2126,8 @@ The remaining rows have no point at the ports. Rows 16, 23 and 26 are not
 cases that a run can reach (a documented limit, the macro map and the code
 structure). The scrub race of row 7 and the busy-way error of row 21 happen
 inside the snoop filter pipeline, and the snoop filter unit testbench checks
-them directly.
+them directly. Rows 49 to 53 of the stash review have no point, and the tests
+named for them in the stash test table check them directly.
 
 Request covergroup
 ~~~~~~~~~~~~~~~~~~
@@ -1848,6 +2180,22 @@ exclusion. The exclusions are:
 
 The gate writes every bin with its count per build into
 ``coverage_bins.txt`` of the output folder.
+
+Stash covergroup
+~~~~~~~~~~~~~~~~
+
+``stash_outcomes_cg`` counts every stash that the reference model has seen to
+its end, by its ``outcome`` (``accept`` at the fill's done-ack, ``decline``
+or ``drop``) and by the kind of its write's ``first_phase``: ``none``,
+``pointer`` for kills and recalls of listed holders (pointers or presence
+bits), ``count`` for a count-mode kill-all, and ``recover``. The cross
+``outcome_x_first_phase`` is gated like the request crosses, with these
+exclusions:
+
+* ``accept`` and ``decline`` with ``count`` in the small build, which has no
+  count mode.
+* ``drop`` with ``count`` or ``pointer``, because a stash is dropped only on a
+  miss, and a miss lists no holder while a count-mode line hits its own way.
 
 The gate
 ~~~~~~~~
@@ -2106,8 +2454,9 @@ excluded bin was hit.
 Formal properties
 -----------------
 
-We prove five units with SymbiYosys at reduced sizes: the ingress, the hazard
-unit, the done-ack table, the release stage and one tracker. Each proof top wraps the unit, drives it from free
+We prove six units with SymbiYosys at reduced sizes: the ingress, the hazard
+unit, the done-ack table, the release stage, the write-back buffer's stash
+hold and one tracker. Each proof top wraps the unit, drives it from free
 inputs that only the environment rules below restrict, and keeps a small model
 of what its ports have seen. The properties are written twice in the proof
 top, as immediate assertions for the proof and as concurrent assertions for
@@ -2414,6 +2763,39 @@ Both bounds are tight: the proof fails with either one cycle lower, and the
 simulator run reaches both. This is the part of a tracker's hold time that
 the release stage owns.
 
+Write-back stash hold
+~~~~~~~~~~~~~~~~~~~~~
+
+The ``wb_stash`` set proves ``sph_mem_wb`` with ``sph_mem_wb_issue`` at 2
+entries (2 agents and 2 trackers) by abc pdr, from reset. Lines are one bit
+wide and data is tied to zero, because no property reads them. The proof top
+passes on only the requests that the buffer's neighbours may make: data for
+entries that expect it, cancels of open reservations, B for writes on AXI,
+and stash ends and stash fill reads only for an entry whose stashed copy is
+done and whose stash is still open. It keeps a reference of each entry's
+use, in which an entry frees at its B or its cancel, and a stashed copy's
+entry only once its B and the end of its stash (a stash end, or the end of
+the stash fill's read) are both in.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - What it checks
+   * - ``offer_free``
+     - No entry in use is offered for an allocation, a copy or a
+       reservation.
+   * - ``held_as_reference``
+     - The entries that the buffer holds, pending or held for a stash, are
+       exactly those in use in the reference.
+   * - ``done_entry_copied``
+     - ``mw_done`` names only an entry whose copy is under way.
+
+The simulator run drives the proof top with random inputs for 20,000 cycles
+with a reset halfway, and fails unless it saw a stashed copy, a stash fill, a
+stash end, and stashes that ended both after and before their B.
+
 Tracker
 ~~~~~~~
 
@@ -2467,6 +2849,8 @@ through. The proof does not cover a tracker that receives them.
        upgrade, the old value for an atomic, the line for an I/O read, none
        for an I/O write), and a completion with data has memory or a recall as
        its source. A held miss snoops nobody, or every agent with a recover.
+       A stash snoop as the first job goes to the stashed write's target
+       alone, which no other job snoops, and its answer is not owed.
    * - ``wake_a``
      - After a park or a refusal, the line's bank wakes within *V*, unless it
        woke since the lookup.
@@ -2510,6 +2894,15 @@ lookup ends in a park or a refusal ends at the next relook taken, and must
 take at most the bracketed round term that the bound counts *P* times. The last
 segment ends when the tracker is free and must take at most the rest of the
 bound. The sum of the segments is the bound, whatever the number of parks.
+
+The proof ties the stash off. It assumes that no allocation carries a stash,
+that no decision has ``stash_go`` or ``stash_whole`` and that no agent sends
+stash-accept, and its invariants add that the state flags of the tracker's
+stash submodule are all clear. The proofs therefore cover unstashed transactions
+only. A stashed write is held to the bound in simulation alone, where the
+tracker check adds *S* + *D* + 3\ *A* to its last segment and to its whole
+hold: the stash snoop's answer, the target's done-ack, and three port waits
+for the stash fill.
 
 Two sets make the proof. The ``invariant`` set (abc pdr, complete, from
 reset) proves that the state decode is one-hot, so that a relook is asked
@@ -2598,7 +2991,9 @@ The first table is the CI run of ``make formal`` on the revision in its
 caption, and the second a run of ``make formal-full``, which CI does not run.
 The tracker's last row is the line that ``make formal-full`` prints when both
 of its conditions hold. The times are wall times on a shared machine, with
-the mutants and the coverage tests running beside the CI proofs.
+the mutants and the coverage tests running beside the CI proofs. The
+``wb_stash`` set and its simulator run came after that revision and are not
+in the tables.
 
 .. list-table:: Formal results (``make formal``, revision 73be461)
    :header-rows: 1
