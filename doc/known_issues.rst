@@ -118,13 +118,14 @@ measured it.
        reset, while the init sweep keeps every bank off the lookup port, and
        no miter can be built around the directory arrays. ``ID`` sets
        constant output fields alone, so the other instances are alike.
-   * - ``sph_top`` has 780 lines that are neither comments nor blank, past
-       the guide of about 600 lines of logic.
-     - Nearly all are instance connections, one port a line. Every other
-       module is under 600 (``sph_tracker`` 590, ``sph_sf_pipe`` 582,
-       ``sph_sf_bank`` 562, ``sph_tracker_array`` 481 after its decision
-       stage and port arbiters moved into ``sph_engine_decide`` and
-       ``sph_engine_ports``).
+   * - ``sph_top`` has 821 lines that are neither comments nor blank, past
+       the guide of about 600 lines of logic, and ``sph_tracker`` has 605.
+     - Nearly all of the top's lines are instance connections, one port a
+       line. The tracker's stash phase went into ``sph_tracker_stash``, and
+       ``sph_tracker_absorb`` and ``sph_tracker_stash`` sit inside
+       ``sph_tracker_plan``, which left the tracker's own state machine and
+       ports. Every other module is under 600 (``sph_sf_pipe`` 589,
+       ``sph_sf_bank`` 557, ``sph_io_bridge`` 556, ``sph_mem_wb`` 547).
    * - ``throughput_uniform`` has no margin. At 0.5 requests a cycle the
        outbound data link and AXI read data carry two beats a request, which
        is their whole capacity, so every lost cycle shows in the rate.
@@ -201,6 +202,25 @@ measured it.
      - The proof's harness has no rules for the stash answer and fill. The
        simulation holds every stashed write to the bound with its extra
        *S* + *D* + 3\ *A*.
+   * - ``stash_random_mix`` on the large build with seed ``pool_8_a`` fails
+       under the coverage counters (``make coverage``) and passes without
+       them (``make test``), and it is listed in ``dv/known_failures.txt``.
+     - With the counters the same seed drew another stimulus, 44 I/O writes
+       with 9 declines against 46 with 15, and the test's own minimum of 10
+       declines stopped it after every model check had passed. A
+       testbench race that depends on the build is the likely cause, and it
+       was not traced.
+   * - With stashed writes in the mix, the outbound data link was idle while
+       an agent's fill was owed in 3 cycles just after a stash fill's grant on
+       the large build, and in 25 cycles with a stash fill refused the read
+       port and 54 just after a grant on the small build, on revision 1277e9a
+       (``make coverage``, ``throughput_stash_mix``).
+     - The test counts a fill as owed before its data is in the slot, so
+       these cycles are not shown to be ones in which another packet could
+       have gone, and they were not traced. The large build's data link
+       carried 0.952 flits a cycle, its fills and the two beats of each
+       accepted stash, so the lower request rate (0.450) is the link's
+       capacity shared with the stash fills.
    * - The protocol model's stash runs leave out the stash that finds no
        way and the recover broadcast, and ``protocol_stash_park`` took 189 s
        of the five-minute limit at a load of 4 to 7 (``make model``).

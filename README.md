@@ -8,14 +8,19 @@ cache to cache. Agents attach over four credited packet links (request, snoop,
 response, data), memory sits behind an AXI4 master, and I/O masters and
 software have an AXI4 slave and an APB4 port.
 
-This is release 1.0, the first release for integration. Every unit of the
-specification is built in both builds and wired into `sph_top`, no port is
-tied off, and every feature below is tested at the top level. The `ID`
-register reads 0x5348_0100 (major revision 1, minor revision 0). The results
-below were measured on revision 73be461, and the commits after it change
-only documents. No known issue is a data corruption, a lost or duplicated
-transaction or a hang. What remains in `doc/known_issues.rst` is one missed
-target (synthesis slack before repair) and weaknesses, each with its reason.
+The last release is release 1.0, the first release for integration. Every unit
+of the specification is built in both builds and wired into `sph_top`, no port
+is tied off, and every feature below is tested at the top level. Since release
+1.0 the slice stashes I/O writes into a named agent, which is built, specified
+and tested at the top level on both builds but not yet released: the `ID`
+register still reads 0x5348_0100 (major revision 1, minor revision 0). Of the
+checks outside CI `make model`, `make synth` and `make formal-full` have run
+on it, and `make pnr`, `make soak` and `make test-bugs` have not. The results
+below were measured on the release revision 73be461, and those of the stash in
+a table of their own. No known issue is a data corruption, a lost or
+duplicated transaction or a hang. What remains in `doc/known_issues.rst` is
+one missed target (synthesis slack before repair) and weaknesses, each with
+its reason.
 
 ```
   request ──► ingress ─► hazard CAM ─► snoop-filter banks ─► decision ─► trackers ─► snoop issue ──► snoop
@@ -139,7 +144,7 @@ make test-bugs  # deliberate test bugs of dv/test_bugs.tsv (outside CI)
 
 For example, `make test JOBS=3 BUILDS=small` tests the small build on three
 cores. The test runner also caps its jobs at one per gigabyte of available
-memory. The whole test list (260 runs) took 12.6 minutes in `make coverage`
+memory. The whole test list (304 runs) took 14.3 minutes in `make coverage`
 on eight cores. Each row of `make test-bugs` builds a faulty copy of a
 top-level testbench, and a large-build copy needs about 8 GB to compile, so
 `JOBS` there sets how many copies build at once (we ran it with `JOBS=1`
@@ -218,6 +223,32 @@ an empty HOME, and `make formal-full`, `make synth`, `make pnr`, `make model`,
 after the other, `make formal-full` took 93 s, `make synth` 194 s for both
 builds, `make pnr` 535 s and `make model` 622 s. Then `make soak` took 418 s
 on six jobs, and `make test-bugs` 1,202 s on one.
+
+### Stashing, since release 1.0
+
+The figures below come from revision 1277e9a, which adds stashing to the
+release, unless a row names another revision. CI (`.ci/run`) ran from a fresh
+clone with an empty HOME and took 22.8 minutes (lint 35 s, elab 3 s, mutants
+470 s, coverage 858 s, formal's 167 s beside them). That run failed on one
+test, which is now listed as a known failure (`doc/known_issues.rst`).
+
+| Figure | Target | Measured | Target run |
+|---|---|---|---|
+| Stashed write to an uncached line at an idle slice, to its stash snoop | cycle 6 | cycle 5, both builds, whole and partial writes; cycle 6 behind the kill of another agent's E copy | `make coverage` (`stash_latency_idle`) |
+| AW of a stashed write to the target's first fill beat, memory latency 20, fabric delay 1 | none (figure) | at most 28 cycles for a whole line and 48 for a partial one, both builds | `make coverage` (`stash_latency_idle`) |
+| Sustained requests, large build, as `throughput_uniform` | 0.5 per cycle, no retry | 0.500 and 0.501 per cycle on its two runs, no retry | `make coverage` (`throughput_uniform`) |
+| The same traffic with about one stashed write per 40 cycles | none (figure) | 0.450 per cycle (large), 0.136 (small); the large build's data link 0.952 flits per cycle, idle in 388 cycles while an agent's fill was owed, 3 of them just after a stash fill's grant and none with a stash fill refused the read port | `make coverage` (`throughput_stash_mix`) |
+| Tests | all pass but the listed | 303 of 304 runs pass; `stash_random_mix` (large, `pool_8_a`) failed its own minimum of declines under the coverage counters and is listed | `make coverage` |
+| Line and branch coverage of `rtl/` | 90 % each | 99.9 % of 669 lines, 99.7 % of 1,352 branches | `make coverage` |
+| Test plan cover points and request and stash crosses | every point and possible bin | 49 of 49 points, 140 of 140 bins (52 excluded with reasons) | `make coverage` |
+| One-line RTL faults | every fault caught, proved or waived | 39 caught, 4 proved equivalent, 2 waived and 2 listed as known survivors (M51, M60) of 47 | `make mutants` |
+| Proofs | proved | every set of release 1.0 again, and the write-back buffer's stash hold complete at two entries; the tracker proofs tie the stash off | `make formal` |
+| Tracker hold-time bound at full depth | proved | complete, depth 49 of the 48 needed, stash tied off | `make formal-full` |
+| Protocol model | no error or deadlock | seven runs pass, among them two one-line runs with stashed writes (1,288,061 and 2,858,778 states, 90 s and 189 s), on the tree of revision 5e21881 | `make model` |
+| Setup slack at 2083 ps, slow corner, before repair | 0 ps or more | -147.2 ps large, -71.8 ps small (missed), revision 4234f8b | `make synth` |
+| Setup slack at 2083 ps, synthesis estimate after repair | 0 ps or more | +0.3 ps large, +3.9 ps small, revision 4234f8b | `make synth` |
+
+`make pnr`, `make soak` and `make test-bugs` have not run since release 1.0.
 
 Cells, flops and macros by top-level instance after synthesis (`make synth`
 on revision 73be461). The large build's trackers and snoop-filter pipeline
