@@ -550,7 +550,7 @@ class StashTests extends ModelRaceTests;
     expect_memory_current(line);
   endtask
 
-  // Review row 41. The target is snooped in the first phase, the snoop is held
+  // Design review row 47. The target is snooped in the first phase, the snoop is held
   // in the fabric, and the target evicts meanwhile. The stash snoop must wait
   // for the target's own answer, not for the absorbed eviction.
   //   round 0  sharer in S beside another, whole-line write: kill, drop
@@ -688,7 +688,7 @@ class StashTests extends ModelRaceTests;
     drain_caches();
   endtask
 
-  // Review row 42. The stashed write's memory write is answered at once while
+  // Design review row 48. The stashed write's memory write is answered at once while
   // its stash snoop is held, and every other write-back entry holds a flush
   // with a slow write response. A flush of one more line must wait until the
   // stash has ended, and the stash fill must carry the stashed line. In the
