@@ -178,8 +178,17 @@ measured it.
      - The stash logic itself adds one path near the limit (the stash
        target into the snoop unit's head, -3.9 ps before repair on the small
        build). The other paths moved with the new cell mapping, as the
-       synthesis document describes. The layout was not run on the stash
-       revision.
+       synthesis document describes.
+   * - The small build's layout misses setup at the slow corner by 73.8 ps
+       on revision b399316, where release 1.0 met it by 16.6 ps (``make
+       pnr``). Hold is met at both corners, every net is routed with no DRC
+       violation, the routed netlist is equivalent to the RTL and the
+       gate-level tests pass.
+     - The worst path runs from one snoop-filter way's macro to another's in
+       bank 1, a path that the stash did not change. It moved with the new
+       cell mapping, which is what the synthesis estimate of +3.9 ps after
+       repair left room for. This is the first layout of the stash revision,
+       and no RTL change was tried on it.
    * - Faults M51 and M60 survive their tests and are listed in
        ``dv/known_failures.txt`` (``make mutants``).
      - Both are equivalent by reading. M51 sets a stash flag at a tracker's

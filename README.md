@@ -14,13 +14,14 @@ is tied off, and every feature below is tested at the top level. Since release
 1.0 the slice stashes I/O writes into a named agent, which is built, specified
 and tested at the top level on both builds but not yet released: the `ID`
 register still reads 0x5348_0100 (major revision 1, minor revision 0). Of the
-checks outside CI `make model`, `make synth` and `make formal-full` have run
-on it, and `make pnr`, `make soak` and `make test-bugs` have not. The results
-below were measured on the release revision 73be461, and those of the stash in
-a table of their own. No known issue is a data corruption, a lost or
+checks outside CI `make model`, `make synth`, `make formal-full` and `make
+pnr` have run on it, and `make soak` and `make test-bugs` have not. The
+results below were measured on the release revision 73be461, and those of the
+stash in a table of their own. No known issue is a data corruption, a lost or
 duplicated transaction or a hang. What remains in `doc/known_issues.rst` is
-one missed target (synthesis slack before repair) and weaknesses, each with
-its reason.
+one missed target of release 1.0 (synthesis slack before repair), one of the
+stash revision (the small layout's setup slack at the slow corner), and
+weaknesses, each with its reason.
 
 ```
   request ──► ingress ─► hazard CAM ─► snoop-filter banks ─► decision ─► trackers ─► snoop issue ──► snoop
@@ -247,8 +248,13 @@ test, which is now listed as a known failure (`doc/known_issues.rst`).
 | Protocol model | no error or deadlock | seven runs pass, among them two one-line runs with stashed writes (1,288,061 and 2,858,778 states, 90 s and 189 s), on the tree of revision 5e21881 | `make model` |
 | Setup slack at 2083 ps, slow corner, before repair | 0 ps or more | -147.2 ps large, -71.8 ps small (missed), revision 4234f8b | `make synth` |
 | Setup slack at 2083 ps, synthesis estimate after repair | 0 ps or more | +0.3 ps large, +3.9 ps small, revision 4234f8b | `make synth` |
+| Small build layout, slow corner (WC), revision b399316 | no negative slack | setup -73.8 ps (missed), hold +22.8 ps | `make pnr` |
+| Small build layout, fast corner (BC), revision b399316 | no negative slack | setup +758.2 ps, hold +17.4 ps | `make pnr` |
+| Small build layout, revision b399316 | all nets routed, no DRC violation | 0 unrouted nets, 0 router DRC violations, 142,661 um2, 66.7 % utilization, 252,358 cells, 51 macros | `make pnr` |
+| Routed netlist of the small build, revision b399316 | equal to its RTL | equivalent | `make pnr` |
+| Synthesized netlist of the small build from X, revision b399316 | one top-level test, control outputs known | `smoke` and `random_mix` pass with the reference model, every control output known out of reset | `make pnr` |
 
-`make pnr`, `make soak` and `make test-bugs` have not run since release 1.0.
+`make soak` and `make test-bugs` have not run since release 1.0.
 
 Cells, flops and macros by top-level instance after synthesis (`make synth`
 on revision 73be461). The large build's trackers and snoop-filter pipeline
