@@ -185,10 +185,11 @@ measured it.
        violation, the routed netlist is equivalent to the RTL and the
        gate-level tests pass.
      - The worst path runs from one snoop-filter way's macro to another's in
-       bank 1, a path that the stash did not change. It moved with the new
-       cell mapping, which is what the synthesis estimate of +3.9 ps after
-       repair left room for. This is the first layout of the stash revision,
-       and no RTL change was tried on it.
+       bank 1. It was not traced through the logic, so it is not known
+       whether the stash's change to the lookup result lengthened it or the
+       new cell mapping moved it. The synthesis estimate after repair had
+       left only 3.9 ps. This is the first layout of the stash revision, and
+       no RTL change was tried on it.
    * - Faults M51 and M60 survive their tests and are listed in
        ``dv/known_failures.txt`` (``make mutants``).
      - Both are equivalent by reading. M51 sets a stash flag at a tracker's
