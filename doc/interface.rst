@@ -266,8 +266,8 @@ All ports are synchronous to ``clk_i`` except ``rst_ni``. Flit widths are in
      - Snoop flit present
    * - ``snp_flit_o``
      - out
-     - 70
-     - 64
+     - 77
+     - 69
      - ``snp_flit_t``
    * - ``snp_credit_i``
      - in
@@ -988,12 +988,15 @@ on them and does not check them all.
    An O holder with an upgrade pending that gets forward-shared forwards and
    stays in O, so its upgrade is still served as one from the owner.
 #. An upgrade is sent only from S or O. The answer is upgraded when the agent
-   still holds its copy at the slice's decision, and otherwise a fill in M.
+   still holds its copy at the slice's decision, and otherwise a fill in M or a
+   forward in M from the owner.
    The agent accepts either.
 #. Resend grants are counted and kept, whether they arrive before or after the
    retry they answer. An agent resends a refused request (with ``resend`` set)
    only while it holds both a retry and a grant, and then spends one of each.
    It may pick any of its refused requests. A resent request is never refused.
+   A refused upgrade whose copy is killed before its resend is resent as
+   fetch-owned.
 #. The requester sends done-ack, with the completion's home id, once it has
    the whole completion (both beats of a data packet).
 #. A stash snoop is accepted only when the agent has no transaction on the
@@ -1310,7 +1313,10 @@ A fetch-shared, fetch-owned, atomic, I/O read or stashed partial I/O write (see
 write-back of that line pending issues a memory read before its lookup, when
 speculative reads are enabled (the default). The slice may also issue one for
 a request woken from a wait list. If the lookup then finds an owner, or a
-flush supplies the data, the read's data is dropped when it returns.
+flush supplies the data, the read's data is dropped when it returns. A
+speculative read that has not gone on AR when the lookup finds an owner may be
+cancelled. It then counts in neither ``CNT_MEM_READS`` nor
+``CNT_SPEC_DROPPED``.
 
 
 Memory side
@@ -1334,9 +1340,9 @@ the hazard unit before the read's request is still without its B response.
 This includes a flush that passes the hazard unit in the same cycle as a
 request for its line, because the flush counts as the earlier of the two. A
 write-back that passes after the request may wait on AW until the read has
-gone on AR, so no read and write of one line are open on AXI together. The
-memory therefore need not order accesses to one address. Read data of different IDs
-may be interleaved, and the slice accepts one beat per cycle. It holds
+gone on AR, so a read and a later write of one line can be open on AXI
+together. The slice then does not use the read's data, so the memory need not
+order accesses to one address. Read data of different IDs may be interleaved, and the slice accepts one beat per cycle. It holds
 ``m_axi_rready_o`` low only in reset and while a read error waits for the
 error log, never for lack of space. It may hold ``m_axi_bready_o`` low for
 some cycles.
@@ -1393,8 +1399,15 @@ order is free.
    * - Request and eviction for one line passing in the same cycle
      - The eviction goes first, so the request's lookup sees the copy gone.
    * - Request and eviction for one line in different cycles
-     - The one that passes first goes first. An eviction that passes later is
-       absorbed by the request's tracker as in the rows below.
+     - The one that passes the hazard unit first goes first. An eviction that
+       passes later is absorbed by the request's tracker as in the rows below.
+       At the ports, a request that arrives after a drop's flit comes after
+       the drop, because both wait in the request link's order. A request
+       that arrives in the cycle of a flush's last beat or later comes after
+       the flush, unless the flush still waits in the slice behind earlier
+       data-link packets (two cycles each), for a free write-back buffer
+       entry or for room for its drop-ack. Closer arrivals, and a request
+       that arrives before the eviction, may pass in either order.
    * - Eviction absorbed between the request's hazard insert and its decision
      - Recorded and applied to the lookup result before the decision.
    * - Eviction absorbed after the decision, from an agent that does not owe
@@ -1412,7 +1425,8 @@ order is free.
    * - Flush absorbed after a speculative read was issued
      - The flush data is the source and the read's data is dropped. The
        tracker is not freed before the read returns.
-   * - Flush of an idle line before a request for it
+   * - Flush of an idle line before a request for it (passed first as in the
+       row on requests and evictions in different cycles)
      - The request issues no speculative read, and its memory read waits for
        the flush's write response, so it returns the flushed data.
    * - Upgrade that loses to another writer
@@ -1617,7 +1631,8 @@ Protocol and bus errors
        (see `Parked requests and retries`_).
      - 3
    * - Memory read answered SLVERR or DECERR
-     - Data delivered unchanged
+     - Data delivered unchanged, one event per read whichever beats carry the
+       error
      - 4
    * - Memory write answered SLVERR or DECERR
      - The write counts as done
@@ -1678,14 +1693,16 @@ beat carries the 32-byte half of the line that holds its address, so its
 bytes are on their own lanes. The beats of one read are returned together,
 never interleaved with those of another read. W beats are accepted only after
 their write's AW. The bridge keeps ``IO_TXNS`` (4) accesses, refused ones
-included, and accepts no further address until one of them has sent its
-response.
+included, and one more address on each of AW and AR. An access leaves once its
+response (B, or the last R beat) is offered, so at most six accesses are open
+without an offered response, and at most five reads or five writes.
 
 An I/O read takes a copy from the owner, or memory data when there is no owner,
-and changes no cache state. An I/O write kills all copies, merges the written
-bytes into the line and writes the line to memory. The owner gets recall when
-some bytes of the line are not written, so that its data can be merged, and
-kill otherwise. The write's response is sent once no copy is left and the
+and changes no cache state. It returns the line as of the owner's answer, so a
+write that an E or M owner makes silently after answering is not in it. An I/O
+write kills all copies, merges the written bytes into the line and writes the
+line to memory. The owner gets recall when some bytes of the line are not
+written, so that its data can be merged, and kill otherwise. The write's response is sent once no copy is left and the
 line is in the write-back buffer.
 
 The bridge holds at most one transaction per line, and starts the
@@ -1846,8 +1863,9 @@ Registers
 ---------
 
 Registers are 32 bits wide at word-aligned offsets, and ``apb_paddr_i`` bits
-1:0 are ignored. A write changes only the bytes whose ``apb_pstrb_i`` bit is
-set, and writes to read-only fields of a read-write register are ignored.
+1:0 are ignored. Bits that no field names read zero, and writes to them are
+ignored. A write changes only the bytes whose ``apb_pstrb_i`` bit is set, and
+writes to read-only fields of a read-write register are ignored.
 ``apb_pprot_i`` is not checked, so every access is allowed whatever its
 protection type. ``apb_pslverr_o`` is raised, with no other effect, for an
 access to an unlisted offset, a write to a read-only register and a read of
@@ -1961,7 +1979,7 @@ event in the access phase shows in the next read.
      - ``CNT_REQUESTS``
      - RO
      - 0x0000_0000
-     - Requests given a tracker
+     - Requests given a tracker, supported I/O accesses included
    * - 0x084
      - ``CNT_RETRIES``
      - RO
@@ -2088,9 +2106,9 @@ event in the access phase shows in the next read.
      - 2
      - ``STASH_EN``
      - 1
-     - Stash hints of I/O writes are taken (see `Stashing`_). Every write of
-       ``CTRL`` sets it, so a write that clears the counters and keeps
-       stashing on is 0x0000_0007.
+     - Stash hints of I/O writes are taken (see `Stashing`_). A write of
+       ``CTRL`` with byte 0 enabled loads it from the data, so a write that
+       clears the counters and keeps stashing on is 0x0000_0007.
    * - ``STATUS``
      - 0
      - ``INIT_DONE``
@@ -2208,9 +2226,11 @@ which its class fires stays set.
 Error injection flips the bits set in the two masks (bit *i* of a mask flips
 bit *i* of the stored SECDED code word) on the next write to the chosen set and
 way after ``ARM`` is set. One flipped bit gives a single-bit error on the next
-read of that set and two give a double-bit error. Mask bits above the code
-word's width are ignored. Any write counts (completion write, eviction
-update, correction write or way invalidation), except the init sweep.
+read of that set and two give a double-bit error, unless the entry is written
+again before that read. Mask bits above the code word's width are ignored. Any write counts (completion write, eviction
+update, correction write or way invalidation), except the init sweep. An
+injection armed on a retired way stays armed until reset, because a retired
+way is never written.
 
 While ``ARM`` is set, writes to ``INJECT_CTRL`` and the four mask registers
 are ignored, so the armed request stays as it was. Software polls ``ARM``

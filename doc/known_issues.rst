@@ -305,6 +305,7 @@ them as follows.
      - The plan named the registers but no layout.
    * - A victim read that finds a double-bit error in the named way's tag
        answers with a shared-by-all entry, and the slot recovers by broadcast.
+       The way is not retired, because the requester rewrites it.
      - Only the victim's tag can have been in that way, and answering with no
        entry would leave its holders unrecalled.
    * - A back-invalidation slot writes victim data to memory only when the
