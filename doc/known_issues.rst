@@ -216,10 +216,10 @@ measured it.
        under the coverage counters (``make coverage``) and passes without
        them (``make test``), and it is listed in ``dv/known_failures.txt``.
      - With the counters the same seed drew another stimulus, 44 I/O writes
-       with 9 declines against 46 with 15, and the test's own minimum of 10
-       declines stopped it after every model check had passed. A
-       testbench race that depends on the build is the likely cause, and it
-       was not traced.
+       with 9 declines against 46 with 15. The test checks its own minimum of
+       10 declines after every other check of the run, and its row excuses
+       that failure alone. A testbench race that depends on the build is the
+       likely cause, and it was not traced.
    * - With stashed writes in the mix, the outbound data link was idle while
        an agent's fill was owed in 3 cycles just after a stash fill's grant on
        the large build, and in 25 cycles with a stash fill refused the read

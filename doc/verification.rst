@@ -2202,8 +2202,8 @@ The gate
 
 ``make coverage`` fails when any of these holds:
 
-* a run failed that is not in ``dv/known_failures.txt``, or a run has no
-  verdict
+* a run failed that is not in ``dv/known_failures.txt``, or failed with an
+  error other than the one its row there names, or a run has no verdict
 * a passing run left no coverage file, or one that cannot be parsed
 * line or branch coverage of ``rtl/`` is below 90 %
 * a cover property was never hit, or a listed cover point is missing

@@ -1428,8 +1428,8 @@ class StashTests extends ModelRaceTests;
              u_io.writes_done, u_io.reads_done, u_io.refused_done, port_accepts() + port_declines(), port_accepts(),
              port_declines());
     expect_counts("random mix", port_accepts(), port_declines(), -1);
-    check(port_accepts() >= plusarg_int("MIN_ACCEPTS", 10) && port_declines() >= 10,
-          "too few accepts or declines to mean anything");
+    check_last(port_accepts() >= plusarg_int("MIN_ACCEPTS", 10) && port_declines() >= 10,
+               $sformatf("%0d accepts and %0d declines, too few to mean anything", port_accepts(), port_declines()));
     decline_all(0);
     sweep_pool(100, pool);
     drain_caches();

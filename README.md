@@ -154,8 +154,8 @@ beside `make soak`).
 The test runner is `dv/bin/run_tests` (`dv/bin/run_tests --help` lists its
 options), and `make test` calls it for every testbench. The top-level test
 list is `dv/tests.txt`, one run a line: build, test, seed name, seed and any
-plusargs. Tests listed in `dv/known_failures.txt` are reported without
-failing the run. To run one top-level test by name, give the runner its name
+plusargs. A run listed in `dv/known_failures.txt` is reported without
+failing the run only when it fails with the one error its row names. To run one top-level test by name, give the runner its name
 and a build. It builds that testbench alone and runs every line of the test
 in `dv/tests.txt`, or with `--seed` the same lines on another seed:
 
