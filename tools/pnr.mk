@@ -5,7 +5,7 @@ PNR_THREADS ?= 4
 
 # Synthesis of a build for the layout, keeping the stages that the
 # equivalence proof takes as hints: $(call PNR_SYNTH,BUILD,OUTDIR)
-PNR_SYNTH = SPH_SYNTH_STAGES=$(abspath $(2))/stages gatesyn tools/synth.tcl $(PNR_THREADS) $(1) $(2)
+PNR_SYNTH = SPH_SYNTH_STAGES=$(abspath $(2))/stages tools/synth.sh $(PNR_THREADS) $(1) $(2)
 
 # The stock flow from a gate netlist, with laypnr in place of openroad:
 # $(call LAYOUT_RUN,NETLIST,WORKDIR)
@@ -19,6 +19,10 @@ LAYOUT_RUN = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # path into a macro and gives every input a hold violation of the same size.
 # 60 ps balanced it to about 11 ps.
 LAYOUT_CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 60
+
+# Warnings of laypnr while the flow reads the constraints, such as an SDC
+# query that finds nothing: $(call LAYOUT_SDC_CHECK,LOG_DIR)
+LAYOUT_SDC_CHECK = tools/layout_sdc_check.py $(1)
 
 # Routed netlist against RTL: $(call EQUIV_RUN,BUILD,NETLIST,STAGES,OUTDIR)
 EQUIV_RUN = EQUIV_THREADS=$(PNR_THREADS) tools/equiv.sh $(1) $(2) $(3) $(4)

@@ -80,8 +80,12 @@ set_reset_inputs rst_ni
 set_thread_count $threads
 
 # Constraints, with the reset tree left to the layout
+set sdc_file syn/sph_top.sdc
+if {[info exists ::env(SPH_SYNTH_SDC)] && $::env(SPH_SYNTH_SDC) ne ""} {
+  set sdc_file $::env(SPH_SYNTH_SDC)
+}
 set sph_pre_layout 1
-read_sdc syn/sph_top.sdc
+read_sdc $sdc_file
 
 # Stages for the equivalence proof of the layout
 set stage_args {}
@@ -98,29 +102,6 @@ report_memories > $out_dir/memories.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_check_types -violators > $out_dir/design_rules.txt
 
-# Summary
-set macro_cells [get_cells -quiet -filter "is_macro == true" *]
-set cell_count [llength [get_cells *]]
-set slack [worst_slack -max]
-set handle [open $out_dir/estimate.txt]
-set estimate_slack 1e30
-foreach {-> path_slack} [regexp -all -inline {\nPath from [^\n]*slack (-?[0-9.]+)} [read $handle]] {
-  set estimate_slack [expr {min($estimate_slack, $path_slack)}]
-}
-close $handle
-set handle [open $out_dir/results.txt]
-regexp {\narea ([0-9.]+)} [read $handle] -> area
-close $handle
-set summary [open $out_dir/summary.txt w]
-puts $summary "build $build"
-puts $summary "cells [expr {$cell_count - [llength $macro_cells]}]"
-puts $summary "macros [llength $macro_cells]"
-puts $summary "area_um2 $area"
-puts $summary "worst_setup_slack_ps [format %.1f $estimate_slack]"
-puts $summary "worst_setup_slack_before_repair_ps [format %.1f $slack]"
-puts $summary "total_negative_slack_before_repair_ps [format %.1f [total_negative_slack -max]]"
-close $summary
-
 # Endpoints by unit and by RTL signal
 # Bit and generate indices are folded, so each group is one signal of the
 # source, such as u_tracker_array.g_tracker[*].u_tracker.state_q[*].
@@ -132,16 +113,19 @@ proc signal_of {name} {
   return $name
 }
 
+set macro_cells [get_cells -quiet -filter "is_macro == true" *]
 set macro_inputs [get_pins -quiet -of_objects $macro_cells -filter "direction == input"]
 set endpoints [concat [all_registers -data_pins] $macro_inputs [all_outputs]]
 array set unit_slack {}
 array set unit_failing {}
 array set signal_slack {}
+set timed_endpoints 0
 foreach pin $endpoints {
   set pin_slack [get_property $pin slack_max]
   if {$pin_slack > 1e29} {
     continue
   }
+  incr timed_endpoints
   set name [string map {/ .} [get_full_name $pin]]
   set unit [lindex [split $name .] 0]
   if {[string first . $name] < 0} {
@@ -169,6 +153,52 @@ foreach unit [lsort [array names unit_slack]] {
   puts $units [format "%-24s %12.1f %10d" $unit $unit_slack($unit) $failing]
 }
 close $units
+
+# Summary
+set cell_count [llength [get_cells *]]
+set slack [worst_slack -max]
+set handle [open $out_dir/estimate.txt]
+set estimate_lines [regexp -all -inline -line {^Path from .*$} [read $handle]]
+close $handle
+set estimate_slack 1e30
+set unparsed_paths 0
+foreach line $estimate_lines {
+  if {[regexp {slack (-?[0-9.]+)$} $line -> path_slack]} {
+    set estimate_slack [expr {min($estimate_slack, $path_slack)}]
+  } else {
+    incr unparsed_paths
+  }
+}
+set handle [open $out_dir/results.txt]
+regexp {\narea ([0-9.]+)} [read $handle] -> area
+close $handle
+
+# Registers and macros that a clock reaches
+set sourced_clocks 0
+foreach clock [all_clocks] {
+  if {![get_property $clock is_virtual] && [llength [get_property $clock sources]] > 0} {
+    incr sourced_clocks
+  }
+}
+set register_count [llength [all_registers -cells]]
+set clocked_count 0
+if {[llength [all_clocks]] > 0} {
+  set clocked_count [llength [lsort -unique [lmap cell [all_registers -cells -clock [all_clocks]] {get_full_name $cell}]]]
+}
+set unclocked_count [expr {$register_count - $clocked_count}]
+
+set summary [open $out_dir/summary.txt w]
+puts $summary "build $build"
+puts $summary "cells [expr {$cell_count - [llength $macro_cells]}]"
+puts $summary "macros [llength $macro_cells]"
+puts $summary "area_um2 $area"
+puts $summary "worst_setup_slack_ps [format %.1f $estimate_slack]"
+puts $summary "worst_setup_slack_before_repair_ps [format %.1f $slack]"
+puts $summary "total_negative_slack_before_repair_ps [format %.1f [total_negative_slack -max]]"
+puts $summary "registers_and_macros $register_count"
+puts $summary "registers_without_clock $unclocked_count"
+puts $summary "timed_endpoints $timed_endpoints"
+close $summary
 
 # Start points by RTL signal
 set macro_outputs [get_pins -quiet -of_objects $macro_cells -filter "direction == output"]
@@ -207,7 +237,8 @@ foreach entry [lrange $starts 0 49] {
 }
 close $signals
 
-file delete $out_dir/paths_to.txt $out_dir/paths_from.txt
+close [open $out_dir/paths_to.txt w]
+close [open $out_dir/paths_from.txt w]
 foreach entry [lrange $ends 0 19] {
   report_checks -to [lindex $entry 2] >> $out_dir/paths_to.txt
 }
@@ -299,7 +330,38 @@ foreach instance [lsort -unique [concat [array names inst_cells] [array names in
 puts $summary [format "%-20s %10d %10d %7d" total $total_cells $total_flops $total_macros]
 close $summary
 
+# Timing checks
+# The slacks stay at the timer's 1e30 where nothing is timed, for example
+# when the clock constraint finds no port, so the run must also show that
+# paths were timed and that the clock reaches every register and macro.
+set problems {}
+if {$sourced_clocks == 0} {
+  lappend problems "no clock of the constraints has a source in the design"
+}
+if {$unclocked_count != 0} {
+  lappend problems "$unclocked_count of $register_count registers and macros are reached by no clock"
+}
+if {$timed_endpoints == 0} {
+  lappend problems "no endpoint was timed"
+}
+if {[llength $estimate_lines] == 0} {
+  lappend problems "the layout estimate lists no path"
+}
+if {$unparsed_paths != 0} {
+  lappend problems "$unparsed_paths paths of the layout estimate have no slack"
+}
+if {$estimate_slack > 1e29 || $slack > 1e29} {
+  lappend problems "no setup path was timed"
+}
 if {$estimate_slack < 0} {
-  puts stderr "sph_top $build: setup not met at the slow corner (worst slack $estimate_slack ps)"
+  lappend problems "setup not met at the slow corner (worst slack $estimate_slack ps)"
+}
+if {[llength $problems] != 0} {
+  set summary [open $out_dir/summary.txt a]
+  foreach problem $problems {
+    puts $summary "FAILED: $problem"
+    puts stderr "sph_top $build: $problem"
+  }
+  close $summary
   exit 1
 }

@@ -11,9 +11,10 @@ ELAB_CHECK = gatesyn lint --top sph_top --rules chip --no-latches $(MACRO_MODELS
 SIM_RUN = poppy sim
 
 # Synthesis of one build at the slow corner, with reports in OUTDIR:
-# $(SYNTH_RUN) BUILD OUTDIR (exits 1 where setup is not met)
+# $(SYNTH_RUN) BUILD OUTDIR (exits 1 where setup is not met, nothing was
+# timed, a register has no clock or a constraint matched nothing)
 SYNTH_THREADS ?= $(shell nproc)
-SYNTH_RUN = gatesyn tools/synth.tcl $(SYNTH_THREADS)
+SYNTH_RUN = tools/synth.sh $(SYNTH_THREADS)
 
 # Property testbench in the simulator, which exits nonzero on a failed assertion:
 # $(call FORMAL_SIM,FILE_LIST,TOP,SEED)
