@@ -1,4 +1,4 @@
-# Slack per corner and unrouted nets of the final layout, after extraction
+# Slack per corner, timing coverage and unrouted nets of the final layout, after extraction
 
 set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 
@@ -9,6 +9,25 @@ foreach corner $::env(CORNERS) {
     [worst_slack -max -corner $corner] [total_negative_slack -max -corner $corner] \
     [worst_slack -min -corner $corner] [total_negative_slack -min -corner $corner]]
 }
+
+# Registers and macros that a clock reaches
+set registers [llength [all_registers -cells]]
+set clocked 0
+if {[llength [all_clocks]] > 0} {
+  set clocked [llength [all_registers -cells -clock [all_clocks]]]
+}
+puts $report "registers $registers clocked $clocked"
+
+# Data pins and outputs with a setup slack. An untimed pin reads as
+# infinite, 1e30 or more, and is not counted.
+set timed 0
+foreach pin [concat [all_registers -data_pins] [all_outputs]] {
+  set slack [get_property $pin slack_max]
+  if {[string is double -strict $slack] && abs($slack) < 1e20} {
+    incr timed
+  }
+}
+puts $report "timed_endpoints $timed"
 
 # Signal nets with two or more pins and no wire
 set unrouted 0
