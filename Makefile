@@ -154,12 +154,14 @@ synth:
 	  cat $(SYNTH_OUT)/$$b/summary.txt 2>/dev/null || tail -n 5 $(SYNTH_OUT)/$$b/synth.log; \
 	done; exit $$status
 
-# The small build through synthesis, layout, the layout report check,
-# equivalence of the routed netlist, and two top-level tests of the
-# synthesized netlist from unknown state (outside CI). Every step runs, and
-# the target fails if any of them fails.
+# The small build through synthesis, layout, the checks of the layout reports
+# and of the router's reads of the constraints, equivalence of the routed
+# netlist, and two top-level tests of the synthesized netlist from unknown
+# state (outside CI). Every step runs, and the target fails if any of them
+# fails.
 PNR_OUT ?= build/pnr
 PNR_RESULTS = $(PNR_OUT)/flow/results/asap7/sph_small/base
+PNR_LOGS = $(PNR_OUT)/flow/logs/asap7/sph_small/base
 PNR_TESTS ?= smoke:1 random_mix:7:+CYCLES=3000
 
 pnr:
@@ -171,6 +173,7 @@ pnr:
 	$(call LAYOUT_RUN,$(PNR_OUT)/syn/sph_top.v,$(PNR_OUT)/flow) > $(PNR_OUT)/layout.log 2>&1 || \
 	  { status=1; tail -n 20 $(PNR_OUT)/layout.log; }; \
 	syn/layout_report $(PNR_OUT)/flow > $(PNR_OUT)/layout_summary.txt 2>&1 || status=1; \
+	$(call LAYOUT_SDC_CHECK,$(PNR_LOGS)) >> $(PNR_OUT)/layout_summary.txt 2>&1 || status=1; \
 	cat $(PNR_OUT)/layout_summary.txt; \
 	echo "pnr: equivalence"; \
 	$(call EQUIV_RUN,small,$(PNR_RESULTS)/6_final.v,$(PNR_OUT)/syn/stages,$(PNR_OUT)/equiv) || status=1; \
