@@ -1442,6 +1442,20 @@ stash-accepts that no stash snoop asked for (to a free tracker, before the
 target's kill answer, to an unstashed write), which must be logged as class 3
 and not taken as answers.
 
+Every tracker also carries its own bound assertion, ``frees_in_bound_a`` in
+``sph_tracker``, which is not the tracker check's rule of that name. Its bound
+is a parameter (50,000 cycles in the slice, 5,000 in this testbench), and it
+counts only the cycles in which every wait of the tracker is on the slice
+alone: the snoop filter's ports, the victim slot's claim and read, the release
+and hand-off ports, and a finished plan on its way to the entry write. Any
+other wait can end only when a partner sends a packet, a credit or a ready,
+directly or behind other holders of the line or set, and clears the count. A
+tracker that is stuck inside the slice, such as one whose victim read never
+ends, still fails it. ``test_partner_holds`` holds back in turn the read port,
+the read data, a kill's answer, the snoop credits, the completion port, a
+done-ack, the memory write port and a write response, each for 5,500 cycles,
+and every transaction must then end as usual.
+
 Atomic ALU unit testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -720,17 +720,31 @@ module sph_tracker
               (owed_now != '0) |-> state_q inside {TRK_LOOKUP, TRK_RUN, TRK_VICTIM}, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
-  int unsigned busy_cycles;
+  // Hold-time bound. A partner may hold back a ready, a packet or a credit
+  // for as long as it likes, so we count only the cycles in which every wait
+  // of the tracker is on the slice alone: the snoop filter's ports, the
+  // victim's claim and read, the release and hand-off ports, and a finished
+  // plan on its way to the entry write. A lookup or park waits behind other
+  // holders of the line or set, and memory, the stash, jobs, answers,
+  // completions, names, done-acks, fills and flushes wait on partners, so any
+  // of these clears the count.
+  logic        slice_wait;
+  int unsigned slice_cycles;
+
+  assign slice_wait = in_state_q[TRK_GIVE_BACK] || in_state_q[TRK_GIVE_BACK_WAIT] ||
+      in_state_q[TRK_RELOOK] || in_state_q[TRK_VICTIM] || in_state_q[TRK_WRITE] ||
+      in_state_q[TRK_WRITE_WAIT] || in_state_q[TRK_RELEASE] ||
+      (in_state_q[TRK_HANDOFF] && !fill_pending_q) || (finished && (!mw_needed || slot_settled));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_cycles <= 0;
+      slice_cycles <= 0;
     end else begin
-      busy_cycles <= (state_q == TRK_FREE) ? 0 : busy_cycles + 1;
+      slice_cycles <= slice_wait ? slice_cycles + 1 : 0;
     end
   end
 
-  `SPH_ASSERT(frees_in_bound_a, busy_cycles < FREE_BOUND, clk_i, rst_ni)
+  `SPH_ASSERT(frees_in_bound_a, slice_cycles < FREE_BOUND, clk_i, rst_ni)
 `endif
 
 endmodule

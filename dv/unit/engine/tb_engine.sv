@@ -5,7 +5,12 @@ module tb_engine;
   import sph_pkg::*;
 
   localparam int unsigned MEMORY_LATENCY = 12;
-  localparam int unsigned WATCHDOG_CYCLES = 20000;
+  localparam int unsigned TRACKER_BOUND = 5000;
+  // Each partner hold outlasts the trackers' bound, and the run's watchdog
+  // allows for every hold
+  localparam int unsigned PARTNER_HOLD_CYCLES = TRACKER_BOUND + 500;
+  localparam int unsigned PARTNER_HOLDS = 8;
+  localparam int unsigned WATCHDOG_CYCLES = 20000 + PARTNER_HOLDS * PARTNER_HOLD_CYCLES;
   localparam int unsigned PARTNER_CREDITS = 4;
   localparam int unsigned FILL_DELAY = 3;
 
@@ -100,7 +105,7 @@ module tb_engine;
   err_event_t err;
 
   sph_tracker_array #(
-      .FREE_BOUND(5000)
+      .FREE_BOUND(TRACKER_BOUND)
   ) dut (
       .clk_i                (clk),
       .rst_ni               (rst_n),
@@ -382,15 +387,17 @@ module tb_engine;
     end
   end
 
-  // Memory: every read, speculative or not, returns after a fixed latency
+  // Memory: every read, speculative or not, returns after a fixed latency,
+  // which a test may lengthen
+  int unsigned read_latency = MEMORY_LATENCY;
   int unsigned read_due[NUM_TRACKERS];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int t = 0; t < NUM_TRACKERS; t++) read_due[t] <= 0;
     end else begin
-      if (rd_valid && rd_ready) read_due[rd.tracker] <= cycle + MEMORY_LATENCY;
-      if (spec_issued_valid) read_due[spec_issued_tracker] <= cycle + MEMORY_LATENCY;
+      if (rd_valid && rd_ready) read_due[rd.tracker] <= cycle + read_latency;
+      if (spec_issued_valid) read_due[spec_issued_tracker] <= cycle + read_latency;
     end
   end
 
@@ -1784,6 +1791,118 @@ module tb_engine;
       expect_finish(12, expected);
     endtask
 
+    // Partners may hold back a ready, a packet or a credit for as long as they
+    // like, and such cycles do not count toward a tracker's bound. Each hold
+    // here is longer than the bound, and the transaction then ends as usual.
+    static task test_partner_holds();
+      $display("test: partners hold ports, data, answers, credits and done-acks past the bound");
+
+      // Read port, as with ARREADY low
+      clear_seen();
+      rd_ready = 1'b0;
+      allocate(6, HOP_FETCH_SHARED, 1, make_line(140), 1'b0);
+      lookup(6, 1'b0, '0);
+      step(PARTNER_HOLD_CYCLES);
+      check(reads.size() == 0, "read taken while the read port was held");
+      rd_ready = 1'b1;
+      expect_comp(6, COMP_FILL, 1, ST_E);
+      done_ack(1);
+      expect_finish(6, make_dir(1'b1, 1, '0));
+
+      // Read data
+      clear_seen();
+      read_latency = PARTNER_HOLD_CYCLES;
+      allocate(7, HOP_FETCH_SHARED, 2, make_line(141), 1'b1);
+      lookup(7, 1'b0, '0);
+      step(PARTNER_HOLD_CYCLES - 8);
+      read_latency = MEMORY_LATENCY;
+      check(rd_done_cycles.size() == 0, "read data before its latency");
+      step(8);
+      expect_comp(7, COMP_FILL, 2, ST_E);
+      done_ack(2);
+      expect_finish(7, make_dir(1'b1, 2, '0));
+
+      // Snoop answer
+      clear_seen();
+      allocate(8, HOP_FETCH_OWNED, 0, make_line(142), 1'b1);
+      lookup(8, 1'b1, make_dir(1'b0, 0, agent_vec_t'(1) << 2));
+      wait_for(SEEN_SNOOPS, 1, "kill");
+      expect_snoop(0, SNP_KILL, 2, 8);
+      step(PARTNER_HOLD_CYCLES);
+      check(comps.size() == 0, "fill before the kill was answered");
+      answer(8, RIN_SNOOP_ACK, 2, ST_S);
+      expect_comp(8, COMP_FILL, 0, ST_M);
+      done_ack(0);
+      expect_finish(8, make_dir(1'b1, 0, '0));
+
+      // Snoop credits: the kills go on the credits in hand and are answered,
+      // and the recall waits for a credit
+      clear_seen();
+      credit_hold = 1'b1;
+      step(PARTNER_CREDITS + 2);
+      allocate(9, HOP_FETCH_OWNED, 0, make_line(143), 1'b1);
+      lookup(9, 1'b1, make_dir(
+             1'b1,
+             6,
+             (agent_vec_t'(1) << 1) | (agent_vec_t'(1) << 2) |
+                                         (agent_vec_t'(1) << 3) | (agent_vec_t'(1) << 4)
+             ));
+      wait_for(SEEN_SNOOPS, PARTNER_CREDITS, "kills");
+      for (int a = 1; a <= 4; a++) begin
+        expect_snoop(a - 1, SNP_KILL, a, 9);
+        answer(9, RIN_SNOOP_ACK, a, ST_S);
+      end
+      step(PARTNER_HOLD_CYCLES);
+      check(snoops.size() == PARTNER_CREDITS, "recall sent without a credit");
+      credit_hold = 1'b0;
+      wait_for(SEEN_SNOOPS, PARTNER_CREDITS + 1, "recall after credits returned");
+      expect_snoop(PARTNER_CREDITS, SNP_RECALL, 6, 9);
+      send_snoop_data(9, 6, ST_M);
+      expect_comp(9, COMP_FILL, 0, ST_M);
+      done_ack(0);
+      expect_finish(9, make_dir(1'b1, 0, '0));
+
+      // Completion port, as with no credits on the data link
+      clear_seen();
+      comp_ready = 1'b0;
+      allocate(10, HOP_FETCH_SHARED, 4, make_line(144), 1'b1);
+      lookup(10, 1'b0, '0);
+      step(PARTNER_HOLD_CYCLES);
+      comp_ready = 1'b1;
+      expect_comp(10, COMP_FILL, 4, ST_E);
+      done_ack(4);
+      expect_finish(10, make_dir(1'b1, 4, '0));
+
+      // Done-ack
+      clear_seen();
+      allocate(11, HOP_FETCH_SHARED, 5, make_line(145), 1'b1);
+      lookup(11, 1'b0, '0);
+      expect_comp(11, COMP_FILL, 5, ST_E);
+      wait_sends();
+      step(PARTNER_HOLD_CYCLES);
+      check(releases.size() == 0, "line released before the done-ack");
+      done_ack(5);
+      expect_finish(11, make_dir(1'b1, 5, '0));
+
+      // Memory write port, as with AWREADY low, then a late write response
+      clear_seen();
+      mw_ready = 1'b0;
+      allocate(12, HOP_ATOMIC, 3, make_line(146), 1'b0);
+      lookup(12, 1'b0, '0);
+      expect_comp(12, COMP_ATOMIC_OLD, 3, ST_I);
+      step(PARTNER_HOLD_CYCLES);
+      check(mem_writes.size() == 0, "memory write taken while the port was held");
+      write_latency = PARTNER_HOLD_CYCLES;
+      mw_ready = 1'b1;
+      expect_mem_write(12, make_line(146), MODIFY_ATOMIC, 1'b1);
+      write_latency = 4;
+      step(PARTNER_HOLD_CYCLES);
+      wait_for(SEEN_HANDOFFS, 1, "hand-off");
+      done_ack(3);
+      expect_finish(12, '0, END_NO_WAY);
+      expect_line_moves_after_write();
+    endtask
+
     static task run_all();
       test_shared_alone();
       test_shared_forward();
@@ -1848,6 +1967,7 @@ module tb_engine;
       test_stash_self_named();
       test_stash_target_evicts();
       test_stash_end_order();
+      test_partner_holds();
       if (SF_POINTER_MODE) begin
         test_stash_count();
         test_atomic_count();
