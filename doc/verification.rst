@@ -288,6 +288,22 @@ set with exactly ``SF_WAYS`` lines and then miss in it.
        leave before the snoop filter answers the victim read, its completion
        write must follow that answer, and after the slot ends a store by
        another agent must be forwarded from the requester.
+   * - ``victim_set_overflow``
+     - From an idle slice, one fetch-shared a cycle from the agents in turn
+       to distinct lines of one set (32 lines of set 0x321 in the large
+       build, 20 in the small one, ``+COUNT``), with a fabric delay of 1 and
+       memory 100 cycles away. The fetches past ``SF_WAYS`` need victims
+       while every slot is busy. Every fetch must be filled within 4000
+       cycles, each victim snooped once by its slot, and exactly ``SF_WAYS``
+       lines of the set stay cached.
+   * - ``hot_sets_mix``
+     - Random fetches, upgrades, drops, flushes and atomics from every agent
+       on three sets of 24 lines each (``+SETS``, ``+LINES``), with a fabric
+       delay of 1, memory 20 cycles away (``+MEMORY``) and 30,000 cycles of
+       traffic. The seed draws the sets unless ``+SET`` and ``+SET_STEP``
+       give them. No read may start with an ARID whose last read has not
+       returned. At the end every line is read once more and every cache
+       gives its lines back.
 
 Tracker hand-off
 ~~~~~~~~~~~~~~~~
@@ -582,6 +598,14 @@ NUM_AGENTS + 6`` each, with no think time and memory 100 or 300 cycles away.
        delayed retry holds no response-link credit (it has left the
        endpoint's buffer), because a held credit would let the slow retries
        stop every other response.
+   * - ``park_hot_set_no_retry``
+     - ``NUM_TRACKERS`` + ``PARK_ENTRIES`` fetch-shared (160 in the large
+       build, 40 in the small one) to distinct lines of set 0x321, one a
+       cycle from the agents in turn, with a fabric delay of 1 and memory 10
+       cycles away. They fit in the trackers and the park together, so none
+       may be refused while the set's lookups wait for victims. No more than
+       2 cycles in a row may pass without an allocation while a tracker is
+       free and requests are parked, and each victim is snooped once.
 
 Count mode with five readers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -14,6 +14,8 @@ package sph_tb_agent_pkg;
     longint unsigned line_base;
     int unsigned     line_stride;
     int unsigned     line_count;
+    int unsigned     pool_sets;          // copies of the pool, pool_set_step lines apart
+    longint unsigned pool_set_step;
     int unsigned     max_outstanding;
     int unsigned     pct_load;
     int unsigned     pct_store;
@@ -35,6 +37,8 @@ package sph_tb_agent_pkg;
     knobs.line_base = 0;
     knobs.line_stride = 1 << SLICE_BITS;
     knobs.line_count = 16;
+    knobs.pool_sets = 1;
+    knobs.pool_set_step = 0;
     knobs.max_outstanding = 8;
     knobs.pct_load = 50;
     knobs.pct_store = 30;
@@ -434,7 +438,8 @@ package sph_tb_agent_pkg;
     endfunction
 
     function longint unsigned pool_line();
-      return knobs.line_base +
+      longint unsigned copy = knobs.pool_sets > 1 ? longint'($urandom_range(knobs.pool_sets - 1, 0)) : 0;
+      return knobs.line_base + copy * knobs.pool_set_step +
           longint'($urandom_range(knobs.line_count - 1, 0)) * knobs.line_stride;
     endfunction
 

@@ -2296,6 +2296,7 @@ bit   test_known;
 `include "sph_tb_tests_data.svh"
 `include "sph_tb_tests_park.svh"
 `include "sph_tb_tests_stash.svh"
+`include "sph_tb_tests_sets.svh"
 
 initial begin
   @(tests_start);

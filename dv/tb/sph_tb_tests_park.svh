@@ -59,6 +59,44 @@ end
 // Ports whose agents stay idle in park_resend_unused_op, so that the test sends their flits
 localparam int HAND_AGENTS = 3;
 
+// Hot-set probe: request arrivals, the first retry with the park and the free
+// trackers at that moment, and the last cycle in which any port moved
+bit          hot_probe_on = 1'b0;
+int unsigned hot_arrivals;
+int          hot_retry_arrivals;
+int          hot_retry_parked;
+int          hot_retry_free;
+longint      hot_retry_cycle;
+longint      ports_last_move = 0;
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (req_valid || snp_valid || rsp_in_valid || rsp_out_valid || dat_in_valid || dat_out_valid ||
+        (arvalid && arready) || (rvalid && rready) || (awvalid && awready) || (wvalid && wready) ||
+        (bvalid && bready)) begin
+      ports_last_move = cycle;
+    end
+    if (hot_probe_on) begin
+      if (req_valid && !junk && req_flit.op != REQ_DROP) hot_arrivals++;
+      if (rsp_out_valid && rsp_out_flit.op == ROUT_RETRY && hot_retry_cycle < 0) begin
+        hot_retry_cycle = cycle;
+        hot_retry_arrivals = int'(hot_arrivals);
+        hot_retry_parked = int'(park_used);
+        hot_retry_free = int'(trackers_unclaimed);
+      end
+    end
+  end
+end
+
+function automatic void hot_probe_start();
+  hot_arrivals = 0;
+  hot_retry_cycle = -1;
+  hot_retry_arrivals = -1;
+  hot_retry_parked = -1;
+  hot_retry_free = -1;
+  hot_probe_on = 1'b1;
+endfunction
+
 class ParkTests extends DataTests;
 
   static function int trackers();
@@ -750,6 +788,68 @@ class ParkTests extends DataTests;
     expect_log_empty("at the end");
   endtask
 
+  // Fetch-shared of distinct lines of one set (tags first_tag and up), one a
+  // cycle and from the agents in turn
+  static task fetch_set_in_turn(int set, int first_tag, int count);
+    for (int k = 0; k < count; k++) begin
+      command(k % NUM_PORTS, CMD_START_LOAD, set_line(set, first_tag + k));
+      @(posedge clk);
+    end
+  endtask
+
+  static function int served_in_set(int set, int first_tag, int count);
+    int served = 0;
+    for (int k = 0; k < count; k++) served += int'(u_monitor.served_on(set_line(set, first_tag + k)) != 0);
+    return served;
+  endfunction
+
+  // A slice that stops short of filling every fetch fails here with how far it got
+  static task wait_set_served(int set, int first_tag, int count, int unsigned slot_snoops_before, int timeout);
+    int waited = 0;
+    while (served_in_set(set, first_tag, count) < count) begin
+      @(posedge clk);
+      waited++;
+      if (waited > timeout) begin
+        $fatal(1, "%s: %0d of %0d fetches to set 0x%0h filled after %0d cycles, %0d slot snoops, no port moved since cycle %0d (now %0d)",
+               test_name, served_in_set(set, first_tag, count), count, set, timeout,
+               slot_snoops - slot_snoops_before, ports_last_move, cycle);
+      end
+    end
+  endtask
+
+  // NUM_TRACKERS + PARK_ENTRIES fetch-shared of distinct lines in one set, one
+  // a cycle from the agents in turn. They fit in the trackers and the park
+  // together, so none may be refused, however long the set's lookups wait
+  // for victims.
+  static task test_park_hot_set_no_retry();
+    int set = plusarg_int("SET", 'h321);
+    int count = trackers() + int'(PARK_SIZE);
+    int unsigned slot_snoops_before = slot_snoops;
+
+    park_setup(1, plusarg_int("MEMORY", 10));
+    hot_probe_start();
+    park_idle_longest = 0;
+    park_idle_check = 1'b1;
+    fetch_set_in_turn(set, 1, count);
+    wait_set_served(set, 1, count, slot_snoops_before, plusarg_int("TIMEOUT", 40000));
+    park_idle_check = 1'b0;
+    wait_quiet();
+    hot_probe_on = 1'b0;
+
+    $display("%s: %0d fetches to set 0x%0h, %0d retries, %0d slot snoops, at most %0d cycles in a row without an allocation while a tracker was free and requests parked",
+             test_name, count, set, u_monitor.retries_seen, slot_snoops - slot_snoops_before, park_idle_longest);
+    check(hot_retry_cycle < 0,
+          $sformatf("retry at cycle %0d after %0d of %0d requests arrived, with %0d parked and %0d trackers free",
+                    hot_retry_cycle, hot_retry_arrivals, count, hot_retry_parked, hot_retry_free));
+    check(park_idle_longest <= 2, $sformatf("no tracker taken for %0d cycles while one was free and requests parked",
+                                            park_idle_longest));
+    check(cached_in_set(set, count) == SET_WAYS,
+          $sformatf("%0d lines of the set cached, %0d ways", cached_in_set(set, count), SET_WAYS));
+    check(slot_snoops_in_set(set, count) == count - SET_WAYS,
+          $sformatf("%0d slot snoops for %0d victims", slot_snoops_in_set(set, count), count - SET_WAYS));
+    drain_caches();
+  endtask
+
 endclass
 
 `SPH_TB_TEST("park_arrival_order", ParkTests::test_park_arrival_order())
@@ -762,6 +862,7 @@ endclass
 `SPH_TB_TEST("park_resend_parks", ParkTests::test_park_resend_parks())
 `SPH_TB_TEST("park_stray_resend_refused", ParkTests::test_park_stray_resend_refused())
 `SPH_TB_TEST("park_resend_unused_op", ParkTests::test_park_resend_unused_op())
+`SPH_TB_TEST("park_hot_set_no_retry", ParkTests::test_park_hot_set_no_retry())
 
 // Victim read, requester's fill and completion write, and the slot's end, for
 // the early-completion test below
