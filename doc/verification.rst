@@ -414,11 +414,16 @@ their releases from the cycle the speculative read was seen on AXI. Every
 fill is checked by the reference model and every test runs with the slice's
 own assertions on. Most end by checking that no done-ack name is outstanding
 on the links, that no done-ack entry still holds a line, and that no entry was
-held past its bound. The memory model can hold AW off (``aw_hold``), delay
-every write response (``write_extra``) and space the two beats of a read
-(``read_beat_gap``), and the fabric can space the two beats of every packet
-to the slice (``home_beat_gap``). Held AW cycles do not count toward the
-hold-time bounds, and the write delay is part of the memory term.
+held past its bound. The memory model can hold AW or AR off (``aw_hold``,
+``ar_hold``), delay every write response (``write_extra``), space the two beats
+of a read (``read_beat_gap``) and fail any write (``writes_refused``), and the
+fabric can space the two beats of every packet to the slice
+(``home_beat_gap``). As the interface specification says under Hold-time
+bounds, cycles in which a partner withholds packets or credits do not count.
+These are the cycles with AW or AR held, a fabric hold or credits withheld, and
+they count neither toward the tracker check and the home check nor toward the
+monitor's completion bound or an agent's time-out. The write delay is part of
+the memory term.
 
 .. list-table::
    :header-rows: 1

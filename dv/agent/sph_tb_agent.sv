@@ -58,6 +58,7 @@ module sph_tb_agent
       dat_flit_o <= '0;
       fwd_flit_o <= '0;
     end else begin
+      core.partner_withholding = sph_tb_top.u_home_check.held_now;
       core.step(link_up_i, req_valid_o && req_ready_i, rsp_valid_o && rsp_ready_i,
                 dat_valid_o && dat_ready_i, fwd_valid_o && fwd_ready_i, snp_valid_i, snp_flit_i,
                 rsp_valid_i, rsp_flit_i, dat_valid_i, dat_flit_i);

@@ -178,6 +178,9 @@ package sph_tb_agent_pkg;
     int unsigned grants_held;
     int unsigned think;
     longint unsigned cycle;
+    // Cycles in which no partner withholds packets or credits, for the time-out
+    longint unsigned counted_cycle;
+    bit partner_withholding;
 
     longint unsigned retry_q[$];
     longint unsigned held_list[$];
@@ -360,7 +363,7 @@ package sph_tb_agent_pkg;
       record.retried = 1'b0;
       record.resent = 1'b0;
       record.timed_out = 1'b0;
-      record.issued = cycle;
+      record.issued = counted_cycle;
       record.follow = follow;
       record.directed = directed;
       outstanding++;
@@ -638,7 +641,7 @@ package sph_tb_agent_pkg;
       record.retried = 1'b0;
       record.resent = 1'b0;
       record.timed_out = 1'b0;
-      record.issued = cycle;
+      record.issued = counted_cycle;
       record.follow = FOLLOW_NONE;
       record.directed = -1;
       outstanding++;
@@ -850,7 +853,7 @@ package sph_tb_agent_pkg;
         agent_line_c record = lines[line];
         if (record.op == PENDING_NONE) begin
           if (record.state == ST_I && !record.acking) idle.push_back(line);
-        end else if (!record.timed_out && cycle - record.issued > AGENT_TIMEOUT_CYCLES) begin
+        end else if (!record.timed_out && counted_cycle - record.issued > AGENT_TIMEOUT_CYCLES) begin
           record.timed_out = 1'b1;
           $error("agent %0d line 0x%0h: %s (txn %0d) not completed after %0d cycles", id,
                  line, record.op.name(), record.txn, AGENT_TIMEOUT_CYCLES);
@@ -902,6 +905,7 @@ package sph_tb_agent_pkg;
                        bit snp_valid, snp_flit_t snp_flit, bit rsp_valid, rsp_out_flit_t rsp_flit,
                        bit dat_valid, dat_out_flit_t dat_flit);
       cycle++;
+      if (!partner_withholding) counted_cycle++;
 
       if (req_sent) void'(req_q.pop_front());
       if (rsp_sent) response_sent();

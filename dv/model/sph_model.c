@@ -455,6 +455,8 @@ static int64_t identify(line_entry_t *entry, const uint64_t seen[]) {
 
 long long sph_model_current(long long line) { return lookup((uint64_t)line)->version; }
 
+long long sph_model_mem_version(long long line) { return lookup((uint64_t)line)->mem_version; }
+
 long long sph_model_line_word(long long line, long long version, int word) {
   uint64_t content[LINE_WORDS];
   content_of(lookup((uint64_t)line), version, content);

@@ -7,6 +7,7 @@ import "DPI-C" function void sph_model_check_data(input int agent, input longint
 import "DPI-C" function void sph_model_mem_write(input longint line, input longint version);
 import "DPI-C" function void sph_model_mem_line(input longint line, input bit [511:0] data);
 import "DPI-C" function longint sph_model_current(input longint line);
+import "DPI-C" function longint sph_model_mem_version(input longint line);
 import "DPI-C" function longint sph_model_line_word(input longint line, input longint version, input int word);
 import "DPI-C" function longint sph_model_identify(input longint line, input bit [511:0] data);
 import "DPI-C" function void sph_model_protect(input longint line, input longint mask);

@@ -312,9 +312,9 @@ module sph_tb_home_check
   endfunction
 
   // Cycles in which a test holds packets or credits in the fabric, or memory
-  // holds off write addresses, do not count
+  // holds off write or read addresses, do not count
   function automatic bit fabric_held();
-    if (sph_tb_top.u_mem.aw_hold) return 1'b1;
+    if (sph_tb_top.u_mem.aw_hold || sph_tb_top.u_mem.ar_hold) return 1'b1;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (sph_tb_top.u_fabric.credit_withheld[c]) return 1'b1;
       for (int a = 0; a < NUM_AGENTS; a++) begin

@@ -75,11 +75,13 @@ module sph_tb_mem
 
   mem_knobs_t knobs = mem_default_knobs();
 
-  // Test hooks: extra cycles before every write response, AW held off, and
-  // idle cycles between the beats of a read
+  // Test hooks: extra cycles before every write response, AW or AR held off,
+  // idle cycles between the beats of a read, and writes that must not come
   int unsigned write_extra = 0;
   bit          aw_hold = 1'b0;
+  bit          ar_hold = 1'b0;
   int unsigned read_beat_gap = 0;
+  bit          writes_refused = 1'b0;
 
   line_data_t  store[longint];
   int unsigned extra_latency[longint];
@@ -340,6 +342,7 @@ module sph_tb_mem
           $error("memory: write of 0x%0h with len %0d size %0d burst %0d, expected one aligned line",
                  awaddr_i, awlen_i, awsize_i, awburst_i);
         end
+        if (writes_refused) $error("memory: write of line 0x%0h while none may come", line);
         if (writes_open.exists(line)) begin
           $error("memory: second write of line 0x%0h while the first is outstanding", line);
         end
@@ -434,7 +437,7 @@ module sph_tb_mem
         end
       end
 
-      arready_o <= chance(knobs.fixed ? 100 : knobs.ready_pct);
+      arready_o <= !ar_hold && chance(knobs.fixed ? 100 : knobs.ready_pct);
       awready_o <= !aw_hold && chance(knobs.fixed ? 100 : knobs.ready_pct);
       wready_o <= chance(knobs.fixed ? 100 : knobs.ready_pct);
     end

@@ -81,6 +81,16 @@ module sph_tb_monitor
   int       snoops_open[int];
   longint   served[longint];
 
+  // Cycles in which a partner withheld packets or credits, taken at each
+  // arrival, because they do not count toward the completion bound
+  longint   withheld_cycles;
+  longint   withheld_at_arrival[int];
+  longint   withheld_at_eviction[longint];
+
+  // Answers sent unasked on purpose by a test, by agent and home id, which
+  // the books of snoops and completions leave out
+  int       strays_expected[int];
+
   // Knobs
   longint completion_bound = 10000;
   bit     hammer_check = 1'b0;
@@ -154,6 +164,25 @@ module sph_tb_monitor
     return line * 64 + longint'(agent);
   endfunction
 
+  function automatic longint withheld_since_arrival(int key);
+    return withheld_at_arrival.exists(key) ? withheld_cycles - withheld_at_arrival[key] : 0;
+  endfunction
+
+  function automatic longint withheld_since_eviction(longint key);
+    return withheld_at_eviction.exists(key) ? withheld_cycles - withheld_at_eviction[key] : 0;
+  endfunction
+
+  function automatic void expect_stray(int agent, int hid);
+    int key = hid_key(agent, hid);
+    if (!strays_expected.exists(key)) strays_expected[key] = 0;
+    strays_expected[key]++;
+  endfunction
+
+  function automatic void take_stray(int key);
+    strays_expected[key]--;
+    if (strays_expected[key] == 0) strays_expected.delete(key);
+  endfunction
+
   function automatic void clear_latency();
     latency_request.delete();
     latency_first.delete();
@@ -185,6 +214,9 @@ module sph_tb_monitor
     evictions.delete();
     snoops_open.delete();
     served.delete();
+    withheld_at_arrival.delete();
+    withheld_at_eviction.delete();
+    strays_expected.delete();
     stash_open.delete();
     stash_accepted.delete();
     stash_filled.delete();
@@ -470,6 +502,7 @@ module sph_tb_monitor
     trace = $test$plusargs("TRACE");
     grant_check = !$test$plusargs("NO_GRANT_CHECK");
     cycle = 0;
+    withheld_cycles = 0;
     requests_seen = 0;
     retries_seen = 0;
     grants_seen = 0;
@@ -509,6 +542,7 @@ module sph_tb_monitor
             $error("monitor: agent %0d drop of line 0x%0h while its eviction is open", req_flit_i.src, line);
           end
           evictions[eviction_key(int'(req_flit_i.src), line)] = cycle;
+          withheld_at_eviction[eviction_key(int'(req_flit_i.src), line)] = withheld_cycles;
           sph_home_evict(int'(req_flit_i.src), line);
         end else begin
           key = request_key(int'(req_flit_i.src), int'(req_flit_i.txn));
@@ -520,6 +554,7 @@ module sph_tb_monitor
               // The resend is the arrival that the slice orders, so the
               // requests served ahead of it are counted from here
               requests[key].last_arrival = cycle;
+              withheld_at_arrival[key] = withheld_cycles;
               requests[key].served_before = served.exists(line) ? served[line] : 0;
               in_home++;
             end
@@ -531,6 +566,7 @@ module sph_tb_monitor
                               first_arrival: cycle, last_arrival: cycle, retries: 0, completed: 1'b0,
                               completion: 0, hid: -1,
                               served_before: served.exists(line) ? served[line] : 0};
+            withheld_at_arrival[key] = withheld_cycles;
             requests_seen++;
             in_home++;
             if (latency_on && !latency_request.exists(line)) latency_request[line] = cycle;
@@ -540,7 +576,9 @@ module sph_tb_monitor
 
       // Snoop-data answers, counted at beat 0
       if (dat_in_valid_i && !junk_i && dat_in_flit_i.beat == 1'b0 && dat_in_flit_i.op == DIN_SNOOP_DATA) begin
-        answer(int'(dat_in_flit_i.src), int'(dat_in_flit_i.hid), 3, dat_in_flit_i.state);
+        key = hid_key(int'(dat_in_flit_i.src), int'(dat_in_flit_i.hid));
+        if (strays_expected.exists(key)) take_stray(key);
+        else answer(int'(dat_in_flit_i.src), int'(dat_in_flit_i.hid), 3, dat_in_flit_i.state);
       end
 
       // Flushes on the data link, counted at beat 0
@@ -550,6 +588,7 @@ module sph_tb_monitor
           $error("monitor: agent %0d flush of line 0x%0h while its eviction is open", dat_in_flit_i.src, line);
         end
         evictions[eviction_key(int'(dat_in_flit_i.src), line)] = cycle;
+        withheld_at_eviction[eviction_key(int'(dat_in_flit_i.src), line)] = withheld_cycles;
         flush_version[line] = longint'(dat_in_flit_i.data[63:0]);
         sph_home_evict(int'(dat_in_flit_i.src), line);
       end
@@ -590,7 +629,9 @@ module sph_tb_monitor
       // Answers and completion acknowledgments
       if (rsp_in_valid_i && !junk_i) begin
         key = hid_key(int'(rsp_in_flit_i.src), int'(rsp_in_flit_i.hid));
-        if (rsp_in_flit_i.op == RIN_DONE_ACK && stash_filled.exists(key)) begin
+        if (strays_expected.exists(key)) begin
+          take_stray(key);
+        end else if (rsp_in_flit_i.op == RIN_DONE_ACK && stash_filled.exists(key)) begin
           sph_home_stash_done(int'(rsp_in_flit_i.src), stash_filled[key]);
           stash_filled.delete(key);
           stash_done_acks++;
@@ -693,16 +734,17 @@ module sph_tb_monitor
       end
 
       // Completion bound
+      if (sph_tb_top.u_home_check.held_now) withheld_cycles++;
       if (cycle % 256 == 0) begin
         foreach (requests[k]) begin
-          if (!requests[k].completed && cycle - requests[k].last_arrival > completion_bound &&
-              requests[k].retries == 0) begin
+          if (!requests[k].completed && cycle - requests[k].last_arrival - withheld_since_arrival(k) >
+              completion_bound && requests[k].retries == 0) begin
             $error("monitor: agent %0d txn %0d line 0x%0h not completed %0d cycles after it arrived",
                    requests[k].agent, k % 256, requests[k].line, cycle - requests[k].last_arrival);
           end
         end
         foreach (evictions[k]) begin
-          if (cycle - evictions[k] > completion_bound) begin
+          if (cycle - evictions[k] - withheld_since_eviction(k) > completion_bound) begin
             $error("monitor: eviction of agent %0d line 0x%0h not acknowledged after %0d cycles",
                    k % 64, k / 64, cycle - evictions[k]);
           end

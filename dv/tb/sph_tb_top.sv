@@ -558,7 +558,7 @@ module sph_tb_top;
                rsp_out_flit.hid);
       end
       if (rsp_in_valid && !junk && rsp_in_flit.op == RIN_DONE_ACK && !hid_is_tracker(rsp_in_flit.hid) &&
-          !hid_is_done_ack(rsp_in_flit.hid)) begin
+          !hid_is_done_ack(rsp_in_flit.hid) && int'(rsp_in_flit.src) != u_home_check.stray_agent) begin
         $error("done-ack from agent %0d names home id %0d", rsp_in_flit.src, rsp_in_flit.hid);
       end
 
