@@ -506,6 +506,19 @@ the memory term.
        while the O owner's copy answer is held in the fabric. The read's
        tracker absorbs the drop. At the next quiet point the snoop filter must
        not list the sharer, and a later writer must not kill it.
+   * - ``stall_read_address``
+     - One fetch-shared at an idle slice while memory holds ARREADY low for
+       70,000 cycles (``+STALL=n`` sets the length). No assertion may fire,
+       the read must still wait on AR at the end of the stall, and the fetch
+       must then get its fill in E.
+   * - ``stall_snoop_answer``
+     - The same with the line in M at another agent, whose forward-done is
+       held in the fabric for 70,000 cycles after it forwarded. The requester
+       ends in S and the owner in O after one snoop.
+   * - ``stall_snoop_credits``
+     - The same with no snoop credit returned for 70,000 cycles, after
+       forwards between two writers spent every credit the slice held. No
+       snoop may leave during the stall, and the fetch completes after it.
 
 Park, retries and grants
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -787,6 +800,25 @@ level for each flit that breaks the protocol on purpose.
        of the retired and the armed set then takes a new line with no snoop
        and no back-invalidation, the lost line misses without a recover, and
        drops that read both sets again log nothing.
+   * - ``stray_answers_unused_hid``
+     - At an idle slice agent 5 sends a snoop-ack, a forward-done, a done-ack
+       and a stash-accept with each of three home ids past the last done-ack
+       entry (``NUM_HOME_IDS``, the highest id of ``HID_W`` bits and one
+       between). Each gives exactly one class 3 record with agent 5 and line
+       zero, ``LEVEL`` 1, ``INT_STATUS`` bit 3 and the interrupt. The sender
+       is served normally afterwards.
+   * - ``stray_snoop_data_ended_slot``
+     - A miss in a full set of dirty lines takes a slot, which recalls the
+       victim, writes it to memory and ends. The victim's old owner then sends
+       snoop-data in M and in O, both beats, naming that slot. Each gives
+       exactly one class 3 record, and memory must see no write (the memory
+       model fails any) while the victim's memory and its version in the
+       model stay as they were. A later load of the victim gets its last
+       version.
+   * - ``stray_snoop_data_unused_slot``
+     - The same packets at an idle slice, naming the last slot before any
+       slot has run, with line zero. Each gives one class 3 record with line
+       zero and no memory write.
 
 Atomics and the I/O bridge
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

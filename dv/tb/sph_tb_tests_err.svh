@@ -1694,6 +1694,145 @@ class ErrorTests extends TopTests;
     drain_caches();
   endtask
 
+  // One record and no more, for a protocol error that the test just caused
+  static task expect_one_protocol_record(string what, int agent_id, longint line);
+    int level;
+    int overflow;
+    wait_log_level(1, what);
+    repeat (20) @(posedge clk);
+    log_status(level, overflow);
+    check(level == 1 && overflow == 0,
+          $sformatf("%s: the log holds %0d records and lost %0d, expected one", what, level, overflow));
+    expect_protocol_record(what, agent_id, line);
+    expect_log_empty(what);
+  endtask
+
+  // Answers on the response link whose home id names no tracker, slot or
+  // done-ack entry, at both ends and in the middle of the unused ids. Such an
+  // answer has no line, so its record gives line zero.
+  static task test_stray_answers_unused_hid();
+    int sender = 5;
+    int top_hid = (1 << HID_W) - 1;
+    int hids[3];
+    rin_op_e ops[4] = '{RIN_SNOOP_ACK, RIN_FWD_DONE, RIN_DONE_ACK, RIN_STASH_ACCEPT};
+    state_e states[4] = '{ST_I, ST_S, ST_I, ST_I};
+    longint line = line_of(68, 1);
+
+    hids = '{int'(NUM_HOME_IDS), (int'(NUM_HOME_IDS) + top_hid) / 2, top_hid};
+    expect_log_empty("after link-up");
+    expect_register("INT_STATUS", 32'h0);
+    u_home_check.stray_agent = sender;
+    foreach (hids[h]) begin
+      foreach (ops[o]) begin
+        string what = $sformatf("%s with home id %0d", ops[o].name(), hids[h]);
+        u_monitor.expect_stray(sender, hids[h]);
+        send_response_flit(sender, ops[o], hids[h], states[o]);
+        expect_one_protocol_record(what, sender, 0);
+      end
+    end
+    wait_link_quiet();
+    u_home_check.stray_agent = -1;
+
+    // The slice keeps working, for the sender too
+    agent_op(sender, CMD_LOAD, line);
+    expect_state(sender, line, ST_E);
+    agent_op(6, CMD_STORE, line);
+    expect_state(6, line, ST_M);
+    expect_state(sender, line, ST_I);
+    expect_log_empty("at the end");
+  endtask
+
+  // Snoop-data in M or O naming a slot that is not active must be dropped,
+  // so memory sees no write and its copy in the model stays as it was
+  static task stray_to_slot(string what, int sender, int hid, state_e state, longint line);
+    logic [AXI_DATA_W*BEATS_PER_LINE-1:0] bogus = {16{32'hD15C_A4D5}};
+    logic [AXI_DATA_W*BEATS_PER_LINE-1:0] memory_before = u_mem.read_line(line);
+    longint model_before = sph_model_mem_version(line);
+    int unsigned writes_before = u_mem.writes_accepted;
+
+    u_mem.writes_refused = 1'b1;
+    u_home_check.stray_agent = sender;
+    u_monitor.expect_stray(sender, hid);
+    send_data_packet(sender, DIN_SNOOP_DATA, 0, hid, state, line, bogus);
+    expect_one_protocol_record(what, sender, line);
+
+    // A write of the packet would be on AXI well within this
+    repeat (400) @(posedge clk);
+    check(u_mem.writes_accepted == writes_before,
+          $sformatf("%s: %0d memory writes after the packet", what, u_mem.writes_accepted - writes_before));
+    check(u_mem.read_line(line) == memory_before, $sformatf("%s: memory of line 0x%0h changed", what, line));
+    check(sph_model_mem_version(line) == model_before,
+          $sformatf("%s: the model's memory of line 0x%0h went from version %0d to %0d", what, line, model_before,
+                    sph_model_mem_version(line)));
+    u_mem.writes_refused = 1'b0;
+    u_home_check.stray_agent = -1;
+  endtask
+
+  // A slot that has not run since reset (first form), or the slot that
+  // recalled a dirty victim from a full set and ended (second form), gets
+  // snoop-data in M and in O
+  static task test_stray_snoop_data_idle_slot(bit ended);
+    int set = 'h2a7;
+    int requester = SET_WAYS % NUM_PORTS;
+    int slot_hid = int'(SLOT_HID_BASE + NUM_BI_SLOTS) - 1;
+    int sender = 5;
+    int slot_snoops_seen = 0;
+    longint victim = -1;
+    longint version;
+    state_e states[2] = '{ST_M, ST_O};
+
+    // Without a victim the packet's line is zero, which is also the line of
+    // a home id that never held one
+    if (ended) begin
+      fill_set_dirty(set, 0);
+      wait_quiet();
+      clear_snoop_log();
+      agent_op(requester, CMD_LOAD, set_line(set, SET_WAYS + 1));
+      wait_quiet();
+      for (int tag = 1; tag <= SET_WAYS; tag++) begin
+        longint line = set_line(set, tag);
+        if (!snoop_log.exists(line)) continue;
+        foreach (snoop_log[line][i]) begin
+          if (hid_is_slot(hid_t'(snoop_log[line][i].hid))) begin
+            slot_snoops_seen++;
+            victim = line;
+            sender = snoop_log[line][i].dst;
+            slot_hid = snoop_log[line][i].hid;
+            check(snoop_log[line][i].op == SNP_RECALL,
+                  $sformatf("dirty victim 0x%0h got %s from its slot", line, snoop_log[line][i].op.name()));
+          end
+        end
+      end
+      check(slot_snoops_seen == 1, $sformatf("%0d slot snoops for one victim", slot_snoops_seen));
+      expect_state(sender, victim, ST_I);
+      version = sph_model_current(victim);
+      expect_memory(victim, version);
+      check(sph_model_mem_version(victim) == version,
+            $sformatf("the model's memory of victim 0x%0h holds version %0d, expected %0d", victim,
+                      sph_model_mem_version(victim), version));
+      $display("%s: slot %0d recalled victim 0x%0h from agent %0d and wrote version %0d", test_name, slot_hid,
+               victim, sender, version);
+    end else begin
+      victim = 0;
+    end
+
+    // After a victim its old owner sends the packets, as if it answered twice
+    foreach (states[s]) begin
+      stray_to_slot($sformatf("snoop-data %s to slot %0d, %s", states[s].name(), slot_hid,
+                              ended ? "which has ended" : "which never ran"), sender, slot_hid, states[s], victim);
+    end
+
+    // The slice keeps working, and the victim still reads its last version
+    wait_link_quiet();
+    if (ended) begin
+      agent_op((sender + 1) % NUM_PORTS, CMD_LOAD, victim);
+      expect_state((sender + 1) % NUM_PORTS, victim, ST_E);
+    end
+    agent_op(sender, CMD_LOAD, set_line(set, SET_WAYS + 2));
+    expect_log_empty("at the end");
+    drain_caches();
+  endtask
+
 endclass
 
 // Test selection
@@ -1711,3 +1850,6 @@ endclass
 `SPH_TB_TEST("reset_clears_sf_errors", ErrorTests::test_reset_clears_sf_errors())
 `SPH_TB_TEST("sf_single_error_directory", ErrorTests::test_sf_single_error_directory())
 `SPH_TB_TEST("tag_error_found_by_miss", ErrorTests::test_tag_error_found_by_miss())
+`SPH_TB_TEST("stray_answers_unused_hid", ErrorTests::test_stray_answers_unused_hid())
+`SPH_TB_TEST("stray_snoop_data_ended_slot", ErrorTests::test_stray_snoop_data_idle_slot(1'b1))
+`SPH_TB_TEST("stray_snoop_data_unused_slot", ErrorTests::test_stray_snoop_data_idle_slot(1'b0))
