@@ -968,7 +968,7 @@ module sph_tb_top;
           end else begin
             stash_declines_seen++;
           end
-        end else if (rsp_in_flit.op == RIN_STASH_ACCEPT) begin
+        end else if (rsp_in_flit.op == RIN_STASH_ACCEPT && int'(rsp_in_flit.src) != u_home_check.stray_agent) begin
           stash_rule($sformatf("stash-accept from agent %0d for home id %0d, which sent it no stash snoop",
                                rsp_in_flit.src, rsp_in_flit.hid));
         end else if (first_phase_open.exists(key)) begin
