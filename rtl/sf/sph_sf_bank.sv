@@ -313,12 +313,20 @@ module sph_sf_bank
   logic s3_lookup_done;
   logic s3_update_done;
   logic s3_victim;
+  logic correct_done;
 
   assign replay_push = s3_valid_q && s3_pass_q == PASS_NORMAL && syndrome_any;
   assign s3_done = s3_valid_q && (correct || (s3_pass_q == PASS_NORMAL && !syndrome_any));
+
   assign s3_lookup_done = s3_done && s3_op_q.kind == OP_LOOKUP;
   assign s3_update_done = s3_done && s3_op_q.kind != OP_LOOKUP;
   assign s3_victim = s3_op_q.kind == OP_VICTIM;
+
+  // The correcting pass always completes, so its repair writes and fault load
+  // take the pass alone. s3_done also carries the syndrome tree of every way,
+  // which would put a path from each way's RAM output to the port controls,
+  // write data and injection match of all the others.
+  assign correct_done = s3_valid_q && correct;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -551,7 +559,7 @@ module sph_sf_bank
       retire_q <= '0;
       fault_tag_q <= '0;
       fault_set_q <= '0;
-    end else if (s3_done && correct) begin
+    end else if (correct_done) begin
       fault_q <= fault;
       retire_q <= retire_d;
       fault_tag_q <= fixed_tag;
@@ -605,7 +613,7 @@ module sph_sf_bank
       .word_o(write_word)
   );
 
-  assign repair_ways = (s3_done && correct) ? repair : '0;
+  assign repair_ways = correct_done ? repair : '0;
   // The write side never depends on the lane inputs or the result-slot grant,
   // so a read takes the address of its candidate whenever nothing is written
   assign writing = write_active || repair_ways != '0;
@@ -651,7 +659,7 @@ module sph_sf_bank
   `SPH_ASSERT(read_address_a, !read_enable || ram_addr == read_set, clk_i, rst_ni)
   `SPH_ASSERT(proto_no_overflow_a, !(proto_push && int'(proto_count) == ERR_QUEUE_DEPTH), clk_i,
               rst_ni)
-  `SPH_ASSERT(fault_load_when_clear_a, !(s3_done && correct) || !fault_pending, clk_i, rst_ni)
+  `SPH_ASSERT(fault_load_when_clear_a, !correct_done || !fault_pending, clk_i, rst_ni)
   `SPH_ASSERT(no_fix_outside_correct_a, correct || (fix_tag_q == '0 && fix_dir_q == '0), clk_i,
               rst_ni)
   `SPH_ASSERT(no_write_in_freeze_a, !(frozen && (write_issue || s5_valid_q)), clk_i, rst_ni)
