@@ -646,7 +646,8 @@ Timing
 victim read, write-back reservation and snoop job ports each serve one slot at
 a time through an ``sph_engine_arb``, the same round robin the trackers use. A
 refused request keeps the port, so its payload stays stable, and while it is
-held it goes out from a register past the round robin. The reservation port has a
+held the round robin sees only that slot. A slot keeps each of these requests
+up until it is taken. The reservation port has a
 register between its arbiter and the memory master, so the buffer's entry
 offers never see a slot's state. A slot waits there for its entry and is left
 out of the choice meanwhile, which costs a reservation one cycle. The hazard unit grants a claim after at most
@@ -1886,11 +1887,15 @@ count as served.
 ``sph_engine_arb`` shares one engine port between the 64 trackers (16 in the
 small build), with a ``sph_rr_arb`` for its round robin. Its grant stays
 one-hot up to ``accept_o``. A grant that the port does not take in its cycle is
-held in a register and goes out from there. While it is held, the round
-robin's requests are masked with it, so the round robin sees only the held
-tracker, and when the port takes the grant the pointer moves past exactly that
-tracker. The held tracker keeps its request up, so the mask is one AND per
-request in front of the pick. ``update_i`` is raised when the port takes a
+held in a register. While it is held, the round robin's requests are masked
+with it, so the round robin sees only the held tracker and its grant is the
+held one, and when the port takes the grant the pointer moves past exactly
+that tracker. The mask is one AND per request in front of the pick. A held
+tracker may stop asking, as a tracker in its release state does when it
+absorbs an eviction and goes back to write its entry. The round robin then
+sees no request, the port gets no grant in that cycle, and the hold ends
+without moving the pointer. No port ever offers a grant for a tracker that is
+not asking. ``update_i`` is raised when the port takes a
 round-robin grant, held or not, and never for a priority grant, which leaves
 the pointer where it was. The priority requester is the direct path described
 above. The read port's arbiter has no priority requester. Its ``ready_i`` is
@@ -2277,4 +2282,6 @@ The following points refine the tables above.
 * The engine registers ``release_valid_o``. A release granted in the cycle in
   which its tracker absorbs an eviction is dropped, and the tracker writes the
   entry again, because the hazard unit's absorb target depends on the release
-  in the same cycle.
+  in the same cycle. A tracker that absorbs an eviction while the port holds
+  its grant stops asking and gets no grant, so its line is released only when
+  it asks again after the rewrite.

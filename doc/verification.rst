@@ -2816,9 +2816,12 @@ Release stage
 
 The trackers and the done-ack table share the snoop filter write port and the
 release port in ``sph_engine_release``. The proof top drives it with 2
-trackers and the table, with requests that stay up until they are taken and a
-snoop filter that refuses a write for at most *G* = 2 cycles in a row. Line,
-way and directory payloads are tied to zero, because no property reads them.
+trackers and the table and a snoop filter that refuses a write for at most
+*G* = 2 cycles in a row. Write requests and the table's releases stay up until
+they are taken. A tracker may withdraw its release in any cycle, also while
+the port holds its grant, as a tracker does when it absorbs an eviction in its
+release state. Line, way and directory payloads are tied to zero, because no
+property reads them.
 
 .. list-table::
    :header-rows: 1
@@ -2833,9 +2836,16 @@ way and directory payloads are tied to zero, because no property reads them.
        are ahead of it, and 2 cycles cover the write pipeline.
    * - ``release_bound``
      - A waiting release is taken within 2\ *N* - 1 cycles, 3 at this size.
+       A cycle in which a tracker withdraws its release is not counted,
+       because a held grant that is withdrawn leaves the trackers' turn
+       unused.
+   * - ``release_asked``
+     - A tracker's release goes out only after a cycle in which that tracker
+       asked for it and absorbed no eviction, and a done-ack entry's only
+       after the table asked.
 
 Both bounds are tight: the proof fails with either one cycle lower, and the
-simulator run reaches both. This is the part of a tracker's hold time that
+simulator run reaches both and withdraws held releases. This is the part of a tracker's hold time that
 the release stage owns.
 
 Write-back stash hold

@@ -1,5 +1,6 @@
 // Proof top for the release stage: no tracker and no done-ack entry waits
-// longer than a fixed bound for the snoop filter write port or the release port
+// longer than a fixed bound for the snoop filter write port or the release port,
+// and a release goes out only for a request that was up when it was taken
 module sph_release_formal
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -29,7 +30,10 @@ module sph_release_formal
   // A waiting write is taken once the writes ahead of it have gone: the
   // done-ack table and the trackers take turns, so at most 2N - 1 are ahead,
   // each held up to READY_GAP + 1 cycles, plus the two stages of the write
-  // pipeline. A waiting release has at most 2N - 1 releases ahead of it.
+  // pipeline. A waiting release has at most 2N - 1 releases ahead of it. A
+  // tracker may withdraw its release while the port holds its grant, which
+  // leaves the trackers' turn of that cycle unused, so cycles in which a
+  // tracker withdraws do not count against the others.
   localparam int unsigned WRITE_BOUND = (2 * N - 1) * (READY_GAP + 1) + 2;
   localparam int unsigned RELEASE_BOUND = 2 * N - 1;
 
@@ -58,6 +62,8 @@ module sph_release_formal
   logic wr_valid;
   logic [N-1:0] release_accept;
   logic table_release_ready;
+  logic release_valid;
+  hid_t release_hid;
 
   /* verilator lint_off PINCONNECTEMPTY */
   sph_engine_release u_release (
@@ -84,8 +90,8 @@ module sph_release_formal
       .absorb_hit_i         (absorb_hit_i),
       .table_release_valid_i(table_release_valid_i),
       .table_release_ready_o(table_release_ready),
-      .release_valid_o      (),
-      .release_hid_o        ()
+      .release_valid_o      (release_valid),
+      .release_hid_o        (release_hid)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -99,6 +105,11 @@ module sph_release_formal
   logic [N-1:0] release_req_q;
   logic table_wr_waiting_q;
   logic table_release_waiting_q;
+  logic [N-1:0] release_asked_q;
+  logic table_release_asked_q;
+  logic release_withdrawn;
+
+  assign release_withdrawn = (release_req_q & ~release_req_i) != '0;
 
   function automatic age_t older(logic waiting, age_t age);
     return (waiting && age != '1) ? age + 1'b1 : '0;
@@ -115,10 +126,16 @@ module sph_release_formal
       release_req_q <= '0;
       table_wr_waiting_q <= 1'b0;
       table_release_waiting_q <= 1'b0;
+      release_asked_q <= '0;
+      table_release_asked_q <= 1'b0;
     end else begin
       for (int t = 0; t < N; t++) begin
         wr_age_q[t] <= older(wr_req_i[t] && !wr_accept[t], wr_age_q[t]);
-        release_age_q[t] <= older(release_req_i[t] && !release_accept[t], release_age_q[t]);
+        if (release_withdrawn && release_req_i[t] && !release_accept[t]) begin
+          release_age_q[t] <= release_age_q[t];
+        end else begin
+          release_age_q[t] <= older(release_req_i[t] && !release_accept[t], release_age_q[t]);
+        end
       end
       table_wr_age_q <= older(table_wr_valid_i && !table_wr_ready, table_wr_age_q);
       table_release_age_q <= older(table_release_valid_i && !table_release_ready,
@@ -128,12 +145,21 @@ module sph_release_formal
       release_req_q <= release_req_i & ~release_accept;
       table_wr_waiting_q <= table_wr_valid_i && !table_wr_ready;
       table_release_waiting_q <= table_release_valid_i && !table_release_ready;
+      release_asked_q <= release_req_i & ~absorb_hit_i;
+      table_release_asked_q <= table_release_valid_i;
     end
   end
 
   // Properties
   logic write_late;
   logic release_late;
+  logic release_unasked;
+
+  // The release of a tracker follows a cycle in which it asked and absorbed
+  // no eviction, and a done-ack entry's follows the table's request
+  assign release_unasked = release_valid &&
+      (hid_is_tracker(release_hid) ? !release_asked_q[tracker_t'(release_hid)] :
+                                     !table_release_asked_q);
 
   always_comb begin
     write_late = table_wr_age_q > age_t'(WRITE_BOUND);
@@ -146,13 +172,15 @@ module sph_release_formal
 
   `SPH_ASSERT(write_bound_a, !write_late, clk_i, rst_ni)
   `SPH_ASSERT(release_bound_a, !release_late, clk_i, rst_ni)
+  `SPH_ASSERT(release_asked_a, !release_unasked, clk_i, rst_ni)
 
-  // Environment rules: requests wait until taken, and the port refuses for at
-  // most READY_GAP cycles in a row
+  // Environment rules: write requests and the table's releases wait until
+  // taken, a tracker's release may be withdrawn at any time, and the port
+  // refuses for at most READY_GAP cycles in a row
   logic request_dropped;
   logic port_slow;
 
-  assign request_dropped = (wr_req_q & ~wr_req_i) != '0 || (release_req_q & ~release_req_i) != '0 ||
+  assign request_dropped = (wr_req_q & ~wr_req_i) != '0 ||
       (table_wr_waiting_q && !table_wr_valid_i) ||
       (table_release_waiting_q && !table_release_valid_i);
   assign port_slow = wr_valid && !wr_ready_i && port_refused_q >= 2'(READY_GAP);
@@ -164,6 +192,7 @@ module sph_release_formal
       assume (!port_slow);
       assert (!write_late);
       assert (!release_late);
+      assert (!release_unasked);
     end
   end
 `endif

@@ -36,6 +36,7 @@ module sph_release_sim_tb;
   // Events seen, so that a quiet run cannot pass
   int unsigned longest_write = 0;
   int unsigned longest_release = 0;
+  int unsigned held_withdrawals = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -45,6 +46,10 @@ module sph_release_sim_tb;
         longest_release = (int'(u_harness.release_age_q[t]) > longest_release) ?
             int'(u_harness.release_age_q[t]) : longest_release;
       end
+      if (u_harness.u_release.u_release_arb.locked_q &&
+          (release_req & u_harness.u_release.u_release_arb.locked_grant_q) == '0) begin
+        held_withdrawals++;
+      end
     end
   end
 
@@ -52,7 +57,8 @@ module sph_release_sim_tb;
     return $urandom_range(99) < percent;
   endfunction
 
-  // Requests stay up until taken, and the port refuses at most two cycles in a row
+  // Requests stay up until taken, except that a tracker sometimes withdraws
+  // its release, and the port refuses at most two cycles in a row
   int unsigned load_pct = 70;
 
   task automatic drive(int cycle);
@@ -63,6 +69,7 @@ module sph_release_sim_tb;
         wr_handoff[t] = chance(50);
       end
       if (!u_harness.release_req_q[t]) release_req[t] = chance(load_pct);
+      else if (chance(10)) release_req[t] = 1'b0;
       absorb_hit[t] = chance(5);
     end
     if (!u_harness.table_wr_waiting_q) table_wr_valid = chance(load_pct);
@@ -86,14 +93,14 @@ module sph_release_sim_tb;
   endtask
 
   task automatic report();
-    $display("release sim: %0d cycles, longest write wait %0d of %0d, longest release wait %0d of %0d",
+    $display("release sim: %0d cycles, longest write wait %0d of %0d, longest release wait %0d of %0d, %0d held releases withdrawn",
              CYCLES, longest_write, u_harness.WRITE_BOUND, longest_release,
-             u_harness.RELEASE_BOUND);
+             u_harness.RELEASE_BOUND, held_withdrawals);
   endtask
 
   function automatic logic events_seen();
     return longest_write == int'(u_harness.WRITE_BOUND) &&
-        longest_release == int'(u_harness.RELEASE_BOUND);
+        longest_release == int'(u_harness.RELEASE_BOUND) && held_withdrawals != 0;
   endfunction
 
 `include "sph_formal_sim_run.svh"

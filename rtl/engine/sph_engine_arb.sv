@@ -1,6 +1,6 @@
 // One-hot round robin over trackers for one engine port, with a priority requester and a
 // grant held while the port stalls. The round robin is sph_rr_arb, which sees only the held
-// request while a grant is held.
+// request while a grant is held, so a held requester that stops asking is granted nothing.
 module sph_engine_arb #(
     parameter int unsigned N = 4,
     localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
@@ -31,7 +31,8 @@ module sph_engine_arb #(
 
   // Round robin. A stalled grant is the only request it sees while the grant
   // is held, so that its pointer then moves past exactly the served tracker.
-  // The held request is one of the live ones, which keeps this to an AND.
+  // The held grant goes out through it, so a requester that withdraws in a
+  // held cycle leaves the port without a grant and the hold ends.
   assign rr_request = request_i & (locked_q ? locked_grant_q : '1);
 
   sph_rr_arb #(
@@ -50,8 +51,8 @@ module sph_engine_arb #(
   assign use_priority = !locked_q && (priority_grant != '0);
   assign rr_wins = !use_priority && !(locked_q && locked_priority_q);
 
-  assign grant = locked_q ? locked_grant_q : (use_priority ? priority_grant : rr_grant);
-  assign valid_o = locked_q || use_priority || rr_valid;
+  assign grant = use_priority ? priority_grant : rr_grant;
+  assign valid_o = use_priority || rr_valid;
   assign accept_o = ready_i ? grant : '0;
 
   always_comb begin
@@ -78,8 +79,13 @@ module sph_engine_arb #(
     end
   end
 
-  `SPH_ASSERT(locked_request_held_a, locked_q |-> (request_i & locked_grant_q) != '0, clk_i, rst_ni)
-  `SPH_ASSERT(locked_grant_kept_a, locked_q |-> grant == locked_grant_q, clk_i, rst_ni)
+  // A held grant goes out exactly while its requester still asks, and no
+  // grant ever goes to a requester that does not ask
+  `SPH_ASSERT(locked_request_held_a, locked_q |-> valid_o == ((request_i & locked_grant_q) != '0),
+              clk_i, rst_ni)
+  `SPH_ASSERT(locked_grant_kept_a, (locked_q && valid_o) |-> grant == locked_grant_q, clk_i, rst_ni)
+  `SPH_ASSERT(grant_requested_a, (grant & ~request_i) == '0 && valid_o == (grant != '0), clk_i,
+              rst_ni)
   `SPH_ASSERT_ONEHOT0(grant_onehot_a, grant, clk_i, rst_ni)
 
 `ifndef SYNTHESIS

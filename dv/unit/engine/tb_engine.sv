@@ -1542,6 +1542,90 @@ module tb_engine;
       expect_finish(8, make_dir(1'b0, 0, agent_vec_t'(1) << 2));
     endtask
 
+    // A done-ack entry's release takes the port in the cycle in which a
+    // tracker first asks for it, so the round robin holds the tracker's grant.
+    // The tracker absorbs a drop in that cycle and goes back to write its
+    // entry, and its line must stay held until the rewrite is in.
+    static task test_evict_in_held_release();
+      hid_t entry_name;
+      dir_live_t expected_live;
+      int unsigned waited;
+      int unsigned rewrites;
+      int unsigned rewrite_cycle;
+      int unsigned tracker_releases;
+      int unsigned release_cycle;
+      $display("test: sharer drop absorbed while the release port holds the tracker's grant");
+
+      // A tracker's release goes last, so the table wins the next tie
+      clear_seen();
+      allocate(10, HOP_IO_READ, 0, make_line(190), 1'b0);
+      lookup(10, 1'b1, make_dir(1'b0, 0, agents('{2})));
+      expect_comp(10, COMP_IO_READ, 0, ST_I);
+      expect_finish(10, make_dir(1'b0, 0, agents('{2})), END_GIVE_BACK);
+
+      // An atomic hands its line to a done-ack entry that holds no way
+      clear_seen();
+      allocate(8, HOP_ATOMIC, 5, make_line(191), 1'b0);
+      lookup(8, 1'b0, '0);
+      expect_comp(8, COMP_ATOMIC_OLD, 5, ST_I);
+      wait_for(SEEN_HANDOFFS, 1, "hand-off of the atomic");
+      sent_ack_name(8, entry_name);
+      check(hid_is_done_ack(entry_name), "atomic-old did not name a done-ack entry");
+
+      // An I/O read's give-back waits at the snoop filter port
+      clear_seen();
+      wr_ready = 1'b0;
+      allocate(12, HOP_IO_READ, 0, make_line(192), 1'b0);
+      lookup(12, 1'b1, make_dir(1'b0, 0, agents('{2, 3})));
+      expect_comp(12, COMP_IO_READ, 0, ST_I);
+      waited = 0;
+      while (!wr_valid && waited < 200) begin
+        step();
+        waited++;
+      end
+      check(wr_valid && wr.hid == hid_t'(12) && !wr.write, "give-back of the I/O read not at the port");
+
+      // The done-ack puts the entry's release on the port two cycles later,
+      // together with the tracker's first request after its give-back
+      answer(entry_name, RIN_DONE_ACK, 5, ST_I);
+      wr_ready = 1'b1;
+      step();
+      check(dut.u_release.release_req_i[12] && dut.u_release.pick_table_release,
+            "done-ack entry's release did not take the port from the tracker's first request");
+      evict(12, 3, 1'b0, ST_S);
+
+      waited = 0;
+      while (!(hid_t'(12) inside {releases}) && waited < 200) begin
+        step();
+        waited++;
+      end
+      step(MEMORY_LATENCY + 4);
+      rewrites = 0;
+      rewrite_cycle = 0;
+      foreach (writes[i]) begin
+        if (writes[i].write.hid == hid_t'(12) && writes[i].write.write) begin
+          rewrites++;
+          rewrite_cycle = writes[i].cycle;
+          expected_live = dir_decode(make_dir(1'b0, 0, agents('{2})));
+          check(dir_decode(writes[i].write.dir) == expected_live, "rewritten entry still lists agent 3");
+        end
+      end
+      tracker_releases = 0;
+      release_cycle = 0;
+      foreach (releases[i]) begin
+        if (releases[i] == hid_t'(12)) begin
+          if (tracker_releases == 0) release_cycle = release_cycles[i];
+          tracker_releases++;
+        end
+      end
+      check(rewrites == 1, $sformatf("%0d rewrites of the entry after the drop", rewrites));
+      check(tracker_releases == 1, $sformatf("%0d releases of the tracker's line", tracker_releases));
+      check(release_cycle > rewrite_cycle, "line released before the rewritten entry was written");
+      check(entry_name inside {releases}, "done-ack entry did not release its line");
+      check(trk_free[12], "tracker not free at the end");
+      check(errors.size() == 0, "unexpected error event");
+    endtask
+
     // Back-invalidation hooks
     static task victim_outcome(int unsigned tracker, bit refused);
       bi_go_valid = 1'b1;
@@ -1935,6 +2019,7 @@ module tb_engine;
       test_fill_done_wait();
       test_evict_in_handoff_cycle();
       test_evict_waiting_handoff();
+      test_evict_in_held_release();
       test_victim_go();
       test_victim_refused();
       test_victim_recover();
