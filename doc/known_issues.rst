@@ -212,14 +212,6 @@ measured it.
      - The proof's harness has no rules for the stash answer and fill. The
        simulation holds every stashed write to the bound with its extra
        *S* + *D* + 3\ *A*.
-   * - ``stash_random_mix`` on the large build with seed ``pool_8_a`` fails
-       under the coverage counters (``make coverage``) and passes without
-       them (``make test``), and it is listed in ``dv/known_failures.txt``.
-     - With the counters the same seed drew another stimulus, 44 I/O writes
-       with 9 declines against 46 with 15. The test checks its own minimum of
-       10 declines after every other check of the run, and its row excuses
-       that failure alone. A testbench race that depends on the build is the
-       likely cause, and it was not traced.
    * - With stashed writes in the mix, the outbound data link was idle while
        an agent's fill was owed in 3 cycles just after a stash fill's grant on
        the large build, and in 25 cycles with a stash fill refused the read

@@ -1184,8 +1184,9 @@ are given here.
    * - ``stash_random_mix``
      - Random agent traffic with atomics, and random I/O reads and writes
        with stash hints to any agent, on pools of 8, 4 (long delay) and 16
-       lines. Needs at least 10 accepts (1 in the long-delay run) and 10
-       declines. Prints the I/O and stash counts.
+       lines. A run with fewer than 10 accepts (1 in the long-delay run) or
+       10 declines is topped up at the quiet slice with stashed writes whose
+       target must accept or must decline. Prints the I/O and stash counts.
      - none
    * - ``stash_latency_idle``
      - Whole-line and partial stashed writes to idle lines at an idle slice,

@@ -3,7 +3,6 @@
 string       test_name = "smoke";
 int unsigned seed = 1;
 int unsigned checks_done = 0;
-string       last_failures[$];
 
 localparam int SET_WAYS = sph_cfg_pkg::SF_WAYS;
 localparam int DONE_ACKS = sph_cfg_pkg::NUM_DONE_ACKS;
@@ -298,13 +297,6 @@ class TopTests;
     if (!condition) $fatal(1, "%s: check failed: %s", test_name, what);
   endtask
 
-  // A check whose failure is reported only after every other check of the
-  // run has passed, so that a listed known failure of it hides no other fault
-  static task check_last(bit condition, string what);
-    checks_done++;
-    if (!condition) last_failures.push_back(what);
-  endtask
-
   static task expect_state(int agent_id, longint line, state_e expected);
     state_e state;
     get_state(agent_id, line, state);
@@ -457,7 +449,6 @@ class TopTests;
              test_name, u_monitor.requests_seen, u_monitor.retries_seen, u_monitor.grants_seen,
              u_monitor.snoops_seen, checks_done, cycle);
     $display("%s: control outputs known on %0d cycles out of reset", test_name, control_checks);
-    foreach (last_failures[i]) $fatal(1, "%s: check failed: %s", test_name, last_failures[i]);
     $display("TEST PASSED");
     $finish;
   endtask
