@@ -65,8 +65,10 @@ it, and at 0.5 requests a cycle the link has little spare room.
 =====================================  ============================================================  ==================================================================
 Signal (at ``sph_sf_pipe``) Direction  Meaning
 =====================================  ============================================================  ==================================================================
-``lane_ready_o``                       out                                                           Registered. High when every bank queue can take two more
-                                       operations, so both lanes may start an operation in cycle 1.
+``lane_ready_o``                       out                                                           Registered. High when every bank queue has room for two more
+                                                                                                     lane operations besides those granted and the places claimed
+                                                                                                     (see `Queue room`_), so both lanes may start an operation in
+                                                                                                     cycle 1.
 ``lane_lk_valid_i``                    in                                                            Cycle 2 lookup from lane R, ``sf_lookup_t``. Always accepted
 ``lane_lk_i``                          when ``lane_ready_o`` was high in cycle 1.
 ``lane_rmw_valid_i``                   in                                                            Cycle 2 eviction read-modify-write for an idle line, ``sf_rmw_t``.
@@ -433,6 +435,31 @@ bank queue in cycle N+1 at the earliest, has its bank read in cycle N+2 and
 its result on ``lk_rsp_o`` in cycle N+4. The busy masks of a bank
 are sampled for its read candidate in every cycle in which the bank can start
 a read, so the result-slot grant is not in the enables of the match registers.
+
+Queue room
+~~~~~~~~~~
+
+Each bank queue holds ``OP_QUEUE_DEPTH`` (8) operations. The lane does not
+know the bank of its next operation when it is granted, so every bank keeps
+room for the lane operations granted in the last two cycles, four places in
+all. The other places are shared by victim reads and lookups again in this
+order of priority:
+
+#. A victim read claims its place as soon as it waits in the input register.
+   ``lane_ready_o`` then stays low until the bank has room for the read as
+   well, and lookups again leave the place free, so the read enters no later
+   than the cycle after its bank pops an operation.
+#. A lookup again that has waited 16 cycles (``RELOOK_PATIENCE``) claims its
+   place in the same way, behind any victim read of its bank.
+#. Any other lookup again enters only if two places are still left for the
+   next lane grant.
+
+For example, with the lane granted in both of the last two cycles and no
+victim read waiting, a lookup again enters a bank queue holding at most one
+operation. The parked lookups of a hot set therefore cannot fill their bank
+and hold the lane off, and a victim read is never shut out by them or by the
+lane. The lane is held off only by its own operations, by a waiting victim
+read and by a lookup again that has waited its 16 cycles.
 
 An eviction for an idle line is a read-modify-write. The bank removes the
 agent from the stored field directly. A pointer list is compacted in place,

@@ -1387,6 +1387,17 @@ line's tracker, with no write and no other traffic, must wake it. In
 for one idle line in the same cycle and at offsets around it, and exactly one
 of the two must wait.
 
+Two more phases of the snoop filter testbench check the room of the bank
+queues (Microarchitecture, "Queue room"), each on a reset pipeline. Every way
+of one set is held for good, the lookups of further lines of the set park,
+and a slot end in every cycle makes them look up again without a break. In
+``victim_read_under_relookups`` a slot's victim read in that set is then
+offered and must enter its bank queue within 64 cycles, once with every
+lookup again on its own port and once with most of them through the lane. In
+``lane_ready_under_relookups`` the lane offers a lookup every other cycle, in
+turn to another set of the same bank and to a set of another bank, and
+``lane_ready_o`` must stay high for all of 1,000 cycles.
+
 Unit testbench structure
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

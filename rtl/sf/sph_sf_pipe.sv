@@ -146,12 +146,21 @@ module sph_sf_pipe
   assign wr_bank = line_bank(wr_i.line);
 
   // Queue room. Lane operations are granted two cycles ahead, so room is kept
-  // for those granted last cycle and this cycle before a relookup takes an
-  // entry. A victim read also leaves room for a relookup in the same cycle.
+  // for those granted last cycle and this cycle. A victim read, and a relookup
+  // that has waited RELOOK_PATIENCE cycles, claim their place in that order
+  // ahead of new lane grants. Any other relookup takes only a place that still
+  // leaves room for the next lane grant, so it never holds the lane off.
+  localparam int unsigned RELOOK_PATIENCE = 16;
+  localparam int unsigned RELOOK_WAIT_W = $clog2(RELOOK_PATIENCE);
+
   logic lane_ready_q;
   logic lane_allowed_q;
+  logic relk_urgent_q;
+  logic [RELOOK_WAIT_W-1:0] relk_wait_q;
   logic [SF_BANKS-1:0][OP_COUNT_W-1:0] op_count;
   logic [SF_BANKS-1:0][OP_PUSHES-1:0] push;
+  logic [SF_BANKS-1:0] vic_claim;
+  logic [SF_BANKS-1:0] relk_claim;
   logic [SF_BANKS-1:0] relk_room;
   logic [SF_BANKS-1:0] vic_room;
   logic [SF_BANKS-1:0] lane_room;
@@ -162,13 +171,16 @@ module sph_sf_pipe
 
   for (genvar b = 0; b < SF_BANKS; b++) begin : g_room
     int unsigned reserved;
-    int unsigned pushes;
+    int unsigned taken;
 
     assign reserved = (lane_allowed_q ? LANE_OPS : 0) + (lane_ready_q ? LANE_OPS : 0);
-    assign relk_room[b] = int'(op_count[b]) + int'(reserved) + 1 <= int'(OP_QUEUE_DEPTH);
-    assign vic_room[b] = int'(op_count[b]) + int'(reserved) + 2 <= int'(OP_QUEUE_DEPTH);
-    assign pushes = int'(push[b][0]) + int'(push[b][1]) + int'(push[b][2]) + int'(push[b][3]);
-    assign lane_room[b] = int'(op_count[b]) + int'(pushes) + (lane_ready_q ? LANE_OPS : 0)
+    assign vic_claim[b] = vic_buf_valid_q && vic_bank == bank_t'(b);
+    assign relk_claim[b] = relk_buf_valid_q && relk_urgent_q && relk_bank == bank_t'(b);
+    assign vic_room[b] = int'(op_count[b]) + int'(reserved) + 1 <= int'(OP_QUEUE_DEPTH);
+    assign relk_room[b] = int'(op_count[b]) + int'(reserved) + int'(vic_claim[b]) + 1
+        + (relk_urgent_q ? 0 : LANE_OPS) <= int'(OP_QUEUE_DEPTH);
+    assign taken = int'(push[b][0]) + int'(push[b][1]) + int'(vic_claim[b]) + int'(relk_claim[b]);
+    assign lane_room[b] = int'(op_count[b]) + int'(taken) + (lane_ready_q ? LANE_OPS : 0)
         + LANE_OPS <= int'(OP_QUEUE_DEPTH);
 
     assign push[b][0] = lane_rmw_valid_i && lane_rmw_bank == bank_t'(b);
@@ -186,9 +198,18 @@ module sph_sf_pipe
     if (!rst_ni) begin
       relk_buf_valid_q <= 1'b0;
       vic_buf_valid_q  <= 1'b0;
+      relk_wait_q      <= '0;
+      relk_urgent_q    <= 1'b0;
     end else begin
       if (relk_ready_o) begin
         relk_buf_valid_q <= relk_valid_i;
+      end
+      if (!relk_buf_valid_q || relk_fire) begin
+        relk_wait_q   <= '0;
+        relk_urgent_q <= 1'b0;
+      end else if (!relk_urgent_q) begin
+        relk_wait_q   <= relk_wait_q + 1'b1;
+        relk_urgent_q <= relk_wait_q == RELOOK_WAIT_W'(RELOOK_PATIENCE - 1);
       end
       if (vic_ready_o) begin
         vic_buf_valid_q <= vic_valid_i;
@@ -637,6 +658,60 @@ module sph_sf_pipe
   `SPH_ASSERT(handoff_with_write_a, !(wr_valid_i && wr_i.handoff) || wr_i.write, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
+  // Queue room guarantees. A victim read that waits enters no later than the
+  // cycle after its bank pops an operation, and so does an urgent relookup
+  // while no victim read claims its bank. Only lane operations, victim reads
+  // and urgent relookups can withhold the lane ready.
+  logic [SF_BANKS-1:0] lane_fits;
+  logic [SF_BANKS-1:0] popped;
+  int unsigned expected_count_q[SF_BANKS];
+  logic vic_waited_q;
+  logic relk_waited_q;
+
+  always_comb begin
+    for (int b = 0; b < SF_BANKS; b++) begin
+      lane_fits[b] = int'(op_count[b]) + $countones(push[b]) + int'(vic_claim[b] && !push[b][3]) +
+          int'(relk_claim[b] && !push[b][2]) + (lane_ready_q ? LANE_OPS : 0) + LANE_OPS <=
+          int'(OP_QUEUE_DEPTH);
+      popped[b] = expected_count_q[b] == int'(op_count[b]) + 1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vic_waited_q  <= 1'b0;
+      relk_waited_q <= 1'b0;
+      for (int b = 0; b < SF_BANKS; b++) begin
+        expected_count_q[b] <= 0;
+      end
+    end else begin
+      vic_waited_q  <= vic_buf_valid_q && !vic_fire;
+      relk_waited_q <= relk_buf_valid_q && relk_urgent_q && !relk_fire && !vic_claim[relk_bank];
+      for (int b = 0; b < SF_BANKS; b++) begin
+        expected_count_q[b] <= int'(op_count[b]) + $countones(push[b]);
+      end
+    end
+  end
+
+  for (genvar b = 0; b < SF_BANKS; b++) begin : g_room_check
+    `SPH_ASSERT(lane_room_kept_a,
+                int'(op_count[b]) + (lane_allowed_q ? LANE_OPS : 0) + (lane_ready_q ? LANE_OPS : 0)
+                <= int'(OP_QUEUE_DEPTH),
+                clk_i, rst_ni)
+  end
+
+  `SPH_ASSERT(victim_enters_after_pop_a, !(vic_waited_q && popped[vic_bank]) || vic_fire, clk_i,
+              rst_ni)
+  // verilog_format: off
+  `SPH_ASSERT(urgent_relook_enters_after_pop_a,
+              !(relk_waited_q && popped[relk_bank] && !vic_claim[relk_bank]) || relk_fire,
+              clk_i, rst_ni)
+  `SPH_ASSERT(relook_leaves_lane_room_a,
+              !(relk_fire && !relk_urgent_q) || lane_fits[relk_bank], clk_i, rst_ni)
+  `SPH_ASSERT(lane_ready_with_room_a, (init_done && lane_fits == '1) |=> lane_ready_q, clk_i,
+              rst_ni)
+  // verilog_format: on
+
   // Result-slot fairness. Counting the cycles that do not follow a replay
   // read, the lane never loses two in a row, and neither do the queued
   // lookups of the other banks. A bank whose lookup read waits without a

@@ -156,11 +156,18 @@ module tb_sf;
   int knob_stash_pct;
   int knob_handoff_pct;
   int knob_victim_evict_pct;
+  // Share of the lookups that go through the lane while it has room
+  int knob_lane_pct;
   bit traffic_on;
   bit trace;
   bit inject_on;
   bit force_inject;
   bit hold_forever;
+  // A slot end in every cycle, so that parked lookups relook without a break
+  // as after the writes of a busy bank
+  bit wake_storm;
+  // Victim reads stay in the testbench queue
+  bit vic_hold;
 
   // Tracker and slot state
   typedef enum int {
@@ -340,7 +347,7 @@ module tb_sf;
     home_alloc[hid] = alloc;
     home_stash[hid] = stash;
     state[hid] = H_WAIT;
-    if (hid < NUM_TRACKERS && lane_queue.size() < 2 && $urandom_range(99) < 80) begin
+    if (hid < NUM_TRACKERS && lane_queue.size() < 2 && $urandom_range(99) < knob_lane_pct) begin
       lane_queue.push_back(lookup);
     end else begin
       relk_queue.push_back(lookup);
@@ -1048,7 +1055,8 @@ module tb_sf;
       relk = relk_queue.pop_front();
     end
     // Victim reads hold their payload until taken
-    if (!vic_valid && !vic_held_valid && vic_queue.size() > 0 && $urandom_range(99) >= knob_stall_pct
+    if (!vic_valid && !vic_held_valid && vic_queue.size() > 0 && !vic_hold
+        && $urandom_range(99) >= knob_stall_pct
         && !injecting_into(vic_queue[0].line) && !evict_pending[pool_of_line(vic_queue[0].line)]) begin
       vic_valid = 1'b1;
       vic = vic_queue.pop_front();
@@ -1056,7 +1064,8 @@ module tb_sf;
     end
 
     // Slot ends, and a few more as extra wakes
-    slot_end = slot_end_pending || cycle == slot_end_at || (traffic_on && $urandom_range(99) < 1);
+    slot_end = slot_end_pending || cycle == slot_end_at || (traffic_on && $urandom_range(99) < 1)
+        || wake_storm;
     slot_end_pending = 1'b0;
     if (slot_end) begin
       for (int b = 0; b < SF_BANKS; b++) wake_due[b] = 1'b1;
@@ -1833,6 +1842,7 @@ module tb_sf;
 
   `include "tb_sf_errors.svh"
   `include "tb_sf_stash.svh"
+  `include "tb_sf_room.svh"
 
   initial begin
     string test;
@@ -1864,6 +1874,9 @@ module tb_sf;
     knob_stash_pct = 0;
     knob_handoff_pct = 40;
     knob_victim_evict_pct = 30;
+    knob_lane_pct = 80;
+    wake_storm = 1'b0;
+    vic_hold = 1'b0;
     traffic_on = 1'b0;
     inject_on = 1'b0;
     force_inject = 1'b0;
@@ -1938,6 +1951,12 @@ module tb_sf;
     // Stash lookups, after everything above for the same reason
     StashCases::stash_directed();
     stash_traffic(test == "long");
+
+    // Queue room with one hot set relooking, each case on a reset pipeline
+    RoomCases::victim_read_under_relookups(0);
+    RoomCases::victim_read_under_relookups(80);
+    RoomCases::lane_ready_under_relookups();
+    sweep_pool();
 
     $display("lookups %0d hits %0d victims %0d parks %0d reserved-way hits %0d wake_seen %0d",
              count_lookups, count_hits, count_victims, count_parks, count_reserved_hits,
