@@ -1731,7 +1731,9 @@ Errors
 
 Protocol errors from the trackers and the done-ack table carry the agent and
 the line, with ``way`` zero. An answer to a free tracker or to a done-ack entry
-that is not bound has no line, and its record gives line and set zero. A drop
+that is not bound has no line, and its record gives line and set zero. The
+done-ack table also takes every answer whose home id lies past its last entry
+(``NUM_HOME_IDS`` and up), which names nothing, and logs it in the same way. A drop
 or flush absorbed from an unlisted agent after the plan is logged, including
 one during an atomic or I/O write, whose entry lists nobody. A release or
 hand-off that meets such an eviction is asked for again, and nothing waits on

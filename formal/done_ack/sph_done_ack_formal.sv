@@ -121,6 +121,7 @@ module sph_done_ack_formal
       .handoff_way_valid_i(handoff_way_valid_i),
       .handoff_way_i      (way_t'(line_of[handoff_entry_i])),
       .ack_valid_i        (ack_valid_i),
+      .ack_unused_i       (1'b0),
       .ack_entry_i        (ack_entry_i),
       .ack_op_i           (ack_op_i),
       .ack_agent_i        ('0),

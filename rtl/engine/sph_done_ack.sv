@@ -37,6 +37,7 @@ module sph_done_ack
     input logic      handoff_way_valid_i,
     input way_t      handoff_way_i,
     input logic      ack_valid_i,
+    input logic      ack_unused_i,
     input done_ack_t ack_entry_i,
     input rin_op_e   ack_op_i,
     input agent_t    ack_agent_i,
@@ -169,10 +170,10 @@ module sph_done_ack
   assign snp_name_valid_o = snp_offer_valid_q;
   assign snp_name_o = snp_offer_q;
 
-  // Done-acks. Any other answer naming an entry, or a second done-ack, is a
-  // protocol error and changes nothing.
-  assign ack_bad = ack_valid_i && (ack_op_i != RIN_DONE_ACK || acked_q[ack_entry_i] ||
-      !(state_q[ack_entry_i] inside {DA_BOUND, DA_HANDED}));
+  // Done-acks. Any other answer naming an entry, a second done-ack, or any
+  // answer naming an unused home id is a protocol error and changes nothing.
+  assign ack_bad = ack_valid_i && (ack_unused_i || ack_op_i != RIN_DONE_ACK ||
+      acked_q[ack_entry_i] || !(state_q[ack_entry_i] inside {DA_BOUND, DA_HANDED}));
 
   // Entry lifecycle
   always_comb begin
@@ -294,7 +295,7 @@ module sph_done_ack
   // Errors
   logic bound;
 
-  assign bound = (state_q[ack_entry_i] != DA_FREE);
+  assign bound = !ack_unused_i && (state_q[ack_entry_i] != DA_FREE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

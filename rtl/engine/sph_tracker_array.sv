@@ -193,6 +193,7 @@ module sph_tracker_array
   logic                           dat_name_bind;
   logic                           rsp_name_bind;
   logic                           ack_valid;
+  logic                           ack_unused;
   done_ack_t                      ack_entry;
   logic                           table_wr_valid;
   logic                           table_wr_ready;
@@ -359,7 +360,10 @@ module sph_tracker_array
     return hid_t'(DONE_ACK_HID_BASE + int'(index));
   endfunction
 
-  assign ack_valid = rsp_in_valid_i && hid_is_done_ack(rsp_in_i.hid);
+  // The table also answers for the home ids past its last entry, which name
+  // nothing, so that every answer there is logged
+  assign ack_valid = rsp_in_valid_i && rsp_in_i.hid >= hid_t'(DONE_ACK_HID_BASE);
+  assign ack_unused = !hid_is_done_ack(rsp_in_i.hid);
   assign ack_entry = done_ack_t'(rsp_in_i.hid - hid_t'(DONE_ACK_HID_BASE));
   assign table_wr_done = wr_valid_o && wr_ready_i && hid_is_done_ack(wr_o.hid);
   assign table_wr_done_entry = done_ack_t'(wr_o.hid - hid_t'(DONE_ACK_HID_BASE));
@@ -391,6 +395,7 @@ module sph_tracker_array
       .handoff_way_valid_i(handoff_way_valid_q),
       .handoff_way_i      (handoff_way_q),
       .ack_valid_i        (ack_valid),
+      .ack_unused_i       (ack_unused),
       .ack_entry_i        (ack_entry),
       .ack_op_i           (rsp_in_i.op),
       .ack_agent_i        (rsp_in_i.src),

@@ -1743,6 +1743,38 @@ module tb_engine;
       check(trk_free == '1 && releases.size() == 0, "slot answers touched a tracker");
     endtask
 
+    // Answers of every kind naming home ids past the done-ack table, back to
+    // back behind an answer to a free tracker, whose record must wait for them
+    // and not be lost. Each is logged once with its agent and line zero.
+    static task test_unused_hid_answers();
+      rin_op_e ops[4] = '{RIN_SNOOP_ACK, RIN_FWD_DONE, RIN_DONE_ACK, RIN_STASH_ACCEPT};
+      int unsigned hids[2] = '{NUM_HOME_IDS, (1 << HID_W) - 1};
+      int unsigned per_agent[NUM_AGENTS];
+      $display("test: answers naming unused home ids");
+      clear_seen();
+      errors.delete();
+      answer(10, RIN_SNOOP_ACK, 3, ST_I);
+      foreach (hids[h]) begin
+        foreach (ops[o]) begin
+          answer(hids[h], ops[o], 4 + o, ST_I);
+        end
+      end
+      step(6);
+      check(errors.size() == 9, $sformatf("%0d protocol errors for 8 answers to unused home ids and one to a free tracker",
+                                          errors.size()));
+      per_agent = '{default: 0};
+      foreach (errors[i]) begin
+        check(errors[i].class_ == ERR_PROTOCOL && errors[i].line == '0 && errors[i].set == '0,
+              $sformatf("record %0d: class %0d agent %0d line %h", i, errors[i].class_,
+                        errors[i].agent, errors[i].line));
+        per_agent[errors[i].agent]++;
+      end
+      check(per_agent[3] == 1 && per_agent[4] == 2 && per_agent[5] == 2 && per_agent[6] == 2 &&
+                per_agent[7] == 2, "records by agent differ from the answers sent");
+      errors.delete();
+      check(trk_free == '1 && releases.size() == 0, "answers to unused home ids touched a tracker");
+    endtask
+
     // Every tracker busy at once, with the outbound ports stalling at random
     static task test_all_trackers();
       int unsigned forwards;
@@ -2024,6 +2056,7 @@ module tb_engine;
       test_victim_refused();
       test_victim_recover();
       test_slot_ids_ignored();
+      test_unused_hid_answers();
       test_all_trackers();
       test_atomic_other_owner();
       test_atomic_owner_requester();
