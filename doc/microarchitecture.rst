@@ -214,10 +214,21 @@ Ingress additions
 
 Snoop data is routed by its home id when beat 0 reaches the head of the data
 link buffer. A tracker's data goes to its data slot through the link write port
-as before. A slot's data in M or O is written to the write-back entry that the
-slot reserved (``slot_wb_entry_i``) through the ``wb_data_*`` port, and data in
-any other state is dropped. ``snoop_data_valid_o`` is raised for trackers and
-slots alike, with the state, once both beats are written. Flushes from lane E
+as before. A slot takes the packet only if its bit for the agent is set in
+``slot_data_owed_i``, which the slot sets from its plan once it holds its
+write-back entry and clears when the answer is counted. Data in M or O is then
+written to the write-back entry that the slot reserved (``slot_wb_entry_i``)
+through the ``wb_data_*`` port, and data in any other state is dropped.
+``snoop_data_valid_o`` is raised for trackers and taken slot answers alike,
+with the state, once both beats are written.
+
+A slot's bit falls only in the fourth cycle after the packet that clears it
+started, so the ingress also refuses a packet of the same agent and slot as the
+packet in its last two pipeline stages. A refused slot answer is dropped whole
+and logged by the ingress with the slot's line from ``slot_line_i``, which is
+zero for a free slot. We check at the ingress rather than in the engine because
+a free or ended slot's entry number is stale and may already belong to another
+write-back, so the beats must never be written. Flushes from lane E
 use the same ``wb_data_*`` port, but both take their beats from the head of the
 one data link buffer, which serves a single packet at a time, so the two never
 meet. Snoop data naming a done-ack entry or an unused home id is dropped and
@@ -228,10 +239,12 @@ its own write-back entry and is not written to the data buffer.
 Signal (at ``sph_ingress``)                 Direction  Meaning
 ==========================================  =========  ==============================================
 ``slot_wb_entry_i[NUM_BI_SLOTS]``           in         Write-back entry reserved by each slot.
+``slot_data_owed_i[NUM_BI_SLOTS]``          in         Agents whose snoop data each slot takes.
+``slot_line_i[NUM_BI_SLOTS]``               in         Line of each active slot, zero while free.
 ``r_stall_i``                               in         From ``r_stall_o``. No hazard search by lane R.
 ``snoop_data_valid_o``, ``snoop_data_o``    out        Both beats of snoop data are in the tracker's
                                                        data slot or the slot's write-back entry, or
-                                                       were dropped (slot data not in M or O).
+                                                       were dropped (taken slot data not in M or O).
 ==========================================  =========  ==============================================
 
 Lane R picks a woken waiter first, then the park head or the I/O bridge, then
@@ -270,8 +283,8 @@ is absorbed or becomes a read-modify-write.
 
 The ingress has three error sources: lane R (unused op codes, a resend without
 a grant, both checked as the request is admitted), lane E (a flush whose second beat does not follow) and the snoop data
-path (an answer for a done-ack entry or an unused home id, a lone or wrong
-second beat). Each holds one event until the error output takes it. Lane E
+path (an answer for a done-ack entry, an unused home id or a slot that does
+not owe it, a lone or wrong second beat). Each holds one event until the error output takes it. Lane E
 cannot wait but logs at most every other cycle, so it goes first. Lane R and
 the snoop data path hold back their next erroring flit while an event of
 theirs is still held, and a snoop data packet logs at most one error. No event
@@ -735,6 +748,13 @@ cycle N+3.
      - out
      - Packed array of ``wb_t``, the entry that each slot's dirty snoop data
        goes to
+   * - ``slot_data_owed_o[NUM_BI_SLOTS]``
+     - out
+     - Packed array of ``agent_vec_t``, the agents that still owe each slot
+       an answer, zero until the slot holds its write-back entry
+   * - ``slot_line_o[NUM_BI_SLOTS]``
+     - out
+     - Line of each slot that is not free, zero for a free slot
    * - ``snp_job_valid_o/ready_i``, ``snp_job_o``
      - out
      - Snoop job (``snp_job_t``) with the slot's home id, requester 0

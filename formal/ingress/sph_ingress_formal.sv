@@ -132,6 +132,8 @@ module sph_ingress_formal
       .wb_data_beat_o       (),
       .wb_data_o            (),
       .slot_wb_entry_i      ('0),
+      .slot_data_owed_i     ('0),
+      .slot_line_i          ('0),
       .link_wr_valid_o      (),
       .link_wr_slot_o       (),
       .link_wr_beat_o       (),

@@ -54,6 +54,11 @@ module sph_bi_engine
     output wb_t                           wb_cancel_entry_o,
     output wb_t        [NUM_BI_SLOTS-1:0] slot_wb_entry_o,
 
+    // Snoop data each slot takes, by agent, and the line of each active slot
+    // for the ingress's records of the data it drops
+    output agent_vec_t [NUM_BI_SLOTS-1:0] slot_data_owed_o,
+    output line_addr_t [NUM_BI_SLOTS-1:0] slot_line_o,
+
     // Snoop jobs
     output logic     snp_job_valid_o,
     input  logic     snp_job_ready_i,
@@ -177,12 +182,14 @@ module sph_bi_engine
         .data_expected_o  (data_expected[s]),
         .absorb_valid_i   (absorb_hit[s]),
         .absorb_agent_i   (absorb_i.agent),
+        .data_owed_o      (slot_data_owed_o[s]),
         .end_req_o        (end_req[s]),
         .end_cancel_o     (end_cancel[s]),
         .end_take_i       (end_take[s])
     );
 
     assign slot_wb_entry_o[s] = wb_entry[s];
+    assign slot_line_o[s] = free[s] ? '0 : line[s];
   end
 
   // Claims
@@ -394,17 +401,17 @@ module sph_bi_engine
   err_event_t err_q;
 
   // Slot of each answer, picked by its one-hot hit to keep an encode and
-  // decode off the path from the answer ports
+  // decode off the path from the answer ports. A free slot has no line.
   always_comb begin
     rsp_line  = '0;
     rsp_way   = '0;
     data_line = '0;
     data_way  = '0;
     for (int s = 0; s < N; s++) begin
-      rsp_line  = rsp_line | (rsp_hit[s] ? line[s] : '0);
-      rsp_way   = rsp_way | (rsp_hit[s] ? way[s] : '0);
-      data_line = data_line | (data_hit[s] ? line[s] : '0);
-      data_way  = data_way | (data_hit[s] ? way[s] : '0);
+      rsp_line  = rsp_line | (rsp_hit[s] ? slot_line_o[s] : '0);
+      rsp_way   = rsp_way | ((rsp_hit[s] && !free[s]) ? way[s] : '0);
+      data_line = data_line | (data_hit[s] ? slot_line_o[s] : '0);
+      data_way  = data_way | ((data_hit[s] && !free[s]) ? way[s] : '0);
     end
   end
 

@@ -60,6 +60,9 @@ module sph_bi_slot
     input  logic   absorb_valid_i,
     input  agent_t absorb_agent_i,
 
+    // Agents whose snoop data the reserved entry takes now
+    output agent_vec_t data_owed_o,
+
     // End
     output logic end_req_o,
     output logic end_cancel_o,
@@ -316,6 +319,7 @@ module sph_bi_slot
   assign way_o = way_q;
   assign wb_held_o = wb_held_q;
   assign wb_entry_o = wb_entry_q;
+  assign data_owed_o = wb_held_q ? owed : '0;
 
   // Handshakes with the engine
   `SPH_ASSERT(claim_done_when_waiting_a, claim_done_i |-> state_q == SLOT_CLAIM_WAIT, clk_i, rst_ni)

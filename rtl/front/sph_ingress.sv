@@ -1,9 +1,9 @@
 // Front end of the home slice. It buffers the three inbound links and returns
 // their credits, feeds requests through lane R and evictions through lane E,
 // parks requests that find no tracker, and passes responses on to the engine.
-// Snoop data goes to a tracker's data slot, or for a back-invalidation slot to
-// its write-back entry. Retry, resend and drop-ack flits leave through one
-// control stream.
+// Snoop data goes to a tracker's data slot, or for a back-invalidation slot
+// that owes the agent's answer to its write-back entry. Retry, resend and
+// drop-ack flits leave through one control stream.
 module sph_ingress
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -66,8 +66,11 @@ module sph_ingress
     output logic       wb_data_beat_o,
     output data_t      wb_data_o,
 
-    // Write-back entries reserved by the back-invalidation slots
-    input wb_t [NUM_BI_SLOTS-1:0] slot_wb_entry_i,
+    // Back-invalidation slots: reserved write-back entries, agents whose
+    // snoop data each slot takes, and active lines
+    input wb_t        [NUM_BI_SLOTS-1:0] slot_wb_entry_i,
+    input agent_vec_t [NUM_BI_SLOTS-1:0] slot_data_owed_i,
+    input line_addr_t [NUM_BI_SLOTS-1:0] slot_line_i,
 
     // Data buffer link write port
     output logic     link_wr_valid_o,
@@ -156,6 +159,13 @@ module sph_ingress
   logic snp_start;
   logic snp_to_buffer;
   logic snp_to_wb;
+  slot_t snp_slot;
+  logic snp_slot_head;
+  logic snp_in_flight;
+  logic snp_slot_owed;
+  logic snp_slot_stray;
+  logic snp_dirty;
+  line_addr_t snp_err_line;
   wb_t snp_wb_entry;
   logic snp_wb_write;
   logic snp_beat1_q;
@@ -399,24 +409,37 @@ module sph_ingress
       .err_o            (e_err)
   );
 
-  // Snoop data goes to the data slot of its tracker, or in M or O to the
-  // write-back entry of its back-invalidation slot. Any other home id is an error.
-  // A packet logs at most one error, and none starts while the last one waits
-  // for the error output, so no record is overwritten.
+  // Snoop data goes to the data slot of its tracker, or to its
+  // back-invalidation slot, which writes M or O data to its write-back entry.
+  // Any other home id is an error, and so is a slot that does not owe the
+  // agent's answer, because a free slot's entry number may belong to another
+  // write-back by now. A packet logs at most one error, and none starts while
+  // the last one waits for the error output, so no record is overwritten.
   assign snp_hold = err_pending_q[2];
   assign snp_ready = dat_two && !snp_hold;
   assign snp_start = !dat_empty && dat_head.op == DIN_SNOOP_DATA && !dat_head.beat && snp_ready &&
       !snp_beat1_q && !lane_e_dat_pop && !dbuf_busy;
   assign stray_beat = !dat_empty && dat_head.beat && !snp_beat1_q && !lane_e_dat_pop && !snp_hold;
   assign dat_pop = lane_e_dat_pop || snp_start || snp_beat1_q || stray_beat;
-  assign snp_start_error = snp_start && dat_head.hid >= hid_t'(DONE_ACK_HID_BASE);
-  assign snp_error = (snp_start && dat_head.hid >= hid_t'(DONE_ACK_HID_BASE)) ||
+
+  // The slot's vector shows a passed answer only from the fourth cycle after
+  // its start, so a second packet of the same agent in that time is a repeat.
+  // The last packet passed on is the only one that can be in those stages.
+  assign snp_slot = slot_t'(dat_head.hid - hid_t'(SLOT_HID_BASE));
+  assign snp_in_flight = (snp_done_q || snoop_data_valid_o) && snp_header_q.hid == dat_head.hid &&
+      snp_header_q.agent == dat_head.src;
+  assign snp_slot_owed = slot_data_owed_i[snp_slot][dat_head.src] && !snp_in_flight;
+  assign snp_slot_stray = hid_is_slot(dat_head.hid) && !snp_slot_owed;
+
+  assign snp_start_error = snp_start && (dat_head.hid >= hid_t'(DONE_ACK_HID_BASE) || snp_slot_stray);
+  assign snp_error = snp_start_error ||
       (snp_beat1_q && !snp_start_error_q && (dat_head.op != DIN_SNOOP_DATA || !dat_head.beat)) ||
       stray_beat;
 
   assign snp_to_buffer = hid_is_tracker(dat_head.hid);
-  assign snp_to_wb = hid_is_slot(dat_head.hid) && dat_head.state inside {ST_M, ST_O};
-  assign snp_wb_entry = slot_wb_entry_i[slot_t'(dat_head.hid-hid_t'(SLOT_HID_BASE))];
+  assign snp_dirty = dat_head.state inside {ST_M, ST_O};
+  assign snp_to_wb = hid_is_slot(dat_head.hid) && snp_slot_owed && snp_dirty;
+  assign snp_wb_entry = slot_wb_entry_i[snp_slot];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -438,7 +461,7 @@ module sph_ingress
   always_ff @(posedge clk_i) begin
     if (snp_start) begin
       snp_header_q    <= '{hid: dat_head.hid, agent: dat_head.src, state: dat_head.state};
-      snp_answer_q    <= dat_head.hid < hid_t'(DONE_ACK_HID_BASE);
+      snp_answer_q    <= dat_head.hid < hid_t'(DONE_ACK_HID_BASE) && !snp_slot_stray;
       snp_to_buffer_q <= snp_to_buffer;
       snp_to_wb_q     <= snp_to_wb;
       snp_wb_entry_q  <= snp_wb_entry;
@@ -518,11 +541,14 @@ module sph_ingress
   assign r_err_hold = r_err_valid || err_pending_q[0];
   assign err_new[0] = r_err;
   assign err_new[1] = e_err;
+  // A dropped slot answer gives the slot's line, zero for a free slot
+  assign snp_slot_head = hid_is_slot(dat_head.hid) && !dat_head.beat && !snp_beat1_q;
+  assign snp_err_line = snp_slot_head ? slot_line_i[snp_slot] : dat_head.line;
   assign err_new[2] = '{
           class_: ERR_PROTOCOL,
-          set: line_index(dat_head.line),
+          set: line_index(snp_err_line),
           way: '0,
-          line: dat_head.line,
+          line: snp_err_line,
           agent: dat_head.src
       };
   always_comb begin

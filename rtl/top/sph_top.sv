@@ -192,6 +192,8 @@ module sph_top
   logic wb_cancel_valid;
   wb_t wb_cancel_entry;
   wb_t [NUM_BI_SLOTS-1:0] slot_wb_entry;
+  agent_vec_t [NUM_BI_SLOTS-1:0] slot_data_owed;
+  line_addr_t [NUM_BI_SLOTS-1:0] slot_line;
   logic bi_job_valid;
   logic bi_job_ready;
   snp_job_t bi_job;
@@ -379,6 +381,8 @@ module sph_top
       .wb_data_beat_o       (wb_data_beat),
       .wb_data_o            (wb_data),
       .slot_wb_entry_i      (slot_wb_entry),
+      .slot_data_owed_i     (slot_data_owed),
+      .slot_line_i          (slot_line),
       .link_wr_valid_o      (link_wr_valid),
       .link_wr_slot_o       (link_wr_slot),
       .link_wr_beat_o       (link_wr_beat),
@@ -596,6 +600,8 @@ module sph_top
       .wb_cancel_valid_o   (wb_cancel_valid),
       .wb_cancel_entry_o   (wb_cancel_entry),
       .slot_wb_entry_o     (slot_wb_entry),
+      .slot_data_owed_o    (slot_data_owed),
+      .slot_line_o         (slot_line),
       .snp_job_valid_o     (bi_job_valid),
       .snp_job_ready_i     (bi_job_ready),
       .snp_job_o           (bi_job),

@@ -110,9 +110,12 @@ module tb_bi;
     int due;
   } answer_t;
 
+  // An answer to a free slot is logged with line zero
   typedef struct {
     int deadline;
     agent_t agent;
+    bit check_line;
+    line_addr_t line;
   } error_expect_t;
 
   // Knobs, in percent unless named otherwise
@@ -180,6 +183,8 @@ module tb_bi;
   logic wb_cancel_valid;
   wb_t wb_cancel_entry;
   wb_t [NUM_BI_SLOTS-1:0] slot_wb_entry;
+  agent_vec_t [NUM_BI_SLOTS-1:0] slot_data_owed;
+  line_addr_t [NUM_BI_SLOTS-1:0] slot_line;
   logic snp_job_valid;
   logic snp_job_ready;
   snp_job_t snp_job;
@@ -226,6 +231,8 @@ module tb_bi;
       .wb_cancel_valid_o   (wb_cancel_valid),
       .wb_cancel_entry_o   (wb_cancel_entry),
       .slot_wb_entry_o     (slot_wb_entry),
+      .slot_data_owed_o    (slot_data_owed),
+      .slot_line_o         (slot_line),
       .snp_job_valid_o     (snp_job_valid),
       .snp_job_ready_i     (snp_job_ready),
       .snp_job_o           (snp_job),
@@ -291,6 +298,7 @@ module tb_bi;
   int unsigned n_reset_first_cycle;
   int unsigned n_owed_wrong_op;
   int unsigned n_paired_errors;
+  int unsigned n_free_slot_errors, n_free_slot_line_wrong, n_data_owed_seen;
   int unsigned n_directed;
 
   function automatic void fail(string what);
@@ -643,6 +651,13 @@ module tb_bi;
                errors_expected[0].agent
                ));
         end
+        if (errors_expected[0].check_line && (err.line !== errors_expected[0].line ||
+                                              err.set !== line_index(errors_expected[0].line))) begin
+          fail($sformatf("error from agent %0d for a free slot with line %h set %h", err.agent,
+                         err.line, err.set));
+          n_free_slot_line_wrong++;
+        end
+        if (errors_expected[0].check_line) n_free_slot_errors++;
         void'(errors_expected.pop_front());
       end
     end else if (err_valid !== 1'b0) begin
@@ -651,6 +666,27 @@ module tb_bi;
     if (errors_expected.size() != 0 && errors_expected[0].deadline < cycle) begin
       fail("an unexpected answer was not reported");
       void'(errors_expected.pop_front());
+    end
+
+    // The ingress's view of each slot: no line and no data taken while free,
+    // and data only from the slot's own targets once it holds its entry
+    for (int s = 0; s < NUM_BI_SLOTS; s++) begin
+      if (slot_victim[s] < 0) begin
+        if (slot_line[s] !== '0 || slot_data_owed[s] !== '0) begin
+          fail($sformatf("free slot %0d shows line %h and data from %h", s, slot_line[s],
+                         slot_data_owed[s]));
+        end
+      end else begin
+        v = victims[slot_victim[s]];
+        if (slot_line[s] !== v.line) begin
+          fail($sformatf("slot %0d shows line %h, expected %h", s, slot_line[s], v.line));
+        end
+        if (v.plan_ready && (slot_data_owed[s] & ~(v.recall_targets | v.other_targets)) != '0) begin
+          fail($sformatf("slot %0d takes data from %h, targets %h", s, slot_data_owed[s],
+                         v.recall_targets | v.other_targets));
+        end
+        if (slot_data_owed[s] != '0) n_data_owed_seen++;
+      end
     end
 
     any_free = (lowest_free_slot() >= 0);
@@ -1101,7 +1137,8 @@ module tb_bi;
         return;
       end
     endcase
-    errors_expected.push_back('{deadline: cycle + ERROR_DEADLINE, agent: agent});
+    errors_expected.push_back('{deadline: cycle + ERROR_DEADLINE, agent: agent,
+                                check_line: kind == INJECT_ACK_FREE_SLOT, line: '0});
     n_injected++;
   endtask
 
@@ -1118,7 +1155,8 @@ module tb_bi;
         errors_expected[$].deadline == cycle + ERROR_DEADLINE) begin
       n_paired_errors++;
     end
-    errors_expected.push_back('{deadline: cycle + ERROR_DEADLINE, agent: agent});
+    errors_expected.push_back('{deadline: cycle + ERROR_DEADLINE, agent: agent, check_line: 1'b1,
+                                line: '0});
     n_injected++;
   endtask
 
@@ -1503,6 +1541,8 @@ module tb_bi;
     $display("wrong answers from owing agents %0d, response and data errors in one cycle %0d",
              n_owed_wrong_op, n_paired_errors);
     $display("directed drops before the snoops %0d", n_directed);
+    $display("errors for free slots %0d (line wrong %0d), cycles with slot data owed %0d",
+             n_free_slot_errors, n_free_slot_line_wrong, n_data_owed_seen);
 
     if (n_form_read[FORM_OWNER] == 0 || n_form_read[FORM_SHARERS] == 0 ||
         n_form_read[FORM_OWNER_SHARERS] == 0 || n_form_read[FORM_SHARED_ALL] == 0 ||
@@ -1510,7 +1550,7 @@ module tb_bi;
         n_not_found == 0 || n_refused == 0 || n_pre_absorbs == 0 || n_owing_absorbs == 0 ||
         n_dirty == 0 || n_clean_owner_data == 0 || n_cancels == 0 || n_recover == 0 ||
         n_four_active == 0 || n_reset_first_cycle == 0 || n_owed_wrong_op == 0 ||
-        n_paired_errors == 0) begin
+        n_paired_errors == 0 || n_free_slot_errors == 0 || n_data_owed_seen == 0) begin
       fail("a cover point was not reached");
     end
     if (errors != 0) $fatal(1, "%0d errors", errors);

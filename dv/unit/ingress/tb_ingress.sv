@@ -34,13 +34,19 @@ module tb_ingress;
     bit         decided;
   } evict_rec_t;
 
-  // Back-invalidation slot as the slot model tracks it
+  // Back-invalidation slot as the slot model tracks it: the agents whose
+  // snoop data it takes, those with a packet on the way that it takes, and
+  // the packets to it still in the link buffer
   typedef struct {
-    bit        busy;
-    int        hold;
-    int        owed;
-    wb_t       wb_entry;
-    cam_line_t line;
+    bit         busy;
+    int         hold;
+    int         owed;
+    wb_t        wb_entry;
+    cam_line_t  line;
+    line_addr_t full_line;
+    agent_vec_t owes;
+    agent_vec_t pending;
+    int         queued;
   } slot_rec_t;
 
   // Protocol error the ingress must log
@@ -137,6 +143,8 @@ module tb_ingress;
   logic slot_release_valid;
   hid_t slot_release_hid;
   wb_t [NUM_BI_SLOTS-1:0] slot_wb_entry;
+  agent_vec_t [NUM_BI_SLOTS-1:0] slot_data_owed;
+  line_addr_t [NUM_BI_SLOTS-1:0] slot_line;
 
   logic spec_enable;
   logic io_valid;
@@ -193,6 +201,8 @@ module tb_ingress;
       .wb_data_beat_o       (wb_data_beat),
       .wb_data_o            (wb_data),
       .slot_wb_entry_i      (slot_wb_entry),
+      .slot_data_owed_i     (slot_data_owed),
+      .slot_line_i          (slot_line),
       .link_wr_valid_o      (link_wr_valid),
       .link_wr_slot_o       (link_wr_slot),
       .link_wr_beat_o       (link_wr_beat),
@@ -299,7 +309,7 @@ module tb_ingress;
   int unsigned n_alloc, n_retry, n_resend_grant, n_resent, n_wait, n_woken, n_spec, n_absorb;
   int unsigned n_rmw, n_dropack, n_snoop, n_rsp, n_slot_writes, n_io;
   int unsigned n_claims, n_claims_busy, n_stalls, n_slot_absorb, n_slot_snoop, n_slot_dirty;
-  int unsigned n_bad_snoop, n_first_done_ack_snoop, n_slot_wakes;
+  int unsigned n_bad_snoop, n_first_done_ack_snoop, n_slot_wakes, n_slot_stray, n_slot_repeat;
   int unsigned n_atomic, n_io_read_spec, n_io_wait, n_evict_events, n_bad_op;
   int unsigned n_parked, n_kept_parked, n_kept_straight, n_pass, n_io_turn, n_park_peak;
   int unsigned n_bad_resend;
@@ -479,11 +489,7 @@ module tb_ingress;
           buffer_expect_q.push_back(rec);
           snoop_expect_q.push_back(rec);
         end else if (hid_is_slot(beat.hid)) begin
-          slot[beat.hid-SLOT_HID_BASE].owed++;
-          rec.wb_entry = slot[beat.hid-SLOT_HID_BASE].wb_entry;
-          if (beat.state inside {ST_M, ST_O}) slot_wb_expect_q.push_back(rec);
-          snoop_expect_q.push_back(rec);
-          n_slot_snoop++;
+          slot_snoop_data(beat, rec);
         end else begin
           err_expect_q.push_back('{agent: beat.src, line: beat.line});
           n_bad_snoop++;
@@ -514,6 +520,25 @@ module tb_ingress;
       rsp.src = agent_t'($urandom_range(NUM_AGENTS - 1));
       rsp.hid = hid_t'($urandom_range(NUM_HOME_IDS - 1));
       rsp_send_q.push_back(rsp);
+    end
+  endfunction
+
+  // Snoop data to a slot is taken only from an agent that the slot owes and
+  // that has no packet taken on the way, and is otherwise dropped and logged
+  // with the slot's line (zero for a free slot)
+  function automatic void slot_snoop_data(dat_in_flit_t beat, snoop_rec_t rec);
+    int i = int'(beat.hid) - SLOT_HID_BASE;
+    slot[i].queued++;
+    if (slot[i].busy && slot[i].owes[beat.src] && !slot[i].pending[beat.src]) begin
+      slot[i].owed++;
+      slot[i].pending[beat.src] = 1'b1;
+      rec.wb_entry = slot[i].wb_entry;
+      if (beat.state inside {ST_M, ST_O}) slot_wb_expect_q.push_back(rec);
+      snoop_expect_q.push_back(rec);
+      n_slot_snoop++;
+    end else begin
+      err_expect_q.push_back('{agent: beat.src, line: slot[i].busy ? slot[i].full_line : '0});
+      n_slot_stray++;
     end
   endfunction
 
@@ -609,7 +634,9 @@ module tb_ingress;
     ready.delete();
     slot_release_valid = 1'b0;
     for (int i = 0; i < NUM_BI_SLOTS; i++) begin
-      if (slot[i].busy && slot[i].hold == 0 && slot[i].owed == 0) ready.push_back(i);
+      if (slot[i].busy && slot[i].hold == 0 && slot[i].owed == 0 && slot[i].queued == 0) begin
+        ready.push_back(i);
+      end
     end
     if (ready.size() != 0) begin
       slot_release_valid = 1'b1;
@@ -619,13 +646,24 @@ module tb_ingress;
     claim_valid = claim_pending;
     claim_hid = hid_t'(SLOT_HID_BASE + claim_slot);
     claim_line = claim_pending_line;
-    for (int i = 0; i < NUM_BI_SLOTS; i++) slot_wb_entry[i] = slot[i].wb_entry;
+    for (int i = 0; i < NUM_BI_SLOTS; i++) begin
+      slot_wb_entry[i] = slot[i].wb_entry;
+      slot_data_owed[i] = slot[i].busy ? slot[i].owes : '0;
+      slot_line[i] = slot[i].busy ? slot[i].full_line : '0;
+    end
   endtask
 
   // Outputs of this cycle against the models
   task automatic check();
     tracker_t  t;
     cam_line_t line;
+
+    // snoop data to a slot leaves the link buffer, and a repeat of a taken
+    // packet that the slot's vector does not show yet
+    if (dut.snp_start && hid_is_slot(dut.dat_head.hid)) begin
+      slot[int'(dut.dat_head.hid)-SLOT_HID_BASE].queued--;
+      if (dut.snp_in_flight) n_slot_repeat++;
+    end
 
     // credits
     if (!link_up && (req_credit || rsp_in_credit || dat_in_credit)) fail("credit while link down");
@@ -766,6 +804,8 @@ module tb_ingress;
         slot[i].hold = $urandom_range(hold_max, hold_min);
         slot[i].owed = 0;
         slot[i].wb_entry = wb_t'($urandom);
+        slot[i].owes = '1;
+        slot[i].pending = '0;
       end
     end
     if (hz_r_stall) begin
@@ -778,6 +818,7 @@ module tb_ingress;
       claim_in_flight = 1'b1;
       claim_in_flight_slot = claim_slot;
       slot[claim_slot].line = cam(claim_line);
+      slot[claim_slot].full_line = claim_line;
     end else if (claim_valid) begin
       claim_wait++;
       if (claim_wait > CLAIM_PRIORITY_CYCLES) fail("claim waited past its bound");
@@ -979,7 +1020,11 @@ module tb_ingress;
             snoop_data.state != snoop_expect_q[0].state) begin
           fail("snoop data header");
         end else begin
-          if (hid_is_slot(snoop_data.hid)) slot[snoop_data.hid-SLOT_HID_BASE].owed--;
+          if (hid_is_slot(snoop_data.hid)) begin
+            slot[snoop_data.hid-SLOT_HID_BASE].owed--;
+            slot[snoop_data.hid-SLOT_HID_BASE].owes[snoop_data.agent] = 1'b0;
+            slot[snoop_data.hid-SLOT_HID_BASE].pending[snoop_data.agent] = 1'b0;
+          end
           void'(snoop_expect_q.pop_front());
         end
       end
@@ -1088,7 +1133,7 @@ module tb_ingress;
     absorb_hid_q.delete();
     flush_beat1_due = 1'b0;
     slot_beat1_due = 1'b0;
-    for (int i = 0; i < NUM_BI_SLOTS; i++) slot[i] = '{busy: 0, hold: 0, owed: 0, wb_entry: '0, line: '0};
+    for (int i = 0; i < NUM_BI_SLOTS; i++) slot[i] = '{busy: 0, hold: 0, owed: 0, wb_entry: '0, line: '0, full_line: '0, owes: '0, pending: '0, queued: 0};
     req_credits = 0;
     rsp_credits = 0;
     dat_credits = 0;
@@ -1400,6 +1445,98 @@ module tb_ingress;
              first_latency);
   endtask
 
+  // Both beats of a snoop-data packet to a slot, with its expected outcome
+  function automatic void send_slot_packet(int unsigned slot_index, agent_t agent, state_e state);
+    dat_in_flit_t beat;
+    beat = data_flit(DIN_SNOOP_DATA, agent, pool[0], 1'b0);
+    beat.hid = hid_t'(SLOT_HID_BASE + slot_index);
+    beat.state = state;
+    slot_snoop_data(beat, '{hid: beat.hid, state: state, beat0: beat.data, beat1: ~beat.data,
+                            wb_entry: '0});
+    dat_send_q.push_back(beat);
+    beat.beat = 1'b1;
+    beat.data = ~beat.data;
+    dat_send_q.push_back(beat);
+  endfunction
+
+  task automatic drain_data();
+    int unsigned waited = 0;
+    while ((dat_send_q.size() != 0 || snoop_expect_q.size() != 0 ||
+            slot_wb_expect_q.size() != 0) && waited < 2000) begin
+      step();
+      waited++;
+    end
+    repeat (10) step();
+  endtask
+
+  // Snoop data naming slots: one that has not run since reset, an active one
+  // that owes only one agent, a repeat right behind that agent's taken packet,
+  // and the same slot once it has ended. Only the owed packet reaches the
+  // write-back entry, and every other one is dropped and logged once, with
+  // the slot's line while it is active and line zero while it is free.
+  task automatic slot_data_checks();
+    int unsigned waited;
+    int unsigned stray_before, repeat_before, dirty_before;
+    pct_send = 100;
+    pct_lane_ready = 100;
+    pct_ctl_ready = 100;
+    pct_claim = 0;
+    stray_before = n_slot_stray;
+    repeat_before = n_slot_repeat;
+    dirty_before = n_slot_dirty;
+    for (int i = 0; i < NUM_BI_SLOTS; i++) begin
+      if (slot[i].busy || slot[i].queued != 0) fail($sformatf("slot %0d busy at a quiet front end", i));
+    end
+
+    // a slot that has not run since reset
+    send_slot_packet(NUM_BI_SLOTS - 1, agent_t'(NUM_AGENTS - 1), ST_M);
+    drain_data();
+
+    // slot 0 active, owing agent 2 only, and held until the packets are in
+    hold_min = 1000;
+    hold_max = 1000;
+    claim_pending = 1'b1;
+    claim_slot = 0;
+    claim_pending_line = pool[1];
+    waited = 0;
+    while (!slot[0].busy && waited < 200) begin
+      step();
+      waited++;
+    end
+    if (!slot[0].busy) fail("slot 0 was never claimed");
+    slot[0].owes = agent_vec_t'(1) << 2;
+    step();
+    send_slot_packet(0, agent_t'(3), ST_M);
+    send_slot_packet(0, agent_t'(2), ST_M);
+    send_slot_packet(0, agent_t'(2), ST_O);
+    send_slot_packet(0, agent_t'(3), ST_S);
+    drain_data();
+    send_slot_packet(0, agent_t'(2), ST_M);
+    drain_data();
+
+    // the slot ends, and its old entry number takes nothing
+    slot[0].hold = 0;
+    waited = 0;
+    while (slot[0].busy && waited < 200) begin
+      step();
+      waited++;
+    end
+    if (slot[0].busy) fail("slot 0 never ended");
+    send_slot_packet(0, agent_t'(2), ST_O);
+    drain_data();
+    hold_min = 2;
+    hold_max = 30;
+
+    check_errors_done();
+    if (n_slot_stray - stray_before != 6 || n_slot_dirty - dirty_before != 1 ||
+        n_slot_repeat == repeat_before) begin
+      fail($sformatf("slot data checks: %0d dropped, %0d written, %0d repeats in flight",
+                     n_slot_stray - stray_before, n_slot_dirty - dirty_before,
+                     n_slot_repeat - repeat_before));
+    end
+    $display("slot data checks done at cycle %0d", cycle);
+  endtask
+
   // The hazard unit's link check must flag a broken wait list. It is run on a
   // hand-built table of one line with three entries, whose middle entry is
   // then made free while the head still points at it.
@@ -1457,7 +1594,7 @@ module tb_ingress;
     pct_stash = 0;
     pct_spec_off = 0;
     spec_enable = 1'b1;
-    for (int i = 0; i < NUM_BI_SLOTS; i++) slot[i] = '{busy: 0, hold: 0, owed: 0, wb_entry: '0, line: '0};
+    for (int i = 0; i < NUM_BI_SLOTS; i++) slot[i] = '{busy: 0, hold: 0, owed: 0, wb_entry: '0, line: '0, full_line: '0, owes: '0, pending: '0, queued: 0};
     for (int i = 0; i < 4; i++) free_pipe[i] = '1;
     for (int t = 0; t < NUM_TRACKERS; t++)
     trk[t] = '{busy: 0, looked_up: 0, hold: 0, req: '0, line: '0};
@@ -1598,6 +1735,7 @@ module tb_ingress;
     all_trackers_free();
     resend_unused_op();
     reset_with_park_full();
+    slot_data_checks();
 
     // Stashed I/O writes among the traffic, two hot lines so that stashed
     // writes wait and are woken, and the speculative-read enable toggling
@@ -1655,6 +1793,7 @@ module tb_ingress;
              n_claims, n_claims_busy, n_stalls, n_slot_absorb, n_slot_wakes);
     $display("slot snoop data %0d (to write-back %0d), refused home ids %0d (first done-ack id %0d)",
              n_slot_snoop, n_slot_dirty, n_bad_snoop, n_first_done_ack_snoop);
+    $display("slot snoop data dropped %0d (repeats in flight %0d)", n_slot_stray, n_slot_repeat);
     if (n_retry == 0 || n_resent == 0 || n_wait == 0 || n_woken == 0 || n_absorb == 0 ||
         n_rmw == 0 || n_snoop == 0 || n_io == 0 || n_claims == 0 || n_claims_busy == 0 ||
         n_stalls == 0 || n_slot_absorb == 0 || n_slot_wakes == 0 || n_slot_dirty == 0 ||
@@ -1663,7 +1802,7 @@ module tb_ingress;
         n_parked == 0 || n_kept_parked == 0 || n_kept_straight == 0 || n_io_turn == 0 ||
         n_park_peak != PARK_ENTRIES || (PARK_ENTRIES > 32 && n_pass == 0) ||
         n_stash_lookups == 0 || n_stash_woken == 0 || n_stash_spec == 0 || n_stash_full == 0 ||
-        n_spec_off == 0) begin
+        n_spec_off == 0 || n_slot_stray == 0 || n_slot_repeat == 0) begin
       fail("a cover point was not reached");
     end
     if (req_credits != REQ_LINK_DEPTH || dat_credits != DAT_LINK_DEPTH ||
