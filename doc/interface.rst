@@ -2212,7 +2212,8 @@ so software that pops the records and reads the count sees all errors.
 snoop filter classes and ``AGENT`` outside protocol errors. The line address
 reads zero when it is unknown, as after a tag double-bit error, whose record
 still gives the set and way. For a protocol error the line is the flit's, or
-the home id's line for an unexpected answer.
+the home id's line for an unexpected answer, which is zero when the home id
+holds no line (a free tracker, slot or done-ack entry, or an unused id).
 
 Events of one cycle enter the log in source order (ingress, snoop filter,
 engine, memory master, back-invalidation engine, I/O bridge). The record that

@@ -811,7 +811,7 @@ level for each flit that breaks the protocol on purpose.
      - A miss in a full set of dirty lines takes a slot, which recalls the
        victim, writes it to memory and ends. The victim's old owner then sends
        snoop-data in M and in O, both beats, naming that slot. Each gives
-       exactly one class 3 record, and memory must see no write (the memory
+       exactly one class 3 record with line zero, and memory must see no write (the memory
        model fails any) while the victim's memory and its version in the
        model stay as they were. A later load of the victim gets its last
        version.

@@ -1754,7 +1754,8 @@ class ErrorTests extends TopTests;
     u_home_check.stray_agent = sender;
     u_monitor.expect_stray(sender, hid);
     send_data_packet(sender, DIN_SNOOP_DATA, 0, hid, state, line, bogus);
-    expect_one_protocol_record(what, sender, line);
+    // The slot holds no line once it has ended, so the record's line is zero
+    expect_one_protocol_record(what, sender, 0);
 
     // A write of the packet would be on AXI well within this
     repeat (400) @(posedge clk);
