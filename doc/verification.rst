@@ -303,7 +303,8 @@ set with exactly ``SF_WAYS`` lines and then miss in it.
        traffic. The seed draws the sets unless ``+SET`` and ``+SET_STEP``
        give them. No read may start with an ARID whose last read has not
        returned. At the end every line is read once more and every cache
-       gives its lines back.
+       gives its lines back. A fourth run has four sets of 12 lines, memory
+       100 cycles away and mostly loads.
 
 Tracker hand-off
 ~~~~~~~~~~~~~~~~
