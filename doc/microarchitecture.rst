@@ -213,22 +213,27 @@ Ingress additions
 -----------------
 
 Snoop data is routed by its home id when beat 0 reaches the head of the data
-link buffer. A tracker's data goes to its data slot through the link write port
-as before. A slot takes the packet only if its bit for the agent is set in
+link buffer. A tracker takes the packet only if its bit for the agent is set in
+``trk_data_owed_i``, and its data then goes to the tracker's data slot through
+the link write port. The tracker sets the bits of the agents it sent a recall,
+copy or recover (every agent for a recover) and clears a bit at any answer of
+that agent. A slot takes the packet only if its bit for the agent is set in
 ``slot_data_owed_i``, which the slot sets from its plan once it holds its
 write-back entry and clears when the answer is counted. Data in M or O is then
 written to the write-back entry that the slot reserved (``slot_wb_entry_i``)
 through the ``wb_data_*`` port, and data in any other state is dropped.
-``snoop_data_valid_o`` is raised for trackers and taken slot answers alike,
+``snoop_data_valid_o`` is raised for taken tracker and slot answers alike,
 with the state, once both beats are written.
 
-A slot's bit falls only in the fourth cycle after the packet that clears it
-started, so the ingress also refuses a packet of the same agent and slot as the
-packet in its last two pipeline stages. A refused slot answer is dropped whole
-and logged by the ingress with the slot's line from ``slot_line_i``, which is
-zero for a free slot. We check at the ingress rather than in the engine because
-a free or ended slot's entry number is stale and may already belong to another
-write-back, so the beats must never be written. Flushes from lane E
+A bit falls only in the fourth cycle after the packet that clears it started,
+so the ingress also refuses a packet of the same agent and home id as the
+packet in its last two pipeline stages. A refused answer is dropped whole,
+never reaches the engine, and is logged by the ingress with the line of its
+tracker or slot (``trk_line_i``, ``slot_line_i``), which is zero while that is
+free. We check at the ingress rather than in the engine because the beats must
+never be written. Link data wins over memory data in a tracker's data slot, so
+an unasked packet could reach a fill or a memory write, and a free or ended
+slot's entry number is stale and may already belong to another write-back. Flushes from lane E
 use the same ``wb_data_*`` port, but both take their beats from the head of the
 one data link buffer, which serves a single packet at a time, so the two never
 meet. Snoop data naming a done-ack entry or an unused home id is dropped and
@@ -238,6 +243,8 @@ its own write-back entry and is not written to the data buffer.
 ==========================================  =========  ==============================================
 Signal (at ``sph_ingress``)                 Direction  Meaning
 ==========================================  =========  ==============================================
+``trk_data_owed_i[NUM_TRACKERS]``           in         Agents whose snoop data each tracker takes.
+``trk_line_i[NUM_TRACKERS]``                in         Line of each busy tracker, zero while free.
 ``slot_wb_entry_i[NUM_BI_SLOTS]``           in         Write-back entry reserved by each slot.
 ``slot_data_owed_i[NUM_BI_SLOTS]``          in         Agents whose snoop data each slot takes.
 ``slot_line_i[NUM_BI_SLOTS]``               in         Line of each active slot, zero while free.
@@ -245,6 +252,7 @@ Signal (at ``sph_ingress``)                 Direction  Meaning
 ``snoop_data_valid_o``, ``snoop_data_o``    out        Both beats of snoop data are in the tracker's
                                                        data slot or the slot's write-back entry, or
                                                        were dropped (taken slot data not in M or O).
+                                                       Refused answers are not passed on.
 ==========================================  =========  ==============================================
 
 Lane R picks a woken waiter first, then the park head or the I/O bridge, then
@@ -1917,6 +1925,9 @@ these ways:
   so the holder count's add is not behind the go.
 - ``sph_snoop_collect`` picks each owed bit from the decision and from its
   register before the load select, instead of indexing the selected vector.
+- The vector of agents whose snoop data a tracker takes (``trk_data_owed_o``)
+  is a register of its own in ``sph_tracker_plan``, so the ingress's select of
+  one tracker's vector and one agent's bit starts at flops.
 
 The absorb error cause is written out in the same way, so that the late answer
 flags pass through only a few gates to it.

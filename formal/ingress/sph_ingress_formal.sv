@@ -102,6 +102,8 @@ module sph_ingress_formal
       .dat_in_flit_i        (dat_in_flit),
       .dat_in_credit_o      (dat_in_credit),
       .trk_free_i           (trk_free),
+      .trk_data_owed_i      ('1),
+      .trk_line_i           ('0),
       .alloc_valid_o        (alloc_valid),
       .alloc_tracker_o      (alloc_tracker),
       .alloc_req_o          (),

@@ -159,6 +159,7 @@ module sph_tracker_formal
       .err_req_o         (err_req),
       .err_o             (err),
       .err_accept_i      (err_accept_i),
+      .data_owed_o       (),
       .line_o            (line),
       .txn_o             (txn),
       .free_o            (free),

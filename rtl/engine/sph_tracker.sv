@@ -102,6 +102,9 @@ module sph_tracker
     output err_event_t err_o,
     input  logic       err_accept_i,
 
+    // Agents whose snoop-data the data slot takes
+    output agent_vec_t data_owed_o,
+
     output line_addr_t line_o,
     output txn_t       txn_o,
     output logic       free_o,
@@ -270,6 +273,7 @@ module sph_tracker
       .absorb_error_o    (absorb_error),
       .owed_o            (owed),
       .owed_now_o        (owed_now),
+      .data_owed_o       (data_owed_o),
       .needed_in_o       (needed_in),
       .all_in_o          (all_in),
       .way_o             (way),

@@ -32,6 +32,9 @@ module sph_tracker_array
     input  rsp_in_flit_t                    rsp_in_i,
     input  logic                            snoop_data_valid_i,
     input  snoop_data_t                     snoop_data_i,
+    // Snoop-data each tracker takes, by agent, and each busy tracker's line
+    output agent_vec_t   [NUM_TRACKERS-1:0] trk_data_owed_o,
+    output line_addr_t   [NUM_TRACKERS-1:0] trk_line_o,
     output logic                            handoff_valid_o,
     output hid_t                            handoff_hid_o,
     output hid_t                            handoff_to_o,
@@ -350,9 +353,12 @@ module sph_tracker_array
         .err_accept_i      (err_accept[t]),
         .line_o            (line[t]),
         .txn_o             (txn[t]),
+        .data_owed_o       (trk_data_owed_o[t]),
         .free_o            (trk_free_o[t]),
         .spec_dropped_o    (spec_dropped[t])
     );
+
+    assign trk_line_o[t] = trk_free_o[t] ? '0 : line[t];
   end
 
   // Done-ack table

@@ -63,6 +63,7 @@ module sph_tracker_plan
 
     output agent_vec_t owed_o,
     output agent_vec_t owed_now_o,
+    output agent_vec_t data_owed_o,
     output logic       needed_in_o,
     output logic       all_in_o,
 
@@ -150,6 +151,8 @@ module sph_tracker_plan
   logic       copy_evicted;
   logic       data_expected;
   agent_vec_t owed;
+  agent_vec_t data_from;
+  agent_vec_t data_owed_q, data_owed_d;
   logic       rsp_error;
   logic       data_error;
   logic       owner_clear;
@@ -220,6 +223,44 @@ module sph_tracker_plan
       .needed_in_o     (needed_in_o),
       .all_in_o        (all_in_o)
   );
+
+  // Agents whose answer may still be snoop-data. Only recall, copy and
+  // recover are answered with data, and the ingress writes a tracker's data
+  // slot from no other agent. Any answer of the agent clears its bit, so the
+  // vector stays within the owed vector.
+  always_comb begin
+    data_from = '0;
+    if (decision_i.job_a_valid &&
+        decision_i.job_a_op inside {SNP_RECALL, SNP_COPY, SNP_RECOVER}) begin
+      data_from = data_from | decision_i.job_a_targets;
+    end
+    if (decision_i.job_b_valid &&
+        decision_i.job_b_op inside {SNP_RECALL, SNP_COPY, SNP_RECOVER}) begin
+      data_from = data_from | decision_i.job_b_targets;
+    end
+
+    if (go_i) begin
+      data_owed_d = held_recover ? '1 : '0;
+    end else if (load && !victim_i) begin
+      data_owed_d = decision_i.owed & data_from;
+    end else begin
+      data_owed_d = data_owed_q;
+    end
+    if (rsp_answer) begin
+      data_owed_d[rsp_agent_i] = 1'b0;
+    end
+    if (snoop_data_valid_i) begin
+      data_owed_d[snoop_data_agent_i] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_owed_q <= '0;
+    end else begin
+      data_owed_q <= data_owed_d;
+    end
+  end
 
   // The collector counts nothing at a go, so an eviction then is left out
   assign evict_valid = absorb_valid_i && !waiting_i;
@@ -564,6 +605,7 @@ module sph_tracker_plan
   assign absorb_edit_o = absorb_edit;
   assign owed_o = owed;
   assign owed_now_o = collect_load ? collect_owed : owed;
+  assign data_owed_o = data_owed_q;
 
   assign way_o = way_q;
   assign way_valid_o = way_valid_q;
@@ -589,6 +631,7 @@ module sph_tracker_plan
   assign modify_o = modify_q;
 
   `SPH_ASSERT(load_not_at_free_a, !(load && clear_i), clk_i, rst_ni)
+  `SPH_ASSERT(data_owed_within_owed_a, (data_owed_q & ~owed) == '0, clk_i, rst_ni)
   `SPH_ASSERT(live_count_a, popcount_agents(live.sharers) == counted.count, clk_i, rst_ni)
   `SPH_ASSERT(go_after_held_load_a, go_i |-> !decide_i, clk_i, rst_ni)
   `SPH_ASSERT(no_owner_answer_when_deciding_a, decide_i |-> !owner_snooped_q, clk_i, rst_ni)

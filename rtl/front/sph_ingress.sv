@@ -1,8 +1,8 @@
 // Front end of the home slice. It buffers the three inbound links and returns
 // their credits, feeds requests through lane R and evictions through lane E,
 // parks requests that find no tracker, and passes responses on to the engine.
-// Snoop data goes to a tracker's data slot, or for a back-invalidation slot
-// that owes the agent's answer to its write-back entry. Retry, resend and
+// Snoop data goes to the data slot of a tracker, or to the write-back entry of
+// a back-invalidation slot, that owes the agent's answer. Retry, resend and
 // drop-ack flits leave through one control stream.
 module sph_ingress
   import sph_cfg_pkg::*;
@@ -32,6 +32,8 @@ module sph_ingress
 
     // Protocol engine
     input  logic         [NUM_TRACKERS-1:0] trk_free_i,
+    input  agent_vec_t   [NUM_TRACKERS-1:0] trk_data_owed_i,
+    input  line_addr_t   [NUM_TRACKERS-1:0] trk_line_i,
     output logic                            alloc_valid_o,
     output tracker_t                        alloc_tracker_o,
     output trk_req_t                        alloc_req_o,
@@ -160,10 +162,14 @@ module sph_ingress
   logic snp_to_buffer;
   logic snp_to_wb;
   slot_t snp_slot;
+  tracker_t snp_tracker;
   logic snp_slot_head;
+  logic snp_tracker_head;
   logic snp_in_flight;
   logic snp_slot_owed;
   logic snp_slot_stray;
+  logic snp_tracker_owed;
+  logic snp_tracker_stray;
   logic snp_dirty;
   line_addr_t snp_err_line;
   wb_t snp_wb_entry;
@@ -411,10 +417,12 @@ module sph_ingress
 
   // Snoop data goes to the data slot of its tracker, or to its
   // back-invalidation slot, which writes M or O data to its write-back entry.
-  // Any other home id is an error, and so is a slot that does not owe the
-  // agent's answer, because a free slot's entry number may belong to another
-  // write-back by now. A packet logs at most one error, and none starts while
-  // the last one waits for the error output, so no record is overwritten.
+  // Any other home id is an error, and so is a tracker or slot that does not
+  // owe the agent's data. Link data wins over memory data in a tracker's slot,
+  // and a free slot's entry number may belong to another write-back by now,
+  // so such a packet must not be written. A packet logs at most one error, and
+  // none starts while the last one waits for the error output, so no record is
+  // overwritten.
   assign snp_hold = err_pending_q[2];
   assign snp_ready = dat_two && !snp_hold;
   assign snp_start = !dat_empty && dat_head.op == DIN_SNOOP_DATA && !dat_head.beat && snp_ready &&
@@ -422,21 +430,25 @@ module sph_ingress
   assign stray_beat = !dat_empty && dat_head.beat && !snp_beat1_q && !lane_e_dat_pop && !snp_hold;
   assign dat_pop = lane_e_dat_pop || snp_start || snp_beat1_q || stray_beat;
 
-  // The slot's vector shows a passed answer only from the fourth cycle after
+  // The owner's vector shows a passed answer only from the fourth cycle after
   // its start, so a second packet of the same agent in that time is a repeat.
   // The last packet passed on is the only one that can be in those stages.
   assign snp_slot = slot_t'(dat_head.hid - hid_t'(SLOT_HID_BASE));
+  assign snp_tracker = tracker_t'(dat_head.hid);
   assign snp_in_flight = (snp_done_q || snoop_data_valid_o) && snp_header_q.hid == dat_head.hid &&
       snp_header_q.agent == dat_head.src;
   assign snp_slot_owed = slot_data_owed_i[snp_slot][dat_head.src] && !snp_in_flight;
   assign snp_slot_stray = hid_is_slot(dat_head.hid) && !snp_slot_owed;
+  assign snp_tracker_owed = trk_data_owed_i[snp_tracker][dat_head.src] && !snp_in_flight;
+  assign snp_tracker_stray = hid_is_tracker(dat_head.hid) && !snp_tracker_owed;
 
-  assign snp_start_error = snp_start && (dat_head.hid >= hid_t'(DONE_ACK_HID_BASE) || snp_slot_stray);
+  assign snp_start_error = snp_start && (dat_head.hid >= hid_t'(DONE_ACK_HID_BASE) ||
+                                         snp_slot_stray || snp_tracker_stray);
   assign snp_error = snp_start_error ||
       (snp_beat1_q && !snp_start_error_q && (dat_head.op != DIN_SNOOP_DATA || !dat_head.beat)) ||
       stray_beat;
 
-  assign snp_to_buffer = hid_is_tracker(dat_head.hid);
+  assign snp_to_buffer = hid_is_tracker(dat_head.hid) && snp_tracker_owed;
   assign snp_dirty = dat_head.state inside {ST_M, ST_O};
   assign snp_to_wb = hid_is_slot(dat_head.hid) && snp_slot_owed && snp_dirty;
   assign snp_wb_entry = slot_wb_entry_i[snp_slot];
@@ -460,11 +472,12 @@ module sph_ingress
 
   always_ff @(posedge clk_i) begin
     if (snp_start) begin
-      snp_header_q    <= '{hid: dat_head.hid, agent: dat_head.src, state: dat_head.state};
-      snp_answer_q    <= dat_head.hid < hid_t'(DONE_ACK_HID_BASE) && !snp_slot_stray;
+      snp_header_q <= '{hid: dat_head.hid, agent: dat_head.src, state: dat_head.state};
+      snp_answer_q    <= dat_head.hid < hid_t'(DONE_ACK_HID_BASE) && !snp_slot_stray &&
+          !snp_tracker_stray;
       snp_to_buffer_q <= snp_to_buffer;
-      snp_to_wb_q     <= snp_to_wb;
-      snp_wb_entry_q  <= snp_wb_entry;
+      snp_to_wb_q <= snp_to_wb;
+      snp_wb_entry_q <= snp_wb_entry;
     end
     snoop_data_o <= snp_header_q;
     if (slot_wr_valid) begin
@@ -541,9 +554,11 @@ module sph_ingress
   assign r_err_hold = r_err_valid || err_pending_q[0];
   assign err_new[0] = r_err;
   assign err_new[1] = e_err;
-  // A dropped slot answer gives the slot's line, zero for a free slot
+  // A dropped answer gives its owner's line, zero for a free owner
   assign snp_slot_head = hid_is_slot(dat_head.hid) && !dat_head.beat && !snp_beat1_q;
-  assign snp_err_line = snp_slot_head ? slot_line_i[snp_slot] : dat_head.line;
+  assign snp_tracker_head = hid_is_tracker(dat_head.hid) && !dat_head.beat && !snp_beat1_q;
+  assign snp_err_line = snp_slot_head ? slot_line_i[snp_slot] :
+      snp_tracker_head ? trk_line_i[snp_tracker] : dat_head.line;
   assign err_new[2] = '{
           class_: ERR_PROTOCOL,
           set: line_index(snp_err_line),
@@ -592,6 +607,11 @@ module sph_ingress
   `SPH_ASSERT(buffer_only_trackers_a, link_wr_valid_o |-> (int'(link_wr_slot_o) < NUM_TRACKERS),
               clk_i, rst_ni)
   `SPH_ASSERT(one_wb_writer_a, !(lane_e_wb_valid && snp_wb_write), clk_i, rst_ni)
+  `SPH_ASSERT(tracker_data_owed_a,
+              (snp_start && snp_to_buffer) |-> trk_data_owed_i[snp_tracker][dat_head.src], clk_i,
+              rst_ni)
+  `SPH_ASSERT(tracker_data_beats_paired_a,
+              (snp_start && snp_to_buffer) |=> (link_wr_valid_o && !link_wr_beat_o), clk_i, rst_ni)
   `SPH_ASSERT(slot_data_beats_paired_a,
               (snp_start && snp_to_wb) |=> (snp_wb_write && wb_data_beat_o), clk_i, rst_ni)
   `SPH_ASSERT(r_stall_honoured_a, r_stall_i |-> !hz_r_search_valid_o, clk_i, rst_ni)

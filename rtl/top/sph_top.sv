@@ -124,6 +124,8 @@ module sph_top
 
   // Front end to engine
   logic [NUM_TRACKERS-1:0] trk_free;
+  agent_vec_t [NUM_TRACKERS-1:0] trk_data_owed;
+  line_addr_t [NUM_TRACKERS-1:0] trk_line;
   logic alloc_valid;
   tracker_t alloc_tracker;
   trk_req_t alloc_req;
@@ -351,6 +353,8 @@ module sph_top
       .dat_in_flit_i        (dat_in_flit_i),
       .dat_in_credit_o      (dat_in_credit_o),
       .trk_free_i           (trk_free),
+      .trk_data_owed_i      (trk_data_owed),
+      .trk_line_i           (trk_line),
       .alloc_valid_o        (alloc_valid),
       .alloc_tracker_o      (alloc_tracker),
       .alloc_req_o          (alloc_req),
@@ -500,6 +504,8 @@ module sph_top
       .rsp_in_i             (rsp_in),
       .snoop_data_valid_i   (snoop_data_valid),
       .snoop_data_i         (snoop_data),
+      .trk_data_owed_o      (trk_data_owed),
+      .trk_line_o           (trk_line),
       .handoff_valid_o      (handoff_valid),
       .handoff_hid_o        (handoff_hid),
       .handoff_to_o         (handoff_to),

@@ -22,6 +22,11 @@ module tb_engine;
 
   // Front end
   logic [NUM_TRACKERS-1:0] trk_free;
+  agent_vec_t [NUM_TRACKERS-1:0] trk_data_owed;
+  // Busy trackers' lines go only to the ingress's records
+  /* verilator lint_off UNUSEDSIGNAL */
+  line_addr_t [NUM_TRACKERS-1:0] trk_line;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic alloc_valid;
   tracker_t alloc_tracker;
   trk_req_t alloc_req;
@@ -123,6 +128,8 @@ module tb_engine;
       .rsp_in_i             (rsp_in),
       .snoop_data_valid_i   (snoop_data_valid),
       .snoop_data_i         (snoop_data),
+      .trk_data_owed_o      (trk_data_owed),
+      .trk_line_o           (trk_line),
       .handoff_valid_o      (handoff_valid),
       .handoff_hid_o        (handoff_hid),
       .handoff_to_o         (handoff_to),
@@ -619,7 +626,13 @@ module tb_engine;
       name = tracker_ack_name(tracker);
     endtask
 
+    // The ingress writes a tracker's data slot only from an agent in its
+    // vector, so every answer with data that the tests send must be in it
     static task send_snoop_data(int unsigned tracker, int unsigned agent, state_e state);
+      if (tracker < NUM_TRACKERS) begin
+        check(trk_data_owed[tracker][agent],
+              $sformatf("tracker %0d does not take snoop data from agent %0d", tracker, agent));
+      end
       snoop_data_valid = 1'b1;
       snoop_data = '{hid: hid_t'(tracker), agent: agent_t'(agent), state: state};
       step();

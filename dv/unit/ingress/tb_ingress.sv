@@ -17,13 +17,19 @@ module tb_ingress;
     bit        retried;
   } agent_req_t;
 
-  // Tracker as the engine model tracks it
+  // Tracker as the engine model tracks it, with the agents whose snoop data
+  // its slot takes, those with a packet on the way that it takes, and the
+  // packets to it still in the link buffer
   typedef struct {
-    bit        busy;
-    bit        looked_up;
-    int        hold;
-    trk_req_t  req;
-    cam_line_t line;
+    bit         busy;
+    bit         looked_up;
+    int         hold;
+    trk_req_t   req;
+    cam_line_t  line;
+    agent_vec_t owes;
+    agent_vec_t pending;
+    int         owed;
+    int         queued;
   } engine_trk_t;
 
   typedef struct {
@@ -144,6 +150,8 @@ module tb_ingress;
   hid_t slot_release_hid;
   wb_t [NUM_BI_SLOTS-1:0] slot_wb_entry;
   agent_vec_t [NUM_BI_SLOTS-1:0] slot_data_owed;
+  agent_vec_t [NUM_TRACKERS-1:0] trk_data_owed;
+  line_addr_t [NUM_TRACKERS-1:0] trk_line;
   line_addr_t [NUM_BI_SLOTS-1:0] slot_line;
 
   logic spec_enable;
@@ -171,6 +179,8 @@ module tb_ingress;
       .dat_in_flit_i        (dat_in_flit),
       .dat_in_credit_o      (dat_in_credit),
       .trk_free_i           (trk_free),
+      .trk_data_owed_i      (trk_data_owed),
+      .trk_line_i           (trk_line),
       .alloc_valid_o        (alloc_valid),
       .alloc_tracker_o      (alloc_tracker),
       .alloc_req_o          (alloc_req),
@@ -310,6 +320,7 @@ module tb_ingress;
   int unsigned n_rmw, n_dropack, n_snoop, n_rsp, n_slot_writes, n_io;
   int unsigned n_claims, n_claims_busy, n_stalls, n_slot_absorb, n_slot_snoop, n_slot_dirty;
   int unsigned n_bad_snoop, n_first_done_ack_snoop, n_slot_wakes, n_slot_stray, n_slot_repeat;
+  int unsigned n_trk_snoop, n_trk_stray, n_trk_repeat;
   int unsigned n_atomic, n_io_read_spec, n_io_wait, n_evict_events, n_bad_op;
   int unsigned n_parked, n_kept_parked, n_kept_straight, n_pass, n_io_turn, n_park_peak;
   int unsigned n_bad_resend;
@@ -486,8 +497,7 @@ module tb_ingress;
         end
         rec = '{hid: beat.hid, state: beat.state, beat0: beat.data, beat1: ~beat.data, wb_entry: '0};
         if (hid_is_tracker(beat.hid)) begin
-          buffer_expect_q.push_back(rec);
-          snoop_expect_q.push_back(rec);
+          tracker_snoop_data(beat, rec);
         end else if (hid_is_slot(beat.hid)) begin
           slot_snoop_data(beat, rec);
         end else begin
@@ -539,6 +549,25 @@ module tb_ingress;
     end else begin
       err_expect_q.push_back('{agent: beat.src, line: slot[i].busy ? slot[i].full_line : '0});
       n_slot_stray++;
+    end
+  endfunction
+
+  // Snoop data to a tracker is written to its data slot only from an agent
+  // that the tracker takes data from and that has no packet taken on the way,
+  // and is otherwise dropped and logged once with the tracker's line (zero for
+  // a free tracker)
+  function automatic void tracker_snoop_data(dat_in_flit_t beat, snoop_rec_t rec);
+    int t = int'(beat.hid);
+    trk[t].queued++;
+    if (trk[t].busy && trk[t].owes[beat.src] && !trk[t].pending[beat.src]) begin
+      trk[t].owed++;
+      trk[t].pending[beat.src] = 1'b1;
+      buffer_expect_q.push_back(rec);
+      snoop_expect_q.push_back(rec);
+      n_trk_snoop++;
+    end else begin
+      err_expect_q.push_back('{agent: beat.src, line: trk[t].busy ? trk[t].req.line : '0});
+      n_trk_stray++;
     end
   endfunction
 
@@ -623,7 +652,10 @@ module tb_ingress;
     // one release a cycle, from a tracker that has done its lookup and its work
     release_valid = 1'b0;
     for (int t = 0; t < NUM_TRACKERS; t++) begin
-      if (trk[t].busy && trk[t].looked_up && trk[t].hold == 0) ready.push_back(t);
+      if (trk[t].busy && trk[t].looked_up && trk[t].hold == 0 && trk[t].owed == 0 &&
+          trk[t].queued == 0) begin
+        ready.push_back(t);
+      end
     end
     if (ready.size() != 0) begin
       release_valid = 1'b1;
@@ -651,6 +683,10 @@ module tb_ingress;
       slot_data_owed[i] = slot[i].busy ? slot[i].owes : '0;
       slot_line[i] = slot[i].busy ? slot[i].full_line : '0;
     end
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      trk_data_owed[t] = trk[t].busy ? trk[t].owes : '0;
+      trk_line[t] = trk[t].busy ? trk[t].req.line : '0;
+    end
   endtask
 
   // Outputs of this cycle against the models
@@ -663,6 +699,10 @@ module tb_ingress;
     if (dut.snp_start && hid_is_slot(dut.dat_head.hid)) begin
       slot[int'(dut.dat_head.hid)-SLOT_HID_BASE].queued--;
       if (dut.snp_in_flight) n_slot_repeat++;
+    end
+    if (dut.snp_start && hid_is_tracker(dut.dat_head.hid)) begin
+      trk[int'(dut.dat_head.hid)].queued--;
+      if (dut.snp_in_flight) n_trk_repeat++;
     end
 
     // credits
@@ -775,7 +815,11 @@ module tb_ingress;
           looked_up: 0,
           hold: $urandom_range(hold_max, hold_min),
           req: alloc_req,
-          line: line
+          line: line,
+          owes: agent_vec_t'({$urandom, $urandom}),
+          pending: '0,
+          owed: 0,
+          queued: 0
       };
       if (alloc_active != !wait_list.exists(line)) begin
         fail($sformatf(
@@ -1024,6 +1068,10 @@ module tb_ingress;
             slot[snoop_data.hid-SLOT_HID_BASE].owed--;
             slot[snoop_data.hid-SLOT_HID_BASE].owes[snoop_data.agent] = 1'b0;
             slot[snoop_data.hid-SLOT_HID_BASE].pending[snoop_data.agent] = 1'b0;
+          end else if (hid_is_tracker(snoop_data.hid)) begin
+            trk[snoop_data.hid].owed--;
+            trk[snoop_data.hid].owes[snoop_data.agent] = 1'b0;
+            trk[snoop_data.hid].pending[snoop_data.agent] = 1'b0;
           end
           void'(snoop_expect_q.pop_front());
         end
@@ -1139,7 +1187,7 @@ module tb_ingress;
     dat_credits = 0;
     for (int i = 0; i < 4; i++) free_pipe[i] = '1;
     for (int t = 0; t < NUM_TRACKERS; t++) begin
-      trk[t] = '{busy: 0, looked_up: 0, hold: 0, req: '0, line: '0};
+      trk[t] = '{busy: 0, looked_up: 0, hold: 0, req: '0, line: '0, owes: '0, pending: '0, owed: 0, queued: 0};
     end
     repeat (3) @(posedge clk);
     #1;
@@ -1537,6 +1585,100 @@ module tb_ingress;
     $display("slot data checks done at cycle %0d", cycle);
   endtask
 
+  // Both beats of a snoop-data packet to a tracker, with its expected outcome
+  function automatic void send_tracker_packet(int unsigned tracker, agent_t agent, state_e state);
+    dat_in_flit_t beat;
+    beat = data_flit(DIN_SNOOP_DATA, agent, pool[0], 1'b0);
+    beat.hid = hid_t'(tracker);
+    beat.state = state;
+    tracker_snoop_data(beat, '{hid: beat.hid, state: state, beat0: beat.data, beat1: ~beat.data,
+                               wb_entry: '0});
+    dat_send_q.push_back(beat);
+    beat.beat = 1'b1;
+    beat.data = ~beat.data;
+    dat_send_q.push_back(beat);
+  endfunction
+
+  // Snoop data naming a busy tracker that takes data from agent 2 only: a
+  // packet from agent 3, agent 2's packet with a repeat right behind it, a
+  // later one from agent 2, and one once the tracker is free. The packets name
+  // another line than the tracker's. Only agent 2's first packet is written to
+  // the data slot, and every other one is dropped and logged once, with the
+  // tracker's line while it is busy and line zero while it is free.
+  task automatic tracker_data_checks();
+    req_flit_t flit;
+    int tracker;
+    int unsigned waited;
+    int unsigned stray_before, taken_before, repeat_before;
+    pct_send = 100;
+    pct_lane_ready = 100;
+    pct_ctl_ready = 100;
+    pct_claim = 0;
+    stray_before = n_trk_stray;
+    taken_before = n_trk_snoop;
+    repeat_before = n_trk_repeat;
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      if (trk[t].busy || trk[t].queued != 0) fail($sformatf("tracker %0d busy at a quiet front end", t));
+    end
+
+    // one tracker busy, and held until the packets are in
+    hold_min = 1000;
+    hold_max = 1000;
+    flit = '0;
+    flit.op = REQ_FETCH_SHARED;
+    flit.src = '0;
+    flit.txn = txn_t'(next_txn[0]++);
+    flit.line = pool[1];
+    outstanding[0][flit.txn] = '{flit: flit, retried: 0};
+    req_send_q.push_back(flit);
+    waited = 0;
+    while (outstanding[0].exists(flit.txn) && waited < 200) begin
+      step();
+      waited++;
+    end
+    tracker = -1;
+    for (int t = 0; t < NUM_TRACKERS; t++) if (trk[t].busy) tracker = t;
+    if (tracker < 0) begin
+      fail("no tracker was allocated");
+      return;
+    end
+    trk[tracker].owes = agent_vec_t'(1) << 2;
+    step();
+    send_tracker_packet(tracker, agent_t'(3), ST_M);
+    send_tracker_packet(tracker, agent_t'(2), ST_M);
+    send_tracker_packet(tracker, agent_t'(2), ST_O);
+    send_tracker_packet(tracker, agent_t'(3), ST_S);
+    drain_data();
+    send_tracker_packet(tracker, agent_t'(2), ST_M);
+    drain_data();
+
+    // the tracker is released, and takes nothing
+    trk[tracker].hold = 0;
+    waited = 0;
+    while (trk[tracker].busy && waited < 200) begin
+      step();
+      waited++;
+    end
+    if (trk[tracker].busy) fail($sformatf("tracker %0d was never released", tracker));
+    while (wait_list.num() != 0 && waited < 400) begin
+      step();
+      waited++;
+    end
+    send_tracker_packet(tracker, agent_t'(2), ST_O);
+    drain_data();
+    hold_min = 2;
+    hold_max = 30;
+
+    check_errors_done();
+    if (n_trk_stray - stray_before != 5 || n_trk_snoop - taken_before != 1 ||
+        n_trk_repeat == repeat_before) begin
+      fail($sformatf("tracker data checks: %0d dropped, %0d written, %0d repeats in flight",
+                     n_trk_stray - stray_before, n_trk_snoop - taken_before,
+                     n_trk_repeat - repeat_before));
+    end
+    $display("tracker data checks done at cycle %0d", cycle);
+  endtask
+
   // The hazard unit's link check must flag a broken wait list. It is run on a
   // hand-built table of one line with three entries, whose middle entry is
   // then made free while the head still points at it.
@@ -1597,7 +1739,7 @@ module tb_ingress;
     for (int i = 0; i < NUM_BI_SLOTS; i++) slot[i] = '{busy: 0, hold: 0, owed: 0, wb_entry: '0, line: '0, full_line: '0, owes: '0, pending: '0, queued: 0};
     for (int i = 0; i < 4; i++) free_pipe[i] = '1;
     for (int t = 0; t < NUM_TRACKERS; t++)
-    trk[t] = '{busy: 0, looked_up: 0, hold: 0, req: '0, line: '0};
+    trk[t] = '{busy: 0, looked_up: 0, hold: 0, req: '0, line: '0, owes: '0, pending: '0, owed: 0, queued: 0};
     for (int a = 0; a < NUM_AGENTS; a++) begin
       grants[a]   = 0;
       next_txn[a] = 0;
@@ -1736,6 +1878,7 @@ module tb_ingress;
     resend_unused_op();
     reset_with_park_full();
     slot_data_checks();
+    tracker_data_checks();
 
     // Stashed I/O writes among the traffic, two hot lines so that stashed
     // writes wait and are woken, and the speculative-read enable toggling
@@ -1794,6 +1937,8 @@ module tb_ingress;
     $display("slot snoop data %0d (to write-back %0d), refused home ids %0d (first done-ack id %0d)",
              n_slot_snoop, n_slot_dirty, n_bad_snoop, n_first_done_ack_snoop);
     $display("slot snoop data dropped %0d (repeats in flight %0d)", n_slot_stray, n_slot_repeat);
+    $display("tracker snoop data %0d, dropped %0d (repeats in flight %0d)", n_trk_snoop,
+             n_trk_stray, n_trk_repeat);
     if (n_retry == 0 || n_resent == 0 || n_wait == 0 || n_woken == 0 || n_absorb == 0 ||
         n_rmw == 0 || n_snoop == 0 || n_io == 0 || n_claims == 0 || n_claims_busy == 0 ||
         n_stalls == 0 || n_slot_absorb == 0 || n_slot_wakes == 0 || n_slot_dirty == 0 ||
@@ -1802,7 +1947,8 @@ module tb_ingress;
         n_parked == 0 || n_kept_parked == 0 || n_kept_straight == 0 || n_io_turn == 0 ||
         n_park_peak != PARK_ENTRIES || (PARK_ENTRIES > 32 && n_pass == 0) ||
         n_stash_lookups == 0 || n_stash_woken == 0 || n_stash_spec == 0 || n_stash_full == 0 ||
-        n_spec_off == 0 || n_slot_stray == 0 || n_slot_repeat == 0) begin
+        n_spec_off == 0 || n_slot_stray == 0 || n_slot_repeat == 0 || n_trk_snoop == 0 ||
+        n_trk_stray == 0 || n_trk_repeat == 0) begin
       fail("a cover point was not reached");
     end
     if (req_credits != REQ_LINK_DEPTH || dat_credits != DAT_LINK_DEPTH ||
