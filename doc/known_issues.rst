@@ -229,6 +229,84 @@ measured it.
      - The model has no snoop-filter capacity and no lost directory field.
        Both cases have directed tests (``stash_no_way``,
        ``stash_on_lost_directory``).
+   * - ``park_hot_set_no_retry`` fails on both builds and is listed in
+       ``dv/known_failures.txt``. With 160 fetches (large) or 40 (small) to
+       one set, one a cycle, the large build refuses a request after 150
+       arrivals with 40 trackers free, and the small build leaves a tracker
+       free for 5 cycles while requests are parked (``make test``).
+     - Lookups, completion writes, victim reads and relookups of one set
+       share one bank, which does one operation a cycle, and the request
+       lane waits whenever that bank's queue has no room for it. The
+       specification's rule that the park's head goes in every cycle with a
+       free tracker does not allow for that wait. Victim reads and relookups
+       that have waited 16 cycles claim their queue places ahead of the lane,
+       and other relookups leave room for it, which moved the first refusal
+       from 133 to 150 arrivals. A relookup patience of 64 cycles gave 154
+       arrivals and was not kept.
+   * - ``hot_sets_mix`` on four sets with memory 100 cycles away
+       (``four_sets_memory_100_a``) stops at the tracker check's
+       ``done_ack_a`` and is listed in ``dv/known_failures.txt`` (``make
+       test``).
+     - A done-ack entry waits past the check's done-ack term. Seeds 10 and 14
+       of this traffic fail, the data checks pass and nothing hangs when the
+       run is let go on. Whether the term is too tight or the slice holds the
+       done-ack was not traced.
+   * - The design's own hold assertion (``frees_in_bound_a`` in
+       ``sph_tracker``) counts only the cycles in which every wait of the
+       tracker is on the slice alone.
+     - A partner may withhold for as long as it likes, so any wait on memory,
+       a snoop answer, a credit or another holder of the line clears the
+       count. A tracker lost in such a wait (parked forever, a lookup never
+       answered, an answer lost inside the slice) is left to the testbench's
+       tracker check and the proofs.
+   * - The testbench's hold terms do not leave out cycles in which AXI
+       WREADY is low or the I/O master holds R or B, and the memory term is
+       worked out from the memory model's settings, without its per-line
+       extra latency and the gaps between read beats.
+     - The specification takes each term from the longest wait seen since
+       reset. No test holds these long enough to reach a bound.
+   * - Relookups and victim reads are guaranteed a queue place only within a
+       number of the bank's operations, not of cycles, and the snoop-filter
+       pipeline model still lets a relookup in whenever its queue has a free
+       place (``make model``).
+     - Completion writes go ahead of every queued operation, so a bank
+       flooded with writes delays all of them. The model's rule is coarser
+       than the RTL's and was not updated with it.
+   * - Only the arbiter's assertions check that a requester does not withdraw
+       a held request at the ports that rely on it (the release stage's write
+       port, the error port and the slots' reservation port have no
+       handshake assertion).
+     - Every requester was read and none withdraws there. The engine unit
+       test of a withdrawn release depends on exact timing, and it fails when
+       its case is not reached.
+   * - An unexpected answer can still corrupt a back-invalidation slot's
+       entry or lose a record when an agent breaks the rules in a burst. An
+       agent that sends a snoop-ack and then snoop-data for one slot within
+       three cycles can overwrite another agent's M data already in the
+       entry. Back-to-back response errors for slots can overwrite a held
+       data error, and a second bad answer to a tracker whose error is still
+       pending is not logged.
+     - Each needs an agent that breaks the agent rules twice within a few
+       cycles. Snoop-data naming a done-ack entry is logged with the flit's
+       line, not the entry's.
+   * - The timing gates of ``make synth`` and ``make pnr`` require every
+       register to be clocked, a nonzero count of timed endpoints and no
+       unmatched constraint, and the layout's DRC report is read only when
+       the router wrote one.
+     - A constraint set that leaves some ports untimed still passes while
+       every register is clocked and every command matches. The DRC count of
+       the layout's metrics is still required.
+   * - Every process of the testbench draws from one random stream, so adding
+       a test or the coverage counters gives a seed another stimulus.
+     - ``stash_random_mix`` fell below its own minimum this way, and it now
+       tops itself up at the quiet slice. Other random tests check no
+       minimum of their own.
+   * - Before the mend, ``victim_set_overflow`` hung the small build only
+       with exactly 20 fetches to the set (17 to 40 were tried), and random
+       traffic on hot sets never reached the hang (``make test``).
+     - The directed test and the snoop-filter unit test
+       ``victim_read_under_relookups``, which fails without the victim
+       read's claim, cover the case.
 
 The plan left the points below open, and the interface specification settles
 them as follows.

@@ -233,8 +233,8 @@ tracker or slot (``trk_line_i``, ``slot_line_i``), which is zero while that is
 free. We check at the ingress rather than in the engine because the beats must
 never be written. Link data wins over memory data in a tracker's data slot, so
 an unasked packet could reach a fill or a memory write, and a free or ended
-slot's entry number is stale and may already belong to another write-back. Flushes from lane E
-use the same ``wb_data_*`` port, but both take their beats from the head of the
+slot's entry number is stale and may already belong to another write-back.
+Flushes from lane E use the same ``wb_data_*`` port, but both take their beats from the head of the
 one data link buffer, which serves a single packet at a time, so the two never
 meet. Snoop data naming a done-ack entry or an unused home id is dropped and
 logged as a protocol error. An absorbed flush for a slot goes to memory through
@@ -292,8 +292,8 @@ is absorbed or becomes a read-modify-write.
 The ingress has three error sources: lane R (unused op codes, a resend without
 a grant, both checked as the request is admitted), lane E (a flush whose second beat does not follow) and the snoop data
 path (an answer for a done-ack entry, an unused home id or a slot that does
-not owe it, a lone or wrong second beat). Each holds one event until the error output takes it. Lane E
-cannot wait but logs at most every other cycle, so it goes first. Lane R and
+not owe it, a lone or wrong second beat). Each holds one event until the
+error output takes it. Lane E cannot wait but logs at most every other cycle, so it goes first. Lane R and
 the snoop data path hold back their next erroring flit while an event of
 theirs is still held, and a snoop data packet logs at most one error. No event
 is overwritten, which an assertion checks.
