@@ -22,12 +22,6 @@ measured it.
        figure of two rounds was -66.9 ps (revision 7d5e58b). After two
        attempts these stand, with their history in the synthesis and layout
        document (Synthesis and layout, "Worst paths before repair").
-   * - The small build's layout meets setup at the slow corner by 16.6 ps
-       on revision 73be461, where revision 48f1ac0 had 198.2 ps (``make
-       pnr``).
-     - The lane E change for throughput drew the synthesis mapping anew. The
-       margin was not traced to a path, and any further RTL change may move
-       it either way.
    * - The equivalence proof of the routed netlist matches registers freely
        and runs with the checker's control rule off (``make pnr``).
      - With the rule on, the checker gave no answer, because the reset
@@ -169,27 +163,24 @@ measured it.
      - Both come from storing each read's write-back compare in the AR queue
        to shorten the read port's first cycle. ``throughput_uniform`` still
        reaches 0.500 a cycle with AXI R busy in every cycle.
-   * - After the stash was added, synthesis meets 2083 ps after repair by
-       only 0.3 ps on the large build and 3.9 ps on the small one, and misses
-       it before repair by 147.2 ps (large, the hand-off port's tracker into
-       a back-invalidation slot's owed answers) and 71.8 ps (small, the
-       response queue's count into the release stage), on revision 4234f8b
-       (``make synth``).
-     - The stash logic itself adds one path near the limit (the stash
-       target into the snoop unit's head, -3.9 ps before repair on the small
-       build). The other paths moved with the new cell mapping, as the
-       synthesis document describes.
-   * - The small build's layout misses setup at the slow corner by 73.8 ps
-       on revision b399316, where release 1.0 met it by 16.6 ps (``make
-       pnr``). Hold is met at both corners, every net is routed with no DRC
-       violation, the routed netlist is equivalent to the RTL and the
-       gate-level tests pass.
-     - The worst path runs from one snoop-filter way's macro to another's in
-       bank 1. It was not traced through the logic, so it is not known
-       whether the stash's change to the lookup result lengthened it or the
-       new cell mapping moved it. The synthesis estimate after repair had
-       left only 3.9 ps. This is the first layout of the stash revision, and
-       no RTL change was tried on it.
+   * - Before repair, synthesis misses 2083 ps by 188.6 ps on the large
+       build (a tracker's stash target into the snoop unit's head, and the
+       release stage's home id into a back-invalidation slot's owed answers)
+       and by 83.7 ps on the small one, on revision 2fd6c93 (``make
+       synth``). The stash revision 4234f8b had 147.2 ps and 71.8 ps. After
+       repair both builds meet the clock (+3.3 ps and +8.6 ps), and the small
+       build's layout meets setup and hold.
+     - Each change draws the cell mapping anew. On revision 14b7cbb, before
+       the check of a tracker's owed snoop data, the same run gave 144.9 ps
+       and 119.0 ps, so the paths move by tens of picoseconds from one
+       revision to the next. No RTL change was tried on these paths, which
+       have stood through more than two rounds since release 1.0.
+   * - The small build's layout keeps 12.4 ps of hold at the fast corner on
+       revision 2fd6c93, against 17.4 ps on the stash revision b399316
+       (``make pnr``).
+     - The worst hold path is the ingress's link write data into a register
+       file of the data buffer. The hold repair works to a 20 ps margin and
+       routing took the rest, as in earlier layouts.
    * - Faults M51 and M60 survive their tests and are listed in
        ``dv/known_failures.txt`` (``make mutants``).
      - Both are equivalent by reading. M51 sets a stash flag at a tracker's

@@ -13,15 +13,20 @@ of the specification is built in both builds and wired into `sph_top`, no port
 is tied off, and every feature below is tested at the top level. Since release
 1.0 the slice stashes I/O writes into a named agent, which is built, specified
 and tested at the top level on both builds but not yet released: the `ID`
-register still reads 0x5348_0100 (major revision 1, minor revision 0). Of the
-checks outside CI `make model`, `make synth`, `make formal-full` and `make
-pnr` have run on it, and `make soak` and `make test-bugs` have not. The
-results below were measured on the release revision 73be461, and those of the
-stash in a table of their own. No known issue is a data corruption, a lost or
-duplicated transaction or a hang. What remains in `doc/known_issues.rst` is
-one missed target of release 1.0 (synthesis slack before repair), one of the
-stash revision (the small layout's setup slack at the slow corner), and
-weaknesses, each with its reason.
+register still reads 0x5348_0100 (major revision 1, minor revision 0).
+Revision 2fd6c93 then mends a hang of a set past its ways and slots, a line
+released before its entry was written, stray answers and snoop data that were
+not logged or reached memory, a hold assertion that fired on legal partner
+stalls, and timing checks that passed when nothing was timed. The results
+below were measured on the release revision 73be461, those of the stash and
+of the mends in tables of their own. Of the checks outside CI `make synth`,
+`make pnr` and `make formal-full` have run on 2fd6c93, `make model` on the
+stash revision, and `make soak` and `make test-bugs` not since release 1.0.
+While every agent keeps the agent rules, no known issue is a data corruption,
+a lost or duplicated transaction or a hang. What remains in
+`doc/known_issues.rst` is one missed target (synthesis slack before repair),
+two runs that fail and are listed (the park's head under one hot set, and a
+done-ack hold on four hot sets), and weaknesses, each with its reason.
 
 ```
   request ──► ingress ─► hazard CAM ─► snoop-filter banks ─► decision ─► trackers ─► snoop issue ──► snoop
@@ -145,9 +150,9 @@ make test-bugs  # deliberate test bugs of dv/test_bugs.tsv (outside CI)
 
 For example, `make test JOBS=3 BUILDS=small` tests the small build on three
 cores. The test runner also caps its jobs at one per gigabyte of available
-memory. The whole test list (304 runs) took 14.3 minutes in `make coverage`
-on eight cores. Each row of `make test-bugs` builds a faulty copy of a
-top-level testbench, and a large-build copy needs about 8 GB to compile, so
+memory. The whole test list (328 runs) took 24.4 minutes in `make coverage`
+on eight cores, beside a layout run. Each row of `make test-bugs` builds a
+faulty copy of a top-level testbench, and a large-build copy needs about 8 GB to compile, so
 `JOBS` there sets how many copies build at once (we ran it with `JOBS=1`
 beside `make soak`).
 
@@ -230,8 +235,7 @@ on six jobs, and `make test-bugs` 1,202 s on one.
 The figures below come from revision 1277e9a, which adds stashing to the
 release, unless a row names another revision. CI (`.ci/run`) ran from a fresh
 clone with an empty HOME and took 22.8 minutes (lint 35 s, elab 3 s, mutants
-470 s, coverage 858 s, formal's 167 s beside them). That run failed on one
-test, which is now listed as a known failure (`doc/known_issues.rst`).
+470 s, coverage 858 s, formal's 167 s beside them).
 
 | Figure | Target | Measured | Target run |
 |---|---|---|---|
@@ -239,20 +243,41 @@ test, which is now listed as a known failure (`doc/known_issues.rst`).
 | AW of a stashed write to the target's first fill beat, memory latency 20, fabric delay 1 | none (figure) | at most 28 cycles for a whole line and 48 for a partial one, both builds | `make coverage` (`stash_latency_idle`) |
 | Sustained requests, large build, as `throughput_uniform` | 0.5 per cycle, no retry | 0.500 and 0.501 per cycle on its two runs, no retry | `make coverage` (`throughput_uniform`) |
 | The same traffic with about one stashed write per 40 cycles | none (figure) | 0.450 per cycle (large), 0.136 (small); the large build's data link 0.952 flits per cycle, idle in 388 cycles while an agent's fill was owed, 3 of them just after a stash fill's grant and none with a stash fill refused the read port | `make coverage` (`throughput_stash_mix`) |
-| Tests | all pass but the listed | 303 of 304 runs pass; `stash_random_mix` (large, `pool_8_a`) failed its own minimum of declines under the coverage counters and is listed | `make coverage` |
+| Tests | all pass but the listed | 303 of 304 runs pass; `stash_random_mix` (large, `pool_8_a`) failed its own minimum of declines under the coverage counters | `make coverage` |
 | Line and branch coverage of `rtl/` | 90 % each | 99.9 % of 669 lines, 99.7 % of 1,352 branches | `make coverage` |
 | Test plan cover points and request and stash crosses | every point and possible bin | 49 of 49 points, 140 of 140 bins (52 excluded with reasons) | `make coverage` |
 | One-line RTL faults | every fault caught, proved or waived | 39 caught, 4 proved equivalent, 2 waived and 2 listed as known survivors (M51, M60) of 47 | `make mutants` |
 | Proofs | proved | every set of release 1.0 again, and the write-back buffer's stash hold complete at two entries; the tracker proofs tie the stash off | `make formal` |
 | Tracker hold-time bound at full depth | proved | complete, depth 49 of the 48 needed, stash tied off | `make formal-full` |
 | Protocol model | no error or deadlock | seven runs pass, among them two one-line runs with stashed writes (1,288,061 and 2,858,778 states, 90 s and 189 s), on the tree of revision 5e21881 | `make model` |
-| Setup slack at 2083 ps, slow corner, before repair | 0 ps or more | -147.2 ps large, -71.8 ps small (missed), revision 4234f8b | `make synth` |
-| Setup slack at 2083 ps, synthesis estimate after repair | 0 ps or more | +0.3 ps large, +3.9 ps small, revision 4234f8b | `make synth` |
-| Small build layout, slow corner (WC), revision b399316 | no negative slack | setup -73.8 ps (missed), hold +22.8 ps | `make pnr` |
-| Small build layout, fast corner (BC), revision b399316 | no negative slack | setup +758.2 ps, hold +17.4 ps | `make pnr` |
-| Small build layout, revision b399316 | all nets routed, no DRC violation | 0 unrouted nets, 0 router DRC violations, 142,661 um2, 66.7 % utilization, 252,358 cells, 51 macros | `make pnr` |
-| Routed netlist of the small build, revision b399316 | equal to its RTL | equivalent | `make pnr` |
-| Synthesized netlist of the small build from X, revision b399316 | one top-level test, control outputs known | `smoke` and `random_mix` pass with the reference model, every control output known out of reset | `make pnr` |
+
+### Mends since the stash
+
+The figures below come from revision 2fd6c93. CI (`.ci/run`) ran from a fresh
+clone with an empty HOME and took 44.1 minutes (lint 45 s, elab 3 s, mutants
+1,129 s, coverage 1,461 s, formal's 422 s beside them), with `make synth`,
+`make pnr` and `make formal-full` running beside it in a second clone.
+
+| Figure | Target | Measured | Target run |
+|---|---|---|---|
+| 32 fetch-shared to one set, one a cycle (large), 20 (small) | every fetch filled, each victim recalled | passes, both builds | `make coverage` (`victim_set_overflow`) |
+| Fetches to one set past trackers and park, one a cycle | no retry while trackers are free | missed: first retry after 150 of 160 arrivals with 40 trackers free (large), a tracker free for 5 cycles with requests parked (small), listed | `make coverage` (`park_hot_set_no_retry`) |
+| Answers and snoop data naming unused ids or idle slots | one class 3 record each, no memory write | passes, both builds | `make coverage` (`stray_answers_unused_hid`, `stray_snoop_data_ended_slot`, `stray_snoop_data_unused_slot`) |
+| ARREADY, a snoop answer or snoop credits held 70,000 cycles | no assertion, the fetch completes | passes, both builds | `make coverage` (`stall_read_address`, `stall_snoop_answer`, `stall_snoop_credits`) |
+| Sustained requests, large build, as `throughput_uniform` | 0.5 per cycle, no retry | 0.500 per cycle on both runs, no retry | `make coverage` (`throughput_uniform`) |
+| Tests | all pass but the listed | 325 of 328 runs pass, and the 3 failing runs are listed in `dv/known_failures.txt`, each excused only for its named failure | `make coverage` |
+| Line and branch coverage of `rtl/` | 90 % each | 99.9 % of 680 lines, 99.7 % of 1,376 branches | `make coverage` |
+| Test plan cover points and request and stash crosses | every point and possible bin | 49 of 49 points, 140 of 140 bins (52 excluded with reasons) | `make coverage` |
+| One-line RTL faults | every fault caught, proved or waived | 39 caught, 4 proved equivalent, 2 waived and 2 listed as known survivors (M51, M60) of 47 | `make mutants` |
+| Proofs | proved | every set, with the release stage's proof letting a tracker withdraw its release | `make formal` |
+| Tracker hold-time bound at full depth | proved | complete, depth 49 of the 48 needed, stash tied off | `make formal-full` |
+| Setup slack at 2083 ps, slow corner, before repair | 0 ps or more | -188.6 ps large, -83.7 ps small (missed) | `make synth` |
+| Setup slack at 2083 ps, synthesis estimate after repair | 0 ps or more | +3.3 ps large, +8.6 ps small | `make synth` |
+| Small build layout, slow corner (WC) | no negative slack | setup +193.0 ps, hold +31.0 ps | `make pnr` |
+| Small build layout, fast corner (BC) | no negative slack | setup +882.0 ps, hold +12.4 ps | `make pnr` |
+| Small build layout | all nets routed, no DRC violation, every register clocked | 0 unrouted nets, 0 router DRC violations, 42,231 of 42,231 registers and macros clocked, 142,264 um2, 66.5 % utilization, 245,991 cells, 51 macros | `make pnr` |
+| Routed netlist of the small build | equal to its RTL | equivalent | `make pnr` |
+| Synthesized netlist of the small build from X | one top-level test, control outputs known | `smoke` and `random_mix` pass with the reference model, every control output known out of reset | `make pnr` |
 
 `make soak` and `make test-bugs` have not run since release 1.0.
 
