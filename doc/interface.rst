@@ -1270,9 +1270,12 @@ The request lane passes one request a cycle, chosen in this order:
 #. the park's head or an access of the I/O bridge, in turn when both wait
 #. a request straight from the request link, only while no request is parked
 
-The park adds no idle cycle of its own. In every cycle in which a tracker is
-free and the lane passes neither a woken request nor a bridge access, the
-park's head goes if there is one. For example, with every tracker busy and
+The park adds no idle cycle of its own. The request lane, the park's head
+included, waits while a snoop filter bank has no room for its lookup, as when
+requests flood one set, so the park can then fill and a request be refused
+while trackers are free. In every other cycle in which a tracker is free and
+the lane passes neither a woken request nor a bridge access, the park's head
+goes if there is one. For example, with every tracker busy and
 requests A, B and C parked in that order, the next three trackers to free
 serve A, B and C. A request D that arrives meanwhile joins the park behind C,
 even when a tracker is free in its cycle.

@@ -326,8 +326,9 @@ in which another operation takes lane R:
 The park head and the bridge take turns for the tracker pick. A take by either
 passes the turn to the other, so a waiting bridge access has at most one
 parked request ahead of it. When only one of them waits it goes in every
-cycle in which a tracker pick is ready and no woken waiter is due, so the park
-adds no idle cycle. For example, with trackers 3 and 5 freeing in cycles 10 and
+cycle in which a tracker pick is ready, no woken waiter is due and every bank
+queue has room for the lane (see `Queue room`_), so the park adds no idle
+cycle of its own. For example, with trackers 3 and 5 freeing in cycles 10 and
 11 and requests A and B parked, A goes in cycle 11 and B in cycle 12, and a
 request C arriving in cycle 11 joins the tail behind B.
 
