@@ -237,8 +237,13 @@ slot's entry number is stale and may already belong to another write-back.
 Flushes from lane E use the same ``wb_data_*`` port, but both take their beats from the head of the
 one data link buffer, which serves a single packet at a time, so the two never
 meet. Snoop data naming a done-ack entry or an unused home id is dropped and
-logged as a protocol error. An absorbed flush for a slot goes to memory through
-its own write-back entry and is not written to the data buffer.
+logged as a protocol error, with the entry's line from the done-ack table
+(``done_ack_line_i``), which is zero while the entry is free and for an unused
+id. The line is picked from a table of every home id's line and registered in
+the held record, so the pick adds no logic in front of the error output. A
+lone or wrong second beat is logged with the line of the flit at the head. An
+absorbed flush for a slot goes to memory through its own write-back entry and
+is not written to the data buffer.
 
 ==========================================  =========  ==============================================
 Signal (at ``sph_ingress``)                 Direction  Meaning
@@ -248,6 +253,7 @@ Signal (at ``sph_ingress``)                 Direction  Meaning
 ``slot_wb_entry_i[NUM_BI_SLOTS]``           in         Write-back entry reserved by each slot.
 ``slot_data_owed_i[NUM_BI_SLOTS]``          in         Agents whose snoop data each slot takes.
 ``slot_line_i[NUM_BI_SLOTS]``               in         Line of each active slot, zero while free.
+``done_ack_line_i[NUM_DONE_ACKS]``          in         Line of each done-ack entry, zero while free.
 ``r_stall_i``                               in         From ``r_stall_o``. No hazard search by lane R.
 ``snoop_data_valid_o``, ``snoop_data_o``    out        Both beats of snoop data are in the tracker's
                                                        data slot or the slot's write-back entry, or
@@ -1413,7 +1419,10 @@ give-backs share the write stage, and tracker and entry releases share the
 release port. In both cases the two sides take turns when both are waiting.
 
 A done-ack to an entry that is not bound, a second done-ack, or any other
-answer naming an entry is logged as a protocol error and changes nothing.
+answer naming an entry is logged as a protocol error and changes nothing. The
+record gives the entry's line, or zero while the entry is free. The table also
+drives each entry's line, zero while free, to the ingress
+(``done_ack_line_o``), which logs snoop data naming an entry the same way.
 Snoop answers, snoop data and absorbed evictions that name a back-invalidation
 slot are ignored by the trackers.
 

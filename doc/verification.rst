@@ -1664,10 +1664,13 @@ park must hold nothing and keep nothing. A phase with heavy I/O and a slow
 control stream makes the bridge take turns against a full park. An error
 burst sends unused op codes, lone second beats, snoop data for a done-ack entry
 and flushes with a foreign second beat back to back, and every one must be
-logged with its agent and line. A directed part then fills the trackers and
-the park with long holds, sends four more requests, which are refused, and
-lets the agents resend only after the park has drained, so the resends go
-straight to trackers. At the end as many requests as trackers and park
+logged with its agent and line. The model's done-ack entries take and give up
+lines during the random phases, and snoop data naming an entry or an unused
+home id, there and in a directed case, must be logged with the entry's line,
+which is zero for a free entry and an unused id. A directed part then fills
+the trackers and the park with long holds, sends four more requests, which
+are refused, and lets the agents resend only after the park has drained, so
+the resends go straight to trackers. At the end as many requests as trackers and park
 entries must all be served without a refusal. The run fails unless the park
 was full, a resend was parked, a resend went straight on, the bridge took a
 turn against the park, and in the large build a write was passed through to

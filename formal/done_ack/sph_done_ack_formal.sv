@@ -137,7 +137,8 @@ module sph_done_ack_formal
       .release_entry_o    (release_entry),
       .err_valid_o        (),
       .err_o              (),
-      .busy_o             ()
+      .busy_o             (),
+      .line_o             ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -104,6 +104,7 @@ module sph_ingress_formal
       .trk_free_i           (trk_free),
       .trk_data_owed_i      ('1),
       .trk_line_i           ('0),
+      .done_ack_line_i      ('0),
       .alloc_valid_o        (alloc_valid),
       .alloc_tracker_o      (alloc_tracker),
       .alloc_req_o          (),

@@ -60,7 +60,10 @@ module sph_done_ack
     output err_event_t err_o,
 
     // Entries named in a message or holding a line, for occupancy counts
-    output logic [NUM_DONE_ACKS-1:0] busy_o
+    output logic [NUM_DONE_ACKS-1:0] busy_o,
+
+    // Line of each entry, zero while the entry is free
+    output line_addr_t [NUM_DONE_ACKS-1:0] line_o
 );
 
   `include "sph_assert.svh"
@@ -321,6 +324,7 @@ module sph_done_ack
 
   for (genvar e = 0; e < E; e++) begin : g_busy
     assign busy_o[e] = (state_q[e] != DA_FREE);
+    assign line_o[e] = busy_o[e] ? line_q[e] : '0;
   end
 
   // Invariants

@@ -39,6 +39,9 @@ module sph_tracker_array
     output hid_t                            handoff_hid_o,
     output hid_t                            handoff_to_o,
 
+    // Line of each done-ack entry, zero while the entry is free
+    output line_addr_t [NUM_DONE_ACKS-1:0] done_ack_line_o,
+
     // Snoop filter
     input  logic                          lk_rsp_valid_i,
     input  sf_lookup_rsp_t                lk_rsp_i,
@@ -417,7 +420,8 @@ module sph_tracker_array
       .release_entry_o    (table_release_entry),
       .err_valid_o        (table_err_valid),
       .err_o              (table_err),
-      .busy_o             (done_ack_busy)
+      .busy_o             (done_ack_busy),
+      .line_o             (done_ack_line_o)
   );
 
   // Snoop filter writes and line releases

@@ -48,6 +48,9 @@ module sph_ingress
     output logic                            snoop_data_valid_o,
     output snoop_data_t                     snoop_data_o,
 
+    // Line of each done-ack entry, zero while the entry is free
+    input line_addr_t [NUM_DONE_ACKS-1:0] done_ack_line_i,
+
     // Snoop filter
     input  logic       lane_ready_i,
     output logic       lane_lk_valid_o,
@@ -163,8 +166,7 @@ module sph_ingress
   logic snp_to_wb;
   slot_t snp_slot;
   tracker_t snp_tracker;
-  logic snp_slot_head;
-  logic snp_tracker_head;
+  line_addr_t [2**HID_W-1:0] home_line;
   logic snp_in_flight;
   logic snp_slot_owed;
   logic snp_slot_stray;
@@ -554,11 +556,23 @@ module sph_ingress
   assign r_err_hold = r_err_valid || err_pending_q[0];
   assign err_new[0] = r_err;
   assign err_new[1] = e_err;
-  // A dropped answer gives its owner's line, zero for a free owner
-  assign snp_slot_head = hid_is_slot(dat_head.hid) && !dat_head.beat && !snp_beat1_q;
-  assign snp_tracker_head = hid_is_tracker(dat_head.hid) && !dat_head.beat && !snp_beat1_q;
-  assign snp_err_line = snp_slot_head ? slot_line_i[snp_slot] :
-      snp_tracker_head ? trk_line_i[snp_tracker] : dat_head.line;
+
+  // A dropped answer gives the line of its home id, which is zero for a free
+  // tracker, slot or done-ack entry and for an unused id. A lone or wrong
+  // second beat gives its own line.
+  for (genvar h = 0; h < 2 ** HID_W; h++) begin : g_home_line
+    if (h < SLOT_HID_BASE) begin : g_tracker
+      assign home_line[h] = trk_line_i[h];
+    end else if (h < DONE_ACK_HID_BASE) begin : g_slot
+      assign home_line[h] = slot_line_i[h-SLOT_HID_BASE];
+    end else if (h < NUM_HOME_IDS) begin : g_done_ack
+      assign home_line[h] = done_ack_line_i[h-DONE_ACK_HID_BASE];
+    end else begin : g_unused
+      assign home_line[h] = '0;
+    end
+  end
+
+  assign snp_err_line = (dat_head.beat || snp_beat1_q) ? dat_head.line : home_line[dat_head.hid];
   assign err_new[2] = '{
           class_: ERR_PROTOCOL,
           set: line_index(snp_err_line),

@@ -126,6 +126,7 @@ module sph_top
   logic [NUM_TRACKERS-1:0] trk_free;
   agent_vec_t [NUM_TRACKERS-1:0] trk_data_owed;
   line_addr_t [NUM_TRACKERS-1:0] trk_line;
+  line_addr_t [NUM_DONE_ACKS-1:0] done_ack_line;
   logic alloc_valid;
   tracker_t alloc_tracker;
   trk_req_t alloc_req;
@@ -355,6 +356,7 @@ module sph_top
       .trk_free_i           (trk_free),
       .trk_data_owed_i      (trk_data_owed),
       .trk_line_i           (trk_line),
+      .done_ack_line_i      (done_ack_line),
       .alloc_valid_o        (alloc_valid),
       .alloc_tracker_o      (alloc_tracker),
       .alloc_req_o          (alloc_req),
@@ -506,6 +508,7 @@ module sph_top
       .snoop_data_i         (snoop_data),
       .trk_data_owed_o      (trk_data_owed),
       .trk_line_o           (trk_line),
+      .done_ack_line_o      (done_ack_line),
       .handoff_valid_o      (handoff_valid),
       .handoff_hid_o        (handoff_hid),
       .handoff_to_o         (handoff_to),

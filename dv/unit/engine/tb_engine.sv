@@ -27,6 +27,7 @@ module tb_engine;
   /* verilator lint_off UNUSEDSIGNAL */
   line_addr_t [NUM_TRACKERS-1:0] trk_line;
   /* verilator lint_on UNUSEDSIGNAL */
+  line_addr_t [NUM_DONE_ACKS-1:0] done_ack_line;
   logic alloc_valid;
   tracker_t alloc_tracker;
   trk_req_t alloc_req;
@@ -130,6 +131,7 @@ module tb_engine;
       .snoop_data_i         (snoop_data),
       .trk_data_owed_o      (trk_data_owed),
       .trk_line_o           (trk_line),
+      .done_ack_line_o      (done_ack_line),
       .handoff_valid_o      (handoff_valid),
       .handoff_hid_o        (handoff_hid),
       .handoff_to_o         (handoff_to),
@@ -1788,6 +1790,46 @@ module tb_engine;
       check(trk_free == '1 && releases.size() == 0, "answers to unused home ids touched a tracker");
     endtask
 
+    // Answers of the other kinds naming a done-ack entry that holds a line,
+    // then a done-ack to it once it is free. Each is logged once, with the
+    // entry's line while the entry holds it and line zero once it is free,
+    // and the entry shows its line to the ingress only while it holds it.
+    static task test_done_ack_entry_answers();
+      rin_op_e ops[3] = '{RIN_SNOOP_ACK, RIN_FWD_DONE, RIN_STASH_ACCEPT};
+      line_addr_t line = make_line(260);
+      hid_t name;
+      int unsigned entry;
+      $display("test: stray answers naming a done-ack entry");
+      clear_seen();
+      errors.delete();
+      allocate(6, HOP_FETCH_SHARED, 3, line, 1'b1);
+      lookup(6, 1'b0, '0);
+      expect_comp(6, COMP_FILL, 3, ST_E);
+      sent_ack_name(6, name);
+      check(hid_is_done_ack(name), "the fill named no done-ack entry");
+      entry = int'(name) - DONE_ACK_HID_BASE;
+      check(done_ack_line[entry] == line, $sformatf("entry %0d shows line %h, expected %h", entry,
+                                                    done_ack_line[entry], line));
+      foreach (ops[o]) answer(name, ops[o], 4 + o, ST_I);
+      step(4);
+      check(errors.size() == 3, $sformatf("%0d protocol errors for 3 stray answers", errors.size()));
+      foreach (errors[i]) begin
+        check(errors[i].class_ == ERR_PROTOCOL && errors[i].agent == agent_t'(4 + i) &&
+                  errors[i].line == line && errors[i].set == line_index(line),
+              $sformatf("record %0d: class %0d agent %0d line %h set %h", i, errors[i].class_,
+                        errors[i].agent, errors[i].line, errors[i].set));
+      end
+      errors.delete();
+      done_ack(3);
+      expect_finish(6, make_dir(1'b1, 3, '0));
+      check(done_ack_line[entry] == '0, "the entry shows its line once it is free");
+      answer(name, RIN_DONE_ACK, 3, ST_I);
+      step(3);
+      check(errors.size() == 1 && errors[0].agent == agent_t'(3) && errors[0].line == '0 &&
+                errors[0].set == '0, "done-ack to a free entry not logged once with line zero");
+      errors.delete();
+    endtask
+
     // Every tracker busy at once, with the outbound ports stalling at random
     static task test_all_trackers();
       int unsigned forwards;
@@ -2070,6 +2112,7 @@ module tb_engine;
       test_victim_recover();
       test_slot_ids_ignored();
       test_unused_hid_answers();
+      test_done_ack_entry_answers();
       test_all_trackers();
       test_atomic_other_owner();
       test_atomic_owner_requester();

@@ -153,6 +153,7 @@ module tb_ingress;
   agent_vec_t [NUM_TRACKERS-1:0] trk_data_owed;
   line_addr_t [NUM_TRACKERS-1:0] trk_line;
   line_addr_t [NUM_BI_SLOTS-1:0] slot_line;
+  line_addr_t [NUM_DONE_ACKS-1:0] done_ack_line;
 
   logic spec_enable;
   logic io_valid;
@@ -181,6 +182,7 @@ module tb_ingress;
       .trk_free_i           (trk_free),
       .trk_data_owed_i      (trk_data_owed),
       .trk_line_i           (trk_line),
+      .done_ack_line_i      (done_ack_line),
       .alloc_valid_o        (alloc_valid),
       .alloc_tracker_o      (alloc_tracker),
       .alloc_req_o          (alloc_req),
@@ -299,6 +301,11 @@ module tb_ingress;
   // Units around the front end
   engine_trk_t trk[NUM_TRACKERS];
   slot_rec_t slot[NUM_BI_SLOTS];
+
+  // Done-ack entries as the engine model holds them: the line of each, zero
+  // while it is free, and the packets to it still in the link buffer
+  line_addr_t done_ack_held[NUM_DONE_ACKS];
+  int done_ack_queued[NUM_DONE_ACKS];
   logic [NUM_TRACKERS-1:0] free_pipe[4];
   hid_t wait_list[cam_line_t][$];
   evict_rec_t evicts[$];
@@ -501,14 +508,21 @@ module tb_ingress;
         end else if (hid_is_slot(beat.hid)) begin
           slot_snoop_data(beat, rec);
         end else begin
-          err_expect_q.push_back('{agent: beat.src, line: beat.line});
-          n_bad_snoop++;
-          if (beat.hid == hid_t'(DONE_ACK_HID_BASE)) n_first_done_ack_snoop++;
+          unowned_snoop_data(beat);
         end
         dat_send_q.push_back(beat);
         beat.beat = 1'b1;
         beat.data = ~beat.data;
         dat_send_q.push_back(beat);
+      end
+    end
+
+    // done-ack entries take and give up lines, but not while a packet to
+    // them waits in the link buffer
+    if ($urandom_range(99) < 5) begin
+      int e = $urandom_range(NUM_DONE_ACKS - 1);
+      if (done_ack_queued[e] == 0) begin
+        done_ack_held[e] = $urandom_range(1) ? pool[$urandom_range(pool.size()-1)] : '0;
       end
     end
 
@@ -569,6 +583,20 @@ module tb_ingress;
       err_expect_q.push_back('{agent: beat.src, line: trk[t].busy ? trk[t].req.line : '0});
       n_trk_stray++;
     end
+  endfunction
+
+  // Snoop data naming a done-ack entry or an unused home id is dropped and
+  // logged with the entry's line, which is zero while the entry is free and
+  // for an unused id
+  function automatic void unowned_snoop_data(dat_in_flit_t beat);
+    line_addr_t line = '0;
+    if (hid_is_done_ack(beat.hid)) begin
+      done_ack_queued[int'(beat.hid)-DONE_ACK_HID_BASE]++;
+      line = done_ack_held[int'(beat.hid)-DONE_ACK_HID_BASE];
+    end
+    err_expect_q.push_back('{agent: beat.src, line: line});
+    n_bad_snoop++;
+    if (beat.hid == hid_t'(DONE_ACK_HID_BASE)) n_first_done_ack_snoop++;
   endfunction
 
   // A slot whose claim is in cycle 2 is not free yet
@@ -687,6 +715,7 @@ module tb_ingress;
       trk_data_owed[t] = trk[t].busy ? trk[t].owes : '0;
       trk_line[t] = trk[t].busy ? trk[t].req.line : '0;
     end
+    for (int e = 0; e < NUM_DONE_ACKS; e++) done_ack_line[e] = done_ack_held[e];
   endtask
 
   // Outputs of this cycle against the models
@@ -703,6 +732,9 @@ module tb_ingress;
     if (dut.snp_start && hid_is_tracker(dut.dat_head.hid)) begin
       trk[int'(dut.dat_head.hid)].queued--;
       if (dut.snp_in_flight) n_trk_repeat++;
+    end
+    if (dut.snp_start && hid_is_done_ack(dut.dat_head.hid)) begin
+      done_ack_queued[int'(dut.dat_head.hid)-DONE_ACK_HID_BASE]--;
     end
 
     // credits
@@ -1182,6 +1214,8 @@ module tb_ingress;
     flush_beat1_due = 1'b0;
     slot_beat1_due = 1'b0;
     for (int i = 0; i < NUM_BI_SLOTS; i++) slot[i] = '{busy: 0, hold: 0, owed: 0, wb_entry: '0, line: '0, full_line: '0, owes: '0, pending: '0, queued: 0};
+    done_ack_held = '{default: '0};
+    done_ack_queued = '{default: 0};
     req_credits = 0;
     rsp_credits = 0;
     dat_credits = 0;
@@ -1220,8 +1254,9 @@ module tb_ingress;
 
   // Protocol errors from every source of the ingress back to back: unused op
   // codes, lone second beats, snoop data for a done-ack entry whose second beat
-  // is wrong too (one record), and flushes whose second beat comes from
-  // another agent. Every one must be logged with its agent and line.
+  // is wrong too (one record, with the entry's line), and flushes whose second
+  // beat comes from another agent. Every one must be logged with its agent
+  // and line.
   task automatic error_burst();
     pct_send = 100;
     pct_lane_ready = 100;
@@ -1250,9 +1285,9 @@ module tb_ingress;
         1: begin
           beat = data_flit(DIN_SNOOP_DATA, agent, line, 1'b0);
           beat.hid = hid_t'(DONE_ACK_HID_BASE);
+          unowned_snoop_data(beat);
           dat_send_q.push_back(beat);
           dat_send_q.push_back(data_flit(DIN_FLUSH, agent_t'(agent + 1), line, 1'b1));
-          err_expect_q.push_back('{agent: agent, line: line});
         end
         default: begin
           beat = data_flit(DIN_FLUSH, agent, line, 1'b0);
@@ -1679,6 +1714,45 @@ module tb_ingress;
     $display("tracker data checks done at cycle %0d", cycle);
   endtask
 
+  // Snoop data naming done-ack entries and unused home ids at a quiet front
+  // end: the first entry while it holds a line, a free entry, the last entry
+  // holding another line, and the first, a middle and the last unused id. The
+  // packets name a third line. Each is dropped and logged once with its home
+  // id's line, which is zero for the free entry and the unused ids.
+  task automatic done_ack_data_checks();
+    int unsigned top_hid = (1 << HID_W) - 1;
+    int unsigned hids[$];
+    int unsigned bad_before;
+    pct_send = 100;
+    pct_lane_ready = 100;
+    pct_ctl_ready = 100;
+    pct_claim = 0;
+    bad_before = n_bad_snoop;
+    done_ack_held = '{default: '0};
+    done_ack_held[0] = pool[1];
+    done_ack_held[NUM_DONE_ACKS-1] = pool[2];
+    hids = '{DONE_ACK_HID_BASE, DONE_ACK_HID_BASE + 1, NUM_HOME_IDS - 1, NUM_HOME_IDS,
+             (NUM_HOME_IDS + top_hid) / 2, top_hid};
+    foreach (hids[i]) begin
+      dat_in_flit_t beat;
+      beat = data_flit(DIN_SNOOP_DATA, agent_t'(i % NUM_AGENTS), pool[0], 1'b0);
+      beat.hid = hid_t'(hids[i]);
+      unowned_snoop_data(beat);
+      dat_send_q.push_back(beat);
+      beat.beat = 1'b1;
+      beat.data = ~beat.data;
+      dat_send_q.push_back(beat);
+    end
+    drain_data();
+    check_errors_done();
+    if (n_bad_snoop - bad_before != hids.size() || snoop_expect_q.size() != 0) begin
+      fail($sformatf("done-ack data checks: %0d of %0d packets dropped", n_bad_snoop - bad_before,
+                     hids.size()));
+    end
+    done_ack_held = '{default: '0};
+    $display("done-ack data checks done at cycle %0d", cycle);
+  endtask
+
   // The hazard unit's link check must flag a broken wait list. It is run on a
   // hand-built table of one line with three entries, whose middle entry is
   // then made free while the head still points at it.
@@ -1737,6 +1811,8 @@ module tb_ingress;
     pct_spec_off = 0;
     spec_enable = 1'b1;
     for (int i = 0; i < NUM_BI_SLOTS; i++) slot[i] = '{busy: 0, hold: 0, owed: 0, wb_entry: '0, line: '0, full_line: '0, owes: '0, pending: '0, queued: 0};
+    done_ack_held = '{default: '0};
+    done_ack_queued = '{default: 0};
     for (int i = 0; i < 4; i++) free_pipe[i] = '1;
     for (int t = 0; t < NUM_TRACKERS; t++)
     trk[t] = '{busy: 0, looked_up: 0, hold: 0, req: '0, line: '0, owes: '0, pending: '0, owed: 0, queued: 0};
@@ -1879,6 +1955,7 @@ module tb_ingress;
     reset_with_park_full();
     slot_data_checks();
     tracker_data_checks();
+    done_ack_data_checks();
 
     // Stashed I/O writes among the traffic, two hot lines so that stashed
     // writes wait and are woken, and the speculative-read enable toggling
