@@ -278,8 +278,7 @@ measured it.
        data error, and a second bad answer to a tracker whose error is still
        pending is not logged.
      - Each needs an agent that breaks the agent rules twice within a few
-       cycles. Snoop-data naming a done-ack entry is logged with the flit's
-       line, not the entry's.
+       cycles.
    * - The timing gates of ``make synth`` and ``make pnr`` require every
        register to be clocked, a nonzero count of timed endpoints and no
        unmatched constraint, and the layout's DRC report is read only when
