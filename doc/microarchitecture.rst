@@ -218,8 +218,10 @@ link buffer. A tracker takes the packet only if its bit for the agent is set in
 the link write port. The tracker sets the bits of the agents it sent a recall,
 copy or recover (every agent for a recover) and clears a bit at any answer of
 that agent. A slot takes the packet only if its bit for the agent is set in
-``slot_data_owed_i``, which the slot sets from its plan once it holds its
-write-back entry and clears when the answer is counted. Data in M or O is then
+``slot_data_owed_i``. The slot sets the bits of its recall targets and of
+every target of a recover once it holds its write-back entry, and clears a bit
+when the answer is counted. Kill and kill-all are answered with snoop-ack
+alone, so snoop data from their targets is refused. Data in M or O is then
 written to the write-back entry that the slot reserved (``slot_wb_entry_i``)
 through the ``wb_data_*`` port, and data in any other state is dropped.
 ``snoop_data_valid_o`` is raised for taken tracker and slot answers alike,
@@ -630,9 +632,13 @@ A slot goes through these steps:
 #. **Snoop.** From the directory field the slot plans at most two snoop jobs.
    They go out only once the write-back entry is held, so recalled data always
    has a place to land.
-#. **Collect.** Every target answers exactly once. Snoop data in M or O is
-   written by the ingress into the slot's write-back entry
-   (``slot_wb_entry_o``), and any other answer carries nothing for memory.
+#. **Collect.** Every target answers exactly once. Only recall and recover
+   targets answer with data, and their snoop data in M or O is written by the
+   ingress into the slot's write-back entry (``slot_wb_entry_o``). Any other
+   answer carries nothing for memory. The slot counts snoop data only from a
+   recall or recover target, so a packet from a kill or kill-all target that
+   reaches it is reported as unexpected and the agent still owes its
+   snoop-ack.
 #. **End.** Once every answer is in, the slot releases the line at the hazard
    unit, pulses ``slot_end_o`` (which wakes lookups parked in every bank) and
    cancels the write-back entry if no dirty data arrived. Ends are taken one
@@ -765,8 +771,9 @@ cycle N+3.
        goes to
    * - ``slot_data_owed_o[NUM_BI_SLOTS]``
      - out
-     - Packed array of ``agent_vec_t``, the agents that still owe each slot
-       an answer, zero until the slot holds its write-back entry
+     - Packed array of ``agent_vec_t``, the recall and recover targets that
+       still owe each slot an answer, zero until the slot holds its write-back
+       entry
    * - ``slot_line_o[NUM_BI_SLOTS]``
      - out
      - Line of each slot that is not free, zero for a free slot

@@ -1494,6 +1494,23 @@ the port in the cycle of the first AW, and the fill must win that turn.
 A random phase adds stashed copies with 30 % declines, and the run fails
 without a stash fill and a decline.
 
+Back-invalidation unit testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_bi`` drives ``sph_bi_engine`` with models of the hazard unit, the snoop
+filter, the write-back buffer and the agents. It also checks each slot's
+``slot_data_owed_o`` as the ingress would use it. The vector may name only
+recall and recover targets, and every snoop-data answer that the agents send
+must find its bit set. In a directed phase killed sharers (and, in the large
+build, kill-all targets) send snoop-data M a few cycles before their
+snoop-ack, once beside a recalled owner in O and once with no owner. A random
+phase then does the same for 20 % of kill and kill-all snoops. The agent's
+bit must be clear, so the ingress would drop the packet. The testbench still
+passes the packet to the engine, which must log it once as a protocol error
+with the slot's line and must not count it. The slot then ends on the
+snoop-ack, writes back only the owner's data and cancels its entry when there
+is no owner.
+
 Engine unit testbench
 ~~~~~~~~~~~~~~~~~~~~~
 

@@ -100,6 +100,7 @@ module sph_bi_slot
   logic other_pending_q, other_pending_d;
   snp_op_e other_op_q;
   agent_vec_t other_targets_q;
+  agent_vec_t data_targets_q;
 
   // Plan from the victim entry
   /* verilator lint_off UNUSEDSIGNAL */
@@ -110,6 +111,9 @@ module sph_bi_slot
   agent_vec_t recall_targets;
   agent_vec_t other_targets;
   snp_op_e other_op;
+  agent_vec_t data_targets;
+  logic data_answer;
+  logic data_expected;
   logic load;
   logic all_in;
   agent_vec_t owed;
@@ -153,9 +157,16 @@ module sph_bi_slot
         end
       endcase
     end
+
+    // Kill and kill-all are answered with snoop-ack whatever the state held
+    data_targets = recall_targets | ((other_op == SNP_RECOVER) ? other_targets : '0);
   end
 
   assign load = (state_q == SLOT_READ) && vic_rsp_i;
+
+  // Snoop data from a kill or kill-all target is not its answer, so the
+  // collector does not count it and the engine logs it
+  assign data_answer = data_valid_i && data_targets_q[data_agent_i];
 
   sph_snoop_collect u_collect (
       .clk_i           (clk_i),
@@ -171,9 +182,9 @@ module sph_bi_slot
       .rsp_agent_i     (rsp_agent_i),
       .rsp_holder_i    (rsp_state_i != ST_I),
       .rsp_expected_o  (rsp_expected_o),
-      .data_valid_i    (data_valid_i),
+      .data_valid_i    (data_answer),
       .data_agent_i    (data_agent_i),
-      .data_expected_o (data_expected_o),
+      .data_expected_o (data_expected),
       .evict_valid_i   (1'b0),
       .evict_agent_i   ('0),
       .evict_owes_o    (),
@@ -181,6 +192,8 @@ module sph_bi_slot
       .needed_in_o     (),
       .all_in_o        (all_in)
   );
+
+  assign data_expected_o = data_expected && data_targets_q[data_agent_i];
 
   assign answers_done = all_in && !recall_pending_q && !other_pending_q && wb_held_q;
 
@@ -291,6 +304,7 @@ module sph_bi_slot
       recall_targets_q <= recall_targets;
       other_targets_q <= other_targets;
       other_op_q <= other_op;
+      data_targets_q <= data_targets;
     end
   end
 
@@ -319,7 +333,7 @@ module sph_bi_slot
   assign way_o = way_q;
   assign wb_held_o = wb_held_q;
   assign wb_entry_o = wb_entry_q;
-  assign data_owed_o = wb_held_q ? owed : '0;
+  assign data_owed_o = wb_held_q ? (owed & data_targets_q) : '0;
 
   // Handshakes with the engine
   `SPH_ASSERT(claim_done_when_waiting_a, claim_done_i |-> state_q == SLOT_CLAIM_WAIT, clk_i, rst_ni)

@@ -45,6 +45,9 @@ module tb_bi;
     int snoop_delay;
     int drop_agent;
 
+    // Kill and kill-all targets that send snoop-data M before their snoop-ack
+    agent_vec_t stray_data;
+
     // Snoops a directed case expects, written out by the case itself
     bit directed;
     agent_vec_t want_recall;
@@ -92,6 +95,7 @@ module tb_bi;
       want_recall = '0;
       want_op = SNP_KILL;
       want_other = '0;
+      stray_data = '0;
     endfunction
   endclass
 
@@ -102,10 +106,12 @@ module tb_bi;
     int due;
   } arrival_t;
 
+  // A stray answer is snoop-data that the agent sends besides its snoop-ack
   typedef struct {
     int vid;
     agent_t agent;
     bit data;
+    bit stray;
     state_e state;
     int due;
   } answer_t;
@@ -131,6 +137,7 @@ module tb_bi;
     int p_pre_evict;
     int p_noise;
     int p_inject;
+    int p_stray_data;
     int snoop_delay_max;
     int answer_delay_max;
     bit form_allowed[NUM_FORMS];
@@ -300,6 +307,7 @@ module tb_bi;
   int unsigned n_paired_errors;
   int unsigned n_free_slot_errors, n_free_slot_line_wrong, n_data_owed_seen;
   int unsigned n_directed;
+  int unsigned n_stray_data, n_stray_kill_all, n_stray_directed;
 
   function automatic void fail(string what);
     errors++;
@@ -347,6 +355,11 @@ module tb_bi;
 
   function automatic bit dirty_state(state_e state);
     return state == ST_M || state == ST_O;
+  endfunction
+
+  // Only recall and recover are answered with data
+  function automatic agent_vec_t data_targets(victim_c v);
+    return v.recall_targets | ((v.other_op == SNP_RECOVER) ? v.other_targets : '0);
   endfunction
 
   // Distinct random agents
@@ -653,11 +666,11 @@ module tb_bi;
         end
         if (errors_expected[0].check_line && (err.line !== errors_expected[0].line ||
                                               err.set !== line_index(errors_expected[0].line))) begin
-          fail($sformatf("error from agent %0d for a free slot with line %h set %h", err.agent,
-                         err.line, err.set));
+          fail($sformatf("error from agent %0d with line %h set %h, expected line %h", err.agent,
+                         err.line, err.set, errors_expected[0].line));
           n_free_slot_line_wrong++;
         end
-        if (errors_expected[0].check_line) n_free_slot_errors++;
+        if (errors_expected[0].check_line && errors_expected[0].line == '0) n_free_slot_errors++;
         void'(errors_expected.pop_front());
       end
     end else if (err_valid !== 1'b0) begin
@@ -669,7 +682,8 @@ module tb_bi;
     end
 
     // The ingress's view of each slot: no line and no data taken while free,
-    // and data only from the slot's own targets once it holds its entry
+    // and data only from the slot's recall and recover targets once it holds
+    // its entry
     for (int s = 0; s < NUM_BI_SLOTS; s++) begin
       if (slot_victim[s] < 0) begin
         if (slot_line[s] !== '0 || slot_data_owed[s] !== '0) begin
@@ -681,9 +695,9 @@ module tb_bi;
         if (slot_line[s] !== v.line) begin
           fail($sformatf("slot %0d shows line %h, expected %h", s, slot_line[s], v.line));
         end
-        if (v.plan_ready && (slot_data_owed[s] & ~(v.recall_targets | v.other_targets)) != '0) begin
-          fail($sformatf("slot %0d takes data from %h, targets %h", s, slot_data_owed[s],
-                         v.recall_targets | v.other_targets));
+        if (v.plan_ready && (slot_data_owed[s] & ~data_targets(v)) != '0) begin
+          fail($sformatf("slot %0d takes data from %h, recall and recover targets %h", s,
+                         slot_data_owed[s], data_targets(v)));
         end
         if (slot_data_owed[s] != '0) n_data_owed_seen++;
       end
@@ -950,8 +964,17 @@ module tb_bi;
       data = (arrivals[i].op inside {SNP_RECALL, SNP_RECOVER}) && (state inside {ST_M, ST_O, ST_E});
       v.st[arrivals[i].agent] = ST_I;
       v.arrived[arrivals[i].agent] = 1'b1;
-      answers.push_back('{vid: v.id, agent: arrivals[i].agent, data: data, state: state,
-                        due: cycle + $urandom_range(0, knobs.answer_delay_max)});
+      if ((arrivals[i].op inside {SNP_KILL, SNP_KILL_ALL}) &&
+          (v.stray_data[arrivals[i].agent] || chance(knobs.p_stray_data))) begin
+        answers.push_back('{vid: v.id, agent: arrivals[i].agent, data: 1'b1, stray: 1'b1,
+                          state: ST_M, due: cycle});
+        answers.push_back('{vid: v.id, agent: arrivals[i].agent, data: 1'b0, stray: 1'b0,
+                          state: state,
+                          due: cycle + $urandom_range(4, 4 + knobs.answer_delay_max)});
+        continue;
+      end
+      answers.push_back('{vid: v.id, agent: arrivals[i].agent, data: data, stray: 1'b0,
+                        state: state, due: cycle + $urandom_range(0, knobs.answer_delay_max)});
     end
     arrivals = keep;
   endtask
@@ -1039,12 +1062,18 @@ module tb_bi;
       v.answered[answers[pick_rsp].agent] = 1'b1;
       v.events_pending--;
     end
-    if (pick_data >= 0) begin
+    if (pick_data >= 0 && answers[pick_data].stray) begin
+      drive_stray_data(victims[answers[pick_data].vid], answers[pick_data].agent);
+    end else if (pick_data >= 0) begin
       v = victims[answers[pick_data].vid];
       snoop_data_valid = 1'b1;
       snoop_data.hid = slot_hid(v.slot);
       snoop_data.agent = answers[pick_data].agent;
       snoop_data.state = answers[pick_data].state;
+      if (slot_data_owed[v.slot][answers[pick_data].agent] !== 1'b1) begin
+        fail($sformatf("slot %0d does not take the snoop data that agent %0d owes it", v.slot,
+                       answers[pick_data].agent));
+      end
       v.answered[answers[pick_data].agent] = 1'b1;
       v.events_pending--;
       if (dirty_state(answers[pick_data].state)) begin
@@ -1069,6 +1098,27 @@ module tb_bi;
       if (pick_rsp >= 0) answers.delete(pick_rsp);
       if (pick_data >= 0) answers.delete(pick_data);
     end
+  endtask
+
+  // Snoop-data M from a kill or kill-all target ahead of its snoop-ack. The
+  // ingress writes a slot's data only from an agent in the slot's vector, so
+  // the agent's bit must be clear, and the packet is then dropped and logged
+  // there. We still pass it to the engine, which must not count it as the
+  // agent's answer and logs it once with the slot's line.
+  task automatic drive_stray_data(victim_c v, agent_t agent);
+    if (slot_data_owed[v.slot][agent] !== 1'b0) begin
+      fail($sformatf("slot %0d takes snoop data from agent %0d, which it sent %s", v.slot, agent,
+                     v.other_op == SNP_KILL_ALL ? "kill-all" : "kill"));
+    end
+    snoop_data_valid = 1'b1;
+    snoop_data.hid = slot_hid(v.slot);
+    snoop_data.agent = agent;
+    snoop_data.state = ST_M;
+    errors_expected.push_back('{deadline: cycle + ERROR_DEADLINE, agent: agent, check_line: 1'b1,
+                                line: v.line});
+    n_stray_data++;
+    if (v.other_op == SNP_KILL_ALL) n_stray_kill_all++;
+    if (v.stray_data[agent]) n_stray_directed++;
   endtask
 
   // A response that no snoop asked for
@@ -1310,6 +1360,7 @@ module tb_bi;
     knobs.p_pre_evict = 0;
     knobs.p_noise = 0;
     knobs.p_inject = 0;
+    knobs.p_stray_data = 0;
     knobs.snoop_delay_max = 6;
     knobs.answer_delay_max = 6;
     foreach (knobs.form_allowed[f]) knobs.form_allowed[f] = 1'b1;
@@ -1422,6 +1473,58 @@ module tb_bi;
     cases++;
   endtask
 
+  // Killed sharers that send snoop-data M and then their snoop-ack. The slot
+  // must leave the data out, end on the snoop-ack and write back only the
+  // owner's data. Returns the number of stray packets sent.
+  task automatic run_directed_stray(output int packets);
+    victim_c v;
+    packets = 0;
+
+    // Owner 1 in O is recalled, sharer 2 is killed
+    v = directed_victim(FORM_OWNER_SHARERS, DIR_EXACT);
+    v.st[1] = ST_O;
+    v.st[2] = ST_S;
+    v.live.owner_valid = 1'b1;
+    v.live.owner = agent_t'(1);
+    v.live.sharers = one_agent(agent_t'(2));
+    v.want_recall = one_agent(agent_t'(1));
+    v.want_op = SNP_KILL;
+    v.want_other = one_agent(agent_t'(2));
+    v.stray_data = one_agent(agent_t'(2));
+    waiting.push_back(v);
+    wait_idle("killed sharer sends snoop data beside the owner's");
+    packets += 1;
+
+    // Sharers only, so the entry must still be cancelled
+    v = directed_victim(FORM_SHARERS, DIR_EXACT);
+    v.st[3] = ST_S;
+    v.st[5] = ST_S;
+    v.live.sharers = one_agent(agent_t'(3)) | one_agent(agent_t'(5));
+    v.want_op = SNP_KILL;
+    v.want_other = v.live.sharers;
+    v.stray_data = v.live.sharers;
+    waiting.push_back(v);
+    wait_idle("killed sharers send snoop data, no owner");
+    packets += 2;
+
+    if (SF_POINTER_MODE) begin
+      // Count mode, two kill-all targets send data
+      v = directed_victim(FORM_COUNT, DIR_COUNT);
+      v.st[1] = ST_O;
+      for (int a = 2; a <= 7; a++) v.st[a] = ST_S;
+      v.live.owner_valid = 1'b1;
+      v.live.owner = agent_t'(1);
+      v.live.count = agent_cnt_t'(6);
+      v.want_recall = one_agent(agent_t'(1));
+      v.want_op = SNP_KILL_ALL;
+      v.want_other = ~one_agent(agent_t'(1));
+      v.stray_data = one_agent(agent_t'(2)) | one_agent(agent_t'(9));
+      waiting.push_back(v);
+      wait_idle("kill-all targets send snoop data");
+      packets += 2;
+    end
+  endtask
+
   // The main thread moves just after a rising edge, so it never races the model
   task automatic apply_reset(int cycles);
     @(posedge clk);
@@ -1437,6 +1540,7 @@ module tb_bi;
 
   initial begin
     int directed_cases;
+    knobs_t saved_knobs;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("tb_bi: seed %0d, %0d agents, %0d slots, %s", seed, NUM_AGENTS, NUM_BI_SLOTS,
@@ -1515,6 +1619,28 @@ module tb_bi;
       fail($sformatf("%0d answers injected, %0d errors reported", n_injected, n_errors_seen));
     end
 
+    // Snoop data from kill and kill-all targets, each followed by its snoop-ack
+    saved_knobs = knobs;
+    default_knobs();
+    run_directed_stray(directed_cases);
+    if (n_stray_directed != directed_cases) begin
+      fail($sformatf("%0d of %0d directed stray packets sent", n_stray_directed, directed_cases));
+    end
+    knobs.p_new = 20;
+    knobs.p_refuse = 15;
+    knobs.p_wb_ready = 40;
+    knobs.p_job_ready = 50;
+    knobs.p_absorb = 4;
+    knobs.p_pre_evict = 10;
+    knobs.p_stray_data = 20;
+    repeat (4000) @(posedge clk);
+    knobs = saved_knobs;
+    wait_idle("snoop data from kill targets");
+    if (n_stray_data == 0 || n_errors_seen != n_injected + n_stray_data) begin
+      fail($sformatf("%0d answers injected and %0d stray packets, %0d errors reported",
+                     n_injected, n_stray_data, n_errors_seen));
+    end
+
     // Reset in mid-traffic, then a victim in the first cycle after it
     knobs.p_new = 40;
     repeat (300) @(posedge clk);
@@ -1543,6 +1669,8 @@ module tb_bi;
     $display("directed drops before the snoops %0d", n_directed);
     $display("errors for free slots %0d (line wrong %0d), cycles with slot data owed %0d",
              n_free_slot_errors, n_free_slot_line_wrong, n_data_owed_seen);
+    $display("snoop data from kill targets %0d (kill-all %0d, directed %0d)", n_stray_data,
+             n_stray_kill_all, n_stray_directed);
 
     if (n_form_read[FORM_OWNER] == 0 || n_form_read[FORM_SHARERS] == 0 ||
         n_form_read[FORM_OWNER_SHARERS] == 0 || n_form_read[FORM_SHARED_ALL] == 0 ||
@@ -1550,7 +1678,8 @@ module tb_bi;
         n_not_found == 0 || n_refused == 0 || n_pre_absorbs == 0 || n_owing_absorbs == 0 ||
         n_dirty == 0 || n_clean_owner_data == 0 || n_cancels == 0 || n_recover == 0 ||
         n_four_active == 0 || n_reset_first_cycle == 0 || n_owed_wrong_op == 0 ||
-        n_paired_errors == 0 || n_free_slot_errors == 0 || n_data_owed_seen == 0) begin
+        n_paired_errors == 0 || n_free_slot_errors == 0 || n_data_owed_seen == 0 ||
+        n_stray_data == 0 || (SF_POINTER_MODE && n_stray_kill_all == 0)) begin
       fail("a cover point was not reached");
     end
     if (errors != 0) $fatal(1, "%0d errors", errors);
