@@ -271,12 +271,15 @@ measured it.
        test of a withdrawn release depends on exact timing, and it fails when
        its case is not reached.
    * - An unexpected answer can still corrupt a back-invalidation slot's
-       entry or lose a record when an agent breaks the rules in a burst. An
-       agent that sends a snoop-ack and then snoop-data for one slot within
-       three cycles can overwrite another agent's M data already in the
-       entry. Back-to-back response errors for slots can overwrite a held
-       data error, and a second bad answer to a tracker whose error is still
-       pending is not logged.
+       entry or lose a record when an agent breaks the rules in a burst. A
+       recall or recover target that sends a snoop-ack and then snoop-data
+       M for one slot within three cycles still gets its data into the
+       slot's entry. The entry keeps the first packet it takes, so in a
+       recover that packet can shut out the owner's data, and a slot with
+       no dirty answer may cancel the entry after its write has gone to AW,
+       which frees the entry while the write is open. Back-to-back response
+       errors for slots can overwrite a held data error, and a second bad
+       answer to a tracker whose error is still pending is not logged.
      - Each needs an agent that breaks the agent rules twice within a few
        cycles.
    * - The timing gates of ``make synth`` and ``make pnr`` require every

@@ -1494,6 +1494,13 @@ the port in the cycle of the first AW, and the fill must win that turn.
 A random phase adds stashed copies with 30 % declines, and the run fails
 without a stash fill and a decline.
 
+``test_second_packet`` sends a second packet to an entry that holds its data,
+as snoop data from an agent that breaks the agent rules would. It does so
+once while the entry's write waits for B, once while the entry waits for AW
+behind a full AW queue, and once into a copy's entry in the cycles after the
+copy takes it. The entry must go to AW once, W must carry the first data (the
+copy's), and memory must end with it.
+
 Back-invalidation unit testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2890,10 +2897,14 @@ wide and data is tied to zero, because no property reads them. The proof top
 passes on only the requests that the buffer's neighbours may make: data for
 entries that expect it, cancels of open reservations, B for writes on AXI,
 and stash ends and stash fill reads only for an entry whose stashed copy is
-done and whose stash is still open. It keeps a reference of each entry's
-use, in which an entry frees at its B or its cancel, and a stashed copy's
-entry only once its B and the end of its stash (a stash end, or the end of
-the stash fill's read) are both in.
+done and whose stash is still open. Besides these it sends beats of packets
+that no entry asked for, as an agent that breaks the agent rules can, to any
+entry in use whose B is not in, also in the cycle of its cancel. It keeps a
+reference of each entry's use, in which an entry frees at its B or its
+cancel, and a stashed copy's entry only once its B and the end of its stash
+(a stash end, or the end of the stash fill's read) are both in. A beat 1 that
+reaches an open flush or reservation entry completes it in the reference,
+whichever packet it belongs to.
 
 .. list-table::
    :header-rows: 1
@@ -2909,10 +2920,16 @@ the stash fill's read) are both in.
        exactly those in use in the reference.
    * - ``done_entry_copied``
      - ``mw_done`` names only an entry whose copy is under way.
+   * - ``aw_once``
+     - An AW names an entry in use whose B is not in, and no entry goes to
+       AW twice in one use.
+   * - ``data_taken``
+     - Every beat that an entry asked for is written.
 
 The simulator run drives the proof top with random inputs for 20,000 cycles
 with a reset halfway, and fails unless it saw a stashed copy, a stash fill, a
-stash end, and stashes that ended both after and before their B.
+stash end, stashes that ended both after and before their B, and beats that
+reached an entry whose data was in.
 
 Tracker
 ~~~~~~~

@@ -2,7 +2,8 @@
 // entry's use follows the ports, and the buffer must hold an entry exactly as
 // long as the reference says: a stashed copy's entry until both its B and the
 // end of its stash are in, every other entry until its B or cancel. No entry
-// in use is ever offered.
+// in use is ever offered. Beats of packets that no entry asked for may name
+// any entry in use, and still every entry goes to AW at most once per use.
 module sph_wb_stash_formal
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -14,6 +15,8 @@ module sph_wb_stash_formal
     input logic alloc_line_i,
     input logic data_valid_i,
     input wb_t  data_entry_i,
+    input logic stray_valid_i,
+    input logic stray_beat_i,
     input logic mw_new_i,
     input logic mw_stash_i,
     input logic mw_line_i,
@@ -62,6 +65,7 @@ module sph_wb_stash_formal
   wb_vec_t reserved_q;
   wb_vec_t on_axi_q;
   wb_vec_t fill_q;
+  wb_vec_t aw_sent_q;
 
   // Buffer ports
   logic free_valid;
@@ -69,6 +73,9 @@ module sph_wb_stash_formal
   logic alloc_valid;
   logic data_valid;
   logic data_beat;
+  logic stray_valid;
+  logic port_valid;
+  logic port_beat;
   logic mw_ready;
   mem_wr_t mw;
   logic mw_done_valid;
@@ -101,9 +108,9 @@ module sph_wb_stash_formal
   logic bvalid;
   logic bready;
 
+  wb_vec_t wb_done;
   // verilator lint_off UNUSEDSIGNAL
   wb_vec_t wb_pending;
-  wb_vec_t wb_done;
   // verilator lint_on UNUSEDSIGNAL
 
   // Legal requests only: data for entries that expect it, cancels of open
@@ -116,6 +123,13 @@ module sph_wb_stash_formal
   assign alloc_valid = alloc_valid_i && free_valid;
   assign data_valid = data_valid_i && open_q[data_entry_i];
   assign data_beat = beat0_q[data_entry_i];
+
+  // Beats that no entry asked for go to any entry whose B is not in, and the
+  // first beat 1 that reaches an open entry completes it
+  assign stray_valid = stray_valid_i && !data_valid && used_q[data_entry_i] &&
+      !b_seen_q[data_entry_i];
+  assign port_valid = data_valid || stray_valid;
+  assign port_beat = data_valid ? data_beat : stray_beat_i;
   assign cancel_valid = cancel_valid_i && reserved_q[cancel_entry_i] &&
       !(data_valid && data_entry_i == cancel_entry_i);
   assign copy_data_valid = copy_beat_valid_i && copy_due_q != '0;
@@ -148,9 +162,9 @@ module sph_wb_stash_formal
       .wb_free_entry_o      (free_entry),
       .wb_alloc_valid_i     (alloc_valid),
       .wb_alloc_line_i      (line_addr_t'(alloc_line_i)),
-      .wb_data_valid_i      (data_valid),
+      .wb_data_valid_i      (port_valid),
       .wb_data_entry_i      (data_entry_i),
-      .wb_data_beat_i       (data_beat),
+      .wb_data_beat_i       (port_beat),
       .wb_data_i            ('0),
       .mw_valid_i           (mw_valid_q),
       .mw_ready_o           (mw_ready),
@@ -203,6 +217,7 @@ module sph_wb_stash_formal
       .rst_ni           (rst_ni),
       .ready_i          (ready),
       .fill_i           (fill),
+      .done_i           (wb_done),
       .line_i           (wb_line),
       .issue_o          (issue),
       .issue_grant_o    (issue_grant),
@@ -323,6 +338,7 @@ module sph_wb_stash_formal
       reserved_q <= '0;
       on_axi_q <= '0;
       fill_q <= '0;
+      aw_sent_q <= '0;
     end else begin
       used_q   <= used_d;
       stash_q  <= stash_d;
@@ -342,12 +358,17 @@ module sph_wb_stash_formal
         end
         beat0_q[data_entry_i] <= 1'b1;
       end
+      if (stray_valid && stray_beat_i) begin
+        open_q[data_entry_i] <= 1'b0;
+        reserved_q[data_entry_i] <= 1'b0;
+      end
       if (cancel_valid) begin
         open_q[cancel_entry_i] <= 1'b0;
         reserved_q[cancel_entry_i] <= 1'b0;
       end
       if (awvalid && awready_i) begin
-        on_axi_q[wb_t'(awid)] <= 1'b1;
+        on_axi_q[wb_t'(awid)]  <= 1'b1;
+        aw_sent_q[wb_t'(awid)] <= 1'b1;
       end
       if (bvalid && bready) begin
         on_axi_q[bid_i] <= 1'b0;
@@ -358,6 +379,7 @@ module sph_wb_stash_formal
         reserved_q[free_entry] <= 1'b0;
         copy_q[free_entry] <= 1'b0;
         copied_q[free_entry] <= 1'b0;
+        aw_sent_q[free_entry] <= 1'b0;
       end
       if (mw_take || rsv_take) begin
         open_q[side_entry] <= rsv_take;
@@ -365,6 +387,7 @@ module sph_wb_stash_formal
         reserved_q[side_entry] <= rsv_take;
         copy_q[side_entry] <= mw_take;
         copied_q[side_entry] <= 1'b0;
+        aw_sent_q[side_entry] <= 1'b0;
       end
     end
   end
@@ -373,17 +396,24 @@ module sph_wb_stash_formal
   logic offer_used;
   logic use_differs;
   logic done_not_copy;
+  logic aw_not_owed;
+  logic data_lost;
 
   always_comb begin
     offer_used = (free_valid && used_q[free_entry]) ||
         ((mw_ready || rsv_ready) && used_q[side_entry]);
     use_differs = used_q != (u_wb.pending_q | u_wb.stash_q);
     done_not_copy = mw_done_valid && !copy_q[mw_done_entry];
+    aw_not_owed = awvalid && awready_i &&
+        (!used_q[wb_t'(awid)] || b_seen_q[wb_t'(awid)] || aw_sent_q[wb_t'(awid)]);
+    data_lost = data_valid && !u_wb.data_take;
   end
 
   `SPH_ASSERT(offer_free_a, !offer_used, clk_i, rst_ni)
   `SPH_ASSERT(held_as_reference_a, !use_differs, clk_i, rst_ni)
   `SPH_ASSERT(done_entry_copied_a, !done_not_copy, clk_i, rst_ni)
+  `SPH_ASSERT(aw_once_a, !aw_not_owed, clk_i, rst_ni)
+  `SPH_ASSERT(data_taken_a, !data_lost, clk_i, rst_ni)
 
 `ifdef FORMAL
   always_comb begin
@@ -391,6 +421,8 @@ module sph_wb_stash_formal
       assert (!offer_used);
       assert (!use_differs);
       assert (!done_not_copy);
+      assert (!aw_not_owed);
+      assert (!data_lost);
     end
   end
 `endif

@@ -13,6 +13,8 @@ module sph_wb_stash_sim_tb;
   logic alloc_line;
   logic data_valid;
   wb_t  data_entry;
+  logic stray_valid;
+  logic stray_beat;
   logic mw_new;
   logic mw_stash;
   logic mw_line;
@@ -40,6 +42,8 @@ module sph_wb_stash_sim_tb;
       .alloc_line_i     (alloc_line),
       .data_valid_i     (data_valid),
       .data_entry_i     (data_entry),
+      .stray_valid_i    (stray_valid),
+      .stray_beat_i     (stray_beat),
       .mw_new_i         (mw_new),
       .mw_stash_i       (mw_stash),
       .mw_line_i        (mw_line),
@@ -65,12 +69,17 @@ module sph_wb_stash_sim_tb;
   int unsigned declines = 0;
   int unsigned b_before_end = 0;
   int unsigned end_before_b = 0;
+  int unsigned second_beats = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_harness.mw_take && u_harness.mw_stash_q) stash_copies++;
       if (u_harness.fill_end_valid) fills++;
       if (u_harness.stash_end_valid) declines++;
+      if (u_harness.stray_valid && (u_harness.u_wb.complete_q[data_entry] ||
+                                    u_harness.u_wb.issued_q[data_entry])) begin
+        second_beats++;
+      end
       for (int e = 0; e < WB_ENTRIES; e++) begin
         if (u_harness.end_now[e] && u_harness.b_seen_q[e]) b_before_end++;
         if (u_harness.end_now[e] && !u_harness.b_seen_q[e] && !u_harness.b_now[e]) end_before_b++;
@@ -89,6 +98,8 @@ module sph_wb_stash_sim_tb;
     alloc_line = chance(50);
     data_valid = chance(load_pct);
     data_entry = wb_t'($urandom_range(WB_ENTRIES - 1));
+    stray_valid = chance(load_pct / 4);
+    stray_beat = chance(50);
     mw_new = chance(load_pct / 2);
     mw_stash = chance(60);
     mw_line = chance(50);
@@ -113,6 +124,8 @@ module sph_wb_stash_sim_tb;
     alloc_line = 1'b0;
     data_valid = 1'b0;
     data_entry = '0;
+    stray_valid = 1'b0;
+    stray_beat = 1'b0;
     mw_new = 1'b0;
     mw_stash = 1'b0;
     mw_line = 1'b0;
@@ -138,12 +151,13 @@ module sph_wb_stash_sim_tb;
 
   task automatic report();
     $display(
-        "wb stash sim: %0d cycles, %0d stashed copies, %0d fills, %0d declines, %0d stashes ended after their B and %0d before",
-        CYCLES, stash_copies, fills, declines, b_before_end, end_before_b);
+        "wb stash sim: %0d cycles, %0d stashed copies, %0d fills, %0d declines, %0d stashes ended after their B and %0d before, %0d beats into entries with their data in",
+        CYCLES, stash_copies, fills, declines, b_before_end, end_before_b, second_beats);
   endtask
 
   function automatic logic events_seen();
-    return stash_copies > 0 && fills > 0 && declines > 0 && b_before_end > 0 && end_before_b > 0;
+    return stash_copies > 0 && fills > 0 && declines > 0 && b_before_end > 0 && end_before_b > 0 &&
+        second_beats > 0;
   endfunction
 
   `include "sph_formal_sim_run.svh"

@@ -296,6 +296,7 @@ module sph_mem_axi
       .rst_ni           (rst_ni),
       .ready_i          (wb_ready),
       .fill_i           (wb_fill),
+      .done_i           (wb_done),
       .line_i           (wb_line),
       .issue_o          (wb_issue),
       .issue_grant_o    (wb_issue_grant),

@@ -134,6 +134,12 @@ module sph_mem_wb
   wb_vec_t issued_d;
   wb_vec_t done;
 
+  // Entries filled from the data link, and the link beats they take
+  wb_vec_t link_q;
+  wb_vec_t link_d;
+  wb_vec_t sealed;
+  logic data_take;
+
   // Stash pending, and entries whose line is complete
   wb_vec_t stash_q;
   wb_vec_t stash_d;
@@ -251,6 +257,16 @@ module sph_mem_wb
   end
 
   assign done = b_done_i | cancel_done;
+
+  // Link beats. A flush or reservation takes one packet, and its beat 1
+  // completes the entry. A later packet naming the entry (snoop data that an
+  // agent sent against the agent rules) must neither issue the entry again
+  // nor change rows that W or a stash fill may still read, so we drop it. A
+  // free entry takes beat 0, which lane E sends with its allocation, but only
+  // an entry in use completes.
+  assign sealed = complete_q | issued_q | stash_q | (pending_q & ~link_q);
+  assign data_take = wb_data_valid_i && !sealed[wb_data_entry_i] &&
+      (!wb_data_beat_i || pending_q[wb_data_entry_i]);
 
   // A read already past its check must reach AR before this write's AW, or
   // the two would be open on AXI together. In the cycle after its take the
@@ -380,7 +396,7 @@ module sph_mem_wb
 
   always_comb begin
     wb_fill_o = '0;
-    if (wb_data_valid_i && wb_data_beat_i) begin
+    if (data_take && wb_data_beat_i) begin
       wb_fill_o[wb_data_entry_i] = 1'b1;
     end
     if (copy_finish) begin
@@ -397,7 +413,7 @@ module sph_mem_wb
     if (side_take) begin
       complete_d[side_entry_q] = 1'b0;
     end
-    if (wb_data_valid_i && wb_data_beat_i) begin
+    if (data_take && wb_data_beat_i) begin
       complete_d[wb_data_entry_i] = 1'b1;
     end
     if (copy_finish) begin
@@ -407,7 +423,19 @@ module sph_mem_wb
       complete_d = complete_d & ~issue_grant_i;
       issued_d   = issued_d | issue_grant_i;
     end
-    issued_d = issued_d & ~b_done_i;
+    // A cancelled entry is free at once and must never reach AW
+    complete_d = complete_d & ~cancel_done;
+    issued_d   = issued_d & ~b_done_i;
+  end
+
+  always_comb begin
+    link_d = link_q;
+    if (wb_alloc_valid_i) begin
+      link_d[free_entry_q] = 1'b1;
+    end
+    if (side_take) begin
+      link_d[side_entry_q] = rsv_take;
+    end
   end
 
   // Stash hold. A stashed copy marks its entry as it is taken, and the mark
@@ -444,6 +472,7 @@ module sph_mem_wb
       pending_q  <= '0;
       complete_q <= '0;
       issued_q   <= '0;
+      link_q     <= '0;
       stash_q    <= '0;
       filled_q   <= '0;
       older_q    <= '{default: '0};
@@ -452,6 +481,7 @@ module sph_mem_wb
       pending_q  <= pending_d;
       complete_q <= complete_d;
       issued_q   <= issued_d;
+      link_q     <= link_d;
       stash_q    <= stash_d;
       filled_q   <= filled_d;
       for (int e = 0; e < WB_ENTRIES; e++) begin
@@ -554,7 +584,7 @@ module sph_mem_wb
   // Buffer RAM, data and strobes side by side
   always_comb begin
     if (wb_data_valid_i) begin
-      ram_wr_en   = 1'b1;
+      ram_wr_en   = data_take;
       ram_wr_row  = {wb_data_entry_i, wb_data_beat_i};
       ram_wr_data = '{data_strobe: '1, data: wb_data_i};
     end else begin
@@ -594,7 +624,7 @@ module sph_mem_wb
   // Assertions
 `ifndef SYNTHESIS
   logic same_line_issued;
-  logic data_entry_open;
+  logic data_entry_used;
   logic cancel_entry_open;
   wb_vec_t reserved_q;
 
@@ -618,9 +648,8 @@ module sph_mem_wb
       !issued_q[wb_cancel_entry_i];
 
   // Beat 0 of a flush may come with its allocation
-  assign data_entry_open = (pending_q[wb_data_entry_i] ||
-                            (wb_alloc_valid_i && wb_data_entry_i == free_entry_q)) &&
-      !complete_q[wb_data_entry_i] && !issued_q[wb_data_entry_i];
+  assign data_entry_used = pending_q[wb_data_entry_i] ||
+      (wb_alloc_valid_i && wb_data_entry_i == free_entry_q);
 
   always_comb begin
     same_line_issued = 1'b0;
@@ -656,12 +685,14 @@ module sph_mem_wb
               clk_i, rst_ni)
   `SPH_ASSERT(stash_held_a, stash_q != '0 |=> ($past(stash_q) & ~$past(stash_end) & ~stash_q) == '0,
               clk_i, rst_ni)
-  `SPH_ASSERT(data_allocated_a, wb_data_valid_i |-> data_entry_open, clk_i, rst_ni)
+  `SPH_ASSERT(data_allocated_a, wb_data_valid_i |-> data_entry_used, clk_i, rst_ni)
   `SPH_ASSERT(b_issued_a, (b_done_i & ~issued_q) == '0, clk_i, rst_ni)
   `SPH_ASSERT_ONEHOT0(b_one_a, b_done_i, clk_i, rst_ni)
   `SPH_ASSERT(copy_read_idle_a, dbuf_rd_data_valid_i |-> copy_busy_q, clk_i, rst_ni)
   `SPH_ASSERT(issue_complete_a, issue_i |-> (issue_grant_i & ~complete_q) == '0, clk_i, rst_ni)
   `SPH_ASSERT_ONEHOT0(issue_one_a, issue_i ? issue_grant_i : '0, clk_i, rst_ni)
+  `SPH_ASSERT(issue_once_a, issue_i |-> (issue_grant_i & (issued_q | ~pending_q)) == '0, clk_i,
+              rst_ni)
   `SPH_ASSERT_STABLE(mw_stable_a, mw_valid_i, mw_ready_o, mw_i, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(rsv_stable_a, wb_rsv_valid_i, wb_rsv_ready_o, wb_rsv_line_i, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(dbuf_rd_stable_a, dbuf_rd_valid_o, dbuf_rd_ready_i, dbuf_rd_slot_o, clk_i,

@@ -12,9 +12,11 @@ module sph_mem_wb_issue
     input logic clk_i,
     input logic rst_ni,
 
-    // Entries ready to write, entries filled now, and the one taken
+    // Entries ready to write, entries filled now, entries done at their B or
+    // cancel now, and the one taken
     input  logic       [WB_ENTRIES-1:0] ready_i,
     input  logic       [WB_ENTRIES-1:0] fill_i,
+    input  logic       [WB_ENTRIES-1:0] done_i,
     input  line_addr_t                  line_i       [WB_ENTRIES],
     output logic                        issue_o,
     output logic       [WB_ENTRIES-1:0] issue_grant_o,
@@ -155,7 +157,10 @@ module sph_mem_wb_issue
   end
 
   // Fill order. Row e holds the entries that were filled before e and still
-  // wait for AW. Two fills in one cycle are ordered by entry number.
+  // wait for AW. Two fills in one cycle are ordered by entry number. A
+  // cancelled entry stops waiting even if a packet filled it, because it
+  // never goes to AW, and a stale bit would hold up its next fill behind
+  // itself.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       filled_before_q <= '{default: '0};
@@ -167,7 +172,7 @@ module sph_mem_wb_issue
           filled_before_q[e] <= (waiting_q & ~issue_grant_o) | (fill_i & wb_vec_t'((1 << e) - 1));
         end
       end
-      waiting_q <= (waiting_q & ~issue_grant_o) | fill_i;
+      waiting_q <= ((waiting_q & ~issue_grant_o) | fill_i) & ~done_i;
     end
   end
 

@@ -603,6 +603,7 @@ module tb_mem;
   bit hold_dat_credits;
   bit hold_copies;
   bit hold_wb_beats;
+  bit stray_on_copy;
   int atomic_pct;
   int io_write_pct;
   int io_read_pct;
@@ -624,6 +625,10 @@ module tb_mem;
   int mw_done_count;
   int flushes_done;
   longint last_progress;
+
+  // Side-port entry on offer at the last falling edge, and second packets sent
+  wb_t side_offer;
+  int second_packets;
 
   function automatic line_data_t random_line_data();
     line_data_t data;
@@ -1021,6 +1026,10 @@ module tb_mem;
       note_version(mw.line, merge(last_value(mw.line), data, strobe));
       void'(mw_q.pop_front());
       trackers[t].state = T_MW_WAIT;
+      if (stray_on_copy) begin
+        queue_second_packet(int'(side_offer));
+        stray_on_copy = 1'b0;
+      end
     end
     // Reservations come after flushes and copies of the same cycle
     if (wb_rsv_valid && wb_rsv_ready) begin
@@ -2040,7 +2049,18 @@ module tb_mem;
     rsv_active++;
   endfunction
 
+  // Beats of a packet that an entry did not ask for, right away
+  function automatic void queue_second_packet(int entry);
+    line_data_t data;
+    data = random_line_data();
+    wb_beat_q.push_back('{due: cycle, entry: wb_t'(entry), beat: 1'b0, data: data[DATA_W-1:0]});
+    wb_beat_q.push_back('{due: cycle + 1, entry: wb_t'(entry), beat: 1'b1,
+                        data: data[2*DATA_W-1:DATA_W]});
+    second_packets++;
+  endfunction
+
   task automatic drive();
+    side_offer = wb_rsv_entry;
     rd_drop <= drop_bits;
     spec_valid <= 1'b0;
     rd_valid <= 1'b0;
@@ -2197,6 +2217,7 @@ module tb_mem;
     hold_dat_credits = 1'b0;
     hold_copies = 1'b0;
     hold_wb_beats = 1'b0;
+    stray_on_copy = 1'b0;
     atomic_pct = 20;
     io_write_pct = 25;
     io_read_pct = 20;
@@ -2561,6 +2582,59 @@ module tb_mem;
     if (!trackers[2].ar_seen) fail("read of another line held behind a reservation");
     drain("reservation");
     check_phase("reservation");
+  endtask
+
+  // A second packet naming an entry whose data is in, as snoop data sent
+  // against the agent rules can, is dropped. The entry goes to AW once with
+  // its first data, whether the packet comes while its write waits for B or
+  // for AW, or lands in a copy's entry before the copy is in.
+  task automatic test_second_packet();
+    int index;
+    int entry;
+    int packets;
+    default_knobs();
+    set_pool(4);
+    cut_pct = 0;
+    rsv_delay_min = 0;
+    rsv_delay_max = 0;
+    packets = second_packets;
+
+    u_slave.hold_b = 1'b1;
+    queue_reservation(pool[0], 1'b0);
+    index = -1;
+    while (index < 0) begin
+      @(negedge clk);
+      index = find_write(pool[0], 1'b0);
+      if (index >= 0 && !writes[index].issued) index = -1;
+    end
+    queue_second_packet(writes[index].entry);
+    repeat (30) @(negedge clk);
+    u_slave.hold_b = 1'b0;
+    drain("second packet while the write waits for B");
+
+    // Two flushes fill the AW queue, so the reserved entry waits with its data in
+    u_slave.hold_aw = 1'b1;
+    queue_flush(pool[1]);
+    queue_flush(pool[2]);
+    repeat (20) @(negedge clk);
+    queue_reservation(pool[0], 1'b0);
+    wait_reserved(1);
+    while (rsv_open.size() != 0 || wb_beat_q.size() != 0) @(negedge clk);
+    repeat (4) @(negedge clk);
+    entry = writes[find_write(pool[0], 1'b0)].entry;
+    if (u_mem.u_wb.complete_q[entry] !== 1'b1 || u_mem.u_wb.issued_q[entry] !== 1'b0) begin
+      fail($sformatf("entry %0d of the reservation is not waiting for AW", entry));
+    end
+    queue_second_packet(entry);
+    repeat (10) @(negedge clk);
+    u_slave.hold_aw = 1'b0;
+    drain("second packet while the entry waits for AW");
+
+    stray_on_copy = 1'b1;
+    start_copy(tracker_t'(0), pool[3]);
+    drain("packet into a copy's entry");
+    if (second_packets - packets != 3) fail("a second packet was not sent");
+    check_phase("second packets");
   endtask
 
   // Completions issued ahead of their memory data
@@ -3196,6 +3270,7 @@ module tb_mem;
     test_fill_rate();
     test_read_rate();
     test_reservation();
+    test_second_packet();
     test_flush_rate();
     test_cut_through();
     test_entry_fairness();
