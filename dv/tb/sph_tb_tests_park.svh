@@ -59,15 +59,27 @@ end
 // Ports whose agents stay idle in park_resend_unused_op, so that the test sends their flits
 localparam int HAND_AGENTS = 3;
 
-// Hot-set probe: request arrivals, the first retry with the park and the free
-// trackers at that moment, and the last cycle in which any port moved
-bit          hot_probe_on = 1'b0;
-int unsigned hot_arrivals;
-int          hot_retry_arrivals;
-int          hot_retry_parked;
-int          hot_retry_free;
-longint      hot_retry_cycle;
-longint      ports_last_move = 0;
+// Hot-set probe: request arrivals, the park's fill, the free trackers and the
+// grants owed as lane R decides each link head, the decisions that ended in a
+// retry, and the last cycle in which any port moved. Owed grants are retries
+// less grants that left the ingress.
+typedef struct {
+  int     fill;
+  int     fill_before;
+  int     owed;
+  int     free;
+  int     arrivals;
+  longint cycle;
+} head_decision_t;
+
+bit             hot_probe_on = 1'b0;
+int unsigned    hot_arrivals;
+int             hot_fill_before;
+int             hot_owed;
+head_decision_t hot_decisions[int];
+head_decision_t hot_refusals[$];
+int             hot_refused[int];
+longint         ports_last_move = 0;
 
 always @(posedge clk) begin
   if (rst_n) begin
@@ -77,12 +89,34 @@ always @(posedge clk) begin
       ports_last_move = cycle;
     end
     if (hot_probe_on) begin
+      int key;
       if (req_valid && !junk && req_flit.op != REQ_DROP) hot_arrivals++;
-      if (rsp_out_valid && rsp_out_flit.op == ROUT_RETRY && hot_retry_cycle < 0) begin
-        hot_retry_cycle = cycle;
-        hot_retry_arrivals = int'(hot_arrivals);
-        hot_retry_parked = int'(park_used);
-        hot_retry_free = int'(trackers_unclaimed);
+`ifndef SPH_NETLIST
+      // Lane R decides the link head from registered state in the cycle it
+      // pops it. A resend is never refused, so only new requests are kept.
+      if (u_dut.u_ingress.u_lane_r.head_valid_i === 1'b1 && u_dut.u_ingress.u_lane_r.head_pop_o === 1'b1 &&
+          !u_dut.u_ingress.u_lane_r.head_i.resend) begin
+        key = u_monitor.request_key(int'(u_dut.u_ingress.u_lane_r.head_i.src),
+                                    int'(u_dut.u_ingress.u_lane_r.head_i.txn));
+        hot_decisions[key] = '{fill: int'(park_used + park_kept), fill_before: hot_fill_before, owed: hot_owed,
+                               free: int'(trackers_unclaimed), arrivals: int'(hot_arrivals), cycle: cycle};
+      end
+      if (u_dut.u_ingress.ctl_valid_o === 1'b1 && u_dut.u_ingress.ctl_ready_i === 1'b1) begin
+        if (u_dut.u_ingress.ctl_o.op == ROUT_RETRY) hot_owed++;
+        if (u_dut.u_ingress.ctl_o.op == ROUT_RESEND) hot_owed--;
+      end
+`endif
+      hot_fill_before = int'(park_used + park_kept);
+      if (rsp_out_valid && rsp_out_flit.op == ROUT_RETRY) begin
+        key = u_monitor.request_key(int'(rsp_out_flit.dst), int'(rsp_out_flit.txn));
+        if (!hot_refused.exists(key)) hot_refused[key] = 0;
+        hot_refused[key]++;
+        if (hot_decisions.exists(key)) begin
+          hot_refusals.push_back(hot_decisions[key]);
+          hot_decisions.delete(key);
+        end else begin
+          hot_refusals.push_back('{fill: -1, fill_before: -1, owed: -1, free: -1, arrivals: -1, cycle: -1});
+        end
       end
     end
   end
@@ -90,10 +124,11 @@ end
 
 function automatic void hot_probe_start();
   hot_arrivals = 0;
-  hot_retry_cycle = -1;
-  hot_retry_arrivals = -1;
-  hot_retry_parked = -1;
-  hot_retry_free = -1;
+  hot_fill_before = int'(park_used + park_kept);
+  hot_owed = 0;
+  hot_decisions.delete();
+  hot_refusals.delete();
+  hot_refused.delete();
   hot_probe_on = 1'b1;
 endfunction
 
@@ -818,17 +853,25 @@ class ParkTests extends DataTests;
   endtask
 
   // NUM_TRACKERS + PARK_ENTRIES fetch-shared of distinct lines in one set, one
-  // a cycle from the agents in turn. They fit in the trackers and the park
-  // together, so none may be refused, however long the set's lookups wait
-  // for victims.
+  // a cycle from the agents in turn. The lane waits while the set's bank has
+  // no room, so the park may fill and refuse some of them. A request may be
+  // refused only with the park full, and a refused one is resent once and
+  // then served. The park itself may add no idle cycle beyond the two of the
+  // registered free flags.
   static task test_park_hot_set_no_retry();
     int set = plusarg_int("SET", 'h321);
     int count = trackers() + int'(PARK_SIZE);
     int unsigned slot_snoops_before = slot_snoops;
+    int refused_short = 0;
+    int resent_wrong = 0;
+    int served_wrong = 0;
+    int resends[int];
+    string first;
 
     park_setup(1, plusarg_int("MEMORY", 10));
     hot_probe_start();
     park_idle_longest = 0;
+    park_lane_idle_longest = 0;
     park_idle_check = 1'b1;
     fetch_set_in_turn(set, 1, count);
     wait_set_served(set, 1, count, slot_snoops_before, plusarg_int("TIMEOUT", 40000));
@@ -836,18 +879,60 @@ class ParkTests extends DataTests;
     wait_quiet();
     hot_probe_on = 1'b0;
 
-    $display("%s: %0d fetches to set 0x%0h, %0d retries, %0d slot snoops, at most %0d cycles in a row without an allocation while a tracker was free and requests parked",
-             test_name, count, set, u_monitor.retries_seen, slot_snoops - slot_snoops_before, park_idle_longest);
-    check(hot_retry_cycle < 0,
-          $sformatf("retry at cycle %0d after %0d of %0d requests arrived, with %0d parked and %0d trackers free",
-                    hot_retry_cycle, hot_retry_arrivals, count, hot_retry_parked, hot_retry_free));
-    check(park_idle_longest <= 2, $sformatf("no tracker taken for %0d cycles while one was free and requests parked",
-                                            park_idle_longest));
+    first = hot_refusals.size() == 0 ? "no retry" :
+        $sformatf("first retry after %0d of %0d arrivals with %0d trackers free and %0d of %0d park entries used or kept",
+                  hot_refusals[0].arrivals, count, hot_refusals[0].free, hot_refusals[0].fill, PARK_SIZE);
+    $display("%s: %0d fetches to set 0x%0h, %s, %0d retries, %0d slot snoops", test_name, count, set, first,
+             hot_refusals.size(), slot_snoops - slot_snoops_before);
+    $display("%s: at most %0d cycles in a row without an allocation while a tracker was free and requests parked, %0d not counting those in which the lane waited",
+             test_name, park_idle_longest, park_lane_idle_longest);
+
+    // Each refused request resent once, and never refused again
+    foreach (park_arrivals[i]) begin
+      if (park_arrivals[i].resend) begin
+        int key = u_monitor.request_key(park_arrivals[i].agent, park_arrivals[i].txn);
+        if (!resends.exists(key)) resends[key] = 0;
+        resends[key]++;
+      end
+    end
+    foreach (hot_refused[key]) begin
+      if (hot_refused[key] != 1 || !resends.exists(key) || resends[key] != 1) resent_wrong++;
+    end
+    foreach (resends[key]) begin
+      if (!hot_refused.exists(key)) resent_wrong++;
+    end
+    check(resent_wrong == 0, $sformatf("%0d requests not refused once and resent once", resent_wrong));
+    check(u_monitor.grants_seen == u_monitor.retries_seen && u_monitor.retries_seen == hot_refusals.size(),
+          $sformatf("%0d retries and %0d grants, %0d retries in the probe", u_monitor.retries_seen,
+                    u_monitor.grants_seen, hot_refusals.size()));
+
+    // Every fetch served exactly once
+    for (int k = 1; k <= count; k++) served_wrong += int'(u_monitor.served_on(set_line(set, k)) != 1);
+    check(served_wrong == 0, $sformatf("%0d of %0d fetches not served exactly once", served_wrong, count));
+
+    check(park_lane_idle_longest <= 2,
+          $sformatf("no tracker taken for %0d cycles with room in every bank while one was free and requests parked",
+                    park_lane_idle_longest));
     check(cached_in_set(set, count) == SET_WAYS,
           $sformatf("%0d lines of the set cached, %0d ways", cached_in_set(set, count), SET_WAYS));
     check(slot_snoops_in_set(set, count) == count - SET_WAYS,
           $sformatf("%0d slot snoops for %0d victims", slot_snoops_in_set(set, count), count - SET_WAYS));
     drain_caches();
+
+    // Refusals only with every park entry holding a request, kept, or going to
+    // a grant that is owed (an entry that frees while a grant is owed goes to
+    // the grant), checked last so that a failure here still shows the other
+    // checks
+    foreach (hot_refusals[i]) begin
+      if (hot_refusals[i].fill < 0 || hot_refusals[i].fill + hot_refusals[i].owed < int'(PARK_SIZE)) begin
+        $display("%s: request refused at cycle %0d with %0d of %0d park entries used or kept (%0d a cycle before), %0d grants owed, %0d trackers free",
+                 test_name, hot_refusals[i].cycle, hot_refusals[i].fill, PARK_SIZE, hot_refusals[i].fill_before,
+                 hot_refusals[i].owed, hot_refusals[i].free);
+        refused_short++;
+      end
+    end
+    check(refused_short == 0, $sformatf("%0d of %0d retries decided while a park entry was free and no grant owed", refused_short,
+                                        hot_refusals.size()));
   endtask
 
 endclass

@@ -768,6 +768,16 @@ module sph_tb_top;
   int unsigned park_peak;
   int unsigned park_full_cycles;
 
+  // The same run with the cycles left out in which lane R had a reason of its
+  // own to pass no parked request. It grants in cycle 1 only while
+  // lane_ready_i is high and allocates in cycle 2, so a cycle without an
+  // allocation is excused by no bank room in the cycle before, or by a woken
+  // waiter's lookup, which comes without an allocation. Excused cycles neither
+  // count nor end a run.
+  int unsigned park_lane_idle_run;
+  int unsigned park_lane_idle_longest;
+  bit          lane_room_q;
+
   always_comb begin
 `ifndef SPH_NETLIST
     park_used = int'(u_dut.u_ingress.park_used_o);
@@ -787,13 +797,17 @@ module sph_tb_top;
   always @(posedge clk) begin
     if (!rst_n) begin
       park_idle_run <= 0;
+      park_lane_idle_run <= 0;
+      lane_room_q <= 1'b0;
       claimed_for.delete();
     end else begin
       int unsigned unclaimed;
       int settled[$];
       bit allocating;
+      bit woken_lookup;
       unclaimed = 0;
       allocating = 1'b0;
+      woken_lookup = 1'b0;
       foreach (claimed_for[t]) begin
         if (claimed_for[t] <= 1) settled.push_back(t);
         else claimed_for[t]--;
@@ -801,6 +815,8 @@ module sph_tb_top;
       foreach (settled[i]) claimed_for.delete(settled[i]);
 `ifndef SPH_NETLIST
       allocating = u_dut.u_ingress.alloc_valid_o === 1'b1;
+      woken_lookup = u_dut.u_ingress.lane_lk_valid_o === 1'b1 && !allocating;
+      lane_room_q <= u_dut.u_ingress.lane_ready_i === 1'b1;
       if (allocating) claimed_for[int'(u_dut.u_ingress.alloc_tracker_o)] = 3;
       for (int t = 0; t < int'(sph_cfg_pkg::NUM_TRACKERS); t++) begin
         if (u_dut.u_tracker_array.trk_free_o[t] === 1'b1 && !claimed_for.exists(t)) unclaimed++;
@@ -815,6 +831,14 @@ module sph_tb_top;
         if (park_idle_check && park_idle_run + 1 > park_idle_longest) park_idle_longest = park_idle_run + 1;
       end else begin
         park_idle_run <= 0;
+      end
+      if (park_used == 0 || unclaimed == 0 || allocating) begin
+        park_lane_idle_run <= 0;
+      end else if (lane_room_q && !woken_lookup) begin
+        park_lane_idle_run <= park_lane_idle_run + 1;
+        if (park_idle_check && park_lane_idle_run + 1 > park_lane_idle_longest) begin
+          park_lane_idle_longest = park_lane_idle_run + 1;
+        end
       end
       if (occupancy_on) begin
         park_sum += longint'(park_used);
