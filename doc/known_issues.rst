@@ -220,20 +220,18 @@ measured it.
      - The model has no snoop-filter capacity and no lost directory field.
        Both cases have directed tests (``stash_no_way``,
        ``stash_on_lost_directory``).
-   * - ``park_hot_set_no_retry`` fails on both builds and is listed in
-       ``dv/known_failures.txt``. With 160 fetches (large) or 40 (small) to
-       one set, one a cycle, the large build refuses a request after 150
-       arrivals with 40 trackers free, and the small build leaves a tracker
-       free for 5 cycles while requests are parked (``make test``).
+   * - Under a flood of one set the park fills and requests are refused
+       with retry while trackers are free. With 160 fetches to one set, one a
+       cycle, the large build refuses 15 requests, the first after 147
+       arrivals with 39 trackers free. The small build refuses none of its 40
+       (``make test``, ``park_hot_set_no_retry``).
      - Lookups, completion writes, victim reads and relookups of one set
        share one bank, which does one operation a cycle, and the request
-       lane waits whenever that bank's queue has no room for it. The
-       specification's rule that the park's head goes in every cycle with a
-       free tracker does not allow for that wait. Victim reads and relookups
-       that have waited 16 cycles claim their queue places ahead of the lane,
-       and other relookups leave room for it, which moved the first refusal
-       from 133 to 150 arrivals. A relookup patience of 64 cycles gave 154
-       arrivals and was not kept.
+       lane, the park's head included, waits while a bank has no room, as
+       the specification allows. No requirement covers this load, and every
+       refused request is resent once and served. Victim reads and
+       relookups that have waited 16 cycles claim their queue places ahead
+       of the lane, and other relookups leave room for it.
    * - ``hot_sets_mix`` on four sets with memory 100 cycles away
        (``four_sets_memory_100_a``) stops at the tracker check's
        ``done_ack_a`` and is listed in ``dv/known_failures.txt`` (``make

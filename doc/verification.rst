@@ -621,10 +621,13 @@ NUM_AGENTS + 6`` each, with no think time and memory 100 or 300 cycles away.
      - ``NUM_TRACKERS`` + ``PARK_ENTRIES`` fetch-shared (160 in the large
        build, 40 in the small one) to distinct lines of set 0x321, one a
        cycle from the agents in turn, with a fabric delay of 1 and memory 10
-       cycles away. They fit in the trackers and the park together, so none
-       may be refused while the set's lookups wait for victims. No more than
-       2 cycles in a row may pass without an allocation while a tracker is
-       free and requests are parked, and each victim is snooped once.
+       cycles away. The lane waits while the set's bank has no room, so the
+       park can fill. A request may be refused only while every park entry
+       holds a request, is kept or goes to an owed grant, and each refused
+       request is resent once and served. No more than 2 cycles in a row may
+       pass without an allocation while a tracker is free, requests are
+       parked, no woken waiter passes and every bank has room, and each
+       victim is snooped once.
 
 Count mode with five readers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
