@@ -707,7 +707,7 @@ Timing
 victim read, write-back reservation and snoop job ports each serve one slot at
 a time through an ``sph_engine_arb``, the same round robin the trackers use. A
 refused request keeps the port, so its payload stays stable, and while it is
-held the round robin sees only that slot. A slot keeps each of these requests
+held that slot alone is granted. A slot keeps each of these requests
 up until it is taken. The reservation port has a
 register between its arbiter and the memory master, so the buffer's entry
 offers never see a slot's state. A slot waits there for its entry and is left
@@ -1977,22 +1977,32 @@ moves only in a cycle with ``update_i`` set, so its user decides which grants
 count as served.
 
 ``sph_engine_arb`` shares one engine port between the 64 trackers (16 in the
-small build), with a ``sph_rr_arb`` for its round robin. Its grant stays
-one-hot up to ``accept_o``. A grant that the port does not take in its cycle is
-held in a register. While it is held, the round robin's requests are masked
-with it, so the round robin sees only the held tracker and its grant is the
-held one, and when the port takes the grant the pointer moves past exactly
-that tracker. The mask is one AND per request in front of the pick. A held
-tracker may stop asking, as a tracker in its release state does when it
-absorbs an eviction and goes back to write its entry. The round robin then
-sees no request, the port gets no grant in that cycle, and the hold ends
-without moving the pointer. No port ever offers a grant for a tracker that is
-not asking. ``update_i`` is raised when the port takes a
-round-robin grant, held or not, and never for a priority grant, which leaves
-the pointer where it was. The priority requester is the direct path described
-above. The read port's arbiter has no priority requester. Its ``ready_i`` is
-the load of the held read register, so a pick waits in the arbiter while that
-register is full.
+small build). It has its own round robin with the same prefix fill as
+``sph_rr_arb``, always over the live requests. Its grant stays one-hot up to
+``accept_o``. A grant that the port does not take in its cycle is held in a
+register, and while it is held the grant is that register ANDed with its
+tracker's request, chosen by the last select beside the round robin's pick.
+So the hold adds no logic in front of the pick. A held tracker may stop
+asking, as a tracker in its release state does when it absorbs an eviction and
+goes back to write its entry. The port then gets no grant in that cycle, and
+the hold ends without moving the pointer. No port ever offers a grant for a
+tracker that is not asking.
+
+The pointer moves past a round-robin grant that the port takes, held or not,
+and never for a priority grant, which leaves it where it was. The mask past
+each cycle's round-robin grant is registered whether or not the port takes
+it, and a held grant keeps the mask from the cycle it was picked. A flop
+records whether the port took the grant, and the next cycle's pick uses the
+registered mask when it is set. The port's ``ready_i``, which is late on most
+ports, therefore only feeds that flop, the hold and ``accept_o``.
+
+The priority requester is the direct path described above. It asks through
+``priority_valid_i`` alone and need not be among the requests, and
+``index_o`` names the round robin's or the held grant only. The snoop job port
+selects the direct job by its own valid, so the port's ready reaches neither
+the round robin nor the index of the payload mux. The read port's arbiter has
+no priority requester. Its ``ready_i`` is the load of the held read register,
+so a pick waits in the arbiter while that register is full.
 
 Both arbiters are fair in the same sense. While a requester stays asserted,
 every other requester is granted at most once by the round robin, so it waits

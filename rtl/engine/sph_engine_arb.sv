@@ -1,6 +1,9 @@
 // One-hot round robin over trackers for one engine port, with a priority requester and a
-// grant held while the port stalls. The round robin is sph_rr_arb, which sees only the held
-// request while a grant is held, so a held requester that stops asking is granted nothing.
+// grant held while the port stalls. A held grant goes out from its register, qualified by
+// its own request beside the round robin, so a held requester that stops asking is granted
+// nothing and the round robin always sees the live requests. The priority requester asks
+// through priority_valid_i alone, and index_o names the round robin's or the held grant
+// only, so that neither the pick nor the index waits for the priority request.
 module sph_engine_arb #(
     parameter int unsigned N = 4,
     localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
@@ -20,59 +23,77 @@ module sph_engine_arb #(
 
   `include "sph_assert.svh"
 
-  logic [N-1:0] grant, priority_grant;
-  logic [N-1:0] rr_request, rr_grant;
-  logic rr_valid, rr_wins, rr_update, use_priority;
+  logic [N-1:0] grant, priority_grant, held_grant;
+  logic [N-1:0] rr_grant, rr_next_mask;
+  logic rr_valid, rr_wins, use_priority, held_asks;
   logic locked_q, locked_priority_q;
   logic [N-1:0] locked_grant_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [IDX_W-1:0] rr_index;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [N-1:0] mask_q, mask_d, locked_next_mask;
+  logic [N-1:0] masked_request, masked_at_or_above, request_at_or_above;
+  logic masked_any;
 
-  // Round robin. A stalled grant is the only request it sees while the grant
-  // is held, so that its pointer then moves past exactly the served tracker.
-  // The held grant goes out through it, so a requester that withdraws in a
-  // held cycle leaves the port without a grant and the hold ends.
-  assign rr_request = request_i & (locked_q ? locked_grant_q : '1);
+  // Bit i is set when any bit at or below i is set, in log2(N) levels
+  function automatic logic [N-1:0] fill_up(logic [N-1:0] vector);
+    logic [N-1:0] filled;
+    filled = vector;
+    for (int distance = 1; distance < N; distance = distance * 2) begin
+      filled = filled | (filled << distance);
+    end
+    return filled;
+  endfunction
 
-  sph_rr_arb #(
-      .N(N)
-  ) u_rr (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .request_i    (rr_request),
-      .update_i     (rr_update),
-      .grant_o      (rr_grant),
-      .grant_index_o(rr_index),
-      .grant_valid_o(rr_valid)
-  );
+  // Round robin over the live requests
+  assign masked_request = request_i & mask_q;
+  assign masked_at_or_above = fill_up(masked_request);
+  assign request_at_or_above = fill_up(request_i);
+  assign masked_any = masked_at_or_above[N-1];
+  assign rr_valid = request_at_or_above[N-1];
+  assign rr_next_mask = masked_any ? (masked_at_or_above << 1) : (request_at_or_above << 1);
+  assign rr_grant = masked_any ? (masked_request & ~(masked_at_or_above << 1)) :
+      (request_i & ~(request_at_or_above << 1));
 
-  assign priority_grant = priority_valid_i ? (request_i & (N'(1) << priority_index_i)) : '0;
-  assign use_priority = !locked_q && (priority_grant != '0);
+  // A stalled grant goes out from its flops while its requester still asks,
+  // and the round robin's pick is only the other leg of the last select
+  assign held_grant = request_i & locked_grant_q;
+  assign held_asks = held_grant != '0;
+
+  assign priority_grant = N'(1) << priority_index_i;
+  assign use_priority = !locked_q && priority_valid_i;
   assign rr_wins = !use_priority && !(locked_q && locked_priority_q);
 
-  assign grant = use_priority ? priority_grant : rr_grant;
-  assign valid_o = use_priority || rr_valid;
+  assign grant = locked_q ? held_grant : (use_priority ? priority_grant : rr_grant);
+  assign valid_o = locked_q ? held_asks : (use_priority || rr_valid);
   assign accept_o = ready_i ? grant : '0;
 
   always_comb begin
     index_o = '0;
     for (int i = 0; i < N; i++) begin
-      index_o = index_o | (grant[i] ? IDX_W'(i) : '0);
+      index_o = index_o | ((locked_q ? locked_grant_q[i] : rr_grant[i]) ? IDX_W'(i) : '0);
     end
   end
 
-  // The pointer moves on a round robin grant that the port takes, also when
-  // it was held, and stays put on a priority grant
-  assign rr_update = ready_i && rr_wins;
+  // The pointer moves past a round robin grant that the port takes, also
+  // when it was held, and stays put on a priority grant and on a held grant
+  // whose requester withdrew. The mask past a held grant comes from its own
+  // flops, and the port's ready, which comes late, makes the last choice.
+  assign locked_next_mask = fill_up(locked_grant_q) << 1;
 
-  // Stalled grant
+  always_comb begin
+    mask_d = mask_q;
+    if (ready_i && rr_wins && valid_o) begin
+      mask_d = locked_q ? locked_next_mask : rr_next_mask;
+    end
+  end
+
+  // Pointer and stalled grant
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      mask_q <= '1;
       locked_q <= 1'b0;
       locked_priority_q <= 1'b0;
       locked_grant_q <= '0;
     end else begin
+      mask_q <= mask_d;
       locked_q <= valid_o && !ready_i;
       locked_priority_q <= !rr_wins;
       locked_grant_q <= grant;
@@ -84,8 +105,12 @@ module sph_engine_arb #(
   `SPH_ASSERT(locked_request_held_a, locked_q |-> valid_o == ((request_i & locked_grant_q) != '0),
               clk_i, rst_ni)
   `SPH_ASSERT(locked_grant_kept_a, (locked_q && valid_o) |-> grant == locked_grant_q, clk_i, rst_ni)
-  `SPH_ASSERT(grant_requested_a, (grant & ~request_i) == '0 && valid_o == (grant != '0), clk_i,
-              rst_ni)
+  `SPH_ASSERT(
+      grant_requested_a,
+      (grant & ~(use_priority ? priority_grant : request_i)) == '0 && valid_o == (grant != '0),
+      clk_i, rst_ni)
+  `SPH_ASSERT(index_names_grant_a, (valid_o && !use_priority) |-> grant == (N'(1) << index_o),
+              clk_i, rst_ni)
   `SPH_ASSERT_ONEHOT0(grant_onehot_a, grant, clk_i, rst_ni)
 
 `ifndef SYNTHESIS

@@ -305,12 +305,16 @@ module sph_engine_ports
 
   // Snoop jobs. A forward from a tracker that has not yet named its done-ack
   // target names a free entry as it is sent, or the tracker when none is free.
+  // The direct job asks as the arbiter's priority requester, so the port's
+  // ready reaches neither the round robin nor the index of the payload mux.
+  tracker_t job_tracker;
+
   sph_engine_arb #(
       .N(N)
   ) u_job_arb (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .request_i       (job_req_i | (direct_job_go ? decided_bit : '0)),
+      .request_i       (job_req_i),
       .priority_valid_i(direct_job_go),
       .priority_index_i(decision_tracker_i),
       .ready_i         (job_ready_i),
@@ -319,9 +323,10 @@ module sph_engine_ports
       .accept_o        (job_accept_o)
   );
 
+  assign job_tracker = direct_job_go ? decision_tracker_i : job_index;
   assign job_o = direct_job_go ? direct_job_i : job_i[job_index];
   assign job_name_due_o = (job_o.op inside {SNP_FWD_SHARED, SNP_FWD_OWNED}) &&
-      !ack_named_i[job_index];
+      !(direct_job_go ? ack_named_i[decision_tracker_i] : ack_named_i[job_index]);
 
   // Completions, named the same way
   sph_engine_arb #(
@@ -452,7 +457,7 @@ module sph_engine_ports
   `SPH_ASSERT_STABLE(mw_stable_a, mw_valid_o, mw_ready_i, mw_o, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(comp_stable_a, comp_valid_o, comp_ready_i, comp_o, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(job_stable_a, job_valid_o, job_ready_i, job_o, clk_i, rst_ni)
-  `SPH_ASSERT(job_not_free_a, job_valid_o |-> !free_i[job_index], clk_i, rst_ni)
+  `SPH_ASSERT(job_not_free_a, job_valid_o |-> !free_i[job_tracker], clk_i, rst_ni)
   `SPH_ASSERT(spec_dropped_on_grant_a,
               (spec_dropped_i & ~(release_accept_i | handoff_accept_o)) == '0, clk_i, rst_ni)
   `SPH_ASSERT(rd_held_asks_a, rd_held_valid_q |-> (rd_req_i & rd_held_bit_q) != '0, clk_i, rst_ni)
