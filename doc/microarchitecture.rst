@@ -1960,6 +1960,11 @@ these ways:
 - The vector of agents whose snoop data a tracker takes (``trk_data_owed_o``)
   is a register of its own in ``sph_tracker_plan``, so the ingress's select of
   one tracker's vector and one agent's bit starts at flops.
+- ``sph_tracker_stash`` keeps the stash target also as a one-hot vector, so
+  whether the target still owes a first-phase answer is an AND and an OR of
+  flops in front of the stash snoop's request. The tracker offers the stash
+  snoop as its job once the plan's jobs are out, whether or not the target
+  still owes, and only the request waits for that answer.
 
 The absorb error cause is written out in the same way, so that the late answer
 flags pass through only a few gates to it.

@@ -67,6 +67,7 @@ module sph_tracker_stash
   logic go_q, go_d;
   logic whole_q, whole_d;
   agent_t target_q, target_d;
+  agent_vec_t target_bit_q, target_bit_d;
   logic in_plan_q, in_plan_d;
   logic pending_q, pending_d;
   logic sent_q, sent_d;
@@ -79,6 +80,7 @@ module sph_tracker_stash
 
   logic sent;
   logic target_owes;
+  logic stash_job_next;
   logic take;
   logic accept;
   logic decline;
@@ -87,7 +89,10 @@ module sph_tracker_stash
 
   // The plan sends the stash snoop itself when it is its only job
   assign sent = sent_q || (in_plan_q && !plan_job_valid_i);
-  assign target_owes = owed_i[target_q];
+
+  // The target is also kept one-hot, so that whether it still owes is an AND
+  // and an OR from flops rather than a mux on the stash snoop's request path
+  assign target_owes = (owed_i & target_bit_q) != '0;
 
   // An answer from the target is the stash answer only once the target owes
   // no first-phase answer, because the stash snoop never goes before that
@@ -96,13 +101,15 @@ module sph_tracker_stash
   assign accept = take && (rsp_op_i == RIN_STASH_ACCEPT);
   assign decline = take && (rsp_op_i == RIN_SNOOP_ACK);
 
-  assign job_req_o = pending_q && !plan_job_valid_i && !target_owes;
+  assign stash_job_next = pending_q && !plan_job_valid_i;
+  assign job_req_o = stash_job_next && !target_owes;
   assign comp_req_o = phase_i && accepted_q && !fill_sent_q;
 
   always_comb begin
     go_d = go_q;
     whole_d = whole_q;
     target_d = target_q;
+    target_bit_d = target_bit_q;
     in_plan_d = in_plan_q;
     pending_d = pending_q && !(job_req_o && job_accept_i);
     sent_d = sent || (job_req_o && job_accept_i);
@@ -118,6 +125,7 @@ module sph_tracker_stash
       go_d = decision_i.stash_go;
       whole_d = decision_i.stash_whole;
       target_d = decision_i.stash_target;
+      target_bit_d = agent_vec_t'(1) << decision_i.stash_target;
       in_plan_d = decision_i.stash_go && decision_i.job_a_valid &&
           (decision_i.job_a_op == SNP_STASH);
       pending_d = decision_i.stash_go && !in_plan_d;
@@ -144,6 +152,7 @@ module sph_tracker_stash
       go_q <= 1'b0;
       whole_q <= 1'b0;
       target_q <= '0;
+      target_bit_q <= agent_vec_t'(1);
       in_plan_q <= 1'b0;
       pending_q <= 1'b0;
       sent_q <= 1'b0;
@@ -157,6 +166,7 @@ module sph_tracker_stash
       go_q <= go_d;
       whole_q <= whole_d;
       target_q <= target_d;
+      target_bit_q <= target_bit_d;
       in_plan_q <= in_plan_d;
       pending_q <= pending_d;
       sent_q <= sent_d;
@@ -173,7 +183,7 @@ module sph_tracker_stash
   always_comb begin
     stash_job = plan_job_i;
     stash_job.op = SNP_STASH;
-    stash_job.targets = agent_vec_t'(1) << target_q;
+    stash_job.targets = target_bit_q;
 
     fill = plan_comp_i;
     fill.kind = COMP_FILL;
@@ -184,7 +194,9 @@ module sph_tracker_stash
     fill.wb_entry = entry_q;
   end
 
-  assign job_o = job_req_o ? stash_job : plan_job_i;
+  // The port reads the job only while we ask, so the stash snoop is picked
+  // without waiting for the target's last answer
+  assign job_o = stash_job_next ? stash_job : plan_job_i;
   assign comp_o = comp_req_o ? fill : plan_comp_i;
 
   assign rsp_valid_o = rsp_valid_i && !take;
@@ -226,5 +238,6 @@ module sph_tracker_stash
   `SPH_ASSERT(free_after_stash_a,
               clear_i |-> !(owed_q || pending_q || (accepted_q && !fill_sent_q)), clk_i, rst_ni)
   `SPH_ASSERT(one_entry_a, (go_q && mw_done_i) |-> !entry_valid_q, clk_i, rst_ni)
+  `SPH_ASSERT(target_bit_a, target_bit_q == (agent_vec_t'(1) << target_q), clk_i, rst_ni)
 
 endmodule
