@@ -703,7 +703,12 @@ Timing
 ~~~~~~
 
 ``go_valid_o`` follows ``claim_done_valid_i`` by one cycle, and
-``done_valid_o`` follows the victim read's answer by one cycle. The claim,
+``done_valid_o`` follows the victim read's answer by one cycle. An eviction
+absorbed in the cycle of the victim read's answer comes late, from the hazard
+unit's search behind a line release of the same cycle. The slot therefore
+forms the answers it owes as the entry's holders less the evictions absorbed
+before (every agent for count mode and shared-by-all), and that eviction
+clears its agent's bit last. The claim,
 victim read, write-back reservation and snoop job ports each serve one slot at
 a time through an ``sph_engine_arb``, the same round robin the trackers use. A
 refused request keeps the port, so its payload stays stable, and while it is

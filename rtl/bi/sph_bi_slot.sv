@@ -114,6 +114,11 @@ module sph_bi_slot
   agent_vec_t data_targets;
   logic data_answer;
   logic data_expected;
+  logic exact;
+  agent_vec_t holders;
+  agent_vec_t listed;
+  agent_vec_t absorb_bit;
+  agent_vec_t plan_owed;
   logic load;
   logic all_in;
   agent_vec_t owed;
@@ -162,6 +167,16 @@ module sph_bi_slot
     data_targets = recall_targets | ((other_op == SNP_RECOVER) ? other_targets : '0);
   end
 
+  // Answers owed by the plan, formed so that an eviction absorbed in the
+  // victim's answer cycle clears one bit last. Every agent of a count or
+  // shared-all entry owes an answer, and an exact entry's holders owe one
+  // unless we absorbed their eviction.
+  assign exact = !(live.kind inside {DIR_COUNT, DIR_SHARED_ALL});
+  assign holders = (live.owner_valid ? (agent_vec_t'(1) << live.owner) : '0) | live.sharers;
+  assign listed = !vic_found_i ? '0 : (exact ? (holders & ~absorbed_q) : '1);
+  assign absorb_bit = (absorb_valid_i && exact) ? (agent_vec_t'(1) << absorb_agent_i) : '0;
+  assign plan_owed = listed & ~absorb_bit;
+
   assign load = (state_q == SLOT_READ) && vic_rsp_i;
 
   // Snoop data from a kill or kill-all target is not its answer, so the
@@ -174,7 +189,7 @@ module sph_bi_slot
       .load_i          (load),
       .go_i            (1'b0),
       .go_owed_i       (1'b0),
-      .owed_i          (recall_targets | other_targets),
+      .owed_i          (plan_owed),
       .must_i          ('0),
       .counted_i       ('0),
       .holders_needed_i('0),
@@ -356,6 +371,7 @@ module sph_bi_slot
               (state_q inside {SLOT_FREE, SLOT_CLAIM, SLOT_CLAIM_WAIT}) |-> owed == '0, clk_i,
               rst_ni)
   `SPH_ASSERT(end_with_every_answer_a, end_req_o |-> all_in, clk_i, rst_ni)
+  `SPH_ASSERT(plan_owed_a, load |-> plan_owed == (recall_targets | other_targets), clk_i, rst_ni)
 
   // Every answer counted once
 `ifndef SYNTHESIS
