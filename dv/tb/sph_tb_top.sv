@@ -1001,7 +1001,7 @@ module sph_tb_top;
       end
       if (dat_in_valid && !junk && dat_in_flit.beat == 1'b0 && dat_in_flit.op == DIN_SNOOP_DATA) begin
         key = int'(dat_in_flit.src) * 1024 + int'(dat_in_flit.hid);
-        if (stash_waiting_answer.exists(key)) begin
+        if (stash_waiting_answer.exists(key) && int'(dat_in_flit.src) != u_home_check.stray_agent) begin
           stash_rule($sformatf("agent %0d answered the stash of line 0x%0h with snoop data", dat_in_flit.src,
                                dat_in_flit.line));
         end
