@@ -1445,10 +1445,20 @@ set comes no later than the line's release. Tracker writes and entry
 give-backs share the write stage, and tracker and entry releases share the
 release port. In both cases the two sides take turns when both are waiting.
 
-A done-ack to an entry that is not bound, a second done-ack, or any other
-answer naming an entry is logged as a protocol error and changes nothing. The
-record gives the entry's line, or zero while the entry is free. The table also
-drives each entry's line, zero while free, to the ingress
+Only the agent that owes the done-ack can end the wait. Each tracker keeps
+that agent in a register loaded at allocation (the requester, or the stash
+target of an I/O write), and the table copies it into the entry together with
+the line when a message takes the entry's name. A done-ack from any other
+agent, a done-ack to an entry that is not bound, a second done-ack, or any
+other answer naming an entry is logged as a protocol error and changes
+nothing. A tracker that named itself treats a done-ack from another agent the
+same way. The record gives the entry's or the tracker's line, or zero while
+the entry is free. For example, when agent 1's fill named a done-ack entry
+and agent 1's done-ack is still on its way, a done-ack from agent 7 naming
+that entry is logged with the line, and the line stays busy until agent 1's
+done-ack arrives.
+
+The table also drives each entry's line, zero while free, to the ingress
 (``done_ack_line_o``), which logs snoop data naming an entry the same way.
 Snoop answers, snoop data and absorbed evictions that name a back-invalidation
 slot are ignored by the trackers.

@@ -2814,10 +2814,10 @@ The proof top is ``sph_done_ack`` with 3 entries, so a fill and a forward can
 be named in one cycle while an entry waits behind two others at the snoop
 filter and at the hazard unit. The top drives the naming ports as the tracker
 array does: a message starts on the data, response or snoop link in any cycle,
-and takes its link's offer if there is one. The port model keeps, for every
-entry, whether a message has named it, whether the tracker has handed off and
-the requester has acked, the give-back write, and the line of the naming
-message.
+and takes its link's offer if there is one, with the agent that owes its
+done-ack. The port model keeps, for every entry, whether a message has named
+it, whether the tracker has handed off and the owing agent has acked, the
+give-back write, and the line and owing agent of the naming message.
 
 .. list-table::
    :header-rows: 1
@@ -2832,9 +2832,10 @@ message.
      - An entry releases its line only after a hand-off and at most once for
        it.
    * - ``release_after_ack``
-     - A line is released only after both the hand-off and the done-ack, and
-       for an entry with a way, after its give-back write is done. An early
-       ack never releases a line whose tracker has not handed off.
+     - A line is released only after both the hand-off and the owing agent's
+       done-ack, and for an entry with a way, after its give-back write is
+       done. An early ack never releases a line whose tracker has not handed
+       off.
    * - ``write_after_ack``, ``write_named_line``
      - The give-back write goes out once, only after both the hand-off and
        the done-ack, with the line and way of the message that named the
@@ -2850,9 +2851,10 @@ every other entry at each of the two ports, for its own turn and its write,
 and one cycle to register. The cover set reaches a release after exactly 19
 cycles, and the proof fails with a bound of 18, so the bound is tight. With 2
 entries the same formula gives 13, which is also tight. The other rules are
-that a hand-off and a done-ack come only for a named entry and once each, and
-a write is done only for a write in flight. Answers other than done-acks may
-name any entry, and must change nothing.
+that a hand-off comes only for a named entry and once, the owing agent's
+done-ack at most once, and a write is done only for a write in flight.
+Done-acks from another agent or to an entry that no message named, and
+answers other than done-acks, may name any entry and must change nothing.
 
 Release stage
 ~~~~~~~~~~~~~

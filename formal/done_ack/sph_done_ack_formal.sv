@@ -1,5 +1,5 @@
 // Proof top for the done-ack table: one name per message, one release per
-// hand-off, and no release before the hand-off and the done-ack
+// hand-off, and no release before the hand-off and the owing agent's done-ack
 module sph_done_ack_formal
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -11,12 +11,15 @@ module sph_done_ack_formal
     input logic     dat_send_i,
     input tracker_t dat_tracker_i,
     input logic     dat_line_i,
+    input agent_t   dat_agent_i,
     input logic     rsp_send_i,
     input tracker_t rsp_tracker_i,
     input logic     rsp_line_i,
+    input agent_t   rsp_agent_i,
     input logic     snp_send_i,
     input tracker_t snp_tracker_i,
     input logic     snp_line_i,
+    input agent_t   snp_agent_i,
 
     input logic      handoff_valid_i,
     input done_ack_t handoff_entry_i,
@@ -24,6 +27,7 @@ module sph_done_ack_formal
     input logic      ack_valid_i,
     input done_ack_t ack_entry_i,
     input rin_op_e   ack_op_i,
+    input agent_t    ack_agent_i,
 
     input logic      wr_ready_i,
     input logic      wr_done_i,
@@ -76,8 +80,9 @@ module sph_done_ack_formal
   logic release_valid;
   done_ack_t release_entry;
 
-  // Port model of every entry: named by a message, handed off, acked, its way
-  // written back, and the line and tracker of the message that named it
+  // Port model of every entry: named by a message, handed off, acked by the
+  // agent that owes the done-ack, its way written back, and the line, tracker
+  // and owing agent of the message that named it
   logic named_q[E];
   logic handed_q[E];
   logic acked_q[E];
@@ -86,6 +91,7 @@ module sph_done_ack_formal
   logic written_q[E];
   logic line_of[E];
   tracker_t tracker_of[E];
+  agent_t agent_of[E];
   age_t age_q[E];
   age_t write_age_q[E];
   logic [1:0] wr_refused_q;
@@ -105,16 +111,19 @@ module sph_done_ack_formal
       .dat_bind_i         (dat_take),
       .dat_tracker_i      (dat_tracker_i),
       .dat_line_i         (pick_line(dat_line_i)),
+      .dat_agent_i        (dat_agent_i),
       .rsp_name_valid_o   (rsp_name_valid),
       .rsp_name_o         (rsp_name),
       .rsp_bind_i         (rsp_take),
       .rsp_tracker_i      (rsp_tracker_i),
       .rsp_line_i         (pick_line(rsp_line_i)),
+      .rsp_agent_i        (rsp_agent_i),
       .snp_name_valid_o   (snp_name_valid),
       .snp_name_o         (snp_name),
       .snp_bind_i         (snp_take),
       .snp_tracker_i      (snp_tracker_i),
       .snp_line_i         (pick_line(snp_line_i)),
+      .snp_agent_i        (snp_agent_i),
       .handoff_valid_i    (handoff_valid_i),
       .handoff_entry_i    (handoff_entry_i),
       .handoff_tracker_i  (tracker_of[handoff_entry_i]),
@@ -124,7 +133,7 @@ module sph_done_ack_formal
       .ack_unused_i       (1'b0),
       .ack_entry_i        (ack_entry_i),
       .ack_op_i           (ack_op_i),
-      .ack_agent_i        ('0),
+      .ack_agent_i        (ack_agent_i),
       .wr_valid_o         (wr_valid),
       .wr_ready_i         (wr_ready_i),
       .wr_entry_o         (wr_entry),
@@ -141,6 +150,13 @@ module sph_done_ack_formal
       .line_o             ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // A done-ack from any other agent, or to an entry that no message named, is
+  // stray and must change nothing
+  logic owed_ack;
+
+  assign owed_ack = ack_valid_i && ack_op_i == RIN_DONE_ACK && named_q[ack_entry_i] &&
+      ack_agent_i == agent_of[ack_entry_i];
 
   logic released[E];
   logic written[E];
@@ -186,7 +202,7 @@ module sph_done_ack_formal
           handed_q[e] <= 1'b1;
           has_way_q[e] <= handoff_way_valid_i;
         end
-        if (ack_valid_i && ack_op_i == RIN_DONE_ACK && ack_entry_i == done_ack_t'(e)) begin
+        if (owed_ack && ack_entry_i == done_ack_t'(e)) begin
           acked_q[e] <= 1'b1;
         end
         if (written[e]) begin
@@ -211,14 +227,17 @@ module sph_done_ack_formal
       if (dat_take && dat_name == done_ack_t'(e)) begin
         line_of[e] <= dat_line_i;
         tracker_of[e] <= dat_tracker_i;
+        agent_of[e] <= dat_agent_i;
       end
       if (rsp_take && rsp_name == done_ack_t'(e)) begin
         line_of[e] <= rsp_line_i;
         tracker_of[e] <= rsp_tracker_i;
+        agent_of[e] <= rsp_agent_i;
       end
       if (snp_take && snp_name == done_ack_t'(e)) begin
         line_of[e] <= snp_line_i;
         tracker_of[e] <= snp_tracker_i;
+        agent_of[e] <= snp_agent_i;
       end
     end
   end
@@ -292,8 +311,7 @@ module sph_done_ack_formal
 
   always_comb begin
     handoff_illegal = handoff_valid_i && (!named_q[handoff_entry_i] || handed_q[handoff_entry_i]);
-    ack_illegal = ack_valid_i && ack_op_i == RIN_DONE_ACK &&
-        (!named_q[ack_entry_i] || acked_q[ack_entry_i]);
+    ack_illegal = owed_ack && acked_q[ack_entry_i];
     done_illegal = wr_done_i && !writing_q[wr_done_entry_i];
     ports_slow = (wr_valid && !wr_ready_i && wr_refused_q >= 2'(READY_GAP)) ||
         (release_valid && !release_ready_i && release_refused_q >= 2'(READY_GAP));

@@ -13,22 +13,26 @@ module sph_done_ack
     input logic rst_ni,
 
     // Names offered to messages that start in this cycle, one per link, and
-    // the binding when such a message starts
+    // the binding when such a message starts, with the agent that owes the
+    // done-ack
     output logic       dat_name_valid_o,
     output done_ack_t  dat_name_o,
     input  logic       dat_bind_i,
     input  tracker_t   dat_tracker_i,
     input  line_addr_t dat_line_i,
+    input  agent_t     dat_agent_i,
     output logic       rsp_name_valid_o,
     output done_ack_t  rsp_name_o,
     input  logic       rsp_bind_i,
     input  tracker_t   rsp_tracker_i,
     input  line_addr_t rsp_line_i,
+    input  agent_t     rsp_agent_i,
     output logic       snp_name_valid_o,
     output done_ack_t  snp_name_o,
     input  logic       snp_bind_i,
     input  tracker_t   snp_tracker_i,
     input  line_addr_t snp_line_i,
+    input  agent_t     snp_agent_i,
 
     // Hand-off from the tracker and done-ack from the requester
     input logic      handoff_valid_i,
@@ -84,6 +88,7 @@ module sph_done_ack
   logic       [E-1:0] acked_d;
   tracker_t   [E-1:0] tracker_q;
   line_addr_t [E-1:0] line_q;
+  agent_t     [E-1:0] agent_q;
   way_t       [E-1:0] way_q;
   logic       [E-1:0] has_way_q;
 
@@ -173,10 +178,12 @@ module sph_done_ack
   assign snp_name_valid_o = snp_offer_valid_q;
   assign snp_name_o = snp_offer_q;
 
-  // Done-acks. Any other answer naming an entry, a second done-ack, or any
-  // answer naming an unused home id is a protocol error and changes nothing.
+  // Done-acks. Any other answer naming an entry, a done-ack from an agent that
+  // does not owe it, a second done-ack, or any answer naming an unused home id
+  // is a protocol error and changes nothing.
   assign ack_bad = ack_valid_i && (ack_unused_i || ack_op_i != RIN_DONE_ACK ||
-      acked_q[ack_entry_i] || !(state_q[ack_entry_i] inside {DA_BOUND, DA_HANDED}));
+      ack_agent_i != agent_q[ack_entry_i] || acked_q[ack_entry_i] ||
+      !(state_q[ack_entry_i] inside {DA_BOUND, DA_HANDED}));
 
   // Entry lifecycle
   always_comb begin
@@ -227,11 +234,13 @@ module sph_done_ack
     end
   end
 
-  // Line and tracker, taken when the entry is named, and the way at the hand-off
+  // Line, tracker and owing agent, taken when the entry is named, and the way
+  // at the hand-off
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tracker_q <= '0;
       line_q <= '0;
+      agent_q <= '0;
       way_q <= '0;
       has_way_q <= '0;
     end else begin
@@ -242,14 +251,17 @@ module sph_done_ack
       if (dat_bind_i) begin
         tracker_q[dat_offer_q] <= dat_tracker_i;
         line_q[dat_offer_q] <= dat_line_i;
+        agent_q[dat_offer_q] <= dat_agent_i;
       end
       if (rsp_bind_i) begin
         tracker_q[rsp_offer_q] <= rsp_tracker_i;
         line_q[rsp_offer_q] <= rsp_line_i;
+        agent_q[rsp_offer_q] <= rsp_agent_i;
       end
       if (snp_bind_i) begin
         tracker_q[snp_offer_q] <= snp_tracker_i;
         line_q[snp_offer_q] <= snp_line_i;
+        agent_q[snp_offer_q] <= snp_agent_i;
       end
     end
   end

@@ -107,6 +107,7 @@ module sph_tracker
 
     output line_addr_t line_o,
     output txn_t       txn_o,
+    output agent_t     owing_agent_o,
     output logic       free_o,
     output logic       spec_dropped_o
 );
@@ -139,6 +140,10 @@ module sph_tracker
   localparam int unsigned TRK_STATES = int'(TRK_STASH) + 1;
   logic [TRK_STATES-1:0] in_state_q, in_state_d;
   trk_req_t req_q, req_d;
+
+  // The agent that owes our done-ack: the requester, or an I/O write's stash
+  // target. Only its done-ack counts, so it is kept in its own register.
+  agent_t       owing_agent_q;
 
   // Plan and live entry
   dir_live_t    live;
@@ -385,7 +390,7 @@ module sph_tracker
       .name_send_i    (name_send_i),
       .bind_valid_i   (bind_valid_i),
       .bind_entry_i   (bind_entry_i),
-      .done_ack_i     (rsp_valid_i && rsp_op_i == RIN_DONE_ACK),
+      .done_ack_i     (rsp_valid_i && rsp_op_i == RIN_DONE_ACK && rsp_agent_i == owing_agent_q),
       .named_o        (ack_named_o),
       .entry_valid_o  (entry_valid),
       .entry_o        (entry_o),
@@ -622,6 +627,15 @@ module sph_tracker
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owing_agent_q <= '0;
+    end else if (alloc_valid_i) begin
+      owing_agent_q <= (alloc_req_i.op inside {HOP_IO_READ, HOP_IO_WRITE}) ?
+          alloc_req_i.stash_target : alloc_req_i.agent;
+    end
+  end
+
   sph_tracker_err u_err (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -678,6 +692,7 @@ module sph_tracker
 
   assign line_o = req_q.line;
   assign txn_o = req_q.txn;
+  assign owing_agent_o = owing_agent_q;
   assign free_o = free_q;
 
   // A speculative read whose data the transaction did not use is counted when

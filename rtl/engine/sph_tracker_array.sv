@@ -133,6 +133,7 @@ module sph_tracker_array
   comp_req_t            comp             [N];
   err_event_t           err              [N];
   txn_t                 txn              [N];
+  agent_t               owing_agent      [N];
   line_modify_e         mw_modify        [N];
 
   logic         [N-1:0] alloc_hit;
@@ -356,6 +357,7 @@ module sph_tracker_array
         .err_accept_i      (err_accept[t]),
         .line_o            (line[t]),
         .txn_o             (txn[t]),
+        .owing_agent_o     (owing_agent[t]),
         .data_owed_o       (trk_data_owed_o[t]),
         .free_o            (trk_free_o[t]),
         .spec_dropped_o    (spec_dropped[t])
@@ -388,16 +390,19 @@ module sph_tracker_array
       .dat_bind_i         (dat_name_bind),
       .dat_tracker_i      (dat_name_tracker_i),
       .dat_line_i         (line[dat_name_tracker_i]),
+      .dat_agent_i        (owing_agent[dat_name_tracker_i]),
       .rsp_name_valid_o   (rsp_name_valid_o),
       .rsp_name_o         (rsp_name_o),
       .rsp_bind_i         (rsp_name_bind),
       .rsp_tracker_i      (rsp_name_tracker_i),
       .rsp_line_i         (line[rsp_name_tracker_i]),
+      .rsp_agent_i        (owing_agent[rsp_name_tracker_i]),
       .snp_name_valid_o   (snp_name_valid),
       .snp_name_o         (snp_name),
       .snp_bind_i         (snp_name_bind),
       .snp_tracker_i      (snp_name_tracker),
       .snp_line_i         (snp_name_line),
+      .snp_agent_i        (owing_agent[snp_name_tracker]),
       .handoff_valid_i    (handoff_valid_q),
       .handoff_entry_i    (handoff_entry_q),
       .handoff_tracker_i  (handoff_tracker_q),
