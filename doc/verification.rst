@@ -1543,6 +1543,12 @@ stash-accepts that no stash snoop asked for (to a free tracker, before the
 target's kill answer, to an unstashed write), which must be logged as class 3
 and not taken as answers.
 
+``test_stray_done_acks`` sends done-acks from agents that owe none to a
+done-ack entry, before and after its hand-off, and to a tracker that named
+itself because the table was full. Each must be logged once as class 3 with
+the sender and the line, and the line must stay busy until the owing agent's
+own done-ack.
+
 Every tracker also carries its own bound assertion, ``frees_in_bound_a`` in
 ``sph_tracker``, which is not the tracker check's rule of that name. Its bound
 is a parameter (50,000 cycles in the slice, 5,000 in this testbench), and it

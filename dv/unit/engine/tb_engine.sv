@@ -1830,6 +1830,80 @@ module tb_engine;
       errors.delete();
     endtask
 
+    // Done-acks from agents that owe none, to a done-ack entry before and
+    // after its hand-off and to a tracker that named itself. Each is logged
+    // once with the home id's line, and the line is held until the owing
+    // agent's own done-ack.
+    static task expect_stray_records(int unsigned agents[$], line_addr_t line, string what);
+      step(4);
+      check(errors.size() == agents.size(), $sformatf("%s: %0d protocol errors, expected %0d",
+                                                      what, errors.size(), agents.size()));
+      foreach (errors[i]) begin
+        check(i < agents.size() && errors[i].class_ == ERR_PROTOCOL &&
+                  errors[i].agent == agent_t'(agents[i]) &&
+                  errors[i].line == line && errors[i].set == line_index(line),
+              $sformatf("%s: record %0d class %0d agent %0d line %h", what, i, errors[i].class_,
+                        errors[i].agent, errors[i].line));
+      end
+      errors.delete();
+    endtask
+
+    static task test_stray_done_acks();
+      line_addr_t line = make_line(300);
+      hid_t name;
+      int unsigned fills;
+      int unsigned plain;
+      int unsigned stray;
+      $display("test: done-acks from agents that owe none");
+      clear_seen();
+      errors.delete();
+      allocate(6, HOP_FETCH_SHARED, 3, line, 1'b1);
+      lookup(6, 1'b0, '0);
+      expect_comp(6, COMP_FILL, 3, ST_E);
+      sent_ack_name(6, name);
+      check(hid_is_done_ack(name), "the fill named no done-ack entry");
+      answer(name, RIN_DONE_ACK, 5, ST_I);
+      wait_for(SEEN_HANDOFFS, 1, "hand-off");
+      answer(name, RIN_DONE_ACK, 4, ST_I);
+      step(20);
+      check(writes_of(name, 1'b0) == 0 && releases.size() == 0,
+            "done-ack entry let its line go on another agent's done-ack");
+      expect_stray_records('{5, 4}, line, "done-ack entry");
+      done_ack(3);
+      expect_finish(6, make_dir(1'b1, 3, '0));
+
+      // A full table, so the last fill names its tracker
+      clear_seen();
+      fills = NUM_DONE_ACKS;
+      plain = fills;
+      for (int t = 0; t < fills; t++) begin
+        allocate(t, HOP_FETCH_SHARED, t % NUM_AGENTS, make_line(301 + t), 1'b0);
+        lookup(t, 1'b0, '0);
+      end
+      wait_for(SEEN_COMPS, fills, "completions that take every entry");
+      wait_sends();
+      line = make_line(301 + fills);
+      allocate(plain, HOP_FETCH_SHARED, 2, line, 1'b0);
+      lookup(plain, 1'b0, '0);
+      wait_for(SEEN_COMPS, fills + 1, "completion with the table full");
+      wait_sends();
+      check(comps.size() > fills && comps[fills].comp.ack_hid == hid_t'(plain),
+            "completion with the table full did not name its tracker");
+      stray = 6;
+      answer(plain, RIN_DONE_ACK, stray, ST_I);
+      step(20);
+      check(writes_of(hid_t'(plain), 1'b1) == 0 && !(hid_t'(plain) inside {releases}),
+            "self-named tracker let its line go on another agent's done-ack");
+      expect_stray_records('{stray}, line, "self-named tracker");
+      answer(plain, RIN_DONE_ACK, 2, ST_I);
+      for (int t = 0; t < fills; t++) answer(comps[t].comp.ack_hid, RIN_DONE_ACK, comps[t].comp.dst, ST_I);
+      wait_for(SEEN_RELEASES, fills + 1, "every release", 600);
+      check(hid_t'(plain) inside {releases}, "self-named tracker did not release its line");
+      step(MEMORY_LATENCY + 4);
+      check(trk_free == '1, "trackers busy after the table drained");
+      check(errors.size() == 0, "unexpected error event");
+    endtask
+
     // Every tracker busy at once, with the outbound ports stalling at random
     static task test_all_trackers();
       int unsigned forwards;
@@ -2113,6 +2187,7 @@ module tb_engine;
       test_slot_ids_ignored();
       test_unused_hid_answers();
       test_done_ack_entry_answers();
+      test_stray_done_acks();
       test_all_trackers();
       test_atomic_other_owner();
       test_atomic_owner_requester();
