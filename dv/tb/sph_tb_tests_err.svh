@@ -57,6 +57,63 @@ bit          drain_on;
 bit apb_background_on;
 int unsigned apb_background_transfers;
 
+// Answers, completions and memory writes at the ports for the stray data
+// tests: the cycle of the latest snoop-data (beat 0) and snoop-ack by agent
+// and home id, of the latest completion by line and agent, and every write
+// of a line with its data
+typedef struct {
+  longint                               cycle;
+  int                                   id;
+  longint                               line;
+  logic [AXI_DATA_W*BEATS_PER_LINE-1:0] data;
+} line_write_t;
+
+longint                               snoop_data_cycle[int];
+longint                               snoop_ack_cycle[int];
+longint                               completion_cycle[longint];
+line_write_t                          line_writes[longint][$];
+line_write_t                          write_addresses[$];
+logic [AXI_DATA_W*BEATS_PER_LINE-1:0] write_data_queue[$];
+logic [AXI_DATA_W*BEATS_PER_LINE-1:0] write_data_open;
+int unsigned                          write_beats_open;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    write_addresses.delete();
+    write_data_queue.delete();
+    write_beats_open = 0;
+  end else begin
+    line_write_t write;
+    if (dat_in_valid && !junk && dat_in_flit.beat == 1'b0 && dat_in_flit.op == DIN_SNOOP_DATA) begin
+      snoop_data_cycle[int'(dat_in_flit.src) * 1024 + int'(dat_in_flit.hid)] = cycle;
+    end
+    if (rsp_in_valid && !junk && rsp_in_flit.op == RIN_SNOOP_ACK) begin
+      snoop_ack_cycle[int'(rsp_in_flit.src) * 1024 + int'(rsp_in_flit.hid)] = cycle;
+    end
+    if (dat_out_valid && dat_out_flit.beat == 1'b0) begin
+      completion_cycle[longint'(dat_out_flit.line) * 64 + longint'(dat_out_flit.dst)] = cycle;
+    end
+
+    // AW and W pair up in order, whichever comes first
+    if (awvalid && awready) begin
+      write_addresses.push_back('{cycle: cycle, id: int'(awid), line: longint'(awaddr >> LINE_OFFSET_W), data: '0});
+    end
+    if (wvalid && wready) begin
+      if (write_beats_open < BEATS_PER_LINE) write_data_open[write_beats_open*AXI_DATA_W+:AXI_DATA_W] = wdata;
+      write_beats_open++;
+      if (wlast) begin
+        write_data_queue.push_back(write_data_open);
+        write_beats_open = 0;
+      end
+    end
+    while (write_addresses.size() != 0 && write_data_queue.size() != 0) begin
+      write = write_addresses.pop_front();
+      write.data = write_data_queue.pop_front();
+      line_writes[write.line].push_back(write);
+    end
+  end
+end
+
 class ErrorTests extends TopTests;
 
   // Header access
@@ -1834,6 +1891,215 @@ class ErrorTests extends TopTests;
     drain_caches();
   endtask
 
+  // Stray snoop-data from a kill target
+
+  // Way k of the set is held in O by an even agent and in S by odd ones, so
+  // no sharer of one way owns another
+  static function int stray_owner(int k);
+    return (2 * k) % NUM_PORTS;
+  endfunction
+
+  static function int stray_sharer(int k, int index);
+    return (2 * k + 1 + 2 * index) % NUM_PORTS;
+  endfunction
+
+  static function logic [AXI_DATA_W*BEATS_PER_LINE-1:0] version_data(longint line, longint version);
+    logic [AXI_DATA_W*BEATS_PER_LINE-1:0] data;
+    for (int b = 0; b < int'(BEATS_PER_LINE); b++) begin
+      data[b*AXI_DATA_W+:AXI_DATA_W] = sph_tb_agent_pkg::pattern_beat(line, version, b);
+    end
+    return data;
+  endfunction
+
+  static function string writes_text(longint line);
+    string text = "none";
+    if (!line_writes.exists(line)) return text;
+    foreach (line_writes[line][i]) begin
+      string write = $sformatf("cycle %0d AWID %0d word 0 0x%0h", line_writes[line][i].cycle, line_writes[line][i].id,
+                               line_writes[line][i].data[63:0]);
+      text = i == 0 ? write : {text, ", ", write};
+    end
+    return text;
+  endfunction
+
+  static task wait_snoop_data(int agent_id, int hid, string what);
+    int waited = 0;
+    while (!snoop_data_cycle.exists(agent_id * 1024 + hid)) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 2000) $fatal(1, "%s: no %s after %0d cycles", test_name, what, waited);
+    end
+  endtask
+
+  static task wait_snoop_ack(int agent_id, int hid, string what);
+    int waited = 0;
+    while (!snoop_ack_cycle.exists(agent_id * 1024 + hid)) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 2000) $fatal(1, "%s: no %s after %0d cycles", test_name, what, waited);
+    end
+  endtask
+
+  // A miss in a full set takes a slot, which recalls the owner of a victim
+  // held in O and kills its sharer (count mode: kill-all to every agent but
+  // the owner). OWNER_LEAD cycles after the owner's data, a sharer sends
+  // snoop-data in M with other data, naming the slot, and then its
+  // snoop-ack, ACK_GAP cycles after the packet (first beats at the slice). A
+  // kill target owes no data, so the packet must be dropped with one record,
+  // the slot must end on the snoop-ack, and the owner's data must reach
+  // memory in one write and the fetch that waited behind the slot.
+  static task test_stray_kill_target_data(bit count_mode);
+    int lead = plusarg_int("OWNER_LEAD", 2);
+    int gap = plusarg_int("ACK_GAP", 5);
+    int set = count_mode ? 'h5e3 : 'h3a5;
+    int sharers = count_mode ? int'(MAX_POINTERS) + 1 : 1;
+    int requester = 0;
+    snp_op_e kill_op = count_mode ? SNP_KILL_ALL : SNP_KILL;
+    logic [AXI_DATA_W*BEATS_PER_LINE-1:0] bogus = {16{32'hBAD0_DA7A}};
+    logic [AXI_DATA_W*BEATS_PER_LINE-1:0] owner_data;
+    logic [AXI_DATA_W*BEATS_PER_LINE-1:0] memory_line;
+    mem_knobs_t memory = mem_default_knobs();
+    longint victim = -1;
+    longint version;
+    longint waiter_version;
+    longint ack_cycle;
+    int way = -1;
+    int owner = -1;
+    int hid = -1;
+    int target;
+    int waiter;
+    int key;
+    int owner_key;
+    int kills;
+    bit target_killed = 1'b0;
+    string what;
+
+    if (count_mode && !sph_cfg_pkg::SF_POINTER_MODE) $fatal(1, "%s needs the large build", test_name);
+    if (lead < 2 || gap < 0) $fatal(1, "%s: OWNER_LEAD %0d or ACK_GAP %0d out of range", test_name, lead, gap);
+
+    // Every fabric delay one cycle, every partner ready, memory 20 cycles
+    u_fabric.configure(fabric_default_knobs());
+    memory.fixed = 1'b1;
+    memory.fixed_latency = 20;
+    u_mem.configure(memory);
+
+    for (int k = 0; k < SET_WAYS; k++) begin
+      agent_op(stray_owner(k), CMD_STORE, set_line(set, k + 1));
+      for (int s = 0; s < sharers; s++) agent_op(stray_sharer(k, s), CMD_LOAD, set_line(set, k + 1));
+      expect_state(stray_owner(k), set_line(set, k + 1), ST_O);
+    end
+    wait_quiet();
+    clear_snoop_log();
+
+    // The slot's recall stays in the fabric, and so do the answers of every
+    // agent that can be the first sharer of a victim. The fabric holds no more
+    // snoops than the slice has credits for, so the kill-all snoops of count
+    // mode are not held.
+    u_fabric.hold_op(CH_SNP, int'(SNP_RECALL));
+    for (int k = 0; k < SET_WAYS; k++) u_fabric.hold(CH_RSP_IN, stray_sharer(k, 0));
+    command(requester, CMD_START_LOAD, set_line(set, SET_WAYS + 1));
+    wait_fabric_count(CH_SNP, int'(SNP_RECALL), 1, "recall of the victim's owner");
+    foreach (u_fabric.pool[CH_SNP][i]) begin
+      if (u_fabric.pool[CH_SNP][i].op == int'(SNP_RECALL)) begin
+        owner = u_fabric.pool[CH_SNP][i].dst;
+        victim = u_fabric.pool[CH_SNP][i].line;
+        hid = int'(u_fabric.pool[CH_SNP][i].snp.hid);
+      end
+    end
+    for (int k = 0; k < SET_WAYS; k++) if (set_line(set, k + 1) == victim) way = k;
+    check(hid_is_slot(hid_t'(hid)) && way >= 0 && owner == stray_owner(way),
+          $sformatf("recall of line 0x%0h to agent %0d from home id %0d, expected a slot recalling a line of the set from its owner",
+                    victim, owner, hid));
+    target = stray_sharer(way, 0);
+
+    // Every target answers, and the chosen target's snoop-ack stays in the fabric
+    for (int k = 0; k < SET_WAYS; k++) begin
+      if (stray_sharer(k, 0) != target) u_fabric.release_hold(CH_RSP_IN, stray_sharer(k, 0));
+    end
+    wait_pending(CH_RSP_IN, target, -1, int'(RIN_SNOOP_ACK), "snoop-ack of the kill target");
+    repeat (60) @(posedge clk);
+    key = target * 1024 + hid;
+    owner_key = owner * 1024 + hid;
+    kills = 0;
+    foreach (snoop_log[victim][i]) begin
+      if (snoop_log[victim][i].op == kill_op && snoop_log[victim][i].hid == hid) begin
+        kills++;
+        if (snoop_log[victim][i].dst == target) target_killed = 1'b1;
+      end
+    end
+    check(kills == (count_mode ? NUM_PORTS - 1 : 1) && target_killed,
+          $sformatf("victim 0x%0h got %0d %s snoops from slot %0d, expected %0d with one to agent %0d", victim, kills,
+                    kill_op.name(), hid, count_mode ? NUM_PORTS - 1 : 1, target));
+    get_version(owner, victim, version);
+    owner_data = version_data(victim, version);
+    what = $sformatf("snoop-data from %s target %0d to slot %0d, %0d cycles after the owner's and %0d before the snoop-ack",
+                     kill_op.name(), target, hid, lead, gap);
+    $display("%s: slot %0d took victim 0x%0h, owner %0d in O at version %0d, %s target %0d", test_name, hid, victim,
+             owner, version, kill_op.name(), target);
+
+    // A fetch of the victim waits behind the slot
+    waiter = (owner + 2) % NUM_PORTS;
+    if (waiter == requester) waiter = (owner + 4) % NUM_PORTS;
+    clear_watch(victim);
+    command(waiter, CMD_START_LOAD, victim);
+
+    // The owner answers, and its data stays in the fabric
+    u_fabric.hold(CH_DAT_IN, owner);
+    u_fabric.release_op(CH_SNP, int'(SNP_RECALL));
+    wait_pending(CH_DAT_IN, owner, victim, int'(DIN_SNOOP_DATA), "snoop-data of the victim's owner");
+    repeat (60) @(posedge clk);
+    check(completions_to(waiter) == 0, "the fetch of the victim was served while the slot waited for answers");
+
+    // The owner's data, the stray packet lead cycles after it and the
+    // snoop-ack gap cycles after that, counted from first beats at the slice.
+    // A packet leaves the fabric at the first edge after it is due, so each
+    // is handed over between edges.
+    u_monitor.expect_stray(target, hid);
+    u_home_check.stray_agent = target;
+    @(posedge clk);
+    #1;
+    u_fabric.release_hold(CH_DAT_IN, owner);
+    repeat (lead) @(posedge clk);
+    #1;
+    send_data_packet(target, DIN_SNOOP_DATA, 0, hid, ST_M, victim, bogus);
+    repeat (gap) @(posedge clk);
+    #1;
+    u_fabric.release_hold(CH_RSP_IN, target);
+    wait_snoop_ack(target, hid, "snoop-ack of the kill target");
+    check(snoop_data_cycle.exists(owner_key) && snoop_data_cycle.exists(key) &&
+              snoop_data_cycle[key] - snoop_data_cycle[owner_key] == longint'(lead) &&
+              snoop_ack_cycle[key] - snoop_data_cycle[key] == longint'(gap),
+          $sformatf("%s: the owner's data, the packet and the snoop-ack reached the slice at cycles %0d, %0d and %0d",
+                    what, snoop_data_cycle.exists(owner_key) ? snoop_data_cycle[owner_key] : -1,
+                    snoop_data_cycle.exists(key) ? snoop_data_cycle[key] : -1, snoop_ack_cycle[key]));
+    ack_cycle = snoop_ack_cycle[key];
+    expect_one_protocol_record(what, target, victim);
+    wait_quiet();
+    u_home_check.stray_agent = -1;
+
+    // The owner's data, written once, and fetched after the snoop-ack
+    check(line_writes.exists(victim) && line_writes[victim].size() == 1 && line_writes[victim][0].data == owner_data,
+          $sformatf("%s: memory writes of victim 0x%0h: %s, expected one with the owner's version %0d", what, victim,
+                    writes_text(victim), version));
+    memory_line = u_mem.read_line(victim);
+    check(memory_line == owner_data,
+          $sformatf("%s: memory holds word 0 0x%0h of victim 0x%0h, expected the owner's version %0d", what,
+                    memory_line[63:0], victim, version));
+    check(completion_cycle.exists(victim * 64 + waiter) && completion_cycle[victim*64+waiter] > ack_cycle,
+          $sformatf("%s: the fetch that waited for the slot completed at cycle %0d, the snoop-ack arrived at %0d",
+                    what, completion_cycle.exists(victim * 64 + waiter) ? completion_cycle[victim*64+waiter] : -1,
+                    ack_cycle));
+    get_version(waiter, victim, waiter_version);
+    check(waiter_version == version,
+          $sformatf("%s: the next fetch of victim 0x%0h got version %0d, expected the owner's %0d", what, victim,
+                    waiter_version, version));
+    expect_state(waiter, victim, ST_E);
+    expect_state(owner, victim, ST_I);
+    expect_state(target, victim, ST_I);
+    expect_log_empty("at the end");
+    drain_caches();
+  endtask
+
 endclass
 
 // Test selection
@@ -1854,3 +2120,5 @@ endclass
 `SPH_TB_TEST("stray_answers_unused_hid", ErrorTests::test_stray_answers_unused_hid())
 `SPH_TB_TEST("stray_snoop_data_ended_slot", ErrorTests::test_stray_snoop_data_idle_slot(1'b1))
 `SPH_TB_TEST("stray_snoop_data_unused_slot", ErrorTests::test_stray_snoop_data_idle_slot(1'b0))
+`SPH_TB_TEST("stray_kill_data_slot", ErrorTests::test_stray_kill_target_data(1'b0))
+`SPH_TB_TEST("stray_kill_all_data_slot", ErrorTests::test_stray_kill_target_data(1'b1))
