@@ -1799,9 +1799,11 @@ class ErrorTests extends TopTests;
     expect_log_empty("at the end");
   endtask
 
-  // Snoop-data in M or O naming a slot that is not active must be dropped,
-  // so memory sees no write and its copy in the model stays as it was
-  static task stray_to_slot(string what, int sender, int hid, state_e state, longint line);
+  // Snoop-data in M or O naming a home id that asked the sender for none
+  // must be dropped, so memory sees no write and its copy in the model stays
+  // as it was. The record gives the line that the home id holds.
+  static task stray_snoop_data(string what, int sender, int hid, state_e state, longint line,
+                               longint record_line = 0);
     logic [AXI_DATA_W*BEATS_PER_LINE-1:0] bogus = {16{32'hD15C_A4D5}};
     logic [AXI_DATA_W*BEATS_PER_LINE-1:0] memory_before = u_mem.read_line(line);
     longint model_before = sph_model_mem_version(line);
@@ -1811,8 +1813,7 @@ class ErrorTests extends TopTests;
     u_home_check.stray_agent = sender;
     u_monitor.expect_stray(sender, hid);
     send_data_packet(sender, DIN_SNOOP_DATA, 0, hid, state, line, bogus);
-    // The slot holds no line once it has ended, so the record's line is zero
-    expect_one_protocol_record(what, sender, 0);
+    expect_one_protocol_record(what, sender, record_line);
 
     // A write of the packet would be on AXI well within this
     repeat (400) @(posedge clk);
@@ -1876,8 +1877,9 @@ class ErrorTests extends TopTests;
 
     // After a victim its old owner sends the packets, as if it answered twice
     foreach (states[s]) begin
-      stray_to_slot($sformatf("snoop-data %s to slot %0d, %s", states[s].name(), slot_hid,
-                              ended ? "which has ended" : "which never ran"), sender, slot_hid, states[s], victim);
+      // The slot holds no line once it has ended, so the record's line is zero
+      stray_snoop_data($sformatf("snoop-data %s to slot %0d, %s", states[s].name(), slot_hid,
+                                 ended ? "which has ended" : "which never ran"), sender, slot_hid, states[s], victim);
     end
 
     // The slice keeps working, and the victim still reads its last version
@@ -2100,6 +2102,66 @@ class ErrorTests extends TopTests;
     drain_caches();
   endtask
 
+  // Stray snoop-data naming home ids that hold no line
+
+  // Snoop-data at an idle slice naming every done-ack entry and every unused
+  // home id. None of them holds a line, so every record gives line zero.
+  static task test_stray_snoop_data_free_hids();
+    int sender = 5;
+    longint line = set_line('h3c5, 7);
+
+    expect_log_empty("after link-up");
+    expect_register("INT_STATUS", 32'h0);
+    for (int hid = int'(DONE_ACK_HID_BASE); hid < (1 << HID_W); hid++) begin
+      stray_snoop_data($sformatf("snoop-data M naming %s %0d", hid_is_done_ack(hid_t'(hid)) ? "free done-ack entry" :
+                                 "unused home id", hid), sender, hid, ST_M, line);
+    end
+    wait_link_quiet();
+
+    // The slice keeps working, for the sender too
+    agent_op(sender, CMD_LOAD, line);
+    expect_state(sender, line, ST_E);
+    expect_log_empty("at the end");
+  endtask
+
+  // A fill names a done-ack entry and its requester keeps the done-ack back,
+  // so the entry holds the fill's line. Snoop-data naming that entry gives a
+  // record with the entry's line, not the flit's.
+  static task test_stray_snoop_data_done_ack_entry();
+    int sender = 5;
+    int requester = 2;
+    longint line = set_line('h3c5, 7);
+    longint held = set_line('h2b4, 3);
+    int hid = -1;
+
+    expect_log_empty("after link-up");
+    u_fabric.hold(CH_RSP_IN, requester);
+    command(requester, CMD_START_LOAD, held);
+    wait_pending(CH_RSP_IN, requester, -1, int'(RIN_DONE_ACK), "done-ack of the fill");
+    foreach (u_fabric.pool[CH_RSP_IN][i]) begin
+      if (u_fabric.pool[CH_RSP_IN][i].src == requester && u_fabric.pool[CH_RSP_IN][i].op == int'(RIN_DONE_ACK)) begin
+        hid = int'(u_fabric.pool[CH_RSP_IN][i].rsp_in.hid);
+      end
+    end
+    check(hid_is_done_ack(hid_t'(hid)), $sformatf("the fill of line 0x%0h named home id %0d, no done-ack entry", held,
+                                                  hid));
+
+    // The tracker hands the line to the entry once its write is in and the fill has left
+    repeat (100) @(posedge clk);
+    stray_snoop_data($sformatf("snoop-data M naming done-ack entry %0d, which holds line 0x%0h", hid, held), sender,
+                     hid, ST_M, line, held);
+    u_fabric.release_hold(CH_RSP_IN, requester);
+    wait_agent(requester);
+    wait_link_quiet();
+    expect_state(requester, held, ST_E);
+
+    // The entry has let the line go
+    agent_op(sender, CMD_LOAD, held);
+    expect_state(sender, held, ST_S);
+    expect_state(requester, held, ST_S);
+    expect_log_empty("at the end");
+  endtask
+
 endclass
 
 // Test selection
@@ -2122,3 +2184,5 @@ endclass
 `SPH_TB_TEST("stray_snoop_data_unused_slot", ErrorTests::test_stray_snoop_data_idle_slot(1'b0))
 `SPH_TB_TEST("stray_kill_data_slot", ErrorTests::test_stray_kill_target_data(1'b0))
 `SPH_TB_TEST("stray_kill_all_data_slot", ErrorTests::test_stray_kill_target_data(1'b1))
+`SPH_TB_TEST("stray_snoop_data_free_hids", ErrorTests::test_stray_snoop_data_free_hids())
+`SPH_TB_TEST("stray_snoop_data_done_ack_entry", ErrorTests::test_stray_snoop_data_done_ack_entry())
