@@ -823,6 +823,44 @@ level for each flit that breaks the protocol on purpose.
      - The same packets at an idle slice, naming the last slot before any
        slot has run, with line zero. Each gives one class 3 record with line
        zero and no memory write.
+   * - ``stray_snoop_data_free_hids``
+     - At an idle slice agent 5 sends snoop-data M naming each done-ack entry
+       and each unused home id. Each gives one class 3 record with line zero
+       and set zero.
+   * - ``stray_snoop_data_done_ack_entry``
+     - A fill names a done-ack entry whose done-ack is held in the fabric,
+       and another agent sends snoop-data M naming that entry. The record
+       gives the entry's line and set.
+   * - ``stray_kill_data_slot``
+     - Every way of a set holds a line in O by one agent and S by another,
+       and a 17th line (9th in the small build) takes a slot, which recalls
+       the victim's owner and kills its sharer. The kill target sends
+       snoop-data M with other data and then its snoop-ack, 5, 2 or 1 cycles
+       after the packet's first beat or with it, and once 80 cycles after
+       the owner's data. The packet gives one class 3 record, the slot ends
+       on the snoop-ack, memory sees exactly one write of the victim with
+       the owner's data, and a waiting fetch of the victim gets that data.
+   * - ``stray_kill_all_data_slot``
+     - The same in count mode (large build), with a kill-all target sending
+       the packet.
+   * - ``stray_data_tracker_targets``, ``stray_data_count_targets``,
+       ``stray_data_slot_targets``, ``stray_data_slot_kill_all``,
+       ``stray_data_stash_target``, ``stray_data_reused_hid``
+     - Snoop-data M from an agent that owes the home id no data, before,
+       with and after its own answer: kill targets of a fetch-owned, an
+       upgrade, an atomic and a partial I/O write, kill-all targets in count
+       mode, a slot's recall and recover targets answering twice, a stash
+       target, and data naming a tracker or slot that a later transaction
+       holds. Each packet gives one class 3 record with the home id's line,
+       the requester's data and memory are unchanged, and the transaction
+       still waits for the answers it is owed. ``+ROUND`` runs one round.
+   * - ``stray_answers_done_ack_entry``, ``stray_answers_waiting_tracker``
+     - Snoop-acks, forward-dones, stash-accepts, done-acks and snoop-data from
+       an agent other than the requester, naming a done-ack entry or a
+       tracker that waits for its requester's done-ack while another
+       request for the line waits. Each gives one class 3 record with the
+       line the home id holds, and the line is not handed on before the
+       requester's own done-ack.
 
 Atomics and the I/O bridge
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
