@@ -280,6 +280,28 @@ measured it.
        answer to a tracker whose error is still pending is not logged.
      - Each needs an agent that breaks the agent rules twice within a few
        cycles.
+   * - A tracker's protocol-error record reads the tracker's line when the
+       engine takes the record, not when the answer arrived. If the record
+       waits behind other errors while the tracker frees and takes a new
+       request, it gives the new request's line.
+     - Keeping a line per pending record costs a register of the line's
+       width in every tracker, and the wait needs a burst of errors from
+       agents that break the rules.
+   * - In the stray-answer tests the testbench's tracker check excuses every
+       answer of the test's one stray agent, its legal answers included, and
+       an unasked done-ack from any other agent while one is due is not
+       flagged by that check. A recover target's stray data before or with
+       its own answer is not tested, and neither are a tracker's recover or
+       copy targets.
+     - The model and the data checks still see each such answer. The
+       specification does not say which of two data answers of a recover
+       target counts.
+   * - ``park_hot_set_no_retry`` counts a grant as owed from the retry's
+       departure to its grant's departure, so a refusal decided while a
+       free entry is already kept for a grant whose message has not yet
+       left is also accepted.
+     - The kept count and the owed count are read at the ingress's ports,
+       one of which moves a cycle before the other.
    * - The timing gates of ``make synth`` and ``make pnr`` require every
        register to be clocked, a nonzero count of timed endpoints and no
        unmatched constraint, and the layout's DRC report is read only when
