@@ -141,7 +141,7 @@ module sph_tracker
   logic [TRK_STATES-1:0] in_state_q, in_state_d;
   trk_req_t req_q, req_d;
 
-  // The agent that owes our done-ack: the requester, or an I/O write's stash
+  // The agent that owes our done-ack: the requester, or an I/O access's stash
   // target. Only its done-ack counts, so it is kept in its own register.
   agent_t       owing_agent_q;
 
