@@ -1029,6 +1029,14 @@ slot cancels the entry in the cycle in which it releases the victim line. The
 cancel takes the entry out of the read compare at once and frees it in the
 next cycle, and the reads and later write-backs waiting on it go on.
 
+A slot can end on a snoop-ack while snoop data of the same agent, which the
+ingress took before the snoop-ack was counted, is still on its way to the
+slot. Its beats are in the entry by then, so the slot cancels an entry whose
+write is complete or already on AXI. The buffer ignores a cancel of an entry
+whose data is in. The write goes on and the entry frees at its B like any
+other, so it is never offered while its write is open. A read of the victim
+line that arrives after the slot's end waits for that write.
+
 A flush or reservation entry takes exactly one packet from ``wb_data_*``.
 Beats that name an entry whose data is already in, that is on AXI, or that
 holds a copy or a stash are dropped, and so is a beat 1 for an entry that is
@@ -1037,9 +1045,10 @@ the agent rules, for example a second agent answering a slot's recover with M
 data. A second beat 1 must not mark the entry complete again, because the
 entry would then go to AW twice with its ID still open, and a second packet
 must not change rows that W or a stash fill may still read. The first
-packet's data goes to memory, once. A cancel also clears the entry's complete
-flag, and the issue side stops counting the entry as waiting, so a cancelled
-entry never reaches AW, even when a beat 1 arrives with the cancel.
+packet's data goes to memory, once. A cancel that takes effect also clears
+the entry's complete flag, and the issue side stops counting the entry as
+waiting, so a cancelled entry never reaches AW, even when a beat 1 arrives
+with the cancel.
 
 Entries are offered from registered state every cycle. Lane E is offered the
 lowest free entry, and the side port the highest, where the side port serves
@@ -1086,13 +1095,14 @@ two cycles later.
 The proof in ``formal/wb_stash`` checks the stash hold on a two-entry buffer.
 Its top drives ``sph_mem_wb`` and ``sph_mem_wb_issue`` from free inputs and
 keeps a reference of each entry's use, in which a stashed copy's entry is held
-until both its B and the end of its stash are in and every other entry until
-its B or cancel. It also sends beats that no entry asked for to any entry
-whose B is not in. The proof is complete and shows that every entry is held
-exactly as long as the reference says, that no entry in use is offered, that
-``mw_done_entry_o`` names the entry of the copy that just finished, that every
-entry goes to AW at most once per use, and that the beats an entry asked for
-are always taken.
+until both its B and the end of its stash are in, a reservation until its B or
+a cancel that comes before its data, and every other entry until its B. It
+also sends beats that no entry asked for to any entry whose B is not in, and
+cancels of reservations whose data is in or on AXI. The proof is complete and
+shows that every entry is held exactly as long as the reference says, that no
+entry in use or with its write open is offered, that ``mw_done_entry_o`` names
+the entry of the copy that just finished, that every entry goes to AW at most
+once per use, and that the beats an entry asked for are always taken.
 
 Data buffer
 ~~~~~~~~~~~

@@ -1542,6 +1542,13 @@ behind a full AW queue, and once into a copy's entry in the cycles after the
 copy takes it. The entry must go to AW once, W must carry the first data (the
 copy's), and memory must end with it.
 
+``test_cancel_after_data`` cancels a reservation whose data is in, as a slot
+does when snoop data reached its entry just before the same agent's
+snoop-ack was counted: once while the write waits for B and once while the
+entry waits for AW behind a full AW queue. The entry must be offered to
+neither lane E nor the side port until its B, two reservations made meanwhile
+must get other entries, and memory must end with the data of all three.
+
 Back-invalidation unit testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2944,16 +2951,19 @@ The ``wb_stash`` set proves ``sph_mem_wb`` with ``sph_mem_wb_issue`` at 2
 entries (2 agents and 2 trackers) by abc pdr, from reset. Lines are one bit
 wide and data is tied to zero, because no property reads them. The proof top
 passes on only the requests that the buffer's neighbours may make: data for
-entries that expect it, cancels of open reservations, B for writes on AXI,
+entries that expect it, cancels of reservations in use, B for writes on AXI,
 and stash ends and stash fill reads only for an entry whose stashed copy is
 done and whose stash is still open. Besides these it sends beats of packets
 that no entry asked for, as an agent that breaks the agent rules can, to any
-entry in use whose B is not in, also in the cycle of its cancel. It keeps a
-reference of each entry's use, in which an entry frees at its B or its
-cancel, and a stashed copy's entry only once its B and the end of its stash
-(a stash end, or the end of the stash fill's read) are both in. A beat 1 that
-reaches an open flush or reservation entry completes it in the reference,
-whichever packet it belongs to.
+entry in use whose B is not in, also in the cycle of its cancel. A cancel may
+come at any time in a reservation's use before its B, also once its data is
+in, waiting for AW or on AXI, as a slot's can after the ingress wrote snoop
+data that raced the same agent's snoop-ack. The top keeps a reference of each
+entry's use, in which an entry frees at its B, a reservation also at a cancel
+that comes before its beat 1, and a stashed copy's entry only once its B and
+the end of its stash (a stash end, or the end of the stash fill's read) are
+both in. A beat 1 that reaches an open flush or reservation entry completes it
+in the reference, whichever packet it belongs to.
 
 .. list-table::
    :header-rows: 1
@@ -2964,6 +2974,9 @@ whichever packet it belongs to.
    * - ``offer_free``
      - No entry in use is offered for an allocation, a copy or a
        reservation.
+   * - ``offer_not_open``
+     - No entry is offered while its write is open, from the completion of
+       its data (``complete_q``) through AW (``issued_q``) to its B.
    * - ``held_as_reference``
      - The entries that the buffer holds, pending or held for a stash, are
        exactly those in use in the reference.
@@ -2977,8 +2990,9 @@ whichever packet it belongs to.
 
 The simulator run drives the proof top with random inputs for 20,000 cycles
 with a reset halfway, and fails unless it saw a stashed copy, a stash fill, a
-stash end, stashes that ended both after and before their B, and beats that
-reached an entry whose data was in.
+stash end, stashes that ended both after and before their B, beats that
+reached an entry whose data was in, and cancels of reservations waiting for
+AW and on AXI.
 
 Tracker
 ~~~~~~~

@@ -1,9 +1,11 @@
 // Proof top for the stash hold of the write-back buffer. A reference of every
 // entry's use follows the ports, and the buffer must hold an entry exactly as
 // long as the reference says: a stashed copy's entry until both its B and the
-// end of its stash are in, every other entry until its B or cancel. No entry
-// in use is ever offered. Beats of packets that no entry asked for may name
-// any entry in use, and still every entry goes to AW at most once per use.
+// end of its stash are in, a reservation until its cancel if no data has come
+// by then, and every other entry until its B. No entry in use or with its
+// write open is ever offered. Beats of packets that no entry asked for may
+// name any entry in use, a cancel may name a reservation whose data is in or
+// on AXI, and still every entry goes to AW at most once per use.
 module sph_wb_stash_formal
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -63,6 +65,7 @@ module sph_wb_stash_formal
   wb_vec_t open_q;
   wb_vec_t beat0_q;
   wb_vec_t reserved_q;
+  wb_vec_t rsv_use_q;
   wb_vec_t on_axi_q;
   wb_vec_t fill_q;
   wb_vec_t aw_sent_q;
@@ -113,9 +116,9 @@ module sph_wb_stash_formal
   wb_vec_t wb_pending;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Legal requests only: data for entries that expect it, cancels of open
-  // reservations, B for writes on AXI, and stash ends and fill reads of
-  // entries whose stashed copy is done and whose stash is still open
+  // Legal requests only: data for entries that expect it, cancels of
+  // reservations in use, B for writes on AXI, and stash ends and fill reads
+  // of entries whose stashed copy is done and whose stash is still open
   function automatic logic stash_open(wb_t entry);
     return used_q[entry] && stash_q[entry] && copied_q[entry] && !fill_q[entry];
   endfunction
@@ -130,8 +133,11 @@ module sph_wb_stash_formal
       !b_seen_q[data_entry_i];
   assign port_valid = data_valid || stray_valid;
   assign port_beat = data_valid ? data_beat : stray_beat_i;
-  assign cancel_valid = cancel_valid_i && reserved_q[cancel_entry_i] &&
-      !(data_valid && data_entry_i == cancel_entry_i);
+  // A cancel may also name a reservation whose data is in, waiting for AW or
+  // on AXI, as a slot's can after the ingress wrote snoop data that raced the
+  // same agent's snoop-ack. It always comes before the entry's B.
+  assign cancel_valid = cancel_valid_i && used_q[cancel_entry_i] && rsv_use_q[cancel_entry_i] &&
+      !b_done[cancel_entry_i] && !(data_valid && data_entry_i == cancel_entry_i);
   assign copy_data_valid = copy_beat_valid_i && copy_due_q != '0;
   assign bvalid = bvalid_i && on_axi_q[bid_i];
   assign fill_rd_valid = fill_rd_valid_i && stash_open(fill_rd_entry_i);
@@ -293,8 +299,9 @@ module sph_wb_stash_formal
     end
   end
 
-  // Reference. An entry in use frees at its B or cancel, or for a stashed
-  // copy once both its B and its stash end are in.
+  // Reference. An entry in use frees at its B, a reservation also at a cancel
+  // that comes before any beat 1, and a stashed copy once both its B and its
+  // stash end are in.
   wb_vec_t end_now;
   wb_vec_t b_now;
   wb_vec_t used_d;
@@ -313,7 +320,7 @@ module sph_wb_stash_formal
     stash_d = stash_q & ~end_now;
     b_seen_d = (b_seen_q | b_now) & stash_d;
     used_d = used_q & ~((b_seen_q | b_now) & ~stash_d);
-    if (cancel_valid) begin
+    if (cancel_valid && reserved_q[cancel_entry_i]) begin
       used_d[cancel_entry_i] = 1'b0;
     end
     if (alloc_valid) begin
@@ -336,6 +343,7 @@ module sph_wb_stash_formal
       open_q <= '0;
       beat0_q <= '0;
       reserved_q <= '0;
+      rsv_use_q <= '0;
       on_axi_q <= '0;
       fill_q <= '0;
       aw_sent_q <= '0;
@@ -377,6 +385,7 @@ module sph_wb_stash_formal
         open_q[free_entry] <= 1'b1;
         beat0_q[free_entry] <= 1'b0;
         reserved_q[free_entry] <= 1'b0;
+        rsv_use_q[free_entry] <= 1'b0;
         copy_q[free_entry] <= 1'b0;
         copied_q[free_entry] <= 1'b0;
         aw_sent_q[free_entry] <= 1'b0;
@@ -385,6 +394,7 @@ module sph_wb_stash_formal
         open_q[side_entry] <= rsv_take;
         beat0_q[side_entry] <= 1'b0;
         reserved_q[side_entry] <= rsv_take;
+        rsv_use_q[side_entry] <= rsv_take;
         copy_q[side_entry] <= mw_take;
         copied_q[side_entry] <= 1'b0;
         aw_sent_q[side_entry] <= 1'b0;
@@ -392,16 +402,22 @@ module sph_wb_stash_formal
     end
   end
 
-  // Properties
+  // Properties. A write is open from its data's completion to its B.
+  wb_vec_t write_open;
   logic offer_used;
+  logic offer_open;
   logic use_differs;
   logic done_not_copy;
   logic aw_not_owed;
   logic data_lost;
 
+  assign write_open = u_wb.complete_q | u_wb.issued_q;
+
   always_comb begin
     offer_used = (free_valid && used_q[free_entry]) ||
         ((mw_ready || rsv_ready) && used_q[side_entry]);
+    offer_open = (free_valid && (write_open[free_entry] || on_axi_q[free_entry])) ||
+        ((mw_ready || rsv_ready) && (write_open[side_entry] || on_axi_q[side_entry]));
     use_differs = used_q != (u_wb.pending_q | u_wb.stash_q);
     done_not_copy = mw_done_valid && !copy_q[mw_done_entry];
     aw_not_owed = awvalid && awready_i &&
@@ -410,6 +426,7 @@ module sph_wb_stash_formal
   end
 
   `SPH_ASSERT(offer_free_a, !offer_used, clk_i, rst_ni)
+  `SPH_ASSERT(offer_not_open_a, !offer_open, clk_i, rst_ni)
   `SPH_ASSERT(held_as_reference_a, !use_differs, clk_i, rst_ni)
   `SPH_ASSERT(done_entry_copied_a, !done_not_copy, clk_i, rst_ni)
   `SPH_ASSERT(aw_once_a, !aw_not_owed, clk_i, rst_ni)
@@ -419,6 +436,7 @@ module sph_wb_stash_formal
   always_comb begin
     if (rst_ni) begin
       assert (!offer_used);
+      assert (!offer_open);
       assert (!use_differs);
       assert (!done_not_copy);
       assert (!aw_not_owed);

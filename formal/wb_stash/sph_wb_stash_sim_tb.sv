@@ -70,6 +70,8 @@ module sph_wb_stash_sim_tb;
   int unsigned b_before_end = 0;
   int unsigned end_before_b = 0;
   int unsigned second_beats = 0;
+  int unsigned complete_cancels = 0;
+  int unsigned issued_cancels = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -80,6 +82,8 @@ module sph_wb_stash_sim_tb;
                                     u_harness.u_wb.issued_q[data_entry])) begin
         second_beats++;
       end
+      if (u_harness.cancel_valid && u_harness.u_wb.complete_q[cancel_entry]) complete_cancels++;
+      if (u_harness.cancel_valid && u_harness.u_wb.issued_q[cancel_entry]) issued_cancels++;
       for (int e = 0; e < WB_ENTRIES; e++) begin
         if (u_harness.end_now[e] && u_harness.b_seen_q[e]) b_before_end++;
         if (u_harness.end_now[e] && !u_harness.b_seen_q[e] && !u_harness.b_now[e]) end_before_b++;
@@ -151,13 +155,14 @@ module sph_wb_stash_sim_tb;
 
   task automatic report();
     $display(
-        "wb stash sim: %0d cycles, %0d stashed copies, %0d fills, %0d declines, %0d stashes ended after their B and %0d before, %0d beats into entries with their data in",
-        CYCLES, stash_copies, fills, declines, b_before_end, end_before_b, second_beats);
+        "wb stash sim: %0d cycles, %0d stashed copies, %0d fills, %0d declines, %0d stashes ended after their B and %0d before, %0d beats into entries with their data in, %0d cancels of entries waiting for AW and %0d on AXI",
+        CYCLES, stash_copies, fills, declines, b_before_end, end_before_b, second_beats,
+        complete_cancels, issued_cancels);
   endtask
 
   function automatic logic events_seen();
     return stash_copies > 0 && fills > 0 && declines > 0 && b_before_end > 0 && end_before_b > 0 &&
-        second_beats > 0;
+        second_beats > 0 && complete_cancels > 0 && issued_cancels > 0;
   endfunction
 
   `include "sph_formal_sim_run.svh"

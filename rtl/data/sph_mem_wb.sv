@@ -3,11 +3,12 @@
 // has its data slot copied in through the modify stage, and a back-invalidation
 // slot reserves an entry that its snoop data fills later or that it cancels.
 // An entry is ready to write once its data is complete and every older entry
-// of its line is done, and it frees at its own B or cancel. A stashed write's
-// entry leaves the compares at its B like any other, but frees only once its
-// stash has ended too, because the stash fill reads the line from it. The AXI
-// side that takes ready entries is sph_mem_wb_issue. Nothing here waits on the
-// rest of the slice, so the buffer always drains.
+// of its line is done, and it frees at its own B, or at its cancel if no data
+// has come. A stashed write's entry leaves the compares at its B like any
+// other, but frees only once its stash has ended too, because the stash fill
+// reads the line from it. The AXI side that takes ready entries is
+// sph_mem_wb_issue. Nothing here waits on the rest of the slice, so the buffer
+// always drains.
 module sph_mem_wb
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -248,11 +249,16 @@ module sph_mem_wb
   // An entry is done at its B response or, for a reservation, at its cancel.
   // The cancel takes effect in its own cycle, the one in which the slot lets
   // its line go at the hazard unit, so a read of the victim line never waits
-  // on an entry that will get no data.
+  // on an entry that will get no data. A slot can still cancel an entry that
+  // the ingress filled with snoop data racing the same agent's snoop-ack. We
+  // ignore such a cancel and let the write go on to its B, because an entry
+  // freed while its write waits for AW or B would go to a new user, whose
+  // beats it would refuse and whose use the old write's B would end.
   always_comb begin
     cancel_done = '0;
-    if (wb_cancel_valid_i) begin
-      cancel_done[wb_cancel_entry_i] = 1'b1;
+    for (int e = 0; e < WB_ENTRIES; e++) begin
+      cancel_done[e] = wb_cancel_valid_i && wb_cancel_entry_i == wb_t'(e) && !complete_q[e] &&
+          !issued_q[e];
     end
   end
 
@@ -626,6 +632,7 @@ module sph_mem_wb
   logic same_line_issued;
   logic data_entry_used;
   logic cancel_entry_open;
+  logic offer_open;
   wb_vec_t reserved_q;
 
   // Reserved entries, so that only they can be cancelled
@@ -644,8 +651,11 @@ module sph_mem_wb
   end
 
   assign cancel_entry_open = pending_q[wb_cancel_entry_i] && reserved_q[wb_cancel_entry_i] &&
-      !b_done_i[wb_cancel_entry_i] && !complete_q[wb_cancel_entry_i] &&
-      !issued_q[wb_cancel_entry_i];
+      !b_done_i[wb_cancel_entry_i];
+
+  // No entry is offered while its write waits for AW or B
+  assign offer_open = (free_valid_q && (complete_q[free_entry_q] || issued_q[free_entry_q])) ||
+      (side_valid_q && (complete_q[side_entry_q] || issued_q[side_entry_q]));
 
   // Beat 0 of a flush may come with its allocation
   assign data_entry_used = pending_q[wb_data_entry_i] ||
@@ -674,6 +684,7 @@ module sph_mem_wb
   `SPH_ASSERT(side_free_a, side_valid_q |-> !pending_q[side_entry_q], clk_i, rst_ni)
   `SPH_ASSERT(lane_e_free_a, free_valid_q |-> !pending_q[free_entry_q], clk_i, rst_ni)
   `SPH_ASSERT(cancel_reserved_a, wb_cancel_valid_i |-> cancel_entry_open, clk_i, rst_ni)
+  `SPH_ASSERT(offer_not_open_a, !offer_open, clk_i, rst_ni)
   `SPH_ASSERT(lane_e_not_stash_a, free_valid_q |-> !stash_q[free_entry_q], clk_i, rst_ni)
   `SPH_ASSERT(side_not_stash_a, side_valid_q |-> !stash_q[side_entry_q], clk_i, rst_ni)
   `SPH_ASSERT(stash_end_pending_a, stash_end_valid_i |-> stash_q[stash_end_entry_i], clk_i, rst_ni)

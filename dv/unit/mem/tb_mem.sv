@@ -66,6 +66,7 @@ module tb_mem;
     bit           copy;
     bit           reserved;
     int           entry;
+    bit           filled;
     bit           issued;
     line_data_t   data;
     line_strobe_t strobe;
@@ -629,6 +630,7 @@ module tb_mem;
   // Side-port entry on offer at the last falling edge, and second packets sent
   wb_t side_offer;
   int second_packets;
+  int data_cancels;
 
   function automatic line_data_t random_line_data();
     line_data_t data;
@@ -979,6 +981,7 @@ module tb_mem;
           copy: 1'b0,
           reserved: 1'b0,
           entry: int'(wb_free_entry),
+          filled: 1'b0,
           issued: 1'b0,
           data: data,
           strobe: '1,
@@ -1016,6 +1019,7 @@ module tb_mem;
           copy: 1'b1,
           reserved: 1'b0,
           entry: -1,
+          filled: 1'b0,
           issued: 1'b0,
           data: data,
           strobe: strobe,
@@ -1045,8 +1049,8 @@ module tb_mem;
       end
       if (mw_valid && mw_ready) fail("copy and reservation taken in one cycle");
       writes.push_back('{line: reservation.line, alloc: cycle, copy: 1'b0, reserved: 1'b1,
-                       entry: reservation.entry, issued: 1'b0, data: reservation.data,
-                       strobe: '1, tracker: -1, done_entry: -1});
+                       entry: reservation.entry, filled: 1'b0, issued: 1'b0,
+                       data: reservation.data, strobe: '1, tracker: -1, done_entry: -1});
       if (!reservation.cancel) note_version(reservation.line, reservation.data);
       rsv_open.push_back(reservation);
       rsv_grants++;
@@ -1054,8 +1058,11 @@ module tb_mem;
     if (wb_cancel_valid) begin
       int index;
       index = find_entry(int'(wb_cancel_entry));
-      if (index < 0 || !writes[index].reserved || writes[index].issued) begin
-        fail($sformatf("cancel of entry %0d that is not an open reservation", wb_cancel_entry));
+      if (index < 0 || !writes[index].reserved) begin
+        fail($sformatf("cancel of entry %0d that is not a reservation", wb_cancel_entry));
+      end else if (writes[index].filled) begin
+        // The data is in, so the write goes on and the entry frees at its B
+        data_cancels++;
       end else begin
         writes.delete(index);
         rsv_active--;
@@ -1064,6 +1071,13 @@ module tb_mem;
     end
     if (wb_data_valid && !beat0_with_alloc) begin
       void'(wb_beat_q.pop_front());
+    end
+    // The first beat 1 into a reservation completes it, whichever packet it
+    // belongs to
+    if (wb_data_valid && wb_data_beat) begin
+      int index;
+      index = find_entry(int'(wb_data_entry));
+      if (index >= 0 && writes[index].reserved) writes[index].filled = 1'b1;
     end
     if (alloc_valid && alloc_op == HOP_ATOMIC) begin
       trackers[alloc_tracker].alloc_pending = 1'b0;
@@ -2637,6 +2651,85 @@ module tb_mem;
     check_phase("second packets");
   endtask
 
+  // Neither lane E nor the side port may offer the entry for some cycles
+  task automatic expect_not_offered(int entry, int cycles, string when);
+    repeat (cycles) begin
+      @(negedge clk);
+      if ((wb_free_valid && int'(wb_free_entry) == entry) ||
+          (wb_rsv_ready && int'(wb_rsv_entry) == entry)) begin
+        fail($sformatf("entry %0d offered %s", entry, when));
+        break;
+      end
+    end
+  endtask
+
+  // Reservations made while the cancelled entry's write is open, which take
+  // the side port's offer and the one after it. Their data must reach memory.
+  task automatic reserve_beside(int entry, string when);
+    for (int i = 1; i <= 2; i++) begin
+      queue_reservation(pool[i], 1'b0);
+      while (rsv_req_q.size() != 0) @(negedge clk);
+      expect_not_offered(entry, 12, when);
+    end
+  endtask
+
+  // A cancel of a reservation whose data is in, as a slot sends when an
+  // agent's snoop data reaches its entry just before the same agent's
+  // snoop-ack is counted, leaves the write to go on. The entry is neither
+  // offered nor freed before its B, so reservations made meanwhile keep
+  // their own entries and data. The cancel comes once while the write waits
+  // for B and once while the entry waits for AW.
+  task automatic test_cancel_after_data();
+    int index;
+    int entry;
+    int cancels;
+    string when;
+    default_knobs();
+    set_pool(4);
+    cut_pct = 0;
+    rsv_delay_min = 0;
+    rsv_delay_max = 0;
+    cancels = data_cancels;
+
+    when = "while its write waits for B";
+    u_slave.hold_b = 1'b1;
+    queue_reservation(pool[0], 1'b0);
+    index = -1;
+    while (index < 0) begin
+      @(negedge clk);
+      index = find_write(pool[0], 1'b0);
+      if (index >= 0 && !writes[index].issued) index = -1;
+    end
+    entry = writes[index].entry;
+    cancel_now = entry;
+    expect_not_offered(entry, 4, when);
+    reserve_beside(entry, when);
+    repeat (20) @(negedge clk);
+    u_slave.hold_b = 1'b0;
+    drain("cancel while the write waits for B");
+
+    // Two flushes fill the AW queue, so the reserved entry waits with its data in
+    when = "while it waits for AW";
+    u_slave.hold_aw = 1'b1;
+    queue_flush(pool[1]);
+    queue_flush(pool[2]);
+    repeat (20) @(negedge clk);
+    queue_reservation(pool[0], 1'b0);
+    while (rsv_req_q.size() != 0 || rsv_open.size() != 0 || wb_beat_q.size() != 0) @(negedge clk);
+    repeat (4) @(negedge clk);
+    entry = writes[find_write(pool[0], 1'b0)].entry;
+    if (u_mem.u_wb.complete_q[entry] !== 1'b1 || u_mem.u_wb.issued_q[entry] !== 1'b0) begin
+      fail($sformatf("entry %0d of the reservation is not waiting for AW", entry));
+    end
+    cancel_now = entry;
+    expect_not_offered(entry, 4, when);
+    reserve_beside(entry, when);
+    u_slave.hold_aw = 1'b0;
+    drain("cancel while the entry waits for AW");
+    if (data_cancels - cancels != 2) fail("a cancel of an entry with its data in was not sent");
+    check_phase("cancels after data");
+  endtask
+
   // Completions issued ahead of their memory data
   task automatic test_cut_through();
     default_knobs();
@@ -3271,6 +3364,7 @@ module tb_mem;
     test_read_rate();
     test_reservation();
     test_second_packet();
+    test_cancel_after_data();
     test_flush_rate();
     test_cut_through();
     test_entry_fairness();
