@@ -1515,6 +1515,15 @@ write was done. A fetch-owned for V from agent 5 that arrived during the recall
 waits behind the slot, then misses and gets a fill in M with the written-back
 data.
 
+A recall or recover target that breaks the agent rules by sending both
+snoop-data in M or O and a snoop-ack for one slot gets one of the two logged
+as unexpected (class 3). Its data goes to memory through the slot's entry,
+once, when the slice takes the packet before the snoop-ack, which is the case
+when its first beat arrives a cycle or more ahead of the snoop-ack at an idle
+data link. Otherwise the packet is dropped. Either way the write, if any, is
+of the victim line only, and it is ordered like owner data with every other
+write-back and read of that line.
+
 Errors
 ------
 

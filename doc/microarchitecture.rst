@@ -638,11 +638,15 @@ A slot goes through these steps:
    answer carries nothing for memory. The slot counts snoop data only from a
    recall or recover target, so a packet from a kill or kill-all target that
    reaches it is reported as unexpected and the agent still owes its
-   snoop-ack.
+   snoop-ack. The ingress checks the slot's owed vector when a packet starts
+   and passes the packet on three cycles later, so a packet can reach the
+   slot after the same agent's snoop-ack was counted. The slot then reports
+   it as unexpected, but its M or O data is already in the entry, and the
+   slot treats the entry as written all the same.
 #. **End.** Once every answer is in, the slot releases the line at the hazard
    unit, pulses ``slot_end_o`` (which wakes lookups parked in every bank) and
-   cancels the write-back entry if no dirty data arrived. Ends are taken one
-   per cycle because the release and cancel ports are single.
+   cancels the write-back entry if no M or O data reached it. Ends are taken
+   one per cycle because the release and cancel ports are single.
 
 .. list-table:: Snoops planned from the victim entry
    :header-rows: 1

@@ -843,6 +843,18 @@ level for each flit that breaks the protocol on purpose.
    * - ``stray_kill_all_data_slot``
      - The same in count mode (large build), with a kill-all target sending
        the packet.
+   * - ``stray_recall_data_slot``
+     - As in ``stray_kill_data_slot``, but the owner evicts the victim while
+       the slot's recall waits in the fabric and then answers it with
+       snoop-ack I. It also sends snoop-data M with an older version of the
+       line, 1, 4 or 5 cycles before the snoop-ack or with it, and the
+       sharer's snoop-ack comes 300 cycles later. One class 3 record is
+       logged. A packet that arrived ahead of the snoop-ack is written to
+       memory once, before the flushed data, and one that arrived with it is
+       not written. Memory ends with the flushed data, and the fetch that
+       waited behind the slot gets it. The slot must not cancel its entry
+       after the packet's write had its B, which the buffer's assertions
+       catch.
    * - ``stray_data_tracker_targets``, ``stray_data_count_targets``,
        ``stray_data_slot_targets``, ``stray_data_slot_kill_all``,
        ``stray_data_stash_target``, ``stray_data_reused_hid``

@@ -2102,6 +2102,166 @@ class ErrorTests extends TopTests;
     drain_caches();
   endtask
 
+  // A miss in a full set takes a slot, which recalls the owner of a victim
+  // held in O and kills its sharer. The owner evicts the victim while the
+  // recall waits in the fabric, so its flush goes to memory through an entry
+  // of its own and it answers the recall with snoop-ack I. It also sends
+  // snoop-data M carrying an older version of the line, naming the slot,
+  // ACK_GAP cycles before that snoop-ack (first beats at the slice; a
+  // negative gap puts the packet after it). The sharer's snoop-ack follows
+  // 300 cycles later, long after any write of the slot's entry has had its B.
+  // One of the owner's two answers is logged. A packet that the ingress took
+  // is written once, through the slot's entry and ahead of the flush, and the
+  // entry stays the slot's to the end. Memory ends with the flushed data, and
+  // the fetch that waited behind the slot gets it.
+  static task test_stray_recall_target_data();
+    int gap = plusarg_int("ACK_GAP", 2);
+    int set = 'h3b6;
+    int requester = 0;
+    bit taken = gap >= 1;
+    logic [AXI_DATA_W*BEATS_PER_LINE-1:0] older;
+    logic [AXI_DATA_W*BEATS_PER_LINE-1:0] flushed;
+    logic [AXI_DATA_W*BEATS_PER_LINE-1:0] memory_line;
+    mem_knobs_t memory = mem_default_knobs();
+    longint victim = -1;
+    longint version;
+    longint waiter_version;
+    longint sharer_ack;
+    int way = -1;
+    int owner = -1;
+    int hid = -1;
+    int sharer;
+    int waiter;
+    int key;
+    string what;
+
+    // Every fabric delay one cycle, every partner ready, memory 20 cycles
+    u_fabric.configure(fabric_default_knobs());
+    memory.fixed = 1'b1;
+    memory.fixed_latency = 20;
+    u_mem.configure(memory);
+
+    // The packet's older version can reach memory after the flush was taken
+    // in, which the write order check would take for a reordering. The
+    // checks below name every write of the victim instead.
+    u_mem.order_check = 1'b0;
+
+    // Two stores give each owner a version that memory never held
+    for (int k = 0; k < SET_WAYS; k++) begin
+      agent_op(stray_owner(k), CMD_STORE, set_line(set, k + 1));
+      agent_op(stray_owner(k), CMD_STORE, set_line(set, k + 1));
+      agent_op(stray_sharer(k, 0), CMD_LOAD, set_line(set, k + 1));
+      expect_state(stray_owner(k), set_line(set, k + 1), ST_O);
+    end
+    wait_quiet();
+    clear_snoop_log();
+
+    // The recall and every sharer's answer stay in the fabric
+    u_fabric.hold_op(CH_SNP, int'(SNP_RECALL));
+    for (int k = 0; k < SET_WAYS; k++) u_fabric.hold(CH_RSP_IN, stray_sharer(k, 0));
+    command(requester, CMD_START_LOAD, set_line(set, SET_WAYS + 1));
+    wait_fabric_count(CH_SNP, int'(SNP_RECALL), 1, "recall of the victim's owner");
+    foreach (u_fabric.pool[CH_SNP][i]) begin
+      if (u_fabric.pool[CH_SNP][i].op == int'(SNP_RECALL)) begin
+        owner = u_fabric.pool[CH_SNP][i].dst;
+        victim = u_fabric.pool[CH_SNP][i].line;
+        hid = int'(u_fabric.pool[CH_SNP][i].snp.hid);
+      end
+    end
+    for (int k = 0; k < SET_WAYS; k++) if (set_line(set, k + 1) == victim) way = k;
+    check(hid_is_slot(hid_t'(hid)) && way >= 0 && owner == stray_owner(way),
+          $sformatf("recall of line 0x%0h to agent %0d from home id %0d, expected a slot recalling a line of the set from its owner",
+                    victim, owner, hid));
+    sharer = stray_sharer(way, 0);
+    for (int k = 0; k < SET_WAYS; k++) begin
+      if (stray_sharer(k, 0) != sharer) u_fabric.release_hold(CH_RSP_IN, stray_sharer(k, 0));
+    end
+    wait_pending(CH_RSP_IN, sharer, -1, int'(RIN_SNOOP_ACK), "snoop-ack of the kill target");
+    get_version(owner, victim, version);
+    flushed = version_data(victim, version);
+    older = version_data(victim, version - 1);
+    what = $sformatf("snoop-data from recall target %0d to slot %0d, %0d cycles before its snoop-ack", owner, hid,
+                     gap);
+    $display("%s: slot %0d took victim 0x%0h, owner %0d in O at version %0d, sharer %0d", test_name, hid, victim,
+             owner, version, sharer);
+
+    // A fetch of the victim waits behind the slot
+    waiter = (owner + 2) % NUM_PORTS;
+    if (waiter == requester) waiter = (owner + 4) % NUM_PORTS;
+    clear_watch(victim);
+    command(waiter, CMD_START_LOAD, victim);
+
+    // The owner evicts, and then answers the recall with snoop-ack I, which
+    // stays in the fabric
+    agent_op(owner, CMD_EVICT, victim);
+    repeat (60) @(posedge clk);
+    u_fabric.hold(CH_RSP_IN, owner);
+    u_fabric.release_op(CH_SNP, int'(SNP_RECALL));
+    wait_pending(CH_RSP_IN, owner, -1, int'(RIN_SNOOP_ACK), "snoop-ack of the recalled owner");
+    repeat (60) @(posedge clk);
+
+    // The packet and the snoop-ack, each handed over between edges
+    u_monitor.expect_stray(owner, hid);
+    u_home_check.stray_agent = owner;
+    @(posedge clk);
+    #1;
+    if (gap >= 0) begin
+      send_data_packet(owner, DIN_SNOOP_DATA, 0, hid, ST_M, victim, older);
+      repeat (gap) @(posedge clk);
+      #1;
+      u_fabric.release_hold(CH_RSP_IN, owner);
+    end else begin
+      u_fabric.release_hold(CH_RSP_IN, owner);
+      repeat (-gap) @(posedge clk);
+      #1;
+      send_data_packet(owner, DIN_SNOOP_DATA, 0, hid, ST_M, victim, older);
+    end
+    wait_snoop_ack(owner, hid, "snoop-ack of the recalled owner");
+    wait_snoop_data(owner, hid, "snoop-data of the recalled owner");
+    key = owner * 1024 + hid;
+    check(snoop_ack_cycle[key] - snoop_data_cycle[key] == longint'(gap),
+          $sformatf("%s: the packet and the snoop-ack reached the slice at cycles %0d and %0d", what,
+                    snoop_data_cycle[key], snoop_ack_cycle[key]));
+    expect_one_protocol_record(what, owner, victim);
+
+    // The slot ends on the sharer's snoop-ack
+    repeat (300) @(posedge clk);
+    check(completions_to(waiter) == 0, $sformatf("%s: the fetch of the victim was served before the slot ended", what));
+    sharer_ack = cycle;
+    u_fabric.release_hold(CH_RSP_IN, sharer);
+    wait_quiet();
+    u_home_check.stray_agent = -1;
+
+    // The packet's version once if the ingress took it, then the flushed one
+    if (taken) begin
+      check(line_writes.exists(victim) && line_writes[victim].size() == 2 && line_writes[victim][0].data == older &&
+                line_writes[victim][1].data == flushed,
+            $sformatf("%s: memory writes of victim 0x%0h: %s, expected version %0d and then the flushed %0d", what,
+                      victim, writes_text(victim), version - 1, version));
+    end else begin
+      check(line_writes.exists(victim) && line_writes[victim].size() == 1 && line_writes[victim][0].data == flushed,
+            $sformatf("%s: memory writes of victim 0x%0h: %s, expected one with the flushed version %0d", what, victim,
+                      writes_text(victim), version));
+    end
+    memory_line = u_mem.read_line(victim);
+    check(memory_line == flushed,
+          $sformatf("%s: memory holds word 0 0x%0h of victim 0x%0h, expected the flushed version %0d", what,
+                    memory_line[63:0], victim, version));
+    check(completion_cycle.exists(victim * 64 + waiter) && completion_cycle[victim*64+waiter] > sharer_ack,
+          $sformatf("%s: the fetch that waited for the slot completed at cycle %0d, the sharer's snoop-ack left at %0d",
+                    what, completion_cycle.exists(victim * 64 + waiter) ? completion_cycle[victim*64+waiter] : -1,
+                    sharer_ack));
+    get_version(waiter, victim, waiter_version);
+    check(waiter_version == version,
+          $sformatf("%s: the next fetch of victim 0x%0h got version %0d, expected the flushed %0d", what, victim,
+                    waiter_version, version));
+    expect_state(waiter, victim, ST_E);
+    expect_state(owner, victim, ST_I);
+    expect_state(sharer, victim, ST_I);
+    expect_log_empty("at the end");
+    drain_caches();
+  endtask
+
   // Stray snoop-data naming home ids that hold no line
 
   // Snoop-data at an idle slice naming every done-ack entry and every unused
@@ -2184,5 +2344,6 @@ endclass
 `SPH_TB_TEST("stray_snoop_data_unused_slot", ErrorTests::test_stray_snoop_data_idle_slot(1'b0))
 `SPH_TB_TEST("stray_kill_data_slot", ErrorTests::test_stray_kill_target_data(1'b0))
 `SPH_TB_TEST("stray_kill_all_data_slot", ErrorTests::test_stray_kill_target_data(1'b1))
+`SPH_TB_TEST("stray_recall_data_slot", ErrorTests::test_stray_recall_target_data())
 `SPH_TB_TEST("stray_snoop_data_free_hids", ErrorTests::test_stray_snoop_data_free_hids())
 `SPH_TB_TEST("stray_snoop_data_done_ack_entry", ErrorTests::test_stray_snoop_data_done_ack_entry())

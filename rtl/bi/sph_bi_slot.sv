@@ -280,7 +280,15 @@ module sph_bi_slot
     if (wb_take_i) begin
       wb_held_d = 1'b1;
     end
-    if (data_valid_i && data_expected_o && (data_state_i inside {ST_M, ST_O})) begin
+
+    // The ingress passes on only snoop data that we owed when its first beat
+    // started, and it writes M or O data into our entry. Data that comes after
+    // the same agent's snoop-ack was counted is logged and not counted, but it
+    // is in the entry all the same, so it makes the entry a write. A cancel
+    // sent later could reach the buffer after that write's B, when the entry
+    // may already hold another write.
+    if (data_valid_i && data_targets_q[data_agent_i] && (state_q inside {SLOT_SNOOP, SLOT_END}) &&
+        (data_state_i inside {ST_M, ST_O})) begin
       dirty_d = 1'b1;
     end
   end
