@@ -268,18 +268,23 @@ measured it.
      - Every requester was read and none withdraws there. The engine unit
        test of a withdrawn release depends on exact timing, and it fails when
        its case is not reached.
-   * - An unexpected answer can still corrupt a back-invalidation slot's
-       entry or lose a record when an agent breaks the rules in a burst. A
-       recall or recover target that sends a snoop-ack and then snoop-data
-       M for one slot within three cycles still gets its data into the
-       slot's entry. The entry keeps the first packet it takes, so in a
-       recover that packet can shut out the owner's data, and a slot with
-       no dirty answer may cancel the entry after its write has gone to AW,
-       which frees the entry while the write is open. Back-to-back response
-       errors for slots can overwrite a held data error, and a second bad
-       answer to a tracker whose error is still pending is not logged.
+   * - An unexpected answer can still corrupt a line or lose a record when
+       an agent breaks the rules in a burst. A recall, copy or recover
+       target of a tracker whose snoop-data starts one to four cycles ahead
+       of its snoop-ack at an idle data link gets the packet into the
+       tracker's data slot, and the transaction uses it although the packet
+       is logged as unexpected. An atomic then works on the packet's data,
+       so ``stray_recall_data_tracker`` (first beat two cycles before the
+       snoop-ack) fails on both builds. In a slot's recover, the first M or O
+       packet that the entry takes can shut out the owner's data.
+       Back-to-back response errors for slots can overwrite a held data
+       error, and a second bad answer to a tracker whose error is still
+       pending is not logged.
      - Each needs an agent that breaks the agent rules twice within a few
-       cycles.
+       cycles. The tracker case needs either the ingress to hold a snoop-ack
+       back while snoop data of the same agent and home id is on its way to
+       the engine, on the response path that feeds every tracker, or the
+       tracker to take such data as the agent's answer.
    * - A tracker's protocol-error record reads the tracker's line when the
        engine takes the record, not when the answer arrived. If the record
        waits behind other errors while the tracker frees and takes a new

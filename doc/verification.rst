@@ -855,6 +855,13 @@ level for each flit that breaks the protocol on purpose.
        waited behind the slot gets it. The slot must not cancel its entry
        after the packet's write had its B, which the buffer's assertions
        catch.
+   * - ``stray_recall_data_tracker``
+     - An atomic recalls an O owner and kills the sharer. The owner evicts
+       while the recall waits in the fabric, so the tracker takes the
+       flushed line, and answers with snoop-ack I. It also sends snoop-data
+       M with an older version of the line, 2 cycles before the snoop-ack or
+       with it. One class 3 record is logged, the atomic-old value must come
+       from the flushed line, and memory must end with the model's version.
    * - ``stray_data_tracker_targets``, ``stray_data_count_targets``,
        ``stray_data_slot_targets``, ``stray_data_slot_kill_all``,
        ``stray_data_stash_target``, ``stray_data_reused_hid``

@@ -388,6 +388,100 @@ class StrayTests extends SetTests;
     drain_caches();
   endtask
 
+  // An atomic recalls the owner of its line and kills the sharer. The owner
+  // evicts while the recall waits in the fabric, so the tracker takes the
+  // flushed line into its data slot, and the owner answers the recall with
+  // snoop-ack I. ACK_GAP cycles before that snoop-ack (first beats at the
+  // slice) the owner also sends snoop-data M naming the tracker, with an
+  // older version of the line. The sharer's snoop-ack waits until both have
+  // arrived. One of the owner's two answers is logged, and the atomic must
+  // work on the flushed line.
+  static task test_stray_recall_data_tracker();
+    int gap = plusarg_int("ACK_GAP", 2);
+    int owner = 0;
+    int sharer = 1;
+    int requester = 3;
+    int hid;
+    int key;
+    longint line = line_of(195, 1);
+    longint version;
+    longint unsigned expected_old;
+    logic [AXI_DATA_W*BEATS_PER_LINE-1:0] older;
+    command_t entry;
+    string what;
+
+    stray_setup();
+    agent_op(owner, CMD_STORE, line);
+    agent_op(owner, CMD_STORE, line);
+    agent_op(sharer, CMD_LOAD, line);
+    expect_state(owner, line, ST_O);
+    get_version(owner, line, version);
+    older = version_data(line, version - 1);
+    entry.op = CMD_ATOMIC;
+    entry.line = line;
+    entry.args = make_args(ATOMIC_ADD, 1'b1, 2, 64'h11);
+    expected_old = operand_value(version_data(line, version), entry.args.word, entry.args.wide);
+    wait_quiet();
+    clear_watch(line);
+
+    // The recall and the sharer's answer stay in the fabric
+    u_fabric.hold(CH_SNP, owner);
+    u_fabric.hold(CH_RSP_IN, sharer);
+    commands[requester].push_back(entry);
+    wait_pending(CH_SNP, owner, line, int'(SNP_RECALL), "recall of the owner");
+    hid = held_snoop_hid(owner, line);
+    check(hid_is_tracker(hid_t'(hid)), $sformatf("recall of line 0x%0h from home id %0d", line, hid));
+    wait_held_answer(sharer, "snoop-ack of the sharer");
+    what = $sformatf("snoop-data from recall target %0d to tracker %0d, %0d cycles before its snoop-ack", owner,
+                     hid, gap);
+
+    // The owner evicts, and then answers the recall with snoop-ack I, which
+    // stays in the fabric
+    agent_op(owner, CMD_EVICT, line);
+    repeat (60) @(posedge clk);
+    u_fabric.hold(CH_RSP_IN, owner);
+    u_fabric.release_hold(CH_SNP, owner);
+    wait_pending(CH_RSP_IN, owner, -1, int'(RIN_SNOOP_ACK), "snoop-ack of the recalled owner");
+    repeat (60) @(posedge clk);
+
+    // The packet and the snoop-ack, each handed over between edges
+    watch_sender(owner);
+    u_monitor.expect_stray(owner, hid);
+    @(posedge clk);
+    #1;
+    if (gap >= 0) begin
+      send_data_packet(owner, DIN_SNOOP_DATA, 0, hid, ST_M, line, older);
+      repeat (gap) @(posedge clk);
+      #1;
+      u_fabric.release_hold(CH_RSP_IN, owner);
+    end else begin
+      u_fabric.release_hold(CH_RSP_IN, owner);
+      repeat (-gap) @(posedge clk);
+      #1;
+      send_data_packet(owner, DIN_SNOOP_DATA, 0, hid, ST_M, line, older);
+    end
+    wait_snoop_ack(owner, hid, "snoop-ack of the recalled owner");
+    wait_snoop_data(owner, hid, "snoop-data of the recalled owner");
+    key = owner * 1024 + hid;
+    check(snoop_ack_cycle[key] - snoop_data_cycle[key] == longint'(gap),
+          $sformatf("%s: the packet and the snoop-ack reached the slice at cycles %0d and %0d", what,
+                    snoop_data_cycle[key], snoop_ack_cycle[key]));
+    expect_one_protocol_record(what, owner, line);
+
+    u_fabric.release_hold(CH_RSP_IN, sharer);
+    wait_agent(requester);
+    wait_quiet();
+    stop_watching();
+    check(agent_atomic_old[requester] == expected_old,
+          $sformatf("%s: atomic-old 0x%0h, expected 0x%0h from the flushed version %0d", what,
+                    agent_atomic_old[requester], expected_old, version));
+    expect_memory_current(line);
+    expect_state(owner, line, ST_I);
+    expect_state(sharer, line, ST_I);
+    expect_log_empty(what);
+    $display("%s: %s: one record, atomic on the flushed line", test_name, what);
+  endtask
+
   // Back-invalidation slots
 
   // Every way of the set holds a line in O with one sharer
@@ -861,3 +955,4 @@ endclass
 `SPH_TB_TEST("stray_answers_done_ack_entry", StrayTests::test_stray_answers_done_ack_entry())
 `SPH_TB_TEST("stray_answers_waiting_tracker", StrayTests::test_stray_answers_waiting_tracker())
 `SPH_TB_TEST("stray_data_reused_hid", StrayTests::test_stray_data_reused_hid())
+`SPH_TB_TEST("stray_recall_data_tracker", StrayTests::test_stray_recall_data_tracker())
