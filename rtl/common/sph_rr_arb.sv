@@ -15,12 +15,15 @@ module sph_rr_arb #(
   `include "sph_assert.svh"
 
   logic [N-1:0] mask_q, mask_d;
-  logic [N-1:0] masked_request;
-  logic [N-1:0] masked_at_or_above;
-  logic [N-1:0] request_at_or_above;
-  logic [N-1:0] masked_above;
-  logic [N-1:0] request_above;
-  logic         masked_any;
+  logic [  N-1:0] masked_request;
+  logic [  N-1:0] masked_at_or_above;
+  logic [  N-1:0] request_at_or_above;
+  logic [  N-1:0] masked_above;
+  logic [  N-1:0] request_above;
+  logic           masked_any;
+  logic [2*N-1:0] both_request;
+  logic [2*N-1:0] both_at_or_above;
+  logic [2*N-1:0] both_first;
 
   // Bit i is set when any request at or below i is set. Doubling shifts keep
   // this at log2(N) levels, where x & (~x + 1) becomes a carry chain.
@@ -28,6 +31,15 @@ module sph_rr_arb #(
     logic [N-1:0] filled;
     filled = vector;
     for (int distance = 1; distance < N; distance = distance * 2) begin
+      filled = filled | (filled << distance);
+    end
+    return filled;
+  endfunction
+
+  function automatic logic [2*N-1:0] fill_up_both(logic [2*N-1:0] vector);
+    logic [2*N-1:0] filled;
+    filled = vector;
+    for (int distance = 1; distance < 2 * N; distance = distance * 2) begin
       filled = filled | (filled << distance);
     end
     return filled;
@@ -41,8 +53,13 @@ module sph_rr_arb #(
   assign request_above = request_at_or_above << 1;
   assign masked_any = masked_at_or_above[N-1];
 
-  assign grant_o = masked_any ? (masked_request & ~masked_above) : (request_i & ~request_above);
-  assign grant_valid_o = request_at_or_above[N-1];
+  // The masked requests are placed below all requests, so the grant is the
+  // lowest bit of the pair and no wide select waits for the masked OR
+  assign both_request = {request_i, masked_request};
+  assign both_at_or_above = fill_up_both(both_request);
+  assign both_first = both_request & ~(both_at_or_above << 1);
+  assign grant_o = both_first[N-1:0] | both_first[2*N-1:N];
+  assign grant_valid_o = (request_i != '0);
 
   always_comb begin
     grant_index_o = '0;
