@@ -239,7 +239,7 @@ module sph_ingress_formal
   int unsigned park_used;
   int unsigned park_kept;
 
-  assign pending = u_ingress.u_grant.pending;
+  assign pending = u_ingress.u_grant.pending_q;
   assign grant_fire = u_ingress.u_grant.grant_fire;
   assign grant_to = grant_fire ? u_ingress.u_grant.rr_grant : '0;
   assign resend_full = u_ingress.u_grant.resend_full;

@@ -348,6 +348,18 @@ module sph_resend_formal
     kept_unbalanced = held_total != int'(park_kept) || refused_total != int'(u_grant.owed_q);
   end
 
+  // The arbiter's request flags follow the refusal counts
+  logic pending_wrong;
+
+  always_comb begin
+    pending_wrong = 1'b0;
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      if (u_grant.pending_q[a] != (u_grant.refused_q[a] != '0)) begin
+        pending_wrong = 1'b1;
+      end
+    end
+  end
+
   assign park_inconsistent =
       int'(u_park.used_q) > PARK_ENTRIES ||
       u_park.head_next_q != ((int'(u_park.head_q) == PARK_ENTRIES - 1) ? '0 : u_park.head_q + 1'b1) ||
@@ -364,7 +376,7 @@ module sph_resend_formal
       others_q <= '{default: '0};
     end else begin
       for (int a = 0; a < NUM_AGENTS; a++) begin
-        if (!u_grant.pending[a] || (u_grant.grant_fire && u_grant.rr_grant[a])) begin
+        if (!u_grant.pending_q[a] || (u_grant.grant_fire && u_grant.rr_grant[a])) begin
           others_q[a] <= '0;
         end else if (u_grant.grant_fire && others_q[a] != '1) begin
           others_q[a] <= others_q[a] + 1'b1;
@@ -376,7 +388,7 @@ module sph_resend_formal
   always_comb begin
     grant_unfair = 1'b0;
     for (int a = 0; a < NUM_AGENTS; a++) begin
-      if (u_grant.pending[a] && u_grant.grant_fire && !u_grant.rr_grant[a] &&
+      if (u_grant.pending_q[a] && u_grant.grant_fire && !u_grant.rr_grant[a] &&
           others_q[a] >= 2'(NUM_AGENTS - 1)) begin
         grant_unfair = 1'b1;
       end
@@ -413,7 +425,7 @@ module sph_resend_formal
     for (int a = 0; a < NUM_AGENTS; a++) begin
       distance = (last_granted + NUM_AGENTS - a) % NUM_AGENTS;
       if (others_q[a] != '0 &&
-          (!u_grant.pending[a] || grant_mask == '1 || int'(others_q[a]) > distance)) begin
+          (!u_grant.pending_q[a] || grant_mask == '1 || int'(others_q[a]) > distance)) begin
         grant_wait_broken = 1'b1;
       end
     end
@@ -445,6 +457,7 @@ module sph_resend_formal
   `SPH_ASSERT(kept_by_own_resend_a, !kept_misused, clk_i, rst_ni)
   `SPH_ASSERT(kept_freed_by_resend_a, !resend_kept_stuck, clk_i, rst_ni)
   `SPH_ASSERT(kept_balanced_a, !kept_unbalanced, clk_i, rst_ni)
+  `SPH_ASSERT(pending_follows_refusals_a, !pending_wrong, clk_i, rst_ni)
   `SPH_ASSERT(park_within_entries_a, !park_overfull, clk_i, rst_ni)
   `SPH_ASSERT(no_request_past_park_a, !straight_past_park, clk_i, rst_ni)
   `SPH_ASSERT(grant_while_entry_free_a, !grant_withheld, clk_i, rst_ni)
@@ -489,6 +502,7 @@ module sph_resend_formal
       assert (!kept_misused);
       assert (!resend_kept_stuck);
       assert (!kept_unbalanced);
+      assert (!pending_wrong);
       assert (!park_overfull);
       assert (!straight_past_park);
       assert (!grant_withheld);

@@ -49,8 +49,14 @@ module sph_ingress_grant
   typedef logic [OWED_W-1:0] owed_t;
   typedef logic [PARK_COUNT_W-1:0] park_count_t;
 
+  // Lowest set bit, by a prefix fill rather than the carry chain of x & -x
   function automatic trk_vec_t lowest(trk_vec_t vec);
-    return vec & (~vec + 1'b1);
+    trk_vec_t at_or_above;
+    at_or_above = vec;
+    for (int distance = 1; distance < NUM_TRACKERS; distance = distance * 2) begin
+      at_or_above = at_or_above | (at_or_above << distance);
+    end
+    return vec & ~(at_or_above << 1);
   endfunction
 
   function automatic tracker_t encode(trk_vec_t vec);
@@ -68,16 +74,21 @@ module sph_ingress_grant
   trk_vec_t recent_q[3];
   trk_vec_t lane_take;
   trk_vec_t available;
+  trk_vec_t pick_kept;
+  trk_vec_t pick_past_take;
 
   count_t refused_q[NUM_AGENTS];
   count_t refused_d[NUM_AGENTS];
   count_t held_q[NUM_AGENTS];
   count_t held_d[NUM_AGENTS];
   owed_t owed_q, owed_d;
+  owed_t owed_above, owed_below;
   park_count_t kept_q, kept_d;
+  park_count_t kept_above, kept_below;
   park_count_t park_free;
 
-  logic [NUM_AGENTS-1:0] pending;
+  logic [NUM_AGENTS-1:0] pending_q, pending_d;
+  logic [NUM_AGENTS-1:0] refused_single;
   logic [NUM_AGENTS-1:0] rr_grant;
   agent_t rr_index;
   logic rr_valid;
@@ -93,17 +104,23 @@ module sph_ingress_grant
   logic [$clog2(RESEND_DEPTH+1)-1:0] resend_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Tracker pick for the next cycle
+  // Tracker pick for the next cycle. The picks with and without this cycle's
+  // take are both formed, and the lane's take only chooses between them.
   assign new_avail_o = (new_pick_q != '0);
   assign new_tracker_o = encode(new_pick_q);
   assign lane_take = take_new_i ? new_pick_q : '0;
-  assign available = trk_free_i & ~lane_take & ~recent_q[0] & ~recent_q[1] & ~recent_q[2];
-  assign new_pick_d = lowest(available);
+  assign available = trk_free_i & ~recent_q[0] & ~recent_q[1] & ~recent_q[2];
+  assign pick_kept = lowest(available);
+  assign pick_past_take = lowest(available & ~new_pick_q);
+  assign new_pick_d = take_new_i ? pick_past_take : pick_kept;
 
-  // Round robin over agents owed a grant
+  // Round robin over agents owed a grant, from flags kept beside the counts.
+  // A count leaves zero on a refusal and returns to it on the grant of its
+  // last refusal.
   always_comb begin
     for (int a = 0; a < NUM_AGENTS; a++) begin
-      pending[a] = (refused_q[a] != '0);
+      refused_single[a] = (refused_q[a] == count_t'(1));
+      pending_d[a] = refuse_one[a] || (pending_q[a] && !(grant_one[a] && refused_single[a]));
     end
   end
 
@@ -112,7 +129,7 @@ module sph_ingress_grant
   ) u_grant_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .request_i    (pending),
+      .request_i    (pending_q),
       .update_i     (grant_fire),
       .grant_o      (rr_grant),
       .grant_index_o(rr_index),
@@ -121,21 +138,27 @@ module sph_ingress_grant
 
   // Entries neither parked nor kept. Owed grants come before new requests, so
   // a new request parks only when more entries are free than grants are owed.
+  // The owed total stands for the round robin's valid, which it equals, to
+  // keep the arbiter off the counts' selects.
   assign park_free   = park_count_t'(ENTRIES) - park_used_i - kept_q;
-  assign grant_fire  = rr_valid && (park_free != '0) && !resend_full;
+  assign grant_fire  = (owed_q != '0) && (park_free != '0) && !resend_full;
   assign park_room_o = OWED_W'(park_free) > owed_q;
 
   // Refusal and kept counts. Each agent's counts step on their own one-hot
-  // enables, so the arbiter's grant only selects a precomputed neighbour.
-  // Indexing the counts by the winner put a 32-way mux and an adder behind
-  // the arbiter.
+  // enables, and both neighbours are formed from the flops, so the arbiter's
+  // grant only picks one of them. Indexing the counts by the winner put a
+  // 32-way mux and an adder behind the arbiter.
   function automatic count_t step(count_t count, logic up, logic down);
+    count_t above;
+    count_t below;
     count_t result;
+    above = count + 1'b1;
+    below = count - 1'b1;
     unique case ({
       up, down
     })
-      2'b10:   result = count + 1'b1;
-      2'b01:   result = count - 1'b1;
+      2'b10:   result = above;
+      2'b01:   result = below;
       default: result = count;
     endcase
     return result;
@@ -152,19 +175,27 @@ module sph_ingress_grant
     end
   end
 
+  // Totals, with both neighbours formed from the flops as well
+  assign owed_above = owed_q + 1'b1;
+  assign owed_below = owed_q - 1'b1;
+  assign kept_above = kept_q + 1'b1;
+  assign kept_below = kept_q - 1'b1;
+
   always_comb begin
-    owed_d = owed_q;
-    kept_d = kept_q;
-    if (refuse_valid_i) begin
-      owed_d = owed_d + 1'b1;
-    end
-    if (kept_use_valid_i) begin
-      kept_d = kept_d - 1'b1;
-    end
-    if (grant_fire) begin
-      owed_d = owed_d - 1'b1;
-      kept_d = kept_d + 1'b1;
-    end
+    unique case ({
+      refuse_valid_i, grant_fire
+    })
+      2'b10:   owed_d = owed_above;
+      2'b01:   owed_d = owed_below;
+      default: owed_d = owed_q;
+    endcase
+    unique case ({
+      grant_fire, kept_use_valid_i
+    })
+      2'b10:   kept_d = kept_above;
+      2'b01:   kept_d = kept_below;
+      default: kept_d = kept_q;
+    endcase
   end
 
   always_comb begin
@@ -178,6 +209,7 @@ module sph_ingress_grant
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       new_pick_q <= '0;
+      pending_q <= '0;
       recent_q <= '{default: '0};
       refused_q <= '{default: '0};
       held_q <= '{default: '0};
@@ -185,6 +217,7 @@ module sph_ingress_grant
       kept_q <= '0;
     end else begin
       new_pick_q <= new_pick_d;
+      pending_q <= pending_d;
       recent_q[0] <= lane_take;
       recent_q[1] <= recent_q[0];
       recent_q[2] <= recent_q[1];
@@ -221,9 +254,10 @@ module sph_ingress_grant
   `SPH_ASSERT(grant_only_when_owed_a, rr_valid == (owed_q != '0), clk_i, rst_ni)
 
 `ifndef SYNTHESIS
-  // The totals match the per-agent counts
+  // The totals and flags match the per-agent counts
   int unsigned held_total;
   int unsigned refused_total;
+  logic [NUM_AGENTS-1:0] refused_any;
 
   always_comb begin
     held_total = 0;
@@ -231,11 +265,13 @@ module sph_ingress_grant
     for (int a = 0; a < NUM_AGENTS; a++) begin
       held_total += int'(held_q[a]);
       refused_total += int'(refused_q[a]);
+      refused_any[a] = (refused_q[a] != '0);
     end
   end
 
   `SPH_ASSERT(kept_matches_held_a, held_total == int'(kept_q), clk_i, rst_ni)
   `SPH_ASSERT(owed_matches_refused_a, refused_total == int'(owed_q), clk_i, rst_ni)
+  `SPH_ASSERT(pending_matches_refused_a, pending_q == refused_any, clk_i, rst_ni)
 
   always_comb begin
     for (int a = 0; a < NUM_AGENTS; a++) begin
