@@ -61,6 +61,15 @@ module sph_hazard_formal
   logic wake_valid;
   hid_t wake_hid;
 
+  // The engine passes the handed-off tracker also one-hot
+  logic [NUM_TRACKERS-1:0] handoff_trackers;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      handoff_trackers[t] = handoff_valid_i && (handoff_hid_i == hid_t'(t));
+    end
+  end
+
   sph_hazard u_hazard (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -87,6 +96,7 @@ module sph_hazard_formal
       .slot_release_hid_i  (slot_release_hid_i),
       .handoff_valid_i     (handoff_valid_i),
       .handoff_hid_i       (handoff_hid_i),
+      .handoff_trackers_i  (handoff_trackers),
       .handoff_to_i        (handoff_to_i),
       .wake_valid_o        (wake_valid),
       .wake_hid_o          (wake_hid)

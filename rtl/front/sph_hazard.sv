@@ -21,10 +21,12 @@ module sph_hazard
     output logic       r_stall_o,
 
     // Lane E search
-    input  logic       e_search_valid_i,
-    input  line_addr_t e_search_line_i,
-    output logic       e_busy_o,
-    output hid_t       e_active_hid_o,
+    input  logic                          e_search_valid_i,
+    input  line_addr_t                    e_search_line_i,
+    output logic                          e_busy_o,
+    output hid_t                          e_active_hid_o,
+    // The same home id decoded to the trackers, for the absorb's steering
+    output logic       [NUM_TRACKERS-1:0] e_active_trackers_o,
 
     // Back-invalidation slot claim
     input  logic       claim_valid_i,
@@ -41,10 +43,11 @@ module sph_hazard
     input logic slot_release_valid_i,
     input hid_t slot_release_hid_i,
 
-    // Tracker hands its line to a done-ack entry
-    input logic handoff_valid_i,
-    input hid_t handoff_hid_i,
-    input hid_t handoff_to_i,
+    // Tracker hands its line to a done-ack entry, with the tracker also one-hot
+    input logic                    handoff_valid_i,
+    input hid_t                    handoff_hid_i,
+    input logic [NUM_TRACKERS-1:0] handoff_trackers_i,
+    input hid_t                    handoff_to_i,
 
     output logic wake_valid_o,
     output hid_t wake_hid_o
@@ -216,7 +219,7 @@ module sph_hazard
   assign release_vec = release_valid_i ? decode(release_hid_i) : '0;
   assign slot_release_vec = slot_release_valid_i ? decode(slot_release_hid_i) : '0;
   assign freed_vec = release_vec | slot_release_vec;
-  assign handoff_from_vec = handoff_valid_i ? decode(handoff_hid_i) : '0;
+  assign handoff_from_vec = entry_vec_t'(handoff_trackers_i);
   assign handoff_to_vec = handoff_valid_i ? decode(handoff_to_i) : '0;
 
   assign release_has_next = (release_vec & ~tail_q) != '0;
@@ -285,15 +288,20 @@ module sph_hazard
     end
   end
 
+  // The active entry's tracker bit is taken from the match vectors, so no
+  // encode and decode of the home id lie between them and the trackers
   always_comb begin
     e_busy_o = 1'b0;
     e_active_hid_o = e_found_hid;
+    e_active_trackers_o = e_active_vec[NUM_TRACKERS-1:0];
     if (e_bypass_q) begin
       e_busy_o = !last_freed && !last_handed_off;
       e_active_hid_o = last_insert_hid_q;
+      e_active_trackers_o = last_insert_vec[NUM_TRACKERS-1:0];
     end else if ((e_active_vec & freed_vec) != '0) begin
       e_busy_o = e_found_has_next;
       e_active_hid_o = e_found_next;
+      e_active_trackers_o = decode_tracker(e_found_next);
     end else if (e_active_vec != '0) begin
       e_busy_o = (e_active_vec & (DONE_ACK_MASK | handoff_from_vec)) == '0;
     end
@@ -516,6 +524,10 @@ module sph_hazard
 
   assign done_ack_raised = (active_d & ~active_q & DONE_ACK_MASK);
 
+  `SPH_ASSERT(handoff_trackers_a, handoff_trackers_i == (handoff_valid_i ? decode_tracker(
+              handoff_hid_i) : '0), clk_i, rst_ni)
+  `SPH_ASSERT(active_trackers_a,
+              e_busy_o |-> e_active_trackers_o == decode_tracker(e_active_hid_o), clk_i, rst_ni)
   `SPH_ASSERT(one_active_per_line_a, !two_active, clk_i, rst_ni)
   `SPH_ASSERT(no_orphan_a, !orphan, clk_i, rst_ni)
   `SPH_ASSERT(one_tail_per_line_a, !two_tails, clk_i, rst_ni)

@@ -45,8 +45,10 @@ module sph_ingress
     output absorb_t                         absorb_o,
     output logic                            rsp_in_valid_o,
     output rsp_in_flit_t                    rsp_in_o,
+    output logic         [NUM_TRACKERS-1:0] rsp_in_trackers_o,
     output logic                            snoop_data_valid_o,
     output snoop_data_t                     snoop_data_o,
+    output logic         [NUM_TRACKERS-1:0] snoop_data_trackers_o,
 
     // Line of each done-ack entry, zero while the entry is free
     input line_addr_t [NUM_DONE_ACKS-1:0] done_ack_line_i,
@@ -131,6 +133,7 @@ module sph_ingress
   req_flit_t req_head;
   logic [REQ_COUNT_W-1:0] req_count;
   logic rsp_full, rsp_empty;
+  logic rsp_valid_q;
   logic [RSP_COUNT_W-1:0] rsp_count;
   logic dat_full, dat_empty, dat_pop;
   dat_in_flit_t dat_head;
@@ -254,6 +257,27 @@ module sph_ingress
       .count_o(rsp_count)
   );
 
+  // A flit leaves in the cycle after it arrives, so the buffer holds one flit
+  // at most. The answer's valid and the trackers it names are registered from
+  // the link beside it, so the trackers' steering starts at flops.
+  function automatic logic [NUM_TRACKERS-1:0] tracker_bits(hid_t hid);
+    logic [NUM_TRACKERS-1:0] bits;
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      bits[t] = (hid == hid_t'(t));
+    end
+    return bits;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      rsp_in_trackers_o <= '0;
+    end else begin
+      rsp_valid_q <= rsp_in_valid_i && link_up_i;
+      rsp_in_trackers_o <= (rsp_in_valid_i && link_up_i) ? tracker_bits(rsp_in_flit_i.hid) : '0;
+    end
+  end
+
   sph_ingress_credit #(
       .DEPTH(RSP_LINK_DEPTH)
   ) u_rsp_credit (
@@ -264,7 +288,7 @@ module sph_ingress
       .credit_o    (rsp_in_credit_o)
   );
 
-  assign rsp_in_valid_o = !rsp_empty;
+  assign rsp_in_valid_o = rsp_valid_q;
 
   // Data link buffer
   sph_fifo #(
@@ -461,12 +485,14 @@ module sph_ingress
       snp_start_error_q <= 1'b0;
       snp_done_q <= 1'b0;
       snoop_data_valid_o <= 1'b0;
+      snoop_data_trackers_o <= '0;
       link_wr_valid_o <= 1'b0;
     end else begin
       snp_beat1_q <= snp_start;
       snp_start_error_q <= snp_start_error;
       snp_done_q <= snp_beat1_q && snp_answer_q;
       snoop_data_valid_o <= snp_done_q;
+      snoop_data_trackers_o <= snp_done_q ? tracker_bits(snp_header_q.hid) : '0;
       link_wr_valid_o <= slot_wr_valid || (snp_start && snp_to_buffer) ||
           (snp_beat1_q && snp_to_buffer_q);
     end
@@ -633,6 +659,17 @@ module sph_ingress
   `SPH_ASSERT(one_data_owner_a, !(lane_e_dat_pop && (snp_start || snp_beat1_q)), clk_i, rst_ni)
   `SPH_ASSERT(req_count_range_a, req_count <= REQ_COUNT_W'(REQ_LINK_DEPTH), clk_i, rst_ni)
   `SPH_ASSERT(rsp_never_full_a, rsp_count <= RSP_COUNT_W'(1), clk_i, rst_ni)
+  `SPH_ASSERT(rsp_valid_a, rsp_valid_q == !rsp_empty, clk_i, rst_ni)
+`ifndef SYNTHESIS
+  logic [NUM_TRACKERS-1:0] rsp_bits;
+  logic [NUM_TRACKERS-1:0] data_bits;
+
+  assign rsp_bits  = rsp_in_valid_o ? tracker_bits(rsp_in_o.hid) : '0;
+  assign data_bits = snoop_data_valid_o ? tracker_bits(snoop_data_o.hid) : '0;
+
+  `SPH_ASSERT(rsp_trackers_a, rsp_in_trackers_o == rsp_bits, clk_i, rst_ni)
+  `SPH_ASSERT(snoop_data_trackers_a, snoop_data_trackers_o == data_bits, clk_i, rst_ni)
+`endif
   `SPH_ASSERT_STABLE(ctl_stable_a, ctl_valid_o, ctl_ready_i, ctl_o, clk_i, rst_ni)
   `SPH_ASSERT(no_error_overwritten_a, (err_new_valid & err_pending_q & ~err_drain) == '0, clk_i,
               rst_ni)

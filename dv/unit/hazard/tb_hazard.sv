@@ -60,9 +60,17 @@ module tb_hazard;
   hid_t slot_release_hid;
   logic handoff_valid;
   hid_t handoff_hid;
+  logic [NUM_TRACKERS-1:0] handoff_trackers;
   hid_t handoff_to;
   logic wake_valid;
   hid_t wake_hid;
+
+  // The engine passes the handed-off tracker also one-hot
+  always_comb begin
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      handoff_trackers[t] = handoff_valid && (handoff_hid == hid_t'(t));
+    end
+  end
 
   sph_hazard dut (
       .clk_i               (clk),
@@ -90,6 +98,7 @@ module tb_hazard;
       .slot_release_hid_i  (slot_release_hid),
       .handoff_valid_i     (handoff_valid),
       .handoff_hid_i       (handoff_hid),
+      .handoff_trackers_i  (handoff_trackers),
       .handoff_to_i        (handoff_to),
       .wake_valid_o        (wake_valid),
       .wake_hid_o          (wake_hid)

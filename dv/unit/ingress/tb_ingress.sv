@@ -268,6 +268,7 @@ module tb_ingress;
       .slot_release_hid_i  (slot_release_hid),
       .handoff_valid_i     (1'b0),
       .handoff_hid_i       ('0),
+      .handoff_trackers_i  ('0),
       .handoff_to_i        ('0),
       .wake_valid_o        (wake_valid),
       .wake_hid_o          (wake_hid)
