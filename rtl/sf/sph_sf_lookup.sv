@@ -145,10 +145,19 @@ module sph_sf_lookup
 
   assign syndrome_any_o = (syndrome_nonzero != '0);
 
-  // Hit way; more than one match cannot happen with a single code error
+  // Hit way; more than one match cannot happen with a single code error. The
+  // lowest match is found by a prefix fill rather than the carry chain of x & -x.
   way_mask_t hit_onehot;
+  way_mask_t match_at_or_above;
 
-  assign hit_onehot = match & (~match + 1'b1);
+  always_comb begin
+    match_at_or_above = match;
+    for (int distance = 1; distance < SF_WAYS; distance = distance * 2) begin
+      match_at_or_above = match_at_or_above | (match_at_or_above << distance);
+    end
+  end
+
+  assign hit_onehot = match & ~(match_at_or_above << 1);
 
   always_comb begin
     hit_way_o = '0;

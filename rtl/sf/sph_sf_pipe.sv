@@ -11,48 +11,49 @@ module sph_sf_pipe
   import sph_pkg::*;
   import sph_sf_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  slice_t                        slice_id_i,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  slice_t                            slice_id_i,
     // Lanes
-    output logic                          lane_ready_o,
-    input  logic                          lane_lk_valid_i,
-    input  sf_lookup_t                    lane_lk_i,
-    input  logic                          lane_rmw_valid_i,
-    input  sf_rmw_t                       lane_rmw_i,
+    output logic                              lane_ready_o,
+    input  logic                              lane_lk_valid_i,
+    input  sf_lookup_t                        lane_lk_i,
+    input  logic                              lane_rmw_valid_i,
+    input  sf_rmw_t                           lane_rmw_i,
     // Lookup again
-    input  logic                          relk_valid_i,
-    output logic                          relk_ready_o,
-    input  sf_lookup_t                    relk_i,
+    input  logic                              relk_valid_i,
+    output logic                              relk_ready_o,
+    input  sf_lookup_t                        relk_i,
     // Completion writes and releases
-    input  logic                          wr_valid_i,
-    output logic                          wr_ready_o,
-    input  sf_write_t                     wr_i,
+    input  logic                              wr_valid_i,
+    output logic                              wr_ready_o,
+    input  sf_write_t                         wr_i,
     // Victim reads of the back-invalidation slots
-    input  logic                          vic_valid_i,
-    output logic                          vic_ready_o,
-    input  sf_victim_t                    vic_i,
-    output logic                          vic_rsp_valid_o,
-    output sf_victim_rsp_t                vic_rsp_o,
-    // Results
-    output logic                          lk_rsp_valid_o,
-    output sf_lookup_rsp_t                lk_rsp_o,
+    input  logic                              vic_valid_i,
+    output logic                              vic_ready_o,
+    input  sf_victim_t                        vic_i,
+    output logic                              vic_rsp_valid_o,
+    output sf_victim_rsp_t                    vic_rsp_o,
+    // Results, with the home id also decoded to the trackers
+    output logic                              lk_rsp_valid_o,
+    output sf_lookup_rsp_t                    lk_rsp_o,
+    output logic           [NUM_TRACKERS-1:0] lk_rsp_trackers_o,
     // The hit way is reserved by another home id as its victim. The lookup
     // takes the way, and the other holder must give it back.
-    output logic                          lk_rsp_hit_reserved_o,
-    output logic           [SF_BANKS-1:0] wake_o,
+    output logic                              lk_rsp_hit_reserved_o,
+    output logic           [    SF_BANKS-1:0] wake_o,
     // A back-invalidation slot ended, which wakes every bank
-    input  logic                          slot_end_i,
-    output logic                          init_done_o,
-    output logic                          err_valid_o,
-    output err_event_t                    err_o,
+    input  logic                              slot_end_i,
+    output logic                              init_done_o,
+    output logic                              err_valid_o,
+    output err_event_t                        err_o,
     // A way was retired after a tag double error, together with its event
-    output logic                          retire_o,
+    output logic                              retire_o,
     // Error injection: the flip mask goes into the next write of the entry,
     // and inj_ready_o pulses in the cycle of that write
-    input  logic                          inj_valid_i,
-    output logic                          inj_ready_o,
-    input  sf_inject_t                    inj_i
+    input  logic                              inj_valid_i,
+    output logic                              inj_ready_o,
+    input  sf_inject_t                        inj_i
 );
 
   `include "sph_assert.svh"
@@ -432,6 +433,7 @@ module sph_sf_pipe
   sf_lookup_rsp_t rsp_d;
   sf_lookup_rsp_t rsp_q;
   logic rsp_valid_q;
+  logic [NUM_TRACKERS-1:0] rsp_trackers_q;
   logic hit_reserved_d;
   logic hit_reserved_q;
 
@@ -459,18 +461,23 @@ module sph_sf_pipe
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
       rsp_q <= '0;
+      rsp_trackers_q <= '0;
       hit_reserved_q <= 1'b0;
     end else begin
       rsp_valid_q <= (rsp_valid != '0);
       if (rsp_valid != '0) begin
         rsp_q <= rsp_d;
         hit_reserved_q <= hit_reserved_d;
+        for (int t = 0; t < NUM_TRACKERS; t++) begin
+          rsp_trackers_q[t] <= (rsp_d.hid == hid_t'(t));
+        end
       end
     end
   end
 
   assign lk_rsp_valid_o = rsp_valid_q;
   assign lk_rsp_o = rsp_q;
+  assign lk_rsp_trackers_o = rsp_trackers_q;
   assign lk_rsp_hit_reserved_o = hit_reserved_q;
 
   // Victim answers, one entry per slot from acceptance to answer. An answer

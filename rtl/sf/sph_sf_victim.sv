@@ -19,8 +19,14 @@ module sph_sf_victim
   way_mask_t upper;
   way_mask_t pick_from;
 
+  // Lowest set bit, by a prefix fill rather than the carry chain of x & -x
   function automatic way_mask_t lowest(way_mask_t mask);
-    return mask & (~mask + 1'b1);
+    way_mask_t at_or_above;
+    at_or_above = mask;
+    for (int distance = 1; distance < SF_WAYS; distance = distance * 2) begin
+      at_or_above = at_or_above | (at_or_above << distance);
+    end
+    return mask & ~(at_or_above << 1);
   endfunction
 
   function automatic way_t encode(way_mask_t onehot);
