@@ -13,18 +13,19 @@ module sph_decide
     input logic rst_ni,
 
     // Cycle 4
-    input logic                          lk_valid_i,
+    input logic                              lk_valid_i,
     // The victim entry is for the back-invalidation slots
     /* verilator lint_off UNUSEDSIGNAL */
-    input sf_lookup_rsp_t                lk_rsp_i,
+    input sf_lookup_rsp_t                    lk_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                          lk_victim_i,
-    input decide_in_t                    trackers_i    [NUM_TRACKERS],
-    input logic                          absorb_valid_i,
-    input hid_t                          absorb_hid_i,
-    input agent_t                        absorb_agent_i,
-    input logic                          absorb_flush_i,
-    input logic           [SF_BANKS-1:0] wake_i,
+    input logic           [NUM_TRACKERS-1:0] lk_trackers_i,
+    input logic                              lk_victim_i,
+    input decide_in_t                        trackers_i       [NUM_TRACKERS],
+    input logic                              absorb_valid_i,
+    input logic           [NUM_TRACKERS-1:0] absorb_trackers_i,
+    input agent_t                            absorb_agent_i,
+    input logic                              absorb_flush_i,
+    input logic           [    SF_BANKS-1:0] wake_i,
 
     // Cycle 5
     output logic      [NUM_TRACKERS-1:0] decision_hit_o,
@@ -89,21 +90,31 @@ module sph_decide
   lookup_stage_t                    lookup_d;
   decide_in_t                       tracker_in_q;
   decide_in_t                       tracker_in_d;
+  decide_in_t                       tracker_in_plain;
+  decide_in_t                       tracker_in_absorbed;
   plan_terms_t                      terms_q;
   plan_terms_t                      terms_d;
+  plan_terms_t                      terms_plain;
+  plan_terms_t                      terms_absorbed;
   tracker_t                         lookup_tracker;
   logic                             absorb_now;
 
   // Only the bits that pick the direct job and read are used
   /* verilator lint_off UNUSEDSIGNAL */
-  decision_t                        early;
+  decision_t                        early_plain;
+  decision_t                        early_absorbed;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                             job_first_plain;
+  logic                             job_first_absorbed;
+  logic                             read_first_plain;
+  logic                             read_first_absorbed;
   logic                             job_first_q;
   logic                             read_first_q;
 
-  // Cycle 4
+  // Cycle 4. The lookup's and the absorb's home ids come decoded to the
+  // trackers, so the tracker's inputs are picked by a one-hot select.
   assign lookup_tracker = tracker_t'(lk_rsp_i.hid);
-  assign absorb_now = absorb_valid_i && absorb_hid_i == lk_rsp_i.hid;
+  assign absorb_now = absorb_valid_i && ((absorb_trackers_i & lk_trackers_i) != '0);
 
   always_comb begin
     lookup_d.park = lk_rsp_i.park;
@@ -119,16 +130,22 @@ module sph_decide
     lookup_d.wake_seen = lk_rsp_i.wake_seen || wake_i[lk_rsp_i.set[BANK_W-1:0]];
 
     // An eviction absorbed in this cycle lands in the tracker before its
-    // decision, so it is folded in here as the tracker will count it
-    tracker_in_d = trackers_i[lookup_tracker];
-    if (absorb_now) begin
-      tracker_in_d.absorbed[absorb_agent_i] = 1'b1;
-      tracker_in_d.absorbed_count = tracker_in_d.absorbed_count + 1'b1;
-      if (absorb_flush_i) begin
-        tracker_in_d.read_needed = 1'b0;
-      end
+    // decision, so it is folded in here as the tracker will count it. The
+    // absorb's match comes late, so the terms and the first job and read are
+    // worked out both with and without it, and the match picks one.
+    tracker_in_plain = '0;
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      tracker_in_plain = tracker_in_plain | (lk_trackers_i[t] ? trackers_i[t] : '0);
+    end
+    tracker_in_absorbed = tracker_in_plain;
+    tracker_in_absorbed.absorbed[absorb_agent_i] = 1'b1;
+    tracker_in_absorbed.absorbed_count = tracker_in_plain.absorbed_count + 1'b1;
+    if (absorb_flush_i) begin
+      tracker_in_absorbed.read_needed = 1'b0;
     end
   end
+
+  assign tracker_in_d = absorb_now ? tracker_in_absorbed : tracker_in_plain;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -138,7 +155,7 @@ module sph_decide
       victim_q  <= 1'b0;
     end else begin
       valid_q   <= lk_valid_i;
-      hit_q     <= lk_valid_i ? (NUM_TRACKERS'(1) << lookup_tracker) : '0;
+      hit_q     <= lk_valid_i ? lk_trackers_i : '0;
       tracker_q <= lookup_tracker;
       victim_q  <= lk_valid_i && lk_victim_i;
     end
@@ -502,18 +519,37 @@ module sph_decide
   endfunction
 
   // Cycle 5
-  assign terms_d = plan_terms(lookup_d, tracker_in_d);
-  assign early = plan(lookup_d, tracker_in_d, terms_d);
+  assign terms_plain = plan_terms(lookup_d, tracker_in_plain);
+  assign terms_absorbed = plan_terms(lookup_d, tracker_in_absorbed);
+  assign terms_d = absorb_now ? terms_absorbed : terms_plain;
+  assign early_plain = plan(lookup_d, tracker_in_plain, terms_plain);
+  assign early_absorbed = plan(lookup_d, tracker_in_absorbed, terms_absorbed);
   assign decision_o = plan(lookup_q, tracker_in_q, terms_q);
+
+  // Only the bits that pick the direct job and read are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic job_first(decision_t early);
+    return !early.park && early.job_a_valid;
+  endfunction
+
+  function automatic logic read_first(decision_t early, decide_in_t tracker);
+    return !early.park && (early.comp_needed || early.stash_whole) &&
+        early.data_src == SRC_MEMORY && tracker.read_needed;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign job_first_plain = job_first(early_plain);
+  assign job_first_absorbed = job_first(early_absorbed);
+  assign read_first_plain = read_first(early_plain, tracker_in_plain);
+  assign read_first_absorbed = read_first(early_absorbed, tracker_in_absorbed);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_first_q  <= 1'b0;
       read_first_q <= 1'b0;
     end else if (lk_valid_i) begin
-      job_first_q <= !early.park && early.job_a_valid;
-      read_first_q <= !early.park && (early.comp_needed || early.stash_whole) &&
-          early.data_src == SRC_MEMORY && tracker_in_d.read_needed;
+      job_first_q  <= absorb_now ? job_first_absorbed : job_first_plain;
+      read_first_q <= absorb_now ? read_first_absorbed : read_first_plain;
     end
   end
 
@@ -537,6 +573,8 @@ module sph_decide
   assign direct_read_o = '{tracker: tracker_q, line: tracker_in_q.line};
 
   `SPH_ASSERT(lookup_for_tracker_a, lk_valid_i |-> int'(lk_rsp_i.hid) < NUM_TRACKERS, clk_i, rst_ni)
+  `SPH_ASSERT(lookup_trackers_a,
+              lk_valid_i |-> lk_trackers_i == (NUM_TRACKERS'(1) << lookup_tracker), clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(decision_hit_known_a, decision_hit_o, clk_i, rst_ni)
   `SPH_ASSERT_ONEHOT0(decision_hit_onehot_a, decision_hit_o, clk_i, rst_ni)
   `SPH_ASSERT_ONEHOT0(op_onehot_a, {terms_q.op_shared, terms_q.op_owned, terms_q.op_upgrade,

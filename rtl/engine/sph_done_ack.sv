@@ -93,13 +93,21 @@ module sph_done_ack
   logic       [E-1:0] has_way_q;
 
   // Offers for the next cycle
-  logic       [E-1:0] free_next;
-  done_ack_t          next_low;
-  done_ack_t          next_high;
-  done_ack_t          next_middle;
-  logic               next_any;
-  logic               next_two;
-  logic               next_three;
+  typedef struct packed {
+    done_ack_t low;
+    done_ack_t high;
+    done_ack_t middle;
+    logic      any;
+    logic      two;
+    logic      three;
+  } offers_t;
+
+  da_state_e  [E-1:0] state_rest;
+  logic       [E-1:0] free_rest;
+  logic       [E-1:0] dat_offer_bit;
+  offers_t            offers_kept;
+  offers_t            offers_taken;
+  offers_t            offers_next;
   logic               dat_offer_valid_q;
   done_ack_t          dat_offer_q;
   logic               rsp_offer_valid_q;
@@ -110,9 +118,16 @@ module sph_done_ack
   logic       [E-1:0] wr_req;
   logic       [E-1:0] wr_accept;
   done_ack_t          wr_index;
+  logic       [E-1:0] wr_pick;
+  line_addr_t         wr_line;
+  way_t               wr_way;
   logic       [E-1:0] release_req;
   logic       [E-1:0] release_accept;
   done_ack_t          release_index;
+  // A release names its entry by the index alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [E-1:0] release_pick;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic               ack_bad;
   logic               err_valid_q;
@@ -122,36 +137,41 @@ module sph_done_ack
   // are free after this cycle: the data link the lowest, the snoop link the
   // highest and the response link the lowest of the rest. A fill thus gets the
   // last free entry. The offers are registered so that no link's start
-  // waits on the search.
-  for (genvar e = 0; e < E; e++) begin : g_free
-    assign free_next[e] = (state_d[e] == DA_FREE);
-  end
-
-  always_comb begin
-    next_low = '0;
-    next_high = '0;
-    next_middle = '0;
-    next_three = 1'b0;
+  // waits on the search. The data link's bind comes late, and it can only
+  // take its offered entry, so the search runs with and without that entry
+  // and the bind picks one result.
+  function automatic offers_t offers_of(logic [E-1:0] free);
+    offers_t offers;
+    offers = '0;
     for (int e = E - 1; e >= 0; e--) begin
-      if (free_next[e]) begin
-        next_low = done_ack_t'(e);
+      if (free[e]) begin
+        offers.low = done_ack_t'(e);
       end
     end
     for (int e = 0; e < E; e++) begin
-      if (free_next[e]) begin
-        next_high = done_ack_t'(e);
+      if (free[e]) begin
+        offers.high = done_ack_t'(e);
       end
     end
     for (int e = E - 1; e >= 0; e--) begin
-      if (free_next[e] && done_ack_t'(e) != next_low && done_ack_t'(e) != next_high) begin
-        next_middle = done_ack_t'(e);
-        next_three  = 1'b1;
+      if (free[e] && done_ack_t'(e) != offers.low && done_ack_t'(e) != offers.high) begin
+        offers.middle = done_ack_t'(e);
+        offers.three  = 1'b1;
       end
     end
+    offers.any = (free != '0);
+    offers.two = offers.any && (offers.low != offers.high);
+    return offers;
+  endfunction
+
+  for (genvar e = 0; e < E; e++) begin : g_free
+    assign free_rest[e] = (state_rest[e] == DA_FREE);
+    assign dat_offer_bit[e] = (dat_offer_q == done_ack_t'(e));
   end
 
-  assign next_any = (free_next != '0);
-  assign next_two = next_any && (next_low != next_high);
+  assign offers_kept  = offers_of(free_rest);
+  assign offers_taken = offers_of(free_rest & ~dat_offer_bit);
+  assign offers_next  = dat_bind_i ? offers_taken : offers_kept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -162,12 +182,12 @@ module sph_done_ack
       snp_offer_valid_q <= 1'b0;
       snp_offer_q <= '0;
     end else begin
-      dat_offer_valid_q <= next_any;
-      dat_offer_q <= next_low;
-      snp_offer_valid_q <= next_two;
-      snp_offer_q <= next_high;
-      rsp_offer_valid_q <= next_three;
-      rsp_offer_q <= next_middle;
+      dat_offer_valid_q <= offers_next.any;
+      dat_offer_q <= offers_next.low;
+      snp_offer_valid_q <= offers_next.two;
+      snp_offer_q <= offers_next.high;
+      rsp_offer_valid_q <= offers_next.three;
+      rsp_offer_q <= offers_next.middle;
     end
   end
 
@@ -185,22 +205,20 @@ module sph_done_ack
       ack_agent_i != agent_q[ack_entry_i] || acked_q[ack_entry_i] ||
       !(state_q[ack_entry_i] inside {DA_BOUND, DA_HANDED}));
 
-  // Entry lifecycle
+  // Entry lifecycle. An offered entry is free and nothing but its bind
+  // changes it, so the data link's bind is applied last.
   always_comb begin
-    state_d = state_q;
+    state_rest = state_q;
     acked_d = acked_q;
 
-    if (dat_bind_i) begin
-      state_d[dat_offer_q] = DA_BOUND;
-    end
     if (rsp_bind_i) begin
-      state_d[rsp_offer_q] = DA_BOUND;
+      state_rest[rsp_offer_q] = DA_BOUND;
     end
     if (snp_bind_i) begin
-      state_d[snp_offer_q] = DA_BOUND;
+      state_rest[snp_offer_q] = DA_BOUND;
     end
     if (handoff_valid_i) begin
-      state_d[handoff_entry_i] = DA_HANDED;
+      state_rest[handoff_entry_i] = DA_HANDED;
     end
     if (ack_valid_i && !ack_bad) begin
       acked_d[ack_entry_i] = 1'b1;
@@ -209,18 +227,23 @@ module sph_done_ack
     for (int e = 0; e < E; e++) begin
       // A line that missed without a way (an atomic) has no way to give back
       if (state_q[e] == DA_HANDED && acked_q[e] && !has_way_q[e]) begin
-        state_d[e] = DA_RELEASE;
+        state_rest[e] = DA_RELEASE;
       end
       if (wr_accept[e]) begin
-        state_d[e] = DA_WRITE;
+        state_rest[e] = DA_WRITE;
       end
       if (wr_done_i && wr_done_entry_i == done_ack_t'(e)) begin
-        state_d[e] = DA_RELEASE;
+        state_rest[e] = DA_RELEASE;
       end
       if (release_accept[e]) begin
-        state_d[e] = DA_FREE;
+        state_rest[e] = DA_FREE;
         acked_d[e] = 1'b0;
       end
+    end
+
+    state_d = state_rest;
+    if (dat_bind_i) begin
+      state_d[dat_offer_q] = DA_BOUND;
     end
   end
 
@@ -283,12 +306,22 @@ module sph_done_ack
       .ready_i         (wr_ready_i),
       .valid_o         (wr_valid_o),
       .index_o         (wr_index),
+      .pick_o          (wr_pick),
       .accept_o        (wr_accept)
   );
 
+  always_comb begin
+    wr_line = '0;
+    wr_way  = '0;
+    for (int e = 0; e < E; e++) begin
+      wr_line = wr_line | (wr_pick[e] ? line_q[e] : '0);
+      wr_way  = wr_way | (wr_pick[e] ? way_q[e] : '0);
+    end
+  end
+
   assign wr_entry_o = wr_index;
-  assign wr_line_o  = line_q[wr_index];
-  assign wr_way_o   = way_q[wr_index];
+  assign wr_line_o  = wr_line;
+  assign wr_way_o   = wr_way;
 
   // Line release after the give-back has entered its bank queue
   sph_engine_arb #(
@@ -302,6 +335,7 @@ module sph_done_ack
       .ready_i         (release_ready_i),
       .valid_o         (release_valid_o),
       .index_o         (release_index),
+      .pick_o          (release_pick),
       .accept_o        (release_accept)
   );
 
@@ -359,6 +393,7 @@ module sph_done_ack
               handoff_valid_i |-> (state_q[handoff_entry_i] == DA_BOUND &&
                                    tracker_q[handoff_entry_i] == handoff_tracker_i), clk_i, rst_ni)
   // verilog_format: on
+  `SPH_ASSERT(dat_bind_last_a, dat_bind_i |-> state_rest[dat_offer_q] == DA_FREE, clk_i, rst_ni)
   `SPH_ASSERT(write_done_owed_a, wr_done_i |-> state_q[wr_done_entry_i] == DA_WRITE, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(wr_stable_a, wr_valid_o, wr_ready_i, {wr_entry_o, wr_line_o, wr_way_o}, clk_i,
                      rst_ni)

@@ -3,7 +3,8 @@
 // its own request beside the round robin, so a held requester that stops asking is granted
 // nothing and the round robin always sees the live requests. The priority requester asks
 // through priority_valid_i alone, and index_o names the round robin's or the held grant
-// only, so that neither the pick nor the index waits for the priority request.
+// only, so that neither the pick nor the index waits for the priority request. pick_o is
+// that same grant one-hot, for payload selects that skip the encode and decode.
 module sph_engine_arb #(
     parameter int unsigned N = 4,
     localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
@@ -18,6 +19,7 @@ module sph_engine_arb #(
 
     output logic             valid_o,
     output logic [IDX_W-1:0] index_o,
+    output logic [    N-1:0] pick_o,
     output logic [    N-1:0] accept_o
 );
 
@@ -30,6 +32,7 @@ module sph_engine_arb #(
   logic [N-1:0] locked_grant_q;
   logic [N-1:0] mask_q, mask_d, locked_next_mask;
   logic [N-1:0] masked_request, masked_at_or_above, request_at_or_above;
+  logic [2*N-1:0] both_request, both_at_or_above, both_first;
   logic masked_any;
 
   // Bit i is set when any bit at or below i is set, in log2(N) levels
@@ -42,15 +45,29 @@ module sph_engine_arb #(
     return filled;
   endfunction
 
+  function automatic logic [2*N-1:0] fill_up_both(logic [2*N-1:0] vector);
+    logic [2*N-1:0] filled;
+    filled = vector;
+    for (int distance = 1; distance < 2 * N; distance = distance * 2) begin
+      filled = filled | (filled << distance);
+    end
+    return filled;
+  endfunction
+
   // Round robin over the live requests
   assign masked_request = request_i & mask_q;
   assign masked_at_or_above = fill_up(masked_request);
   assign request_at_or_above = fill_up(request_i);
   assign masked_any = masked_at_or_above[N-1];
-  assign rr_valid = request_at_or_above[N-1];
+  assign rr_valid = (request_i != '0);
   assign rr_next_mask = masked_any ? (masked_at_or_above << 1) : (request_at_or_above << 1);
-  assign rr_grant = masked_any ? (masked_request & ~(masked_at_or_above << 1)) :
-      (request_i & ~(request_at_or_above << 1));
+
+  // The grant is the lowest request of the masked requests placed below all
+  // requests, so no wide select waits for the masked requests' OR
+  assign both_request = {request_i, masked_request};
+  assign both_at_or_above = fill_up_both(both_request);
+  assign both_first = both_request & ~(both_at_or_above << 1);
+  assign rr_grant = both_first[N-1:0] | both_first[2*N-1:N];
 
   // A stalled grant goes out from its flops while its requester still asks,
   // and the round robin's pick is only the other leg of the last select
@@ -65,10 +82,12 @@ module sph_engine_arb #(
   assign valid_o = locked_q ? held_asks : (use_priority || rr_valid);
   assign accept_o = ready_i ? grant : '0;
 
+  assign pick_o = locked_q ? locked_grant_q : rr_grant;
+
   always_comb begin
     index_o = '0;
     for (int i = 0; i < N; i++) begin
-      index_o = index_o | ((locked_q ? locked_grant_q[i] : rr_grant[i]) ? IDX_W'(i) : '0);
+      index_o = index_o | (pick_o[i] ? IDX_W'(i) : '0);
     end
   end
 
@@ -110,6 +129,8 @@ module sph_engine_arb #(
       (grant & ~(use_priority ? priority_grant : request_i)) == '0 && valid_o == (grant != '0),
       clk_i, rst_ni)
   `SPH_ASSERT(index_names_grant_a, (valid_o && !use_priority) |-> grant == (N'(1) << index_o),
+              clk_i, rst_ni)
+  `SPH_ASSERT(pick_names_index_a, pick_o == ((rr_valid || locked_q) ? N'(1) << index_o : '0),
               clk_i, rst_ni)
   `SPH_ASSERT_ONEHOT0(grant_onehot_a, grant, clk_i, rst_ni)
 

@@ -41,6 +41,7 @@ module sph_engine_ports
     output logic      [N-1:0] handoff_accept_o,
     output logic              handoff_valid_o,
     output tracker_t          handoff_tracker_o,
+    output logic      [N-1:0] handoff_trackers_o,
     output done_ack_t         handoff_entry_o,
     output logic              handoff_way_valid_o,
     output way_t              handoff_way_o,
@@ -80,12 +81,13 @@ module sph_engine_ports
 
     // Completions
     input  logic      [N-1:0] comp_req_i,
-    input  comp_req_t         comp_i       [N],
+    input  comp_req_t         comp_i         [N],
     output logic      [N-1:0] comp_accept_o,
     output logic              comp_valid_o,
     input  logic              comp_ready_i,
     output comp_req_t         comp_o,
     output logic              comp_named_o,
+    output logic      [N-1:0] comp_trackers_o,
 
     // Error events, the done-ack table's first
     input  logic       [N-1:0] err_req_i,
@@ -125,9 +127,18 @@ module sph_engine_ports
   tracker_t         relk_index;
   tracker_t         mw_index;
   tracker_t         job_index;
-  tracker_t         comp_index;
+  logic     [N-1:0] relk_pick;
+  logic     [N-1:0] mw_pick;
+  logic     [N-1:0] job_pick;
+  logic     [N-1:0] comp_pick;
+  logic     [N-1:0] handoff_pick;
+  logic     [N-1:0] stash_end_pick;
+  logic     [N-1:0] err_pick;
+  // Payloads go by the one-hot picks
   /* verilator lint_off UNUSEDSIGNAL */
+  tracker_t         comp_index;
   tracker_t         err_index;
+  tracker_t         stash_end_index;
   /* verilator lint_on UNUSEDSIGNAL */
   logic             err_grant_valid;
   logic             handoff_grant_valid;
@@ -160,23 +171,31 @@ module sph_engine_ports
       .ready_i         (relk_ready_i),
       .valid_o         (relk_valid_o),
       .index_o         (relk_index),
+      .pick_o          (relk_pick),
       .accept_o        (relk_accept_o)
   );
 
-  assign relk_o = '{
-          hid: hid_t'(relk_index),
-          line: line_i[relk_index],
-          alloc: 1'b1,
-          stash: 1'b0
-      };
+  // Payloads are picked by the one-hot grant, which keeps the index's encode
+  // and decode off the paths from the arbiters
+  line_addr_t relk_line;
+
+  always_comb begin
+    relk_line = '0;
+    for (int t = 0; t < N; t++) begin
+      relk_line = relk_line | (relk_pick[t] ? line_i[t] : '0);
+    end
+  end
+
+  assign relk_o = '{hid: hid_t'(relk_index), line: relk_line, alloc: 1'b1, stash: 1'b0};
 
   // Hand-off of a line to its done-ack entry, registered and dropped on an
   // absorb in the grant cycle as a release is
-  logic      handoff_valid_q;
-  tracker_t  handoff_tracker_q;
-  done_ack_t handoff_entry_q;
-  logic      handoff_way_valid_q;
-  way_t      handoff_way_q;
+  logic              handoff_valid_q;
+  tracker_t          handoff_tracker_q;
+  logic      [N-1:0] handoff_trackers_q;
+  done_ack_t         handoff_entry_q;
+  logic              handoff_way_valid_q;
+  way_t              handoff_way_q;
 
   sph_engine_arb #(
       .N(N)
@@ -189,27 +208,43 @@ module sph_engine_ports
       .ready_i         (1'b1),
       .valid_o         (handoff_grant_valid),
       .index_o         (handoff_index),
+      .pick_o          (handoff_pick),
       .accept_o        (handoff_accept_o)
   );
+
+  done_ack_t handoff_entry;
+  way_t      handoff_way;
+
+  always_comb begin
+    handoff_entry = '0;
+    handoff_way   = '0;
+    for (int t = 0; t < N; t++) begin
+      handoff_entry = handoff_entry | (handoff_pick[t] ? entry_i[t] : '0);
+      handoff_way   = handoff_way | (handoff_pick[t] ? way_i[t] : '0);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       handoff_valid_q <= 1'b0;
       handoff_tracker_q <= '0;
+      handoff_trackers_q <= '0;
       handoff_entry_q <= '0;
       handoff_way_valid_q <= 1'b0;
       handoff_way_q <= '0;
     end else begin
-      handoff_valid_q <= handoff_grant_valid && !absorb_hit_i[handoff_index];
+      handoff_valid_q <= handoff_grant_valid && ((handoff_pick & absorb_hit_i) == '0);
       handoff_tracker_q <= handoff_index;
-      handoff_entry_q <= entry_i[handoff_index];
-      handoff_way_valid_q <= way_valid_i[handoff_index];
-      handoff_way_q <= way_i[handoff_index];
+      handoff_trackers_q <= ((handoff_pick & absorb_hit_i) == '0) ? handoff_pick : '0;
+      handoff_entry_q <= handoff_entry;
+      handoff_way_valid_q <= (handoff_pick & way_valid_i) != '0;
+      handoff_way_q <= handoff_way;
     end
   end
 
   assign handoff_valid_o = handoff_valid_q;
   assign handoff_tracker_o = handoff_tracker_q;
+  assign handoff_trackers_o = handoff_trackers_q;
   assign handoff_entry_o = handoff_entry_q;
   assign handoff_way_valid_o = handoff_way_valid_q;
   assign handoff_way_o = handoff_way_q;
@@ -218,6 +253,7 @@ module sph_engine_ports
   // stalls or a direct read goes, and its tracker is accepted when it leaves.
   logic     [N-1:0] rd_candidate;
   logic     [N-1:0] rd_pick;
+  logic     [N-1:0] rd_pick_onehot;
   logic             rd_pick_valid;
   tracker_t         rd_pick_index;
   logic             rd_load;
@@ -241,8 +277,18 @@ module sph_engine_ports
       .ready_i         (rd_load),
       .valid_o         (rd_pick_valid),
       .index_o         (rd_pick_index),
+      .pick_o          (rd_pick_onehot),
       .accept_o        (rd_pick)
   );
+
+  line_addr_t rd_pick_line;
+
+  always_comb begin
+    rd_pick_line = '0;
+    for (int t = 0; t < N; t++) begin
+      rd_pick_line = rd_pick_line | (rd_pick_onehot[t] ? line_i[t] : '0);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -252,7 +298,7 @@ module sph_engine_ports
     end else if (rd_load) begin
       rd_held_valid_q <= rd_pick_valid;
       rd_held_bit_q   <= rd_pick;
-      rd_held_q       <= '{tracker: rd_pick_index, line: line_i[rd_pick_index]};
+      rd_held_q       <= '{tracker: rd_pick_index, line: rd_pick_line};
     end
   end
 
@@ -271,18 +317,34 @@ module sph_engine_ports
       .ready_i         (mw_ready_i),
       .valid_o         (mw_valid_o),
       .index_o         (mw_index),
+      .pick_o          (mw_pick),
       .accept_o        (mw_accept_o)
   );
 
   // The strobe is all ones unless an I/O write has no owner data in the slot,
   // and then only the bridge's bytes are written
+  line_addr_t   mw_line;
+  line_modify_e mw_modify;
+  txn_t         mw_txn;
+
+  always_comb begin
+    mw_line   = '0;
+    mw_modify = line_modify_e'('0);
+    mw_txn    = '0;
+    for (int t = 0; t < N; t++) begin
+      mw_line   = mw_line | (mw_pick[t] ? line_i[t] : '0);
+      mw_modify = line_modify_e'(mw_modify | (mw_pick[t] ? mw_modify_i[t] : '0));
+      mw_txn    = mw_txn | (mw_pick[t] ? txn_i[t] : '0);
+    end
+  end
+
   assign mw_o = '{
           tracker: mw_index,
-          line: line_i[mw_index],
-          strobe: mw_full_i[mw_index] ? '1 : '0,
-          modify: mw_modify_i[mw_index],
-          txn: txn_i[mw_index],
-          stash: mw_stash_i[mw_index]
+          line: mw_line,
+          strobe: ((mw_pick & mw_full_i) != '0) ? '1 : '0,
+          modify: mw_modify,
+          txn: mw_txn,
+          stash: (mw_pick & mw_stash_i) != '0
       };
 
   // An I/O write's response may go once its line is in the write-back buffer,
@@ -320,13 +382,23 @@ module sph_engine_ports
       .ready_i         (job_ready_i),
       .valid_o         (job_valid_o),
       .index_o         (job_index),
+      .pick_o          (job_pick),
       .accept_o        (job_accept_o)
   );
 
+  snp_job_t job_picked;
+
+  always_comb begin
+    job_picked = '0;
+    for (int t = 0; t < N; t++) begin
+      job_picked = job_picked | (job_pick[t] ? job_i[t] : '0);
+    end
+  end
+
   assign job_tracker = direct_job_go ? decision_tracker_i : job_index;
-  assign job_o = direct_job_go ? direct_job_i : job_i[job_index];
+  assign job_o = direct_job_go ? direct_job_i : job_picked;
   assign job_name_due_o = (job_o.op inside {SNP_FWD_SHARED, SNP_FWD_OWNED}) &&
-      !(direct_job_go ? ack_named_i[decision_tracker_i] : ack_named_i[job_index]);
+      !(direct_job_go ? ack_named_i[decision_tracker_i] : ((job_pick & ack_named_i) != '0));
 
   // Completions, named the same way
   sph_engine_arb #(
@@ -340,11 +412,19 @@ module sph_engine_ports
       .ready_i         (comp_ready_i),
       .valid_o         (comp_valid_o),
       .index_o         (comp_index),
+      .pick_o          (comp_pick),
       .accept_o        (comp_accept_o)
   );
 
-  assign comp_o = comp_i[comp_index];
-  assign comp_named_o = ack_named_i[comp_index];
+  always_comb begin
+    comp_o = '0;
+    for (int t = 0; t < N; t++) begin
+      comp_o = comp_o | (comp_pick[t] ? comp_i[t] : '0);
+    end
+  end
+
+  assign comp_named_o = (comp_pick & ack_named_i) != '0;
+  assign comp_trackers_o = comp_pick;
 
   // Error events. The table's are rare and go first.
   sph_engine_arb #(
@@ -358,12 +438,13 @@ module sph_engine_ports
       .ready_i         (!table_err_valid_i),
       .valid_o         (err_grant_valid),
       .index_o         (err_index),
+      .pick_o          (err_pick),
       .accept_o        (err_accept_o)
   );
 
   // Registered on the way out, because the arbiter's pick and record mux leave
   // no time for the log's own input stage. The record is picked by the one-hot
-  // accept rather than the index, to keep the encode and decode off the path.
+  // pick rather than the index, to keep the encode and decode off the path.
   logic       err_valid_q;
   err_event_t err_q;
   err_event_t err_picked;
@@ -371,7 +452,7 @@ module sph_engine_ports
   always_comb begin
     err_picked = '0;
     for (int t = 0; t < N; t++) begin
-      err_picked = err_picked | (err_accept_o[t] ? err_i[t] : '0);
+      err_picked = err_picked | (err_pick[t] ? err_i[t] : '0);
     end
   end
 
@@ -404,10 +485,9 @@ module sph_engine_ports
   assign spec_dropped_count_o = spec_dropped_count_q;
 
   // End of a declined stash, one a cycle, registered on the way out
-  logic     stash_end_grant;
-  tracker_t stash_end_index;
-  logic     stash_end_valid_q;
-  wb_t      stash_end_entry_q;
+  logic stash_end_grant;
+  logic stash_end_valid_q;
+  wb_t  stash_end_entry_q;
 
   sph_engine_arb #(
       .N(N)
@@ -420,8 +500,18 @@ module sph_engine_ports
       .ready_i         (1'b1),
       .valid_o         (stash_end_grant),
       .index_o         (stash_end_index),
+      .pick_o          (stash_end_pick),
       .accept_o        (stash_end_accept_o)
   );
+
+  wb_t stash_end_entry;
+
+  always_comb begin
+    stash_end_entry = '0;
+    for (int t = 0; t < N; t++) begin
+      stash_end_entry = stash_end_entry | (stash_end_pick[t] ? stash_end_entry_i[t] : '0);
+    end
+  end
 
   // Stash answers come one a cycle on the response link, and one decision
   // a cycle may drop a stash
@@ -438,7 +528,7 @@ module sph_engine_ports
       stash_dropped_q   <= 1'b0;
     end else begin
       stash_end_valid_q <= stash_end_grant;
-      stash_end_entry_q <= stash_end_entry_i[stash_end_index];
+      stash_end_entry_q <= stash_end_entry;
       stash_accepted_q  <= |stash_accepted_i;
       stash_declined_q  <= |stash_declined_i;
       stash_dropped_q   <= stash_dropped_i;

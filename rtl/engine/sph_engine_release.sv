@@ -62,25 +62,29 @@ module sph_engine_release
     return hid_t'(DONE_ACK_HID_BASE + int'(index));
   endfunction
 
-  logic         wr_grant_valid;
-  tracker_t     wr_index;
-  logic         trk_wr_ready;
-  logic         pick_table_wr;
-  logic         last_wr_table_q;
-  logic         stage_valid_q;
-  write_stage_t stage_q;
-  logic         stage_load;
-  logic         wr_valid_q;
-  sf_write_t    wr_q;
-  logic         wr_load;
+  logic                 wr_grant_valid;
+  tracker_t             wr_index;
+  logic         [N-1:0] wr_pick;
+  write_stage_t         wr_picked;
+  done_ack_t            wr_entry;
+  logic                 trk_wr_ready;
+  logic                 pick_table_wr;
+  logic                 last_wr_table_q;
+  logic                 stage_valid_q;
+  write_stage_t         stage_q;
+  logic                 stage_load;
+  logic                 wr_valid_q;
+  sf_write_t            wr_q;
+  logic                 wr_load;
 
-  logic         release_grant_valid;
-  tracker_t     release_index;
-  logic         trk_release_ready;
-  logic         pick_table_release;
-  logic         last_release_table_q;
-  logic         release_valid_q;
-  hid_t         release_hid_q;
+  logic                 release_grant_valid;
+  tracker_t             release_index;
+  logic         [N-1:0] release_pick;
+  logic                 trk_release_ready;
+  logic                 pick_table_release;
+  logic                 last_release_table_q;
+  logic                 release_valid_q;
+  hid_t                 release_hid_q;
 
   // Write stage
   sph_engine_arb #(
@@ -94,8 +98,26 @@ module sph_engine_release
       .ready_i         (trk_wr_ready),
       .valid_o         (wr_grant_valid),
       .index_o         (wr_index),
+      .pick_o          (wr_pick),
       .accept_o        (wr_accept_o)
   );
+
+  // The tracker's fields are picked by the one-hot grant, which keeps the
+  // index's encode and decode off the paths from the arbiter
+  always_comb begin
+    wr_picked = '0;
+    wr_entry  = '0;
+    for (int t = 0; t < N; t++) begin
+      wr_picked.write = wr_picked.write | (wr_pick[t] && wr_write_i[t]);
+      wr_picked.handoff = wr_picked.handoff | (wr_pick[t] && wr_handoff_i[t]);
+      wr_picked.line = wr_picked.line | (wr_pick[t] ? line_i[t] : '0);
+      wr_picked.way = wr_picked.way | (wr_pick[t] ? way_i[t] : '0);
+      wr_picked.live = wr_picked.live | (wr_pick[t] ? live_i[t] : '0);
+      wr_entry = wr_entry | (wr_pick[t] ? entry_i[t] : '0);
+    end
+    wr_picked.hid = hid_t'(wr_index);
+    wr_picked.next_hid = done_ack_hid(wr_entry);
+  end
 
   assign wr_load = !wr_valid_q || wr_ready_i;
   assign stage_load = !stage_valid_q || wr_load;
@@ -124,15 +146,7 @@ module sph_engine_release
             live: '0
         };
       end else if (wr_grant_valid) begin
-        stage_q <= '{
-            hid: hid_t'(wr_index),
-            write: wr_write_i[wr_index],
-            handoff: wr_handoff_i[wr_index],
-            next_hid: done_ack_hid(entry_i[wr_index]),
-            line: line_i[wr_index],
-            way: way_i[wr_index],
-            live: live_i[wr_index]
-        };
+        stage_q <= wr_picked;
       end
     end
   end
@@ -174,6 +188,7 @@ module sph_engine_release
       .ready_i         (trk_release_ready),
       .valid_o         (release_grant_valid),
       .index_o         (release_index),
+      .pick_o          (release_pick),
       .accept_o        (release_accept_o)
   );
 
@@ -195,7 +210,7 @@ module sph_engine_release
         release_valid_q <= 1'b1;
         release_hid_q   <= done_ack_hid(table_release_entry_i);
       end else begin
-        release_valid_q <= release_grant_valid && !absorb_hit_i[release_index];
+        release_valid_q <= release_grant_valid && ((release_pick & absorb_hit_i) == '0);
         release_hid_q   <= hid_t'(release_index);
       end
     end

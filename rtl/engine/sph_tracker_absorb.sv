@@ -26,6 +26,7 @@ module sph_tracker_absorb
     output agent_cnt_t absorbed_count_o,
     output agent_vec_t evicted_owed_o,
     output logic       live_o,
+    output logic       listed_o,
     output logic       edit_o
 );
 
@@ -48,6 +49,7 @@ module sph_tracker_absorb
       (live_i.kind == DIR_EXACT && live_i.sharers[agent_i]) ||
       (live_i.kind == DIR_COUNT && live_i.count != '0);
   assign edit_o = live_o && listed;
+  assign listed_o = listed;
 
   always_comb begin
     absorbed_d = absorbed_q;

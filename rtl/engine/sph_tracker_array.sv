@@ -32,26 +32,33 @@ module sph_tracker_array
     input  rsp_in_flit_t                    rsp_in_i,
     input  logic                            snoop_data_valid_i,
     input  snoop_data_t                     snoop_data_i,
+    // The absorb's home id decoded to the trackers, and the trackers that
+    // this cycle's answer and snoop-data are for
+    input  logic         [NUM_TRACKERS-1:0] absorb_trackers_i,
+    input  logic         [NUM_TRACKERS-1:0] rsp_in_trackers_i,
+    input  logic         [NUM_TRACKERS-1:0] snoop_data_trackers_i,
     // Snoop-data each tracker takes, by agent, and each busy tracker's line
     output agent_vec_t   [NUM_TRACKERS-1:0] trk_data_owed_o,
     output line_addr_t   [NUM_TRACKERS-1:0] trk_line_o,
     output logic                            handoff_valid_o,
     output hid_t                            handoff_hid_o,
+    output logic         [NUM_TRACKERS-1:0] handoff_trackers_o,
     output hid_t                            handoff_to_o,
 
     // Line of each done-ack entry, zero while the entry is free
     output line_addr_t [NUM_DONE_ACKS-1:0] done_ack_line_o,
 
     // Snoop filter
-    input  logic                          lk_rsp_valid_i,
-    input  sf_lookup_rsp_t                lk_rsp_i,
-    output logic                          relk_valid_o,
-    input  logic                          relk_ready_i,
-    output sf_lookup_t                    relk_o,
-    output logic                          wr_valid_o,
-    input  logic                          wr_ready_i,
-    output sf_write_t                     wr_o,
-    input  logic           [SF_BANKS-1:0] wake_i,
+    input  logic                              lk_rsp_valid_i,
+    input  sf_lookup_rsp_t                    lk_rsp_i,
+    input  logic           [NUM_TRACKERS-1:0] lk_rsp_trackers_i,
+    output logic                              relk_valid_o,
+    input  logic                              relk_ready_i,
+    output sf_lookup_t                        relk_o,
+    output logic                              wr_valid_o,
+    input  logic                              wr_ready_i,
+    output sf_write_t                         wr_o,
+    input  logic           [    SF_BANKS-1:0] wake_i,
 
     // Hazard unit
     output logic release_valid_o,
@@ -80,20 +87,21 @@ module sph_tracker_array
 
     // Response router. The done-ack name of a completion that has none yet
     // is taken from the table's offer for its link as the packet starts.
-    output logic      comp_valid_o,
-    input  logic      comp_ready_i,
-    output comp_req_t comp_o,
-    output logic      comp_named_o,
-    input  logic      fill_done_valid_i,
-    input  tracker_t  fill_done_tracker_i,
-    output logic      dat_name_valid_o,
-    output done_ack_t dat_name_o,
-    input  logic      dat_name_send_i,
-    input  tracker_t  dat_name_tracker_i,
-    output logic      rsp_name_valid_o,
-    output done_ack_t rsp_name_o,
-    input  logic      rsp_name_send_i,
-    input  tracker_t  rsp_name_tracker_i,
+    output logic                         comp_valid_o,
+    input  logic                         comp_ready_i,
+    output comp_req_t                    comp_o,
+    output logic                         comp_named_o,
+    output logic      [NUM_TRACKERS-1:0] comp_trackers_o,
+    input  logic                         fill_done_valid_i,
+    input  tracker_t                     fill_done_tracker_i,
+    output logic                         dat_name_valid_o,
+    output done_ack_t                    dat_name_o,
+    input  logic                         dat_name_send_i,
+    input  tracker_t                     dat_name_tracker_i,
+    output logic                         rsp_name_valid_o,
+    output done_ack_t                    rsp_name_o,
+    input  logic                         rsp_name_send_i,
+    input  tracker_t                     rsp_name_tracker_i,
 
     // Back-invalidation engine
     input  logic     bi_job_valid_i,
@@ -231,10 +239,11 @@ module sph_tracker_array
       .rst_ni             (rst_ni),
       .lk_rsp_valid_i     (lk_rsp_valid_i),
       .lk_rsp_i           (lk_rsp_i),
+      .lk_rsp_trackers_i  (lk_rsp_trackers_i),
       .bi_slot_free_i     (bi_slot_free_i),
       .trackers_i         (decide_in),
       .absorb_valid_i     (absorb_valid_i),
-      .absorb_hid_i       (absorb_i.hid),
+      .absorb_trackers_i  (absorb_trackers_i),
       .absorb_agent_i     (absorb_i.agent),
       .absorb_flush_i     (absorb_i.flush),
       .wake_i             (wake_i),
@@ -254,9 +263,9 @@ module sph_tracker_array
       alloc_hit[t] = alloc_valid_i && (alloc_tracker_i == tracker_t'(t));
       spec_hit[t] = spec_issued_valid_i && (spec_issued_tracker_i == tracker_t'(t));
       lookup_hit[t] = decision_hit[t];
-      absorb_hit[t] = absorb_valid_i && (absorb_i.hid == hid_t'(t));
-      rsp_hit[t] = rsp_in_valid_i && (rsp_in_i.hid == hid_t'(t));
-      data_hit[t] = snoop_data_valid_i && (snoop_data_i.hid == hid_t'(t));
+      absorb_hit[t] = absorb_valid_i && absorb_trackers_i[t];
+      rsp_hit[t] = rsp_in_trackers_i[t];
+      data_hit[t] = snoop_data_trackers_i[t];
       rd_done_hit[t] = rd_done_valid_i && (rd_done_tracker_i == tracker_t'(t));
       mw_done_hit[t] = mw_done_valid_i && (mw_done_tracker_i == tracker_t'(t));
       wr_done_hit[t] = wr_valid_o && wr_ready_i && (wr_o.hid == hid_t'(t));
@@ -484,6 +493,7 @@ module sph_tracker_array
       .handoff_accept_o    (handoff_accept),
       .handoff_valid_o     (handoff_valid_q),
       .handoff_tracker_o   (handoff_tracker_q),
+      .handoff_trackers_o  (handoff_trackers_o),
       .handoff_entry_o     (handoff_entry_q),
       .handoff_way_valid_o (handoff_way_valid_q),
       .handoff_way_o       (handoff_way_q),
@@ -520,6 +530,7 @@ module sph_tracker_array
       .comp_ready_i        (comp_ready_i),
       .comp_o              (comp_o),
       .comp_named_o        (comp_named_o),
+      .comp_trackers_o     (comp_trackers_o),
       .err_req_i           (err_req),
       .err_i               (err),
       .err_accept_o        (err_accept),
@@ -574,6 +585,23 @@ module sph_tracker_array
   );
 
   // Handshakes and invariants
+`ifndef SYNTHESIS
+  logic [N-1:0] absorb_bits;
+  logic [N-1:0] rsp_bits;
+  logic [N-1:0] data_bits;
+
+  always_comb begin
+    for (int t = 0; t < N; t++) begin
+      absorb_bits[t] = (absorb_i.hid == hid_t'(t));
+      rsp_bits[t] = rsp_in_valid_i && (rsp_in_i.hid == hid_t'(t));
+      data_bits[t] = snoop_data_valid_i && (snoop_data_i.hid == hid_t'(t));
+    end
+  end
+
+  `SPH_ASSERT(absorb_trackers_a, absorb_valid_i |-> absorb_trackers_i == absorb_bits, clk_i, rst_ni)
+  `SPH_ASSERT(rsp_trackers_a, rsp_in_trackers_i == rsp_bits, clk_i, rst_ni)
+  `SPH_ASSERT(data_trackers_a, snoop_data_trackers_i == data_bits, clk_i, rst_ni)
+`endif
   `SPH_ASSERT(alloc_free_a, alloc_valid_i |-> trk_free_o[alloc_tracker_i], clk_i, rst_ni)
   `SPH_ASSERT(active_alloc_known_a, alloc_valid_i |-> !$isunknown(alloc_active_i), clk_i, rst_ni)
   `SPH_ASSERT(read_error_known_a, rd_done_valid_i |-> !$isunknown(rd_done_error_i), clk_i, rst_ni)

@@ -51,7 +51,8 @@ module sph_tracker_plan
     output logic    data_error_o,
 
     // Absorbed evictions, collected before the plan for the decision and
-    // applied to the live entry after it
+    // applied to the live entry after it. The live and edit flags are those of
+    // a tracker that loads no plan in this cycle.
     input  logic       absorb_valid_i,
     input  agent_t     absorb_agent_i,
     input  logic       waiting_i,
@@ -164,6 +165,8 @@ module sph_tracker_plan
   logic       evict_owes;
   agent_vec_t evicted_owed;
   logic       absorb_live;
+  logic       absorb_held;
+  logic       absorb_listed;
   logic       absorb_edit;
 
   // Stash phase
@@ -265,6 +268,13 @@ module sph_tracker_plan
   // The collector counts nothing at a go, so an eviction then is left out
   assign evict_valid = absorb_valid_i && !waiting_i;
 
+  // The answered entry is only kept when no plan loads, and the tracker reads
+  // the eviction's effect only past its decision, so both judge it by the
+  // held owed vector alone. That keeps the decision's owed vector off the
+  // live entry's and the tracker state's paths.
+  assign absorb_held = absorb_valid_i &&
+      (go_i ? !held_recover : (!waiting_i && !owed[absorb_agent_i]));
+
   sph_tracker_absorb u_absorb (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -280,6 +290,7 @@ module sph_tracker_plan
       .absorbed_count_o(absorbed_count_o),
       .evicted_owed_o  (evicted_owed),
       .live_o          (absorb_live),
+      .listed_o        (absorb_listed),
       .edit_o          (absorb_edit)
   );
 
@@ -487,7 +498,7 @@ module sph_tracker_plan
         answered.sharers[rsp_agent_i] = 1'b1;
       end
     end
-    if (absorb_live) begin
+    if (absorb_held) begin
       answered = dir_remove(answered, absorb_agent_i);
     end
     live_d = load ? decision_i.live : answered;
@@ -601,8 +612,8 @@ module sph_tracker_plan
   assign rsp_error_o = rsp_error || stash_rsp_error;
   assign data_error_o = data_error;
   assign absorb_error_o = absorb_live && unlisted;
-  assign absorb_live_o = absorb_live;
-  assign absorb_edit_o = absorb_edit;
+  assign absorb_live_o = absorb_held;
+  assign absorb_edit_o = absorb_held && absorb_listed;
   assign owed_o = owed;
   assign owed_now_o = collect_load ? collect_owed : owed;
   assign data_owed_o = data_owed_q;
@@ -631,6 +642,8 @@ module sph_tracker_plan
   assign modify_o = modify_q;
 
   `SPH_ASSERT(load_not_at_free_a, !(load && clear_i), clk_i, rst_ni)
+  `SPH_ASSERT(absorb_held_a, !load |-> (absorb_held == absorb_live && absorb_edit_o == absorb_edit),
+              clk_i, rst_ni)
   `SPH_ASSERT(data_owed_within_owed_a, (data_owed_q & ~owed) == '0, clk_i, rst_ni)
   `SPH_ASSERT(live_count_a, popcount_agents(live.sharers) == counted.count, clk_i, rst_ni)
   `SPH_ASSERT(go_after_held_load_a, go_i |-> !decide_i, clk_i, rst_ni)

@@ -46,16 +46,15 @@ module sph_tracker_slot (
   logic spec_used_q, spec_used_d;
   logic taken_q;
   logic settled;
-  logic fresh_memory;
   logic usable_read;
   logic read_wanted;
 
   // A fill from memory goes to the router once a read that will land in the
   // slot is out, and the router waits there for the beats. A read that met the
-  // drop flag may have lost a beat, so it is waited for and read again.
-  assign fresh_memory = rd_done_i && !read_tainted_q && !rd_drop_q;
-  assign usable_read = mem_valid_q || fresh_memory ||
-      (read_outstanding_q && !read_tainted_q && !rd_drop_q);
+  // drop flag may have lost a beat, so it is waited for and read again. A read
+  // is still outstanding in its done cycle, so the done itself is not needed
+  // here, and the memory master's done stays off the completion's path.
+  assign usable_read = mem_valid_q || (read_outstanding_q && !read_tainted_q && !rd_drop_q);
   assign spec_unused_o = spec_q && !spec_used_q;
   assign data_ready_o = link_data_q || (memory_source_i && usable_read && !flush_seen_q);
   assign read_wanted = read_wanted_i && memory_source_i && !flush_seen_q && !link_data_q &&

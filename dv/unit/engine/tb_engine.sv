@@ -110,6 +110,15 @@ module tb_engine;
   logic err_valid;
   err_event_t err;
 
+  // Home ids decoded to the trackers, as the front end passes them
+  function automatic logic [NUM_TRACKERS-1:0] tracker_bits(hid_t hid);
+    logic [NUM_TRACKERS-1:0] bits;
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      bits[t] = (hid == hid_t'(t));
+    end
+    return bits;
+  endfunction
+
   sph_tracker_array #(
       .FREE_BOUND(TRACKER_BOUND)
   ) dut (
@@ -129,6 +138,9 @@ module tb_engine;
       .rsp_in_i             (rsp_in),
       .snoop_data_valid_i   (snoop_data_valid),
       .snoop_data_i         (snoop_data),
+      .absorb_trackers_i    (tracker_bits(absorb.hid)),
+      .rsp_in_trackers_i    (rsp_in_valid ? tracker_bits(rsp_in.hid) : '0),
+      .snoop_data_trackers_i(snoop_data_valid ? tracker_bits(snoop_data.hid) : '0),
       .trk_data_owed_o      (trk_data_owed),
       .trk_line_o           (trk_line),
       .done_ack_line_o      (done_ack_line),
@@ -137,6 +149,7 @@ module tb_engine;
       .handoff_to_o         (handoff_to),
       .lk_rsp_valid_i       (lk_rsp_valid),
       .lk_rsp_i             (lk_rsp),
+      .lk_rsp_trackers_i    (tracker_bits(lk_rsp.hid)),
       .relk_valid_o         (relk_valid),
       .relk_ready_i         (relk_ready),
       .relk_o               (relk),
