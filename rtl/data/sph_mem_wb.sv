@@ -390,12 +390,17 @@ module sph_mem_wb
   assign wb_free_valid_o = free_valid_q;
   assign wb_free_entry_o = free_entry_q;
 
+  // An offered entry takes its port's line in every cycle of the offer, taken
+  // or not, so the handshakes stay off the wide entry enables. An entry's line
+  // is read only while it is pending, and an offer is never pending.
   always_ff @(posedge clk_i) begin
-    if (wb_alloc_valid_i) begin
+    if (free_valid_q) begin
       line_q[free_entry_q] <= wb_alloc_line_i;
+    end
+    if (wb_alloc_valid_i) begin
       alloc_new_line_q <= wb_alloc_line_i;
     end
-    if (side_take) begin
+    if (side_valid_q) begin
       line_q[side_entry_q] <= side_line;
     end
   end

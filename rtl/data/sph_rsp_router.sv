@@ -24,10 +24,12 @@ module sph_rsp_router
     input  rsp_out_flit_t ctl_i,
 
     // Completions from the trackers
-    input  logic      comp_valid_i,
-    output logic      comp_ready_o,
-    input  comp_req_t comp_i,
-    input  logic      comp_named_i,
+    input  logic                         comp_valid_i,
+    output logic                         comp_ready_o,
+    input  comp_req_t                    comp_i,
+    input  logic                         comp_named_i,
+    // The completion's tracker as a one-hot vector
+    input  logic      [NUM_TRACKERS-1:0] comp_trackers_i,
 
     // Done-ack names offered for packets that start now, and the starts that take one
     input  logic      dat_name_valid_i,
@@ -116,6 +118,7 @@ module sph_rsp_router
   logic comp_take;
   logic fill_take;
   logic slot_take;
+  tracker_vec_t slot_take_trackers;
   fill_header_t comp_header;
 
   // Stash fills
@@ -373,6 +376,10 @@ module sph_rsp_router
       .grant_valid_o(pick_any)
   );
 
+  // A fill from a slot marks its tracker through the completion's one-hot
+  // vector, which keeps the tracker field's decode off the per-tracker flags
+  assign slot_take_trackers = slot_take ? comp_trackers_i : '0;
+
   always_comb begin
     waiting_d = waiting_q;
     if (pick_load) begin
@@ -381,9 +388,7 @@ module sph_rsp_router
     if (direct_start || pick_last) begin
       waiting_d[rd_last_tracker_i] = 1'b0;
     end
-    if (slot_take) begin
-      waiting_d[comp_i.tracker] = 1'b1;
-    end
+    waiting_d = waiting_d | slot_take_trackers;
   end
 
   // I/O reads are marked apart from the header RAM, because a start must know
@@ -392,9 +397,13 @@ module sph_rsp_router
     if (!rst_ni) begin
       io_read_q <= '0;
       named_q   <= '0;
-    end else if (slot_take) begin
-      io_read_q[comp_i.tracker] <= (comp_i.kind == COMP_IO_READ);
-      named_q[comp_i.tracker]   <= comp_named_i;
+    end else begin
+      for (int t = 0; t < NUM_TRACKERS; t++) begin
+        if (slot_take_trackers[t]) begin
+          io_read_q[t] <= (comp_i.kind == COMP_IO_READ);
+          named_q[t]   <= comp_named_i;
+        end
+      end
     end
   end
 
@@ -405,11 +414,12 @@ module sph_rsp_router
     if (!rst_ni) begin
       locked_q <= '0;
     end else begin
-      if (fill_done_valid_q) begin
-        locked_q[fill_done_tracker_q] <= 1'b0;
-      end
-      if (slot_take) begin
-        locked_q[comp_i.tracker] <= 1'b1;
+      for (int t = 0; t < NUM_TRACKERS; t++) begin
+        if (slot_take_trackers[t]) begin
+          locked_q[t] <= 1'b1;
+        end else if (fill_done_valid_q && fill_done_tracker_q == tracker_t'(t)) begin
+          locked_q[t] <= 1'b0;
+        end
       end
     end
   end
@@ -609,6 +619,9 @@ module sph_rsp_router
                                       (wb_rd_data_valid_i && wb_rd_data_beat_i),
       clk_i, rst_ni)
   `SPH_ASSERT(one_beat_source_a, !(fill_data_valid_i && wb_rd_data_valid_i), clk_i, rst_ni)
+  `SPH_ASSERT(comp_trackers_a,
+              comp_valid_i |-> comp_trackers_i == (tracker_vec_t'(1) << comp_i.tracker), clk_i,
+              rst_ni)
   `SPH_ASSERT(io_read_named_a, (fill_take && comp_i.kind == COMP_IO_READ) |-> comp_named_i, clk_i,
               rst_ni)
   `SPH_ASSERT(start_locked_a, slot_start |-> locked_q[fill_rd_slot_o], clk_i, rst_ni)

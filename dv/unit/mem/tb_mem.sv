@@ -400,6 +400,7 @@ module tb_mem;
       .comp_ready_o       (comp_ready),
       .comp_i             (comp),
       .comp_named_i       (comp_named),
+      .comp_trackers_i    (NUM_TRACKERS'(1) << comp.tracker),
       .dat_name_valid_i   (dat_name_valid),
       .dat_name_i         (dat_name),
       .dat_name_send_o    (dat_name_send),
