@@ -123,12 +123,21 @@ module sph_bi_engine
   logic reserve_valid;
   logic tracker_result;
   slot_vec_t lowest_free;
+  slot_vec_t free_at_or_above;
   line_addr_t victim_line;
   logic slot_free_q;
 
   assign tracker_result = hid_is_tracker(lk_rsp_i.hid);
-  assign reserve_valid = lk_rsp_valid_i && lk_rsp_i.need_victim && tracker_result && slot_free_q;
-  assign lowest_free = free & (~free + 1'b1);
+  assign reserve_valid  = lk_rsp_valid_i && lk_rsp_i.need_victim && tracker_result && slot_free_q;
+  // Lowest free slot, by a prefix fill rather than the carry chain of x & -x
+  always_comb begin
+    free_at_or_above = free;
+    for (int distance = 1; distance < N; distance = distance * 2) begin
+      free_at_or_above = free_at_or_above | (free_at_or_above << distance);
+    end
+  end
+
+  assign lowest_free = free & ~(free_at_or_above << 1);
   assign reserve = reserve_valid ? lowest_free : '0;
   assign victim_line = {lk_rsp_i.victim.tag, lk_rsp_i.set, slice_id_i};
 
@@ -192,8 +201,10 @@ module sph_bi_engine
     assign slot_line_o[s] = free[s] ? '0 : line[s];
   end
 
-  // Claims
+  // Claims. Each port's payload is picked by its one-hot grant.
   slot_t claim_index;
+  slot_vec_t claim_pick;
+  line_addr_t claim_line;
 
   sph_engine_arb #(
       .N(N)
@@ -206,14 +217,25 @@ module sph_bi_engine
       .ready_i         (claim_ready_i),
       .valid_o         (claim_valid_o),
       .index_o         (claim_index),
+      .pick_o          (claim_pick),
       .accept_o        (claim_take)
   );
 
+  always_comb begin
+    claim_line = '0;
+    for (int s = 0; s < N; s++) begin
+      claim_line = claim_line | (claim_pick[s] ? line[s] : '0);
+    end
+  end
+
   assign claim_hid_o  = slot_hid(claim_index);
-  assign claim_line_o = line[claim_index];
+  assign claim_line_o = claim_line;
 
   // Victim reads
   slot_t vic_index;
+  slot_vec_t vic_pick;
+  line_addr_t vic_line;
+  way_t vic_way;
 
   sph_engine_arb #(
       .N(N)
@@ -226,10 +248,20 @@ module sph_bi_engine
       .ready_i         (vic_ready_i),
       .valid_o         (vic_valid_o),
       .index_o         (vic_index),
+      .pick_o          (vic_pick),
       .accept_o        (vic_take)
   );
 
-  assign vic_o = '{hid: slot_hid(vic_index), line: line[vic_index], way: way[vic_index]};
+  always_comb begin
+    vic_line = '0;
+    vic_way  = '0;
+    for (int s = 0; s < N; s++) begin
+      vic_line = vic_line | (vic_pick[s] ? line[s] : '0);
+      vic_way  = vic_way | (vic_pick[s] ? way[s] : '0);
+    end
+  end
+
+  assign vic_o = '{hid: slot_hid(vic_index), line: vic_line, way: vic_way};
 
   // Write-back entry reservations go through a register, so that the
   // buffer's entry offers do not see the slot states. The slot in the
@@ -237,6 +269,8 @@ module sph_bi_engine
   slot_t wb_index;
   logic wb_pick_valid;
   slot_vec_t wb_pick;
+  slot_vec_t wb_pick_onehot;
+  line_addr_t wb_pick_line;
   slot_vec_t wb_staged;
   logic wb_stage_valid_q;
   slot_t wb_stage_slot_q;
@@ -255,8 +289,16 @@ module sph_bi_engine
       .ready_i         (!wb_stage_valid_q),
       .valid_o         (wb_pick_valid),
       .index_o         (wb_index),
+      .pick_o          (wb_pick_onehot),
       .accept_o        (wb_pick)
   );
+
+  always_comb begin
+    wb_pick_line = '0;
+    for (int s = 0; s < N; s++) begin
+      wb_pick_line = wb_pick_line | (wb_pick_onehot[s] ? line[s] : '0);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -272,7 +314,7 @@ module sph_bi_engine
 
   always_ff @(posedge clk_i) begin
     if (!wb_stage_valid_q) begin
-      wb_stage_line_q <= line[wb_index];
+      wb_stage_line_q <= wb_pick_line;
     end
   end
 
@@ -282,6 +324,7 @@ module sph_bi_engine
 
   // Snoop jobs
   slot_t job_index;
+  slot_vec_t job_pick;
 
   sph_engine_arb #(
       .N(N)
@@ -294,14 +337,21 @@ module sph_bi_engine
       .ready_i         (snp_job_ready_i),
       .valid_o         (snp_job_valid_o),
       .index_o         (job_index),
+      .pick_o          (job_pick),
       .accept_o        (job_take)
   );
 
-  assign snp_job_o = job[job_index];
+  always_comb begin
+    snp_job_o = '0;
+    for (int s = 0; s < N; s++) begin
+      snp_job_o = snp_job_o | (job_pick[s] ? job[s] : '0);
+    end
+  end
 
   // Slot ends, one a cycle because the release and cancel ports are single
   slot_t end_index;
-  logic  end_valid;
+  slot_vec_t end_pick;
+  logic end_valid;
 
   sph_engine_arb #(
       .N(N)
@@ -314,6 +364,7 @@ module sph_bi_engine
       .ready_i         (1'b1),
       .valid_o         (end_valid),
       .index_o         (end_index),
+      .pick_o          (end_pick),
       .accept_o        (end_take)
   );
 
@@ -360,7 +411,7 @@ module sph_bi_engine
       go_valid_q <= (claim_done != '0);
       done_valid_q <= (vic_rsp != '0);
       release_valid_q <= end_valid;
-      cancel_valid_q <= end_valid && end_cancel[end_index];
+      cancel_valid_q <= end_valid && ((end_pick & end_cancel) != '0);
       slot_end_q <= end_valid || refused;
     end
   end

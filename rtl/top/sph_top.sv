@@ -137,6 +137,8 @@ module sph_top
   absorb_t absorb;
   logic rsp_in_valid;
   rsp_in_flit_t rsp_in;
+  logic [NUM_TRACKERS-1:0] rsp_in_trackers;
+  logic [NUM_TRACKERS-1:0] snoop_data_trackers;
   logic snoop_data_valid;
   snoop_data_t snoop_data;
 
@@ -157,6 +159,7 @@ module sph_top
   line_addr_t hz_e_search_line;
   logic hz_e_busy;
   hid_t hz_e_hid;
+  logic [NUM_TRACKERS-1:0] hz_e_trackers;
   logic wake_valid;
   hid_t wake_hid;
   logic release_valid;
@@ -164,6 +167,7 @@ module sph_top
   logic hz_r_stall;
   logic handoff_valid;
   hid_t handoff_hid;
+  logic [NUM_TRACKERS-1:0] handoff_trackers;
   hid_t handoff_to;
 
   // Back-invalidation engine
@@ -210,6 +214,7 @@ module sph_top
   sf_write_t sf_wr;
   logic lk_rsp_valid;
   sf_lookup_rsp_t lk_rsp;
+  logic [NUM_TRACKERS-1:0] lk_rsp_trackers;
   logic [SF_BANKS-1:0] sf_wake;
 
   // Memory master
@@ -284,6 +289,7 @@ module sph_top
   tracker_t fill_done_tracker;
   logic [NUM_TRACKERS-1:0] slot_locked;
   logic comp_named;
+  logic [NUM_TRACKERS-1:0] comp_trackers;
   logic dat_name_valid;
   done_ack_t dat_name;
   logic dat_name_send;
@@ -368,8 +374,10 @@ module sph_top
       .absorb_o             (absorb),
       .rsp_in_valid_o       (rsp_in_valid),
       .rsp_in_o             (rsp_in),
+      .rsp_in_trackers_o    (rsp_in_trackers),
       .snoop_data_valid_o   (snoop_data_valid),
       .snoop_data_o         (snoop_data),
+      .snoop_data_trackers_o(snoop_data_trackers),
       .lane_ready_i         (lane_ready),
       .lane_lk_valid_o      (lane_lk_valid),
       .lane_lk_o            (lane_lk),
@@ -435,6 +443,7 @@ module sph_top
       .e_search_line_i     (hz_e_search_line),
       .e_busy_o            (hz_e_busy),
       .e_active_hid_o      (hz_e_hid),
+      .e_active_trackers_o (hz_e_trackers),
       .claim_valid_i       (claim_valid),
       .claim_ready_o       (claim_ready),
       .claim_hid_i         (claim_hid),
@@ -448,6 +457,7 @@ module sph_top
       .slot_release_hid_i  (slot_release_hid),
       .handoff_valid_i     (handoff_valid),
       .handoff_hid_i       (handoff_hid),
+      .handoff_trackers_i  (handoff_trackers),
       .handoff_to_i        (handoff_to),
       .wake_valid_o        (wake_valid),
       .wake_hid_o          (wake_hid)
@@ -476,6 +486,7 @@ module sph_top
       .vic_rsp_o            (vic_rsp),
       .lk_rsp_valid_o       (lk_rsp_valid),
       .lk_rsp_o             (lk_rsp),
+      .lk_rsp_trackers_o    (lk_rsp_trackers),
       .lk_rsp_hit_reserved_o(sf_hit_reserved),
       .wake_o               (sf_wake),
       .slot_end_i           (slot_end),
@@ -506,14 +517,19 @@ module sph_top
       .rsp_in_i             (rsp_in),
       .snoop_data_valid_i   (snoop_data_valid),
       .snoop_data_i         (snoop_data),
+      .absorb_trackers_i    (hz_e_trackers),
+      .rsp_in_trackers_i    (rsp_in_trackers),
+      .snoop_data_trackers_i(snoop_data_trackers),
       .trk_data_owed_o      (trk_data_owed),
       .trk_line_o           (trk_line),
       .done_ack_line_o      (done_ack_line),
       .handoff_valid_o      (handoff_valid),
       .handoff_hid_o        (handoff_hid),
+      .handoff_trackers_o   (handoff_trackers),
       .handoff_to_o         (handoff_to),
       .lk_rsp_valid_i       (lk_rsp_valid),
       .lk_rsp_i             (lk_rsp),
+      .lk_rsp_trackers_i    (lk_rsp_trackers),
       .relk_valid_o         (relk_valid),
       .relk_ready_i         (relk_ready),
       .relk_o               (relk),
@@ -542,6 +558,7 @@ module sph_top
       .comp_ready_i         (comp_ready),
       .comp_o               (comp),
       .comp_named_o         (comp_named),
+      .comp_trackers_o      (comp_trackers),
       .dat_name_valid_o     (dat_name_valid),
       .dat_name_o           (dat_name),
       .dat_name_send_i      (dat_name_send),
@@ -765,6 +782,7 @@ module sph_top
       .comp_ready_o       (comp_ready),
       .comp_i             (comp),
       .comp_named_i       (comp_named),
+      .comp_trackers_i    (comp_trackers),
       .dat_name_valid_i   (dat_name_valid),
       .dat_name_i         (dat_name),
       .dat_name_send_o    (dat_name_send),
