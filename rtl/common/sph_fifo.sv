@@ -89,12 +89,15 @@ module sph_fifo #(
     end
   end
 
-  // Head register, so that data_o leaves straight from a flop
+  // Head register, so that data_o leaves straight from a flop. An empty FIFO's
+  // head takes the input whether or not it is pushed, which keeps the push,
+  // often a late handshake, off the head's select. data_o means nothing while
+  // the FIFO is empty.
   always_comb begin
     head_d = head_q;
     if (pop_i) begin
       head_d = second_entry;
-    end else if (count_q == '0 && push_i) begin
+    end else if (count_q == '0) begin
       head_d = data_i;
     end
   end
