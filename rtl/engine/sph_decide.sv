@@ -1,9 +1,9 @@
 // Directory decision shared by all trackers, over cycles 4 and 5. Cycle 4
-// registers the lookup result with its directory field decoded and the
-// evictions absorbed by the tracker it names taken out, one absorbed in cycle 4
-// included, together with the terms the plan is built from. Cycle 5 picks the
-// plan, which the tracker loads, and offers its first snoop job or memory read
-// straight to the engine ports.
+// selects the lookup's tracker, decodes the directory field, takes out the
+// evictions absorbed by that tracker, one absorbed in cycle 4 included, works
+// out the terms and the plan from them, and registers the plan. Cycle 5 fans
+// the plan out to the trackers, where the named one loads it, and offers its
+// first snoop job or memory read straight to the engine ports.
 module sph_decide
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -99,11 +99,8 @@ module sph_decide
   tracker_t                         lookup_tracker;
   logic                             absorb_now;
 
-  // Only the bits that pick the direct job and read are used
-  /* verilator lint_off UNUSEDSIGNAL */
   decision_t                        early_plain;
   decision_t                        early_absorbed;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                             job_first_plain;
   logic                             job_first_absorbed;
   logic                             read_first_plain;
@@ -173,9 +170,7 @@ module sph_decide
     end
   end
 
-  // Terms of the plan that only need the stored state and the tracker's inputs.
-  // They are worked out in cycle 4 and registered, which leaves cycle 5 with the
-  // choice of plan and the fan-out to the trackers.
+  // Terms of the plan that only need the stored state and the tracker's inputs
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic plan_terms_t plan_terms(lookup_stage_t lookup, decide_in_t tracker);
     /* verilator lint_on UNUSEDSIGNAL */
@@ -227,9 +222,7 @@ module sph_decide
     return terms;
   endfunction
 
-  // The plan for one lookup result. It runs in cycle 5 on the registered terms,
-  // and in cycle 4 on the fresh ones, where only the bits that pick the direct
-  // job and read are kept, so that those leave cycle 5 straight from flops.
+  // The plan for one lookup result, worked out in cycle 4 on the fresh terms
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic decision_t plan(lookup_stage_t lookup, decide_in_t tracker,
                                      plan_terms_t terms);
@@ -518,13 +511,17 @@ module sph_decide
     return decision;
   endfunction
 
-  // Cycle 5
+  // Terms and plans with and without this cycle's absorb. The plan fans out
+  // to every tracker's entry, owed answers and jobs, so it is registered here
+  // and cycle 5 only fans it out. The terms are registered for the checks.
+  decision_t decision_q;
+
   assign terms_plain = plan_terms(lookup_d, tracker_in_plain);
   assign terms_absorbed = plan_terms(lookup_d, tracker_in_absorbed);
   assign terms_d = absorb_now ? terms_absorbed : terms_plain;
   assign early_plain = plan(lookup_d, tracker_in_plain, terms_plain);
   assign early_absorbed = plan(lookup_d, tracker_in_absorbed, terms_absorbed);
-  assign decision_o = plan(lookup_q, tracker_in_q, terms_q);
+  assign decision_o = decision_q;
 
   // Only the bits that pick the direct job and read are used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -547,9 +544,11 @@ module sph_decide
     if (!rst_ni) begin
       job_first_q  <= 1'b0;
       read_first_q <= 1'b0;
+      decision_q   <= '0;
     end else if (lk_valid_i) begin
       job_first_q  <= absorb_now ? job_first_absorbed : job_first_plain;
       read_first_q <= absorb_now ? read_first_absorbed : read_first_plain;
+      decision_q   <= absorb_now ? early_absorbed : early_plain;
     end
   end
 
@@ -580,6 +579,8 @@ module sph_decide
   `SPH_ASSERT_ONEHOT0(op_onehot_a, {terms_q.op_shared, terms_q.op_owned, terms_q.op_upgrade,
                                     terms_q.op_atomic, terms_q.op_io_read, terms_q.op_io_write},
                       clk_i, rst_ni)
+  `SPH_ASSERT(early_plan_a, valid_q |-> decision_q == plan(lookup_q, tracker_in_q, terms_q), clk_i,
+              rst_ni)
   `SPH_ASSERT(early_job_a, valid_q |-> job_first_q == (!decision_o.park && decision_o.job_a_valid),
               clk_i, rst_ni)
   // verilog_format: off
