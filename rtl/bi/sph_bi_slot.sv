@@ -119,6 +119,12 @@ module sph_bi_slot
   agent_vec_t listed;
   agent_vec_t absorb_bit;
   agent_vec_t plan_owed;
+  logic owner_kept_plain;
+  logic owner_kept_absorbed;
+  logic sharers_left_plain;
+  logic sharers_left_absorbed;
+  logic recall_planned;
+  logic other_planned;
   logic load;
   logic all_in;
   agent_vec_t owed;
@@ -167,6 +173,20 @@ module sph_bi_slot
     data_targets = recall_targets | ((other_op == SNP_RECOVER) ? other_targets : '0);
   end
 
+  // Whether any recall or other snoop is planned. The absorb of the victim
+  // answer's cycle comes late, so each flag is formed with and without it and
+  // the absorb picks one.
+  always_comb begin
+    owner_kept_plain = live.owner_valid && !absorbed_q[live.owner];
+    owner_kept_absorbed = owner_kept_plain && (absorb_agent_i != live.owner);
+    sharers_left_plain = (live.sharers & ~absorbed_q) != '0;
+    sharers_left_absorbed = (live.sharers & ~absorbed_q & ~(agent_vec_t'(1) << absorb_agent_i)) != '0;
+    recall_planned = vic_found_i && (live.kind != DIR_SHARED_ALL) &&
+        (absorb_valid_i ? owner_kept_absorbed : owner_kept_plain);
+    other_planned = vic_found_i && ((live.kind inside {DIR_COUNT, DIR_SHARED_ALL}) ||
+                                    (absorb_valid_i ? sharers_left_absorbed : sharers_left_plain));
+  end
+
   // Answers owed by the plan, formed so that an eviction absorbed in the
   // victim's answer cycle clears one bit last. Every agent of a count or
   // shared-all entry owes an answer, and an exact entry's holders owe one
@@ -184,28 +204,29 @@ module sph_bi_slot
   assign data_answer = data_valid_i && data_targets_q[data_agent_i];
 
   sph_snoop_collect u_collect (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .load_i          (load),
-      .go_i            (1'b0),
-      .go_owed_i       (1'b0),
-      .owed_i          (plan_owed),
-      .must_i          ('0),
-      .counted_i       ('0),
-      .holders_needed_i('0),
-      .rsp_valid_i     (rsp_valid_i),
-      .rsp_agent_i     (rsp_agent_i),
-      .rsp_holder_i    (rsp_state_i != ST_I),
-      .rsp_expected_o  (rsp_expected_o),
-      .data_valid_i    (data_answer),
-      .data_agent_i    (data_agent_i),
-      .data_expected_o (data_expected),
-      .evict_valid_i   (1'b0),
-      .evict_agent_i   ('0),
-      .evict_owes_o    (),
-      .owed_o          (owed),
-      .needed_in_o     (),
-      .all_in_o        (all_in)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .load_i              (load),
+      .go_i                (1'b0),
+      .go_owed_i           (1'b0),
+      .owed_i              (plan_owed),
+      .must_i              ('0),
+      .counted_i           ('0),
+      .holders_needed_i    ('0),
+      .rsp_valid_i         (rsp_valid_i),
+      .rsp_agent_i         (rsp_agent_i),
+      .rsp_holder_i        (rsp_state_i != ST_I),
+      .rsp_expected_o      (rsp_expected_o),
+      .data_valid_i        (data_answer),
+      .data_agent_i        (data_agent_i),
+      .data_expected_o     (data_expected),
+      .data_expected_held_o(),
+      .evict_valid_i       (1'b0),
+      .evict_agent_i       ('0),
+      .evict_owes_o        (),
+      .owed_o              (owed),
+      .needed_in_o         (),
+      .all_in_o            (all_in)
   );
 
   assign data_expected_o = data_expected && data_targets_q[data_agent_i];
@@ -253,8 +274,8 @@ module sph_bi_slot
         end
         if (vic_rsp_i) begin
           state_d = SLOT_SNOOP;
-          recall_pending_d = (recall_targets != '0);
-          other_pending_d = (other_targets != '0);
+          recall_pending_d = recall_planned;
+          other_pending_d = other_planned;
         end
       end
       SLOT_SNOOP: begin
@@ -359,6 +380,10 @@ module sph_bi_slot
   assign data_owed_o = wb_held_q ? (owed & data_targets_q) : '0;
 
   // Handshakes with the engine
+  `SPH_ASSERT(
+      planned_flags_a,
+      load |-> (recall_planned == (recall_targets != '0) && other_planned == (other_targets != '0)),
+      clk_i, rst_ni)
   `SPH_ASSERT(claim_done_when_waiting_a, claim_done_i |-> state_q == SLOT_CLAIM_WAIT, clk_i, rst_ni)
   `SPH_ASSERT(claim_take_when_asked_a, claim_take_i |-> claim_req_o, clk_i, rst_ni)
   `SPH_ASSERT(victim_take_when_asked_a, vic_take_i |-> vic_req_o, clk_i, rst_ni)

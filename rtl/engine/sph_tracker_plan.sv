@@ -151,6 +151,7 @@ module sph_tracker_plan
   logic       owner_evicted;
   logic       copy_evicted;
   logic       data_expected;
+  logic       data_expected_held;
   agent_vec_t owed;
   agent_vec_t data_from;
   agent_vec_t data_owed_q, data_owed_d;
@@ -203,28 +204,29 @@ module sph_tracker_plan
       (absorb_valid_i && owed[absorb_agent_i] && (absorb_agent_i == snoop_data_agent_i)));
 
   sph_snoop_collect u_collect (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .load_i          (load && !victim_i),
-      .go_i            (go_i),
-      .go_owed_i       (held_recover),
-      .owed_i          (decision_i.owed),
-      .must_i          (decision_i.must),
-      .counted_i       (decision_i.counted),
-      .holders_needed_i(decision_i.holders_needed),
-      .rsp_valid_i     (rsp_answer),
-      .rsp_agent_i     (rsp_agent_i),
-      .rsp_holder_i    (rsp_op_i == RIN_SNOOP_ACK && rsp_state_i != ST_I),
-      .rsp_expected_o  (rsp_expected),
-      .data_valid_i    (snoop_data_valid_i),
-      .data_agent_i    (snoop_data_agent_i),
-      .data_expected_o (data_expected),
-      .evict_valid_i   (evict_valid),
-      .evict_agent_i   (absorb_agent_i),
-      .evict_owes_o    (evict_owes),
-      .owed_o          (owed),
-      .needed_in_o     (needed_in_o),
-      .all_in_o        (all_in_o)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .load_i              (load && !victim_i),
+      .go_i                (go_i),
+      .go_owed_i           (held_recover),
+      .owed_i              (decision_i.owed),
+      .must_i              (decision_i.must),
+      .counted_i           (decision_i.counted),
+      .holders_needed_i    (decision_i.holders_needed),
+      .rsp_valid_i         (rsp_answer),
+      .rsp_agent_i         (rsp_agent_i),
+      .rsp_holder_i        (rsp_op_i == RIN_SNOOP_ACK && rsp_state_i != ST_I),
+      .rsp_expected_o      (rsp_expected),
+      .data_valid_i        (snoop_data_valid_i),
+      .data_agent_i        (snoop_data_agent_i),
+      .data_expected_o     (data_expected),
+      .data_expected_held_o(data_expected_held),
+      .evict_valid_i       (evict_valid),
+      .evict_agent_i       (absorb_agent_i),
+      .evict_owes_o        (evict_owes),
+      .owed_o              (owed),
+      .needed_in_o         (needed_in_o),
+      .all_in_o            (all_in_o)
   );
 
   // Agents whose answer may still be snoop-data. Only recall, copy and
@@ -455,6 +457,8 @@ module sph_tracker_plan
       end
     end
 
+    // The copy's owner clear reaches only the answered entry, which is kept
+    // when no plan loads, so it takes the held expectation
     if (snoop_data_valid_i) begin
       if (!data_expected) begin
         data_error = 1'b1;
@@ -463,9 +467,11 @@ module sph_tracker_plan
           mw_needed_d = 1'b1;
         end
         if (copy_evicted) begin
-          owner_clear   = 1'b1;
           write_entry_d = 1'b1;
         end
+      end
+      if (data_expected_held && copy_evicted) begin
+        owner_clear = 1'b1;
       end
     end
 
