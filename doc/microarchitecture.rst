@@ -202,11 +202,14 @@ Signal (at ``sph_hazard``)  Direction  Meaning
 ``slot_release_hid_i``
 ``handoff_valid_i``         in         Active tracker ``handoff_hid_i`` passes its line to
 ``handoff_hid_i``                      free done-ack entry ``handoff_to_i``.
-``handoff_to_i``
+``handoff_trackers_i``                 ``handoff_trackers_i`` is the same tracker one-hot,
+``handoff_to_i``                       zero without a hand-off.
 ``wake_valid_o``            out        A waiting tracker became active. At most one a cycle.
 ``wake_hid_o``
 ``e_busy_o``                out        Cycle 2 of an eviction: the line has an active tracker
-``e_active_hid_o``                     or slot, which absorbs it.
+``e_active_hid_o``                     or slot, which absorbs it. ``e_active_trackers_o``
+``e_active_trackers_o``                is that home id decoded to the trackers, taken from
+                                       the match vectors.
 ==========================  =========  =====================================================
 
 Ingress additions
@@ -356,7 +359,13 @@ Grants keep park entries, never trackers. ``sph_ingress_grant`` counts each
 agent's refusals whose retry has left (owed grants) and its grants not yet
 used by a resend (kept entries), with totals of both. A grant goes out in
 every cycle in which one is owed, an entry is neither parked nor kept, and the
-resend queue has room, round robin over the agents. A resend holding a grant
+resend queue has room, round robin over the agents. The round robin asks from
+a flag per agent that is kept in a register beside its count, and whether a
+grant goes out is read from the owed total, which is non-zero exactly when
+the round robin has a request. Both neighbours of every count are formed from
+its flops, so the grant only picks the count's next value. The tracker pick
+for lane R is formed both with and without the tracker that lane R takes in
+the cycle, and the take chooses between them. A resend holding a grant
 spends one kept entry whether it parks or goes straight on, and in the second
 case the entry is free at once for the next owed grant. A resend holding a
 grant but carrying an unused op code is dropped and logged like any other
@@ -392,7 +401,9 @@ otherwise any valid way. A way that is busy is never taken. Among the valid
 ways allowed, the bank takes the first one above the last victim it chose,
 wrapping around to the lowest, so with eight ways and way 5 taken last, the
 next victim among ways 2, 5 and 7 is way 7 and the one after that is way 2. A
-lookup that finds no way it may take returns ``park``.
+lookup that finds no way it may take returns ``park``. The lowest way of a
+mask (the hit, the free way and the victim) is found by a prefix fill, not by
+the carry chain of ``x & (~x + 1)``.
 
 A stashed I/O write looks up with ``stash`` set and ``alloc`` low. Its hit
 holds the hit way as every hit does. Its miss takes an invalid way that is not
@@ -712,7 +723,8 @@ absorbed in the cycle of the victim read's answer comes late, from the hazard
 unit's search behind a line release of the same cycle. The slot therefore
 forms the answers it owes as the entry's holders less the evictions absorbed
 before (every agent for count mode and shared-by-all), and that eviction
-clears its agent's bit last. The claim,
+clears its agent's bit last. Whether a recall or other snoop is still to go
+is formed both with and without that eviction, and the absorb picks one. The claim,
 victim read, write-back reservation and snoop job ports each serve one slot at
 a time through an ``sph_engine_arb``, the same round robin the trackers use. A
 refused request keeps the port, so its payload stays stable, and while it is
@@ -1059,7 +1071,10 @@ lowest free entry, and the side port the highest, where the side port serves
 copies and reservations in turn when both wait. The priority encoders look
 only at the entries that are free and not on offer, and an offer that is not
 taken stays where it is, so the takes of the cycle only steer the last muxes
-in front of the offer registers. With two or more entries free, lane E can
+in front of the offer registers. An offered entry takes its port's line in
+every cycle of the offer, taken or not, so the handshakes are off the wide
+enables of the line registers. Only a pending entry's line is ever read, and
+an offer is never pending. With two or more entries free, lane E can
 take one entry per cycle and the side port one more. When only one entry is
 free, it goes to lane E and the side port by turns: the turn passes once the
 offer is taken, or once it goes unused while the other side asks for an entry.
@@ -1399,7 +1414,9 @@ The table offers one entry to each link in every cycle, from the entries that
 will be free in that cycle: the data link gets the lowest free entry, the
 snoop link the highest when at least two are free, and the response link the
 lowest of the rest when at least three are free. The offers are registered,
-so a start never waits on the search. A message that has no name yet takes
+so a start never waits on the search. The data link's start comes late in the
+cycle and can only take its own offer, so the search runs once with that entry
+free and once without it, and the start picks the result. A message that has no name yet takes
 its link's offer as it starts (``dat_name_send``, ``rsp_name_send`` and the
 snoop unit's own send), and the tracker learns the name in that cycle. With no
 offer, the message names the tracker, which keeps the line until its own
@@ -1897,27 +1914,30 @@ Decision in cycles 4 and 5
 The lookup result used to be decoded, decided and loaded into all trackers in
 cycle 4. That path (snoop filter result register, a 64-way select of the
 tracker's inputs, the directory decode, the decision and the fan-out to every
-tracker) did not fit. ``sph_decide`` now does the first half in cycle 4. It
+tracker) did not fit. ``sph_decide`` now does the decision in cycle 4. It
 selects the named tracker's inputs, decodes the directory field, takes out the
-evictions that tracker absorbed, and registers the terms the plan is built from
+evictions that tracker absorbed, works out the terms the plan is built from
 (the live entry, the requester and owner bits, the other sharers, count mode and
-whether the requester is alone or upgrades in place). In cycle 5 it only picks
-the plan, which is fanned out to the trackers and loaded by the named one at the
-end of the cycle.
+whether the requester is alone or upgrades in place) and the plan, and
+registers the plan. In cycle 5 the plan is only fanned out to the trackers and
+loaded by the named one at the end of the cycle.
+
+The snoop filter registers the result's home id also as a one-hot vector of
+trackers, and the tracker's inputs are picked by that vector.
 
 Two things can reach the tracker in cycle 4, after its inputs were selected and
 before it sees the decision. An eviction absorbed in that cycle is folded into
 the selected inputs exactly as the tracker counts it, and a wake of the
-lookup's bank in that cycle is folded into ``wake_seen``.
+lookup's bank in that cycle is folded into ``wake_seen``. The absorb's match
+comes late, so the terms, the plan and the first job and read flags are worked
+out both with and without the eviction, and the match picks one set.
 
 The first snoop job and the memory read of the decision do not wait for the
 tracker. They are offered straight to the snoop unit and the memory master in
 cycle 5 whenever the port is ready and holds no stalled grant. The job is the
 priority requester of the job arbiter, and the read goes ahead of the read
-port's held register. Whether there is such a job or read is already worked
-out in cycle 4 (the plan is also run there on the fresh terms, and synthesis
-keeps only those two bits of it), so the offer leaves cycle 5 straight from
-flops. If the port is busy, the tracker loads the job or read as pending and
+port's held register. Whether there is such a job or read is registered in
+cycle 4 beside the plan, so the offer leaves cycle 5 straight from flops. If the port is busy, the tracker loads the job or read as pending and
 requests it through the round robin like any other.
 
 Every other memory read goes through one register. The read arbiter picks a
@@ -1940,9 +1960,9 @@ Cycle  Step
 3      ARVALID of the speculative read. RAM data out, tag compare, result
        registered
 4      Tracker inputs selected, directory decoded, absorbed evictions taken
-       out, plan terms registered
-5      Plan picked and loaded into the tracker. First snoop job or memory
-       read accepted on the direct path
+       out, plan worked out and registered
+5      Plan loaded into the tracker. First snoop job or memory read accepted
+       on the direct path
 6      First snoop flit, or ARVALID of a normal read
 =====  =====================================================================
 
@@ -1986,6 +2006,9 @@ these ways:
   so the holder count's add is not behind the go.
 - ``sph_snoop_collect`` picks each owed bit from the decision and from its
   register before the load select, instead of indexing the selected vector.
+  It also gives the snoop data's expectation as it is without a load, which is
+  what the live entry's owner clear uses, and forms the holder count of a load
+  and of the held plan apart, so the load picks last.
 - The vector of agents whose snoop data a tracker takes (``trk_data_owed_o``)
   is a register of its own in ``sph_tracker_plan``, so the ingress's select of
   one tracker's vector and one agent's bit starts at flops.
@@ -1994,6 +2017,19 @@ these ways:
   flops in front of the stash snoop's request. The tracker offers the stash
   snoop as its job once the plan's jobs are out, whether or not the target
   still owes, and only the request waits for that answer.
+- The answers, snoop data and absorbed evictions reach the trackers with their
+  home id decoded to a one-hot vector of trackers. The ingress queues each
+  answer with its vector and registers one beside the snoop data, and the
+  hazard unit gives the absorb's vector from its match vectors, so no tracker
+  compares a home id.
+- An absorbed eviction is judged by the held owed vector wherever the decision
+  cannot load in the same cycle: in the answered live entry, which is only
+  kept when no plan loads, and in the flags that the state machine reads past
+  the decision. The decision's owed vector then reaches only the deferred
+  removal and the write flag.
+- A memory read is still outstanding in the cycle of its ``rd_done``, so the
+  slot's readiness for a completion does not look at ``rd_done``, and the
+  memory master's done reaches only the slot's own flags.
 
 The absorb error cause is written out in the same way, so that the late answer
 flags pass through only a few gates to it.
@@ -2006,7 +2042,10 @@ the lowest masked request, or the lowest request when none is masked. The
 lowest set bit and the new mask both come from a prefix fill of the request
 vector (``x | x << 1``, ``x | x << 2`` and so on), which takes log2(N) gate
 levels where ``x & (~x + 1)`` would build a carry chain through all N bits. The
-grant is one-hot, and the index output is an OR of the set positions. The mask
+grant is the lowest set bit of the 2N-bit vector that places the masked
+requests below all requests, so no select by the masked requests' OR follows
+the fill. The grant is one-hot, and the index output is an OR of the set
+positions. The mask
 moves only in a cycle with ``update_i`` set, so its user decides which grants
 count as served.
 
@@ -2032,7 +2071,11 @@ ports, therefore only feeds that flop, the hold and ``accept_o``.
 
 The priority requester is the direct path described above. It asks through
 ``priority_valid_i`` alone and need not be among the requests, and
-``index_o`` names the round robin's or the held grant only. The snoop job port
+``index_o`` names the round robin's or the held grant only. ``pick_o`` is that
+grant one-hot, and every port picks its payload with it by an AND-OR select
+rather than by the index, so the encode and the decode are off the paths from
+the arbiters. The ports pass the completion's vector on to the response router,
+which marks the fill's tracker with it. The snoop job port
 selects the direct job by its own valid, so the port's ready reaches neither
 the round robin nor the index of the payload mux. The read port's arbiter has
 no priority requester. Its ``ready_i`` is the load of the held read register,
@@ -2069,7 +2112,9 @@ Shared blocks
 ``sph_fifo`` keeps its head entry in an output register, so ``data_o`` leaves
 from a flop and the consumer's path has no read mux in it. The head is refilled
 from the entry behind it, or from the pushed data when that entry arrives in the
-same cycle.
+same cycle. An empty FIFO's head takes the input in every cycle, pushed or not,
+so the push, which is often a late handshake, does not select the head's input.
+``data_o`` has no meaning while the FIFO is empty.
 
 A FIFO pointer wraps at ``DEPTH - 1``, and a FIFO or RAM whose depth is not a
 power of two reads its array through a compare of the address with each index.
