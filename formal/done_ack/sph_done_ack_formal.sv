@@ -103,6 +103,12 @@ module sph_done_ack_formal
   assign snp_take = snp_send_i && snp_name_valid;
 
   /* verilator lint_off PINCONNECTEMPTY */
+  // Home ids past the last entry reach the table as unused, as the tracker
+  // array marks them, and name no entry of the model
+  logic ack_past_table;
+
+  assign ack_past_table = int'(ack_entry_i) >= E;
+
   sph_done_ack u_done_ack (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -130,7 +136,7 @@ module sph_done_ack_formal
       .handoff_way_valid_i(handoff_way_valid_i),
       .handoff_way_i      (way_t'(line_of[handoff_entry_i])),
       .ack_valid_i        (ack_valid_i),
-      .ack_unused_i       (1'b0),
+      .ack_unused_i       (ack_past_table),
       .ack_entry_i        (ack_entry_i),
       .ack_op_i           (ack_op_i),
       .ack_agent_i        (ack_agent_i),
@@ -155,8 +161,8 @@ module sph_done_ack_formal
   // stray and must change nothing
   logic owed_ack;
 
-  assign owed_ack = ack_valid_i && ack_op_i == RIN_DONE_ACK && named_q[ack_entry_i] &&
-      ack_agent_i == agent_of[ack_entry_i];
+  assign owed_ack = ack_valid_i && !ack_past_table && ack_op_i == RIN_DONE_ACK &&
+      named_q[ack_entry_i] && ack_agent_i == agent_of[ack_entry_i];
 
   logic released[E];
   logic written[E];
