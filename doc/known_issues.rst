@@ -270,21 +270,27 @@ measured it.
        its case is not reached.
    * - An unexpected answer can still corrupt a line or lose a record when
        an agent breaks the rules in a burst. A recall, copy or recover
-       target of a tracker whose snoop-data starts one to four cycles ahead
-       of its snoop-ack at an idle data link gets the packet into the
-       tracker's data slot, and the transaction uses it although the packet
-       is logged as unexpected. An atomic then works on the packet's data,
-       so ``stray_recall_data_tracker`` (first beat two cycles before the
-       snoop-ack) fails on both builds. In a slot's recover, the first M or O
-       packet that the entry takes can shut out the owner's data.
+       target of a tracker whose snoop-data has its first beat three or four
+       cycles ahead of its snoop-ack at an idle data link gets the packet
+       into the tracker's data slot, and the transaction uses it although
+       the packet is logged as unexpected. With the first beat five or more
+       cycles ahead, the packet is the answer and the snoop-ack is logged, so
+       an atomic whose tracker took the agent's flush earlier works on the
+       packet's older data (``stray_recall_data_tracker`` with ``+ACK_GAP=5``,
+       not in the test list). In a slot's recover, the first M or O packet
+       that the entry takes can shut out the owner's data.
        Back-to-back response errors for slots can overwrite a held data
        error, and a second bad answer to a tracker whose error is still
        pending is not logged.
      - Each needs an agent that breaks the agent rules twice within a few
-       cycles. The tracker case needs either the ingress to hold a snoop-ack
-       back while snoop data of the same agent and home id is on its way to
-       the engine, on the response path that feeds every tracker, or the
-       tracker to take such data as the agent's answer.
+       cycles. The ingress refuses the packet when the snoop-ack leaves the
+       response buffer in the packet's start cycle or the next, which is as
+       late as it can see before the beats are written. A later snoop-ack
+       needs either the ingress to drop it while the packet is on its way to
+       the tracker, on the response path that feeds every tracker, or the
+       tracker to take the packet as the agent's answer. The atomic case
+       needs the tracker to refuse snoop data from an owner whose flush it
+       took.
    * - A tracker's protocol-error record reads the tracker's line when the
        engine takes the record, not when the answer arrived. If the record
        waits behind other errors while the tracker frees and takes a new

@@ -250,6 +250,22 @@ lone or wrong second beat is logged with the line of the flit at the head. An
 absorbed flush for a slot goes to memory through its own write-back entry and
 is not written to the data buffer.
 
+A tracker counts a snoop-ack or forward-done in the cycle in which it leaves
+the response link buffer, and the agent's bit falls in the next cycle. A
+packet reaches the tracker three cycles after its start, when both beats are
+already in the data slot. The ingress therefore also refuses a packet to a
+tracker when a snoop-ack or forward-done of the same agent and home id leaves
+the response buffer in the packet's start cycle, or reaches the response port
+in that cycle and leaves in the next. The compare with the port feeds only
+flops. For example, at an idle data link a packet whose first beat arrives in
+cycle c starts in c+2, and it is refused when the agent's snoop-ack arrived in
+c+2 or earlier. A snoop-ack that arrives in c+3 or c+4 leaves while the packet
+is on its way, so the tracker counts the snoop-ack and logs the packet,
+although the packet's beats are in the data slot (a known issue). Slots do not
+look at the response link. A slot counts such a snoop-ack, and an M or O
+packet, which is in the write-back entry already, goes to memory once (see
+Write-back buffer).
+
 ==========================================  =========  ==============================================
 Signal (at ``sph_ingress``)                 Direction  Meaning
 ==========================================  =========  ==============================================

@@ -1764,7 +1764,15 @@ and flushes with a foreign second beat back to back, and every one must be
 logged with its agent and line. The model's done-ack entries take and give up
 lines during the random phases, and snoop data naming an entry or an unused
 home id, there and in a directed case, must be logged with the entry's line,
-which is zero for a free entry and an unused id. A directed part then fills
+which is zero for a free entry and an unused id. The model's trackers drop an
+agent from their owed-data vectors a cycle after its snoop-ack or
+forward-done leaves the response buffer, and a packet to a tracker must be
+dropped when such an answer of its agent leaves in the packet's start cycle or
+reaches the port in it. A directed case sends the snoop-ack 0 to 3 cycles
+after the packet's first beat, and forward-done, done-ack, stash-accept,
+another agent's snoop-ack and one naming another home id in the window,
+where only the first three snoop-acks and the forward-dones drop the packet.
+A directed part then fills
 the trackers and the park with long holds, sends four more requests, which
 are refused, and lets the agents resend only after the park has drained, so
 the resends go straight to trackers. At the end as many requests as trackers and park

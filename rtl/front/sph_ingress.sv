@@ -171,6 +171,8 @@ module sph_ingress
   tracker_t snp_tracker;
   line_addr_t [2**HID_W-1:0] home_line;
   logic snp_in_flight;
+  logic snp_answer_now;
+  logic snp_answer_next;
   logic snp_slot_owed;
   logic snp_slot_stray;
   logic snp_tracker_owed;
@@ -463,9 +465,25 @@ module sph_ingress
   assign snp_tracker = tracker_t'(dat_head.hid);
   assign snp_in_flight = (snp_done_q || snoop_data_valid_o) && snp_header_q.hid == dat_head.hid &&
       snp_header_q.agent == dat_head.src;
+
+  // A tracker counts the agent's snoop-ack or forward-done in the cycle it
+  // leaves the response buffer, and its vector shows it a cycle later. The
+  // packet only reaches the tracker three cycles after its start, when its
+  // beats are already in the data slot, so we drop it if that answer leaves
+  // now or arrives now and leaves next cycle. The port compare goes only
+  // into flops. Slots keep such a packet, because a slot treats its entry as
+  // written by any M or O packet of a recall or recover target and sends it
+  // to memory once.
+  assign snp_answer_now = rsp_in_valid_o && rsp_in_o.op inside {RIN_SNOOP_ACK, RIN_FWD_DONE} &&
+      rsp_in_o.hid == dat_head.hid && rsp_in_o.src == dat_head.src;
+  assign snp_answer_next = rsp_in_valid_i && link_up_i &&
+      rsp_in_flit_i.op inside {RIN_SNOOP_ACK, RIN_FWD_DONE} &&
+      rsp_in_flit_i.hid == dat_head.hid && rsp_in_flit_i.src == dat_head.src;
+
   assign snp_slot_owed = slot_data_owed_i[snp_slot][dat_head.src] && !snp_in_flight;
   assign snp_slot_stray = hid_is_slot(dat_head.hid) && !snp_slot_owed;
-  assign snp_tracker_owed = trk_data_owed_i[snp_tracker][dat_head.src] && !snp_in_flight;
+  assign snp_tracker_owed = trk_data_owed_i[snp_tracker][dat_head.src] && !snp_in_flight &&
+      !snp_answer_now && !snp_answer_next;
   assign snp_tracker_stray = hid_is_tracker(dat_head.hid) && !snp_tracker_owed;
 
   assign snp_start_error = snp_start && (dat_head.hid >= hid_t'(DONE_ACK_HID_BASE) ||

@@ -70,6 +70,24 @@ module tb_ingress;
     wb_t    wb_entry;
   } snoop_rec_t;
 
+  // Snoop data packet to a tracker or slot in the link buffer, decided when it
+  // starts
+  typedef struct {
+    dat_in_flit_t beat;
+    snoop_rec_t   rec;
+  } link_packet_t;
+
+  // Response flit sent against agent 2's packet to a tracker: its op and
+  // sender, whether it names another home id, its gap in cycles to the
+  // packet's first beat, and whether the packet must be dropped
+  typedef struct {
+    rin_op_e     op;
+    agent_t      src;
+    bit          other_hid;
+    int unsigned gap;
+    bit          dropped;
+  } race_t;
+
   logic clk;
   logic rst_n;
   logic link_up;
@@ -313,6 +331,7 @@ module tb_ingress;
   snoop_rec_t snoop_expect_q[$];
   snoop_rec_t buffer_expect_q[$];
   snoop_rec_t slot_wb_expect_q[$];
+  link_packet_t snoop_link_q[$];
   bit flush_beat1_due;
   bit slot_beat1_due;
   wb_t flush_wb_entry;
@@ -328,10 +347,15 @@ module tb_ingress;
   int unsigned n_rmw, n_dropack, n_snoop, n_rsp, n_slot_writes, n_io;
   int unsigned n_claims, n_claims_busy, n_stalls, n_slot_absorb, n_slot_snoop, n_slot_dirty;
   int unsigned n_bad_snoop, n_first_done_ack_snoop, n_slot_wakes, n_slot_stray, n_slot_repeat;
-  int unsigned n_trk_snoop, n_trk_stray, n_trk_repeat;
+  int unsigned n_trk_snoop, n_trk_stray, n_trk_repeat, n_trk_answer_race;
   int unsigned n_atomic, n_io_read_spec, n_io_wait, n_evict_events, n_bad_op;
   int unsigned n_parked, n_kept_parked, n_kept_straight, n_pass, n_io_turn, n_park_peak;
   int unsigned n_bad_resend;
+  int unsigned tracker_start_cycle;
+
+  // Response flit that leaves the link buffer in this cycle, driven a cycle ago
+  logic rsp_leaving_valid;
+  rsp_in_flit_t rsp_leaving;
   int unsigned n_stash_lookups, n_stash_woken, n_stash_spec, n_stash_full, n_spec_off;
 
   // Link requests in arrival order, and those passed by a later one, which
@@ -505,9 +529,9 @@ module tb_ingress;
         end
         rec = '{hid: beat.hid, state: beat.state, beat0: beat.data, beat1: ~beat.data, wb_entry: '0};
         if (hid_is_tracker(beat.hid)) begin
-          tracker_snoop_data(beat, rec);
+          queue_snoop_packet(beat, rec);
         end else if (hid_is_slot(beat.hid)) begin
-          slot_snoop_data(beat, rec);
+          queue_snoop_packet(beat, rec);
         end else begin
           unowned_snoop_data(beat);
         end
@@ -551,9 +575,10 @@ module tb_ingress;
   // Snoop data to a slot is taken only from an agent that the slot owes and
   // that has no packet taken on the way, and is otherwise dropped and logged
   // with the slot's line (zero for a free slot)
-  function automatic void slot_snoop_data(dat_in_flit_t beat, snoop_rec_t rec);
+  function automatic void slot_snoop_data(link_packet_t packet);
+    dat_in_flit_t beat = packet.beat;
+    snoop_rec_t rec = packet.rec;
     int i = int'(beat.hid) - SLOT_HID_BASE;
-    slot[i].queued++;
     if (slot[i].busy && slot[i].owes[beat.src] && !slot[i].pending[beat.src]) begin
       slot[i].owed++;
       slot[i].pending[beat.src] = 1'b1;
@@ -567,22 +592,39 @@ module tb_ingress;
     end
   endfunction
 
+  function automatic void queue_snoop_packet(dat_in_flit_t beat, snoop_rec_t rec);
+    if (hid_is_slot(beat.hid)) slot[int'(beat.hid)-SLOT_HID_BASE].queued++;
+    else trk[int'(beat.hid)].queued++;
+    snoop_link_q.push_back('{beat: beat, rec: rec});
+  endfunction
+
+  function automatic bit answers(logic valid, rsp_in_flit_t rsp, dat_in_flit_t beat);
+    return valid && rsp.op inside {RIN_SNOOP_ACK, RIN_FWD_DONE} && rsp.hid == beat.hid &&
+        rsp.src == beat.src;
+  endfunction
+
   // Snoop data to a tracker is written to its data slot only from an agent
   // that the tracker takes data from and that has no packet taken on the way,
   // and is otherwise dropped and logged once with the tracker's line (zero for
-  // a free tracker)
-  function automatic void tracker_snoop_data(dat_in_flit_t beat, snoop_rec_t rec);
+  // a free tracker). The tracker's vector drops the agent a cycle after its
+  // snoop-ack or forward-done leaves the link buffer, and a packet that starts
+  // as that answer leaves, or as it arrives, is dropped as well.
+  function automatic void tracker_snoop_data(link_packet_t packet);
+    dat_in_flit_t beat = packet.beat;
     int t = int'(beat.hid);
-    trk[t].queued++;
-    if (trk[t].busy && trk[t].owes[beat.src] && !trk[t].pending[beat.src]) begin
+    bit race;
+    race = answers(rsp_leaving_valid, rsp_leaving, beat) ||
+        answers(rsp_in_valid, rsp_in_flit, beat);
+    if (trk[t].busy && trk[t].owes[beat.src] && !trk[t].pending[beat.src] && !race) begin
       trk[t].owed++;
       trk[t].pending[beat.src] = 1'b1;
-      buffer_expect_q.push_back(rec);
-      snoop_expect_q.push_back(rec);
+      buffer_expect_q.push_back(packet.rec);
+      snoop_expect_q.push_back(packet.rec);
       n_trk_snoop++;
     end else begin
       err_expect_q.push_back('{agent: beat.src, line: trk[t].busy ? trk[t].req.line : '0});
       n_trk_stray++;
+      if (trk[t].busy && trk[t].owes[beat.src] && !trk[t].pending[beat.src]) n_trk_answer_race++;
     end
   endfunction
 
@@ -644,6 +686,8 @@ module tb_ingress;
   // Inputs for the coming cycle
   task automatic drive();
     int ready[$];
+    rsp_leaving_valid = rsp_in_valid;
+    rsp_leaving = rsp_in_flit;
     req_valid = 1'b0;
     dat_in_valid = 1'b0;
     rsp_in_valid = 1'b0;
@@ -724,15 +768,22 @@ module tb_ingress;
     tracker_t  t;
     cam_line_t line;
 
-    // snoop data to a slot leaves the link buffer, and a repeat of a taken
-    // packet that the slot's vector does not show yet
-    if (dut.snp_start && hid_is_slot(dut.dat_head.hid)) begin
-      slot[int'(dut.dat_head.hid)-SLOT_HID_BASE].queued--;
-      if (dut.snp_in_flight) n_slot_repeat++;
-    end
-    if (dut.snp_start && hid_is_tracker(dut.dat_head.hid)) begin
-      trk[int'(dut.dat_head.hid)].queued--;
-      if (dut.snp_in_flight) n_trk_repeat++;
+    // snoop data to a tracker or slot leaves the link buffer, and a repeat of
+    // a taken packet that the vector does not show yet
+    if (dut.snp_start && (hid_is_slot(dut.dat_head.hid) || hid_is_tracker(dut.dat_head.hid))) begin
+      if (snoop_link_q.size() == 0 || snoop_link_q[0].beat.hid != dut.dat_head.hid ||
+          snoop_link_q[0].beat.src != dut.dat_head.src) begin
+        fail("snoop data started out of order");
+      end else if (hid_is_slot(dut.dat_head.hid)) begin
+        slot[int'(dut.dat_head.hid)-SLOT_HID_BASE].queued--;
+        if (dut.snp_in_flight) n_slot_repeat++;
+        slot_snoop_data(snoop_link_q.pop_front());
+      end else begin
+        trk[int'(dut.dat_head.hid)].queued--;
+        if (dut.snp_in_flight) n_trk_repeat++;
+        tracker_start_cycle = cycle;
+        tracker_snoop_data(snoop_link_q.pop_front());
+      end
     end
     if (dut.snp_start && hid_is_done_ack(dut.dat_head.hid)) begin
       done_ack_queued[int'(dut.dat_head.hid)-DONE_ACK_HID_BASE]--;
@@ -985,6 +1036,12 @@ module tb_ingress;
       else void'(rsp_expect_q.pop_front());
     end
 
+    // a tracker's vector drops the agent of any snoop-ack or forward-done
+    if (rsp_leaving_valid && rsp_leaving.op inside {RIN_SNOOP_ACK, RIN_FWD_DONE} &&
+        hid_is_tracker(rsp_leaving.hid)) begin
+      trk[int'(rsp_leaving.hid)].owes[rsp_leaving.src] = 1'b0;
+    end
+
     // control stream
     if (ctl_valid && ctl_ready) begin
       unique case (ctl.op)
@@ -1184,6 +1241,7 @@ module tb_ingress;
     req_valid = 1'b0;
     dat_in_valid = 1'b0;
     rsp_in_valid = 1'b0;
+    rsp_leaving_valid = 1'b0;
     io_valid = 1'b0;
     release_valid = 1'b0;
     slot_release_valid = 1'b0;
@@ -1210,6 +1268,7 @@ module tb_ingress;
     snoop_expect_q.delete();
     buffer_expect_q.delete();
     slot_wb_expect_q.delete();
+    snoop_link_q.delete();
     absorb_age.delete();
     absorb_hid_q.delete();
     flush_beat1_due = 1'b0;
@@ -1535,8 +1594,8 @@ module tb_ingress;
     beat = data_flit(DIN_SNOOP_DATA, agent, pool[0], 1'b0);
     beat.hid = hid_t'(SLOT_HID_BASE + slot_index);
     beat.state = state;
-    slot_snoop_data(beat, '{hid: beat.hid, state: state, beat0: beat.data, beat1: ~beat.data,
-                            wb_entry: '0});
+    queue_snoop_packet(beat, '{hid: beat.hid, state: state, beat0: beat.data, beat1: ~beat.data,
+                               wb_entry: '0});
     dat_send_q.push_back(beat);
     beat.beat = 1'b1;
     beat.data = ~beat.data;
@@ -1627,7 +1686,7 @@ module tb_ingress;
     beat = data_flit(DIN_SNOOP_DATA, agent, pool[0], 1'b0);
     beat.hid = hid_t'(tracker);
     beat.state = state;
-    tracker_snoop_data(beat, '{hid: beat.hid, state: state, beat0: beat.data, beat1: ~beat.data,
+    queue_snoop_packet(beat, '{hid: beat.hid, state: state, beat0: beat.data, beat1: ~beat.data,
                                wb_entry: '0});
     dat_send_q.push_back(beat);
     beat.beat = 1'b1;
@@ -1635,24 +1694,49 @@ module tb_ingress;
     dat_send_q.push_back(beat);
   endfunction
 
-  // Snoop data naming a busy tracker that takes data from agent 2 only: a
-  // packet from agent 3, agent 2's packet with a repeat right behind it, a
-  // later one from agent 2, and one once the tracker is free. The packets name
-  // another line than the tracker's. Only agent 2's first packet is written to
-  // the data slot, and every other one is dropped and logged once, with the
-  // tracker's line while it is busy and line zero while it is free.
+  // Response flits against agent 2's packet to a tracker that takes data from
+  // agents 2 and 4, each reaching the port a given number of cycles after the
+  // packet's first beat. At a quiet link the packet starts two cycles after its
+  // first beat. The tracker counts a snoop-ack or forward-done as it leaves
+  // the link buffer, and the packet must then not reach its data slot. The
+  // answer leaves in the cycle before the start (the tracker's vector shows
+  // it), in the start cycle, or in the cycle after it (it is on the port at
+  // the start). An answer that leaves two cycles after the start, other
+  // response ops, another agent's answer and an answer to another home id
+  // leave the packet to the tracker.
+  race_t answer_races[$] = '{
+      '{RIN_SNOOP_ACK, 2, 0, 0, 1},
+      '{RIN_SNOOP_ACK, 2, 0, 1, 1},
+      '{RIN_SNOOP_ACK, 2, 0, 2, 1},
+      '{RIN_FWD_DONE, 2, 0, 1, 1},
+      '{RIN_FWD_DONE, 2, 0, 2, 1},
+      '{RIN_SNOOP_ACK, 2, 0, 3, 0},
+      '{RIN_DONE_ACK, 2, 0, 1, 0},
+      '{RIN_STASH_ACCEPT, 2, 0, 2, 0},
+      '{RIN_SNOOP_ACK, 4, 0, 1, 0},
+      '{RIN_SNOOP_ACK, 2, 1, 2, 0}
+  };
+
+  // Snoop data naming a busy tracker. It first takes data from agents 2 and 4,
+  // and agent 2's packets meet the response flits of answer_races. It then
+  // takes data from agent 2 only, and gets a packet from agent 3, agent 2's
+  // packet with a repeat right behind it, a later one from agent 2, and one
+  // once the tracker is free. The packets name another line than the
+  // tracker's. Of these only agent 2's first packet is written to the data
+  // slot, and every other one is dropped and logged once, with the tracker's
+  // line while it is busy and line zero while it is free.
   task automatic tracker_data_checks();
     req_flit_t flit;
     int tracker;
     int unsigned waited;
-    int unsigned stray_before, taken_before, repeat_before;
+    int unsigned stray_before, taken_before, repeat_before, race_before;
+    rsp_in_flit_t rsp;
+    int unsigned first_beat;
+    string what;
     pct_send = 100;
     pct_lane_ready = 100;
     pct_ctl_ready = 100;
     pct_claim = 0;
-    stray_before = n_trk_stray;
-    taken_before = n_trk_snoop;
-    repeat_before = n_trk_repeat;
     for (int t = 0; t < NUM_TRACKERS; t++) begin
       if (trk[t].busy || trk[t].queued != 0) fail($sformatf("tracker %0d busy at a quiet front end", t));
     end
@@ -1678,6 +1762,49 @@ module tb_ingress;
       fail("no tracker was allocated");
       return;
     end
+
+    // answers against agent 2's packets
+    race_before = n_trk_answer_race;
+    foreach (answer_races[i]) begin
+      what = $sformatf("%s from agent %0d, %0d cycles after the first beat%s",
+                       answer_races[i].op.name(), answer_races[i].src, answer_races[i].gap,
+                       answer_races[i].other_hid ? ", to another home id" : "");
+      stray_before = n_trk_stray;
+      taken_before = n_trk_snoop;
+      trk[tracker].owes = (agent_vec_t'(1) << 2) | (agent_vec_t'(1) << 4);
+      rsp = '0;
+      rsp.op = answer_races[i].op;
+      rsp.src = answer_races[i].src;
+      rsp.hid = answer_races[i].other_hid ? hid_t'(tracker ^ 1) : hid_t'(tracker);
+      rsp.state = ST_I;
+      send_tracker_packet(tracker, agent_t'(2), ST_M);
+      first_beat = cycle;
+      for (int unsigned k = 0; k < answer_races[i].gap + 16; k++) begin
+        if (k == answer_races[i].gap) rsp_send_q.push_back(rsp);
+        step();
+      end
+      check_errors_done();
+      if (snoop_expect_q.size() != 0 || buffer_expect_q.size() != 0) begin
+        fail($sformatf("%s: packet left over", what));
+      end
+      if (tracker_start_cycle != first_beat + 2) begin
+        fail($sformatf("%s: the packet started %0d cycles after its first beat", what,
+                       tracker_start_cycle - first_beat));
+      end
+      if (n_trk_stray - stray_before != int'(answer_races[i].dropped) ||
+          n_trk_snoop - taken_before != int'(!answer_races[i].dropped)) begin
+        fail($sformatf("%s: %0d dropped, %0d written", what, n_trk_stray - stray_before,
+                       n_trk_snoop - taken_before));
+      end
+    end
+    if (n_trk_answer_race - race_before != 4) begin
+      fail($sformatf("%0d packets dropped for an answer in their start window",
+                     n_trk_answer_race - race_before));
+    end
+
+    stray_before = n_trk_stray;
+    taken_before = n_trk_snoop;
+    repeat_before = n_trk_repeat;
     trk[tracker].owes = agent_vec_t'(1) << 2;
     step();
     send_tracker_packet(tracker, agent_t'(3), ST_M);
@@ -1827,6 +1954,7 @@ module tb_ingress;
     io_req = '0;
     req_valid = 0;
     rsp_in_valid = 0;
+    rsp_leaving_valid = 0;
     dat_in_valid = 0;
     req_flit = '0;
     rsp_in_flit = '0;
@@ -2015,8 +2143,8 @@ module tb_ingress;
     $display("slot snoop data %0d (to write-back %0d), refused home ids %0d (first done-ack id %0d)",
              n_slot_snoop, n_slot_dirty, n_bad_snoop, n_first_done_ack_snoop);
     $display("slot snoop data dropped %0d (repeats in flight %0d)", n_slot_stray, n_slot_repeat);
-    $display("tracker snoop data %0d, dropped %0d (repeats in flight %0d)", n_trk_snoop,
-             n_trk_stray, n_trk_repeat);
+    $display("tracker snoop data %0d, dropped %0d (repeats in flight %0d, answers at the start %0d)",
+             n_trk_snoop, n_trk_stray, n_trk_repeat, n_trk_answer_race);
     if (n_retry == 0 || n_resent == 0 || n_wait == 0 || n_woken == 0 || n_absorb == 0 ||
         n_rmw == 0 || n_snoop == 0 || n_io == 0 || n_claims == 0 || n_claims_busy == 0 ||
         n_stalls == 0 || n_slot_absorb == 0 || n_slot_wakes == 0 || n_slot_dirty == 0 ||
@@ -2026,7 +2154,7 @@ module tb_ingress;
         n_park_peak != PARK_ENTRIES || (PARK_ENTRIES > 32 && n_pass == 0) ||
         n_stash_lookups == 0 || n_stash_woken == 0 || n_stash_spec == 0 || n_stash_full == 0 ||
         n_spec_off == 0 || n_slot_stray == 0 || n_slot_repeat == 0 || n_trk_snoop == 0 ||
-        n_trk_stray == 0 || n_trk_repeat == 0) begin
+        n_trk_stray == 0 || n_trk_repeat == 0 || n_trk_answer_race == 0) begin
       fail("a cover point was not reached");
     end
     if (req_credits != REQ_LINK_DEPTH || dat_credits != DAT_LINK_DEPTH ||
