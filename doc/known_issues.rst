@@ -163,18 +163,20 @@ measured it.
      - Both come from storing each read's write-back compare in the AR queue
        to shorten the read port's first cycle. ``throughput_uniform`` still
        reaches 0.500 a cycle with AXI R busy in every cycle.
-   * - Before repair, synthesis misses 2083 ps by 188.6 ps on the large
-       build (a tracker's stash target into the snoop unit's head, and the
-       release stage's home id into a back-invalidation slot's owed answers)
-       and by 83.7 ps on the small one, on revision 2fd6c93 (``make
-       synth``). The stash revision 4234f8b had 147.2 ps and 71.8 ps. After
-       repair both builds meet the clock (+3.3 ps and +8.6 ps), and the small
-       build's layout meets setup and hold.
-     - Each change draws the cell mapping anew. On revision 14b7cbb, before
-       the check of a tracker's owed snoop data, the same run gave 144.9 ps
-       and 119.0 ps, so the paths move by tens of picoseconds from one
-       revision to the next. No RTL change was tried on these paths, which
-       have stood through more than two rounds since release 1.0.
+   * - Before repair, synthesis misses 2083 ps by 58.1 ps on the large
+       build (the error log's valid flags into its overflow count) and by
+       14.4 ps on the small one (the response buffer's head into a tracker's
+       state), on revision 4978c74 (``make synth``). After repair both builds
+       meet the clock, but the small build's estimate fell from +8.6 ps on
+       revision 2fd6c93 to +3.0 ps (+4.1 ps large, against +3.3 ps).
+     - Synthesis repairs until its estimate is just met, so the figure after
+       repair lands a few picoseconds above zero wherever the worst path
+       ends. Two rounds of RTL changes on the paths listed on 2fd6c93 and on
+       the merged tree gave small-build estimates between +1.0 ps and
+       +18.2 ps from run to run, with the worst path in a different unit
+       each time. One intermediate tree without the later stray-data mends
+       met all four figures (+13.6 ps small). The tree given keeps every
+       mend and meets the other three.
    * - The small build's layout keeps 12.4 ps of hold at the fast corner on
        revision 2fd6c93, against 17.4 ps on the stash revision b399316
        (``make pnr``).
