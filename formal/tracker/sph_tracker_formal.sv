@@ -319,11 +319,14 @@ module sph_tracker_formal
   // The port model's request and read agree with the tracker's. In the slot,
   // kept flush data is on its way in, a read in flight never meets valid
   // memory data, and until the completion is taken the drop flag follows the
-  // slot's link data and the plan's source.
+  // slot's link data and the plan's source. The agent that owes the done-ack
+  // is the one loaded with the request.
   logic consistent;
 
   assign consistent = u_check.read_out_q == u_dut.u_slot.read_outstanding_q &&
       (free || u_check.req_q == u_dut.req_q) &&
+      (free || u_dut.owing_agent_q == ((u_dut.req_q.op inside {HOP_IO_READ, HOP_IO_WRITE}) ?
+                                       u_dut.req_q.stash_target : u_dut.req_q.agent)) &&
       (!u_dut.u_slot.flush_seen_q || u_dut.u_slot.link_data_q ||
        u_dut.u_slot.flush_kept_q != '0) &&
       (u_dut.u_slot.flush_kept_q & ~u_dut.u_slot.flush_delay_q) == '0 &&
