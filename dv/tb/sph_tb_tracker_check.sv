@@ -217,6 +217,7 @@ module sph_tb_tracker_check
   snp_op_e job_op;
   logic forward_taken;
   logic answer_rsp;
+  logic owner_ack;
   logic io;
   logic quiet;
   logic answers_open;
@@ -236,6 +237,11 @@ module sph_tb_tracker_check
   assign answer_rsp = rsp_valid_i && rsp_op_i != RIN_DONE_ACK;
   assign read_busy = read_out_q || rd_req_i;
   assign io = req_q.op inside {HOP_IO_READ, HOP_IO_WRITE};
+
+  // Only the requester, or an I/O write's stash target, owes the done-ack. One
+  // from any other agent is dropped by the tracker.
+  assign owner_ack = rsp_valid_i && rsp_op_i == RIN_DONE_ACK && !strays_i &&
+      rsp_agent_i == (io ? req_q.stash_target : req_q.agent);
 
   // Nothing waited for, asked or heard, so no rule can break. Most trackers
   // are in this state in most cycles, and the simulator evaluates the rules
@@ -305,8 +311,8 @@ module sph_tb_tracker_check
       // A completion or forward starts on its link, naming an entry or the tracker
       broken[R_NAME] = name_send_i && !(name_due_q && !named_q) || bind_valid_i && !name_send_i ||
           name_due_q && !named_q && !name_send_i && due(name_age_q, terms_i.accept);
-      broken[R_DONE_ACK] = !strays_i && rsp_valid_i && rsp_op_i == RIN_DONE_ACK && !ack_due_q ||
-          ack_due_q && !(rsp_valid_i && rsp_op_i == RIN_DONE_ACK && !strays_i) && due(ack_age_q, terms_i.done_ack);
+      broken[R_DONE_ACK] = owner_ack && !ack_due_q ||
+          ack_due_q && !owner_ack && due(ack_age_q, terms_i.done_ack);
       broken[R_COMP] = comp_accept_i && !comp_req_i ||
           comp_req_i && !comp_accept_i && due(comp_age_q, terms_i.accept);
       broken[R_FILL] = fill_done_i && !fill_due_q ||
@@ -510,7 +516,7 @@ module sph_tb_tracker_check
       if (name_send_i && !bind_valid_i) begin
         ack_due_q  <= 1'b1;
         ack_age_q  <= count_i ? age_t'(1) : '0;
-      end else if (rsp_valid_i && rsp_op_i == RIN_DONE_ACK && !strays_i) begin
+      end else if (owner_ack) begin
         ack_due_q <= 1'b0;
       end else begin
         ack_age_q <= older(ack_age_q, count_i);
@@ -626,7 +632,7 @@ module sph_tb_tracker_check
       if (name_send_i && name_due_q && !named_q) t.accept = at_least(t.accept, name_age_q);
       if (fill_done_i && fill_due_q) t.accept = at_least(t.accept, fill_age_q);
       if (wr_done_i && wr_out_q) t.accept = at_least(t.accept, wr_age_out_q);
-      if (rsp_valid_i && rsp_op_i == RIN_DONE_ACK && !strays_i && ack_due_q) t.done_ack = at_least(t.done_ack, ack_age_q);
+      if (owner_ack && ack_due_q) t.done_ack = at_least(t.done_ack, ack_age_q);
       if (lookup_valid_i && lookup_wait_q) t.lookup = at_least(t.lookup, lookup_age_q);
       if (wake_i && wake_wait_q) t.victim = at_least(t.victim, wake_age_q);
       if ((victim_go_i || victim_refused_i) && victim_wait_q) t.victim = at_least(t.victim, victim_age_q);
