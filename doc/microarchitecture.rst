@@ -262,9 +262,8 @@ cycle c starts in c+2, and it is refused when the agent's snoop-ack arrived in
 c+2 or earlier. A snoop-ack that arrives in c+3 or c+4 leaves while the packet
 is on its way, so the tracker counts the snoop-ack and logs the packet,
 although the packet's beats are in the data slot (a known issue). Slots do not
-look at the response link. A slot counts such a snoop-ack, and an M or O
-packet, which is in the write-back entry already, goes to memory once (see
-Write-back buffer).
+look at the response link and keep such a packet (see Back-invalidation
+engine).
 
 ==========================================  =========  ==============================================
 Signal (at ``sph_ingress``)                 Direction  Meaning
@@ -1927,19 +1926,16 @@ timing, and the arbitration rules that the verification relies on.
 Decision in cycles 4 and 5
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The lookup result used to be decoded, decided and loaded into all trackers in
-cycle 4. That path (snoop filter result register, a 64-way select of the
-tracker's inputs, the directory decode, the decision and the fan-out to every
-tracker) did not fit. ``sph_decide`` now does the decision in cycle 4. It
-selects the named tracker's inputs, decodes the directory field, takes out the
-evictions that tracker absorbed, works out the terms the plan is built from
-(the live entry, the requester and owner bits, the other sharers, count mode and
-whether the requester is alone or upgrades in place) and the plan, and
-registers the plan. In cycle 5 the plan is only fanned out to the trackers and
-loaded by the named one at the end of the cycle.
-
-The snoop filter registers the result's home id also as a one-hot vector of
-trackers, and the tracker's inputs are picked by that vector.
+The select of the named tracker's inputs, the directory decode, the decision
+and the fan-out to every tracker do not fit in one cycle, so ``sph_decide``
+splits them over cycles 4 and 5. In cycle 4 it selects the named tracker's
+inputs, decodes the directory field, takes out the evictions that tracker
+absorbed, works out the terms the plan is built from (the live entry, the
+requester and owner bits, the other sharers, count mode and whether the
+requester is alone or upgrades in place) and the plan, and registers the plan.
+The inputs are picked by a one-hot vector of trackers that the snoop filter
+registers beside the result. In cycle 5 the plan is only fanned out to the
+trackers and loaded by the named one at the end of the cycle.
 
 Two things can reach the tracker in cycle 4, after its inputs were selected and
 before it sees the decision. An eviction absorbed in that cycle is folded into
@@ -1953,8 +1949,9 @@ tracker. They are offered straight to the snoop unit and the memory master in
 cycle 5 whenever the port is ready and holds no stalled grant. The job is the
 priority requester of the job arbiter, and the read goes ahead of the read
 port's held register. Whether there is such a job or read is registered in
-cycle 4 beside the plan, so the offer leaves cycle 5 straight from flops. If the port is busy, the tracker loads the job or read as pending and
-requests it through the round robin like any other.
+cycle 4 beside the plan, so the offer leaves cycle 5 straight from flops. If
+the port is busy, the tracker loads the job or read as pending and requests it
+through the round robin like any other.
 
 Every other memory read goes through one register. The read arbiter picks a
 requesting tracker a cycle ahead and registers its tracker, line and one-hot
@@ -2078,12 +2075,11 @@ the hold ends without moving the pointer. No port ever offers a grant for a
 tracker that is not asking.
 
 The pointer moves past a round-robin grant that the port takes, held or not,
-and never for a priority grant, which leaves it where it was. The mask past
-each cycle's round-robin grant is registered whether or not the port takes
-it, and a held grant keeps the mask from the cycle it was picked. A flop
-records whether the port took the grant, and the next cycle's pick uses the
-registered mask when it is set. The port's ``ready_i``, which is late on most
-ports, therefore only feeds that flop, the hold and ``accept_o``.
+and never for a priority grant, which leaves it where it was. The mask past a
+held grant is formed from the held grant's flops, and the mask past a fresh
+grant from the round robin's fill. The port's ``ready_i``, which is late on
+most ports, only picks the mask register's next value, besides feeding the
+hold and ``accept_o``.
 
 The priority requester is the direct path described above. It asks through
 ``priority_valid_i`` alone and need not be among the requests, and
