@@ -25,8 +25,8 @@ stash revision, and `make soak` and `make test-bugs` not since release 1.0.
 While every agent keeps the agent rules, no known issue is a data corruption,
 a lost or duplicated transaction or a hang. What remains in
 `doc/known_issues.rst` is one missed target (synthesis slack before repair),
-two runs that fail and are listed (the park's head under one hot set, and a
-done-ack hold on four hot sets), and weaknesses, each with its reason.
+one run that fails and is listed (a done-ack hold on four hot sets), and
+weaknesses, each with its reason.
 
 ```
   request ──► ingress ─► hazard CAM ─► snoop-filter banks ─► decision ─► trackers ─► snoop issue ──► snoop
