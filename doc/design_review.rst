@@ -513,6 +513,7 @@ the table says large build, a unit testbench goes by the name of its runs in
 
 The review of the park also replaced the claim that a freed tracker is taken by
 a parked request in the next cycle at the latest. A woken request or the
-bridge's turn may take the request lane first, so the rule is now that the park
-adds no idle cycle of its own. ``park_arrival_order`` measures the longest run
-of cycles with requests parked and a tracker free.
+bridge's turn may take the request lane first, and the lane waits while a
+snoop filter bank has no room for its lookup, so the rule is that the park adds
+no idle cycle of its own. ``park_arrival_order`` measures the longest run of
+cycles with requests parked and a tracker free.

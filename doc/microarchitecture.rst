@@ -1960,8 +1960,8 @@ of the direct read, and the memory master's write-back compares no longer sit
 behind the arbiter and the 64-way (16-way) line mux. The tracker is accepted
 when its read leaves the register, which may wait while the port stalls or a
 direct read takes it. The held tracker and the decided one are kept out of the
-next pick. Such reads leave one cycle later than before. The first read of a
-lookup keeps cycle 5.
+next pick. Such a read leaves a cycle after its tracker asked, while the first
+read of a lookup leaves in cycle 5.
 
 =====  =====================================================================
 Cycle  Step
