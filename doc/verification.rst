@@ -3042,13 +3042,21 @@ the cycle in which the line is let go is taken from the tracker's own
 ``let_go`` decode, because an eviction absorbed in that cycle can cancel the
 release and no port shows which one happened.
 
-The proof assumes that agents keep the protocol. ``protocol_errors`` and
-``protocol_errors_data_link`` break it on purpose with snoop answers and a
-done-ack that nobody asked for, on the response link and as snoop-data on the
-data link. The tracker drops them and logs an error, but the answer and
-done-ack rules would fire, so these tests name the sending agent to the
-check, and its unasked answers on either link and its done-acks are let
-through. The proof does not cover a tracker that receives them.
+The proof assumes that agents keep the protocol. ``protocol_errors``,
+``protocol_errors_data_link`` and the stray tests break it on purpose with
+snoop answers and done-acks that nobody asked for, on the response link and
+as snoop-data on the data link. The tracker drops them and logs an error, but
+the answer and done-ack rules would fire, so these tests name the sending
+agent to the check. Of that agent the check lets through only what the
+tracker does not owe: an answer while the agent owes none, an answer of a
+kind that its snoop does not ask for in the agent rules' table (snoop-data
+to anything but a recall, copy or recover, forward-done to anything but a
+forward, stash-accept to anything but a stash), a second answer in the same
+cycle, and a done-ack while none is due. An owed answer counts as the
+agent's answer, as it would for any other agent. Because an agent owes from
+the decision, an answer that arrives before its snoop has left also counts,
+and the snoop then owes nothing. The proof does not cover a tracker that
+receives them.
 
 .. list-table:: Rules of the tracker check
    :header-rows: 1

@@ -5,8 +5,8 @@ bind sph_tracker sph_tb_tracker_check u_tracker_check (
     .rst_ni            (rst_ni),
     .count_i           (!sph_tb_top.u_home_check.held_now),
     .terms_i           (sph_tb_top.u_home_check.tracker_terms[ID]),
-    .strays_i          (int'(rsp_agent_i) == sph_tb_top.u_home_check.stray_agent ||
-                        snoop_data_valid_i && int'(snoop_data_agent_i) == sph_tb_top.u_home_check.stray_agent),
+    .strays_i          (sph_tb_top.u_home_check.stray_agent >= 0),
+    .stray_agent_i     (sph_pkg::agent_t'(sph_tb_top.u_home_check.stray_agent)),
     .alloc_valid_i     (alloc_valid_i),
     .alloc_req_i       (alloc_req_i),
     .spec_issued_i     (spec_issued_i),

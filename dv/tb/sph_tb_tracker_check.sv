@@ -13,8 +13,9 @@ module sph_tb_tracker_check
     // Cycles that count toward the latencies and the hold, and the latencies
     input logic   count_i,
     input terms_t terms_i,
-    // The response link's agent may answer or done-ack unasked
+    // A test names one agent that may answer or done-ack unasked
     input logic   strays_i,
+    input agent_t stray_agent_i,
 
     input logic      alloc_valid_i,
     input trk_req_t  alloc_req_i,
@@ -118,6 +119,20 @@ module sph_tb_tracker_check
     return cycles_t'(age) >= limit;
   endfunction
 
+  // Answer kinds by snoop, as the agent rules give them
+  function automatic logic answers(snp_op_e snoop, rin_op_e answer);
+    unique case (answer)
+      RIN_SNOOP_ACK: return 1'b1;
+      RIN_FWD_DONE: return snoop inside {SNP_FWD_SHARED, SNP_FWD_OWNED};
+      RIN_STASH_ACCEPT: return snoop == SNP_STASH;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic takes_data(snp_op_e snoop);
+    return snoop inside {SNP_RECALL, SNP_RECOVER, SNP_COPY};
+  endfunction
+
   // A legal plan: the answers owed are exactly the agents snooped, each by
   // one job, and every completion has a source of data. A stash snoop in the
   // first job goes to the stashed write's target alone, and its answer is
@@ -193,6 +208,10 @@ module sph_tb_tracker_check
   // Answers, reads and writes outstanding
   agent_vec_t owing_q;
   age_t answer_age_q[NUM_AGENTS];
+  snp_op_e snoop_op_q[NUM_AGENTS];
+  agent_vec_t planned_q;
+  agent_vec_t answered_early_q;
+  logic held_recover_q;
   logic read_out_q;
   age_t read_age_q;
   logic read_needed_q;
@@ -217,6 +236,12 @@ module sph_tb_tracker_check
   snp_op_e job_op;
   logic forward_taken;
   logic answer_rsp;
+  logic rsp_stray;
+  logic data_stray;
+  logic rsp_owed;
+  logic data_owed;
+  agent_vec_t answered_planned;
+  logic recover_go;
   logic owner_ack;
   logic io;
   logic quiet;
@@ -238,9 +263,35 @@ module sph_tb_tracker_check
   assign read_busy = read_out_q || rd_req_i;
   assign io = req_q.op inside {HOP_IO_READ, HOP_IO_WRITE};
 
+  // Stray agent's answers
+  assign rsp_stray = strays_i && rsp_valid_i && rsp_agent_i == stray_agent_i;
+  assign data_stray = strays_i && snoop_data_valid_i && snoop_data_agent_i == stray_agent_i;
+
+  // An answer counts when its agent owes one and it is a kind that the snoop
+  // asks for. Only the stray agent's kind is judged, because the proofs offer
+  // any kind from an owing agent. An agent owes from the decision, so the
+  // stray agent's answer also counts before the snoop is sent, and the snoop
+  // then owes nothing.
+  assign rsp_owed = answer_rsp && (owing_q[rsp_agent_i] || rsp_stray && planned_q[rsp_agent_i]) &&
+      (!rsp_stray || answers(snoop_op_q[rsp_agent_i], rsp_op_i));
+  assign data_owed = snoop_data_valid_i &&
+      (owing_q[snoop_data_agent_i] || data_stray && planned_q[snoop_data_agent_i]) &&
+      (!data_stray || takes_data(snoop_op_q[snoop_data_agent_i]));
+
+  always_comb begin
+    answered_planned = '0;
+    if (rsp_owed && !owing_q[rsp_agent_i]) answered_planned[rsp_agent_i] = 1'b1;
+    if (data_owed && !owing_q[snoop_data_agent_i]) answered_planned[snoop_data_agent_i] = 1'b1;
+  end
+
+  // A held miss's recover broadcast is planned when its victim goes, which
+  // may be in the cycle of the held lookup
+  assign recover_go = victim_go_i && (held ? decision_i.job_a_valid && decision_i.job_a_op == SNP_RECOVER :
+                                             held_recover_q);
+
   // Only the requester, or an I/O write's stash target, owes the done-ack. One
   // from any other agent is dropped by the tracker.
-  assign owner_ack = rsp_valid_i && rsp_op_i == RIN_DONE_ACK && !strays_i &&
+  assign owner_ack = rsp_valid_i && rsp_op_i == RIN_DONE_ACK &&
       rsp_agent_i == (io ? req_q.stash_target : req_q.agent);
 
   // Nothing waited for, asked or heard, so no rule can break. Most trackers
@@ -251,7 +302,8 @@ module sph_tb_tracker_check
   assign quiet = 1'b0;
   assign answers_open = 1'b1;
 `else
-  assign answers_open = owing_q != '0 || job_accept_i;
+  assign answers_open = owing_q != '0 || planned_q != '0 || answered_early_q != '0 || job_accept_i ||
+      lookup_valid_i || victim_go_i;
   assign quiet = !(lookup_wait_q || wake_wait_q || victim_wait_q || victim_read_q || owing_q != '0 ||
       read_out_q || mw_out_q || wr_out_q || name_due_q && !named_q || ack_due_q || fill_due_q ||
       relk_req_i || job_req_i || comp_req_i || rd_req_i || mw_req_i || wr_req_i || release_req_i ||
@@ -294,15 +346,17 @@ module sph_tb_tracker_check
       broken[R_JOB] = job_accept_i && !job_req_i && !direct_job ||
           job_req_i && !job_accept_i && due(job_age_q, terms_i.accept);
 
-      // Every snooped agent answers once, on the response or the data link
-      broken[R_ANSWER] = answer_rsp && !owing_q[rsp_agent_i] && !strays_i ||
-          snoop_data_valid_i && !owing_q[snoop_data_agent_i] && !strays_i ||
-          answer_rsp && snoop_data_valid_i && rsp_agent_i == snoop_data_agent_i;
+      // Every snooped agent answers once, on the response or the data link.
+      // The stray agent's answers that are not owed are excused, and so are
+      // two of its answers in one cycle, of which at most one is owed.
+      broken[R_ANSWER] = answer_rsp && !rsp_owed && !rsp_stray ||
+          snoop_data_valid_i && !data_owed && !data_stray ||
+          answer_rsp && snoop_data_valid_i && rsp_agent_i == snoop_data_agent_i && !rsp_stray;
       if (answers_open) begin
         for (int a = 0; a < NUM_AGENTS; a++) begin
           if (owing_q[a] && due(answer_age_q[a], terms_i.snoop) &&
-              !(answer_rsp && rsp_agent_i == agent_t'(a)) &&
-              !(snoop_data_valid_i && snoop_data_agent_i == agent_t'(a))) begin
+              !(rsp_owed && rsp_agent_i == agent_t'(a)) &&
+              !(data_owed && snoop_data_agent_i == agent_t'(a))) begin
             broken[R_ANSWER] = 1'b1;
           end
         end
@@ -311,7 +365,7 @@ module sph_tb_tracker_check
       // A completion or forward starts on its link, naming an entry or the tracker
       broken[R_NAME] = name_send_i && !(name_due_q && !named_q) || bind_valid_i && !name_send_i ||
           name_due_q && !named_q && !name_send_i && due(name_age_q, terms_i.accept);
-      broken[R_DONE_ACK] = owner_ack && !ack_due_q ||
+      broken[R_DONE_ACK] = owner_ack && !ack_due_q && !rsp_stray ||
           ack_due_q && !owner_ack && due(ack_age_q, terms_i.done_ack);
       broken[R_COMP] = comp_accept_i && !comp_req_i ||
           comp_req_i && !comp_accept_i && due(comp_age_q, terms_i.accept);
@@ -372,6 +426,10 @@ module sph_tb_tracker_check
       handoff_age_q <= '0;
       owing_q <= '0;
       answer_age_q <= '{default: '0};
+      snoop_op_q <= '{default: SNP_FWD_SHARED};
+      planned_q <= '0;
+      answered_early_q <= '0;
+      held_recover_q <= 1'b0;
       read_out_q <= 1'b0;
       read_age_q <= '0;
       read_needed_q <= 1'b0;
@@ -459,20 +517,48 @@ module sph_tb_tracker_check
       release_age_q <= (release_req_i && !release_accept_i) ? older(release_age_q, count_i) : '0;
       handoff_age_q <= (handoff_req_i && !handoff_accept_i) ? older(handoff_age_q, count_i) : '0;
 
-      // Snoop answers, looked at only while some are owed or a job is taken
+      // Snoop answers, looked at only while some are owed or planned, or a
+      // plan or job is taken
       if (answers_open) begin
         for (int a = 0; a < NUM_AGENTS; a++) begin
-          if ((answer_rsp && rsp_agent_i == agent_t'(a)) ||
-              (snoop_data_valid_i && snoop_data_agent_i == agent_t'(a))) begin
+          if ((rsp_owed && rsp_agent_i == agent_t'(a)) ||
+              (data_owed && snoop_data_agent_i == agent_t'(a))) begin
             owing_q[a] <= 1'b0;
+            planned_q[a] <= 1'b0;
           end else if (owing_q[a]) begin
             answer_age_q[a] <= older(answer_age_q[a], count_i);
           end
+          if (answered_planned[a]) answered_early_q[a] <= 1'b1;
+
+          // Planned snoops, from a decision or a held recover's go
+          if (deciding_run && decision_i.owed[a]) begin
+            planned_q[a] <= 1'b1;
+            answered_early_q[a] <= 1'b0;
+            snoop_op_q[a] <= (decision_i.job_a_valid && decision_i.job_a_op != SNP_STASH &&
+                              decision_i.job_a_targets[a]) ? decision_i.job_a_op : decision_i.job_b_op;
+          end else if (recover_go) begin
+            planned_q[a] <= 1'b1;
+            answered_early_q[a] <= 1'b0;
+            snoop_op_q[a] <= SNP_RECOVER;
+          end
+
           if (job_accept_i && job_targets[a]) begin
-            owing_q[a] <= 1'b1;
-            answer_age_q[a] <= count_i ? age_t'(1) : '0;
+            planned_q[a] <= 1'b0;
+            snoop_op_q[a] <= job_op;
+            if (strays_i && (answered_early_q[a] || answered_planned[a])) begin
+              answered_early_q[a] <= 1'b0;
+            end else begin
+              owing_q[a] <= 1'b1;
+              answer_age_q[a] <= count_i ? age_t'(1) : '0;
+            end
           end
         end
+      end
+      if (held) held_recover_q <= decision_i.job_a_valid && decision_i.job_a_op == SNP_RECOVER;
+      if (alloc_valid_i || relk_accept_i || victim_refused_i || victim_go_i) held_recover_q <= 1'b0;
+      if (alloc_valid_i || relk_accept_i) begin
+        planned_q <= '0;
+        answered_early_q <= '0;
       end
 
       // Memory read, memory write and snoop filter write
@@ -616,8 +702,8 @@ module sph_tb_tracker_check
     end else if (busy_q && wait_ends) begin
       terms_t t;
       t = seen_q;
-      if (answer_rsp && owing_q[rsp_agent_i]) t.snoop = at_least(t.snoop, answer_age_q[rsp_agent_i]);
-      if (snoop_data_valid_i && owing_q[snoop_data_agent_i]) begin
+      if (rsp_owed && owing_q[rsp_agent_i]) t.snoop = at_least(t.snoop, answer_age_q[rsp_agent_i]);
+      if (data_owed && owing_q[snoop_data_agent_i]) begin
         t.snoop = at_least(t.snoop, answer_age_q[snoop_data_agent_i]);
       end
       if (rd_done_i && read_out_q) t.memory_read = at_least(t.memory_read, read_age_q);

@@ -180,6 +180,7 @@ module sph_tracker_formal
       .count_i           (1'b1),
       .terms_i           (PROOF_TERMS),
       .strays_i          (1'b0),
+      .stray_agent_i     ('0),
       .alloc_valid_i     (alloc_valid_i),
       .alloc_req_i       (alloc_req_i),
       .spec_issued_i     (spec_issued_i),
