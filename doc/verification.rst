@@ -3117,6 +3117,11 @@ receives them.
    * - ``frees_in_bound_a``
      - The tracker is free by its allocation plus the tracker bound, with
        the number of its parks and refusals so far.
+   * - ``frees_answered_a``
+     - The tracker frees only once every answer owed to it and a done-ack
+       that names it are in. This is a rule of the tracker, not of its
+       neighbours, so the proof does not assume it. Its invariant set proves
+       the same. Simulation only.
    * - Segment bounds (an error, "tracker check: ... segment")
      - Each segment of the hold is within its own bound, with the latencies
        that the neighbours showed (see below). Simulation only.

@@ -797,6 +797,11 @@ module sph_tb_tracker_check
   `SPH_ASSERT(error_port_a, !broken[R_ERROR], clk_i, rst_ni)
   `SPH_ASSERT(frees_in_bound_a, !late_o, clk_i, rst_ni)
 
+  // A rule of the tracker itself, kept out of the rule bits because the
+  // proofs assume those. It frees only once every owed answer and its
+  // done-ack are in.
+  `SPH_ASSERT(frees_answered_a, !(busy_q && free_i && (owing_q != '0 || ack_due_q)), clk_i, rst_ni)
+
   assign broken_o = broken;
   assign age_o = age_q;
   assign segment_age_o = segment_age_q;
