@@ -882,6 +882,7 @@ module sph_tb_top;
   int            stash_waiting_last[int];
   int            stash_waiting_delivery[int];
   longint        first_phase_open[int];
+  snp_op_e       first_phase_op[int];
   int            io_write_order[int][$];
   int unsigned   stash_snoops_seen;
   int unsigned   stash_accepts_seen;
@@ -922,6 +923,12 @@ module sph_tb_top;
     return owed;
   endfunction
 
+  // A stray answer of a kind that the snoop does not ask for leaves it open
+  function automatic bit answers_first_phase(snp_op_e snoop, rin_op_e answer);
+    if (answer == RIN_FWD_DONE) return snoop inside {SNP_FWD_SHARED, SNP_FWD_OWNED};
+    return answer == RIN_SNOOP_ACK;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       stash_waiting_answer.delete();
@@ -930,6 +937,7 @@ module sph_tb_top;
       stash_waiting_last.delete();
       stash_waiting_delivery.delete();
       first_phase_open.delete();
+      first_phase_op.delete();
       io_write_order.delete();
     end else begin
       int key;
@@ -966,7 +974,9 @@ module sph_tb_top;
         end
         stash_waiting_answer[key] = stash_log.size() - 1;
       end else if (snp_valid) begin
-        first_phase_open[int'(snp_flit.dst) * 1024 + int'(snp_flit.hid)] = longint'(snp_flit.line);
+        key = int'(snp_flit.dst) * 1024 + int'(snp_flit.hid);
+        first_phase_open[key] = longint'(snp_flit.line);
+        first_phase_op[key] = snp_flit.op;
       end
 
       // Answers: stash-accept, or snoop-ack I for a decline, and nothing else
@@ -977,7 +987,8 @@ module sph_tb_top;
             stash_log[stash_waiting_ack[key]].done_ack = cycle;
             stash_waiting_ack.delete(key);
           end
-        end else if (stash_waiting_answer.exists(key)) begin
+        end else if (stash_waiting_answer.exists(key) && (rsp_in_flit.op inside {RIN_STASH_ACCEPT, RIN_SNOOP_ACK} ||
+                                                          int'(rsp_in_flit.src) != u_home_check.stray_agent)) begin
           index = stash_waiting_answer[key];
           stash_waiting_answer.delete(key);
           stash_log[index].answered = cycle;
@@ -995,7 +1006,7 @@ module sph_tb_top;
         end else if (rsp_in_flit.op == RIN_STASH_ACCEPT && int'(rsp_in_flit.src) != u_home_check.stray_agent) begin
           stash_rule($sformatf("stash-accept from agent %0d for home id %0d, which sent it no stash snoop",
                                rsp_in_flit.src, rsp_in_flit.hid));
-        end else if (first_phase_open.exists(key)) begin
+        end else if (first_phase_open.exists(key) && answers_first_phase(first_phase_op[key], rsp_in_flit.op)) begin
           first_phase_open.delete(key);
         end
       end
@@ -1005,7 +1016,9 @@ module sph_tb_top;
           stash_rule($sformatf("agent %0d answered the stash of line 0x%0h with snoop data", dat_in_flit.src,
                                dat_in_flit.line));
         end
-        if (first_phase_open.exists(key)) first_phase_open.delete(key);
+        if (first_phase_open.exists(key) && first_phase_op[key] inside {SNP_RECALL, SNP_RECOVER, SNP_COPY}) begin
+          first_phase_open.delete(key);
+        end
       end
 
       // The stash fill: state E, txn 0, after the accept and after every
