@@ -300,13 +300,16 @@ measured it.
      - Keeping a line per pending record costs a register of the line's
        width in every tracker, and the wait needs a burst of errors from
        agents that break the rules.
-   * - In the stray-answer tests the testbench's tracker check excuses every
-       answer of the test's one stray agent, its legal answers included, and
-       an unasked done-ack from any other agent while one is due is not
-       flagged by that check. A recover target's stray data before or with
-       its own answer is not tested, and neither are a tracker's recover or
-       copy targets.
-     - The model and the data checks still see each such answer. The
+   * - The testbench's tracker check judges the kind of a snoop answer only
+       for the stray agent that a test names, and it does not flag a
+       done-ack from an agent other than the one that owes it. A recover
+       target's stray data before or with its own answer is not tested, and
+       neither are a tracker's recover or copy targets, nor a stray answer
+       that arrives between a decision and the departure of its snoop.
+     - The tracker proofs take the check's rules as their environment, which
+       offers any kind of answer from an agent that owes one and a done-ack
+       from any other agent. The testbench's agents send neither, and the
+       model and the data checks still see each such answer. The
        specification does not say which of two data answers of a recover
        target counts.
    * - ``park_hot_set_no_retry`` counts a grant as owed from the retry's
