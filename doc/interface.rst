@@ -1055,6 +1055,14 @@ A stash snoop is not in the table, because the slice sends it only to an agent
 that holds no copy of the line by the slice's records and owes the slice no
 other answer on it. The agent answers it under rule 10.
 
+The slice takes snoop-data only from a recall, copy or recover target, and not
+from one whose eviction of the line the snoop's tracker or slot absorbed before
+the packet arrived, because that agent has no copy left and answers snoop-ack
+I (rule 5). The target of a copy is the exception, since it keeps its line and
+may evict it right after sending its copy, so its flush can arrive first. Any
+other snoop-data is dropped and logged as unexpected (see
+`Protocol and bus errors`_) and does not count as the agent's answer.
+
 
 Home behaviour
 --------------
@@ -1522,7 +1530,8 @@ once, when the slice takes the packet before the snoop-ack, which is the case
 when its first beat arrives a cycle or more ahead of the snoop-ack at an idle
 data link. Otherwise the packet is dropped. Either way the write, if any, is
 of the victim line only, and it is ordered like owner data with every other
-write-back and read of that line.
+write-back and read of that line. A target whose eviction the slot absorbed
+owes no data, so its packet is always dropped.
 
 Errors
 ------
@@ -1630,8 +1639,8 @@ Protocol and bus errors
    * - Drop or flush from an agent that the entry does not list
      - Acknowledged, flush data written to memory
      - 3
-   * - Snoop-ack, forward-done or snoop-data that no snoop asked for, or
-       done-ack that no completion asked for
+   * - Snoop-ack, forward-done or snoop-data that no snoop asked for or that
+       its snoop does not take, or done-ack that no completion asked for
      - Dropped
      - 3
    * - Request with ``resend`` set from an agent that holds no unused

@@ -275,24 +275,23 @@ measured it.
        target of a tracker whose snoop-data has its first beat three or four
        cycles ahead of its snoop-ack at an idle data link gets the packet
        into the tracker's data slot, and the transaction uses it although
-       the packet is logged as unexpected. With the first beat five or more
-       cycles ahead, the packet is the answer and the snoop-ack is logged, so
-       an atomic whose tracker took the agent's flush earlier works on the
-       packet's older data (``stray_recall_data_tracker`` with ``+ACK_GAP=5``,
-       not in the test list). In a slot's recover, the first M or O packet
-       that the entry takes can shut out the owner's data.
-       Back-to-back response errors for slots can overwrite a held data
-       error, and a second bad answer to a tracker whose error is still
-       pending is not logged.
+       the packet is logged as unexpected. Snoop-data whose first beat
+       arrives before the tracker or slot absorbs the same agent's eviction
+       is taken as the agent's answer, and so is snoop-data from a copy
+       target after its flush, so an I/O read can return the packet's data.
+       In a slot's recover, the first M or O packet that the entry takes can
+       shut out the owner's data. Back-to-back response errors for slots can
+       overwrite a held data error, and a second bad answer to a tracker
+       whose error is still pending is not logged.
      - Each needs an agent that breaks the agent rules twice within a few
        cycles. The ingress refuses the packet when the snoop-ack leaves the
        response buffer in the packet's start cycle or the next, which is as
        late as it can see before the beats are written. A later snoop-ack
        needs either the ingress to drop it while the packet is on its way to
        the tracker, on the response path that feeds every tracker, or the
-       tracker to take the packet as the agent's answer. The atomic case
-       needs the tracker to refuse snoop data from an owner whose flush it
-       took.
+       tracker to take the packet as the agent's answer. Until the eviction
+       is absorbed the slice cannot tell the packet from a real answer, and
+       a copy target may lawfully flush right after its copy data.
    * - A tracker's protocol-error record reads the tracker's line when the
        engine takes the record, not when the answer arrived. If the record
        waits behind other errors while the tracker frees and takes a new

@@ -223,7 +223,10 @@ copy or recover (every agent for a recover) and clears a bit at any answer of
 that agent. A slot takes the packet only if its bit for the agent is set in
 ``slot_data_owed_i``. The slot sets the bits of its recall targets and of
 every target of a recover once it holds its write-back entry, and clears a bit
-when the answer is counted. Kill and kill-all are answered with snoop-ack
+when the answer is counted. Both clear an agent's bit when they absorb its
+eviction (and never set it when the eviction came before the plan), except
+that a tracker keeps the bit of a copy target, whose flush may overtake its
+copy data. Kill and kill-all are answered with snoop-ack
 alone, so snoop data from their targets is refused. Data in M or O is then
 written to the write-back entry that the slot reserved (``slot_wb_entry_i``)
 through the ``wb_data_*`` port, and data in any other state is dropped.

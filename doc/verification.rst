@@ -848,20 +848,18 @@ level for each flit that breaks the protocol on purpose.
        the slot's recall waits in the fabric and then answers it with
        snoop-ack I. It also sends snoop-data M with an older version of the
        line, 1, 4 or 5 cycles before the snoop-ack or with it, and the
-       sharer's snoop-ack comes 300 cycles later. One class 3 record is
-       logged. A packet that arrived ahead of the snoop-ack is written to
-       memory once, before the flushed data, and one that arrived with it is
-       not written. Memory ends with the flushed data, and the fetch that
-       waited behind the slot gets it. The slot must not cancel its entry
-       after the packet's write had its B, which the buffer's assertions
-       catch.
+       sharer's snoop-ack comes 300 cycles later. The owner owes no data
+       once its flush is absorbed, so the packet gives one class 3 record
+       and is never written. Memory sees one write, of the flushed data, and
+       the fetch that waited behind the slot gets it.
    * - ``stray_recall_data_tracker``
      - An atomic recalls an O owner and kills the sharer. The owner evicts
        while the recall waits in the fabric, so the tracker takes the
        flushed line, and answers with snoop-ack I. It also sends snoop-data
-       M with an older version of the line, 2 cycles before the snoop-ack or
-       with it. One class 3 record is logged, the atomic-old value must come
-       from the flushed line, and memory must end with the model's version.
+       M with an older version of the line, 5, 4, 3 or 2 cycles before the
+       snoop-ack or with it. One class 3 record is logged, the atomic-old
+       value must come from the flushed line, and memory must end with the
+       model's version.
    * - ``stray_data_tracker_targets``, ``stray_data_count_targets``,
        ``stray_data_slot_targets``, ``stray_data_slot_kill_all``,
        ``stray_data_stash_target``, ``stray_data_reused_hid``

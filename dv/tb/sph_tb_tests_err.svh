@@ -2109,16 +2109,14 @@ class ErrorTests extends TopTests;
   // snoop-data M carrying an older version of the line, naming the slot,
   // ACK_GAP cycles before that snoop-ack (first beats at the slice; a
   // negative gap puts the packet after it). The sharer's snoop-ack follows
-  // 300 cycles later, long after any write of the slot's entry has had its B.
-  // One of the owner's two answers is logged. A packet that the ingress took
-  // is written once, through the slot's entry and ahead of the flush, and the
-  // entry stays the slot's to the end. Memory ends with the flushed data, and
-  // the fetch that waited behind the slot gets it.
+  // 300 cycles later. An agent whose eviction the slot absorbed owes no data,
+  // so the packet is dropped with one record whatever its timing, the slot
+  // ends on the sharer's snoop-ack, and memory gets the flushed data in one
+  // write, which the fetch that waited behind the slot returns.
   static task test_stray_recall_target_data();
     int gap = plusarg_int("ACK_GAP", 2);
     int set = 'h3b6;
     int requester = 0;
-    bit taken = gap >= 1;
     logic [AXI_DATA_W*BEATS_PER_LINE-1:0] older;
     logic [AXI_DATA_W*BEATS_PER_LINE-1:0] flushed;
     logic [AXI_DATA_W*BEATS_PER_LINE-1:0] memory_line;
@@ -2140,11 +2138,6 @@ class ErrorTests extends TopTests;
     memory.fixed = 1'b1;
     memory.fixed_latency = 20;
     u_mem.configure(memory);
-
-    // The packet's older version can reach memory after the flush was taken
-    // in, which the write order check would take for a reordering. The
-    // checks below name every write of the victim instead.
-    u_mem.order_check = 1'b0;
 
     // Two stores give each owner a version that memory never held
     for (int k = 0; k < SET_WAYS; k++) begin
@@ -2232,17 +2225,9 @@ class ErrorTests extends TopTests;
     wait_quiet();
     u_home_check.stray_agent = -1;
 
-    // The packet's version once if the ingress took it, then the flushed one
-    if (taken) begin
-      check(line_writes.exists(victim) && line_writes[victim].size() == 2 && line_writes[victim][0].data == older &&
-                line_writes[victim][1].data == flushed,
-            $sformatf("%s: memory writes of victim 0x%0h: %s, expected version %0d and then the flushed %0d", what,
-                      victim, writes_text(victim), version - 1, version));
-    end else begin
-      check(line_writes.exists(victim) && line_writes[victim].size() == 1 && line_writes[victim][0].data == flushed,
-            $sformatf("%s: memory writes of victim 0x%0h: %s, expected one with the flushed version %0d", what, victim,
-                      writes_text(victim), version));
-    end
+    check(line_writes.exists(victim) && line_writes[victim].size() == 1 && line_writes[victim][0].data == flushed,
+          $sformatf("%s: memory writes of victim 0x%0h: %s, expected one with the flushed version %0d", what, victim,
+                    writes_text(victim), version));
     memory_line = u_mem.read_line(victim);
     check(memory_line == flushed,
           $sformatf("%s: memory holds word 0 0x%0h of victim 0x%0h, expected the flushed version %0d", what,

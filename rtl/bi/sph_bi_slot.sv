@@ -101,6 +101,7 @@ module sph_bi_slot
   snp_op_e other_op_q;
   agent_vec_t other_targets_q;
   agent_vec_t data_targets_q;
+  agent_vec_t data_takes_q, data_takes_d;
 
   // Plan from the victim entry
   /* verilator lint_off UNUSEDSIGNAL */
@@ -240,6 +241,7 @@ module sph_bi_slot
     wb_held_d = wb_held_q;
     dirty_d = dirty_q;
     absorbed_d = absorbed_q;
+    data_takes_d = data_takes_q;
     recall_pending_d = recall_pending_q;
     other_pending_d = other_pending_q;
 
@@ -276,6 +278,7 @@ module sph_bi_slot
           state_d = SLOT_SNOOP;
           recall_pending_d = recall_planned;
           other_pending_d = other_planned;
+          data_takes_d = data_targets & ~gone;
         end
       end
       SLOT_SNOOP: begin
@@ -302,6 +305,12 @@ module sph_bi_slot
       wb_held_d = 1'b1;
     end
 
+    // A target whose eviction we absorbed has no copy left and answers with
+    // snoop-ack I, so the entry no longer takes its snoop data
+    if (absorb_valid_i && (state_q inside {SLOT_SNOOP, SLOT_END})) begin
+      data_takes_d[absorb_agent_i] = 1'b0;
+    end
+
     // The ingress passes on only snoop data that we owed when its first beat
     // started, and it writes M or O data into our entry. Data that comes after
     // the same agent's snoop-ack was counted is logged and not counted, but it
@@ -321,6 +330,7 @@ module sph_bi_slot
       wb_held_q <= 1'b0;
       dirty_q <= 1'b0;
       absorbed_q <= '0;
+      data_takes_q <= '0;
       recall_pending_q <= 1'b0;
       other_pending_q <= 1'b0;
     end else begin
@@ -329,6 +339,7 @@ module sph_bi_slot
       wb_held_q <= wb_held_d;
       dirty_q <= dirty_d;
       absorbed_q <= absorbed_d;
+      data_takes_q <= data_takes_d;
       recall_pending_q <= recall_pending_d;
       other_pending_q <= other_pending_d;
     end
@@ -377,7 +388,7 @@ module sph_bi_slot
   assign way_o = way_q;
   assign wb_held_o = wb_held_q;
   assign wb_entry_o = wb_entry_q;
-  assign data_owed_o = wb_held_q ? (owed & data_targets_q) : '0;
+  assign data_owed_o = wb_held_q ? (owed & data_takes_q) : '0;
 
   // Handshakes with the engine
   `SPH_ASSERT(

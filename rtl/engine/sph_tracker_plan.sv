@@ -233,6 +233,12 @@ module sph_tracker_plan
   // recover are answered with data, and the ingress writes a tracker's data
   // slot from no other agent. Any answer of the agent clears its bit, so the
   // vector stays within the owed vector.
+  //
+  // An agent whose eviction we absorbed has no copy left and answers with
+  // snoop-ack I, so its bit clears at the absorb. A copy target is the
+  // exception, because it keeps its line and its flush can overtake its copy
+  // data. An absorb in the deciding cycle or at a go comes before any snoop
+  // reached the agent, so it always clears.
   always_comb begin
     data_from = '0;
     if (decision_i.job_a_valid &&
@@ -245,9 +251,9 @@ module sph_tracker_plan
     end
 
     if (go_i) begin
-      data_owed_d = held_recover ? '1 : '0;
+      data_owed_d = held_recover ? ~absorbed_o : '0;
     end else if (load && !victim_i) begin
-      data_owed_d = decision_i.owed & data_from;
+      data_owed_d = decision_i.owed & data_from & ~absorbed_o;
     end else begin
       data_owed_d = data_owed_q;
     end
@@ -256,6 +262,9 @@ module sph_tracker_plan
     end
     if (snoop_data_valid_i) begin
       data_owed_d[snoop_data_agent_i] = 1'b0;
+    end
+    if (absorb_valid_i && !owner_keeps_q) begin
+      data_owed_d[absorb_agent_i] = 1'b0;
     end
   end
 
