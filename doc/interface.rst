@@ -1055,13 +1055,16 @@ A stash snoop is not in the table, because the slice sends it only to an agent
 that holds no copy of the line by the slice's records and owes the slice no
 other answer on it. The agent answers it under rule 10.
 
-The slice takes snoop-data only from a recall, copy or recover target, and not
-from one whose eviction of the line the snoop's tracker or slot absorbed before
-the packet arrived, because that agent has no copy left and answers snoop-ack
-I (rule 5). The target of a copy is the exception, since it keeps its line and
-may evict it right after sending its copy, so its flush can arrive first. Any
-other snoop-data is dropped and logged as unexpected (see
-`Protocol and bus errors`_) and does not count as the agent's answer.
+The slice takes an answer only of a kind that the table gives for the snoop.
+A forward-done is taken only from a forward target. Snoop-data is taken only
+from a recall, copy or recover target, and not from one whose eviction of the
+line the snoop's tracker or slot absorbed before the packet arrived, because
+that agent has no copy left and answers snoop-ack I (rule 5). The target of a
+copy is the exception, since it keeps its line and may evict it right after
+sending its copy, so its flush can arrive first. Any other answer is dropped
+and logged as unexpected (see `Protocol and bus errors`_) and does not count
+as the agent's answer. For example, a forward-done from a kill target of a
+fetch-owned is logged, and the transaction ends on that agent's snoop-ack.
 
 
 Home behaviour

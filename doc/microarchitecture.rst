@@ -226,7 +226,8 @@ every target of a recover once it holds its write-back entry, and clears a bit
 when the answer is counted. Both clear an agent's bit when they absorb its
 eviction (and never set it when the eviction came before the plan), except
 that a tracker keeps the bit of a copy target, whose flush may overtake its
-copy data. Kill and kill-all are answered with snoop-ack
+copy data. Likewise a forward-done counts only from an agent in the tracker's
+vector of forward targets. Kill and kill-all are answered with snoop-ack
 alone, so snoop data from their targets is refused. Data in M or O is then
 written to the write-back entry that the slot reserved (``slot_wb_entry_i``)
 through the ``wb_data_*`` port, and data in any other state is dropped.

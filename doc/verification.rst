@@ -860,6 +860,14 @@ level for each flit that breaks the protocol on purpose.
        snoop-ack or with it. One class 3 record is logged, the atomic-old
        value must come from the flushed line, and memory must end with the
        model's version.
+   * - ``stray_forward_done_targets``
+     - A forward-done, ahead of the sender's own snoop-ack, from a kill
+       target of a fetch-owned with and without an owner, an upgrade, an
+       atomic and a partial I/O write, and in the large build from kill-all
+       targets in count mode. Each gives one class 3 record with the home
+       id's line, the transaction waits for the sender's snoop-ack, and the
+       requester's data and memory are as for a clean run. ``+ROUND`` runs
+       one round.
    * - ``stray_data_tracker_targets``, ``stray_data_count_targets``,
        ``stray_data_slot_targets``, ``stray_data_slot_kill_all``,
        ``stray_data_stash_target``, ``stray_data_reused_hid``

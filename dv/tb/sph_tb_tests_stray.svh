@@ -149,8 +149,10 @@ class StrayTests extends SetTests;
 
   // The sender's own answer waits in the fabric. The stray packet reaches
   // the slice before it, in the same cycle, or after it. Before it, the
-  // answer stays held for the caller to let go.
-  static task stray_around_answer(int sender, int hid, longint line, stray_timing_e timing, int held = -1);
+  // answer stays held for the caller to let go. With forward_done the stray
+  // is a forward-done, sent before the answer only.
+  static task stray_around_answer(int sender, int hid, longint line, stray_timing_e timing, int held = -1,
+                                  bit forward_done = 1'b0);
     int waited = 0;
     int steady = 0;
     int open = held >= 0 ? 3 : 2;
@@ -175,6 +177,22 @@ class StrayTests extends SetTests;
           $sformatf("agent %0d has %0d answers in the fabric, expected one", sender,
                     u_fabric.pending(CH_RSP_IN, sender)));
     watch_sender(sender);
+
+    // Snoop-acks are held by kind while the sender's forward-done passes its own
+    if (forward_done) begin
+      if (timing != STRAY_BEFORE) $fatal(1, "%s: a stray forward-done goes only before the answer", test_name);
+      u_fabric.hold_op(CH_RSP_IN, int'(RIN_SNOOP_ACK));
+      u_fabric.release_hold(CH_RSP_IN, sender);
+      u_monitor.expect_stray(sender, hid);
+      send_response_flit(sender, RIN_FWD_DONE, hid, ST_I);
+      wait_seen(SEEN_ANSWER, "forward-done of the stray sender");
+      u_fabric.hold(CH_RSP_IN, sender);
+      u_fabric.release_op(CH_RSP_IN, int'(RIN_SNOOP_ACK));
+      check(u_fabric.pending(CH_RSP_IN, sender, -1, int'(RIN_SNOOP_ACK)) == 1,
+            "the sender's snoop-ack left the fabric before the stray forward-done");
+      return;
+    end
+
     u_fabric.hold(CH_DAT_IN, sender);
     send_data_packet(sender, DIN_SNOOP_DATA, 0, hid, ST_M, line, STRAY_DATA);
     repeat (2) @(posedge clk);
@@ -234,8 +252,9 @@ class StrayTests extends SetTests;
   // the anchor stays in the fabric, so the transaction is still open when the
   // stray data arrives. A non-holder's answer does not hold the completion
   // back in count mode, so there the answer of holder 2 is held as well, and
-  // the completion must wait for it whatever the stray data says.
-  static task owe_round(owe_case_e kind, stray_timing_e timing, longint line);
+  // the completion must wait for it whatever the stray data says. With
+  // forward_done the stray is a forward-done instead of snoop data.
+  static task owe_round(owe_case_e kind, stray_timing_e timing, longint line, bit forward_done = 1'b0);
     int owner = 0;
     int sender = kind == OWE_COUNT_IDLE ? 7 : 1;
     int held = kind == OWE_COUNT_IDLE ? 2 : -1;
@@ -246,7 +265,8 @@ class StrayTests extends SetTests;
     int hid;
     int writes_before;
     longint memory_version;
-    string what = $sformatf("%s, stray data %s", owe_name(kind), timing_name(timing));
+    string what = $sformatf("%s, stray %s %s", owe_name(kind), forward_done ? "forward-done" : "data",
+                            timing_name(timing));
     logic [AXI_DATA_W*BEATS_PER_LINE-1:0] memory_before;
 
     // Holders
@@ -288,7 +308,7 @@ class StrayTests extends SetTests;
     check(hid >= 0 && hid_is_tracker(hid_t'(hid)),
           $sformatf("%s: agent %0d snooped by home id %0d", what, sender, hid));
 
-    stray_around_answer(sender, hid, line, timing, held);
+    stray_around_answer(sender, hid, line, timing, held, forward_done);
     expect_one_protocol_record(what, sender, line);
 
     // The held holder's answer, and the sender's own answer when the stray
@@ -378,6 +398,18 @@ class StrayTests extends SetTests;
     stray_setup();
     owe_rounds(OWE_FETCH_OWNED, OWE_IO_WRITE);
     if (round_on(15)) tracker_recall_twice(line_of(190, 30));
+    drain_caches();
+  endtask
+
+  // A forward-done from a kill or kill-all target, ahead of its snoop-ack
+  static task test_stray_forward_done_targets();
+    int round = 0;
+    owe_case_e last = NUM_PORTS > 8 ? OWE_COUNT_IDLE : OWE_IO_WRITE;
+    stray_setup();
+    for (int k = int'(OWE_FETCH_OWNED); k <= int'(last); k++) begin
+      if (round_on(round)) owe_round(owe_case_e'(k), STRAY_BEFORE, line_of(196, 1 + k), 1'b1);
+      round++;
+    end
     drain_caches();
   endtask
 
@@ -949,6 +981,7 @@ endclass
 
 `SPH_TB_TEST("stray_data_tracker_targets", StrayTests::test_stray_data_tracker_targets())
 `SPH_TB_TEST("stray_data_count_targets", StrayTests::test_stray_data_count_targets())
+`SPH_TB_TEST("stray_forward_done_targets", StrayTests::test_stray_forward_done_targets())
 `SPH_TB_TEST("stray_data_slot_targets", StrayTests::test_stray_data_slot_targets())
 `SPH_TB_TEST("stray_data_slot_kill_all", StrayTests::test_stray_data_slot_kill_all())
 `SPH_TB_TEST("stray_data_stash_target", StrayTests::test_stray_data_stash_target())

@@ -207,6 +207,7 @@ module sph_tb_tracker_check
 
   // Answers, reads and writes outstanding
   agent_vec_t owing_q;
+  agent_vec_t forwarded_q;
   age_t answer_age_q[NUM_AGENTS];
   snp_op_e snoop_op_q[NUM_AGENTS];
   agent_vec_t planned_q;
@@ -236,6 +237,7 @@ module sph_tb_tracker_check
   snp_op_e job_op;
   logic forward_taken;
   logic answer_rsp;
+  logic stray_forward;
   logic rsp_stray;
   logic data_stray;
   logic rsp_owed;
@@ -259,7 +261,9 @@ module sph_tb_tracker_check
   assign job_targets = (lookup_valid_i && direct_job) ? decision_i.job_a_targets : job_i.targets;
   assign job_op = (lookup_valid_i && direct_job) ? decision_i.job_a_op : job_i.op;
   assign forward_taken = job_accept_i && job_op inside {SNP_FWD_SHARED, SNP_FWD_OWNED};
-  assign answer_rsp = rsp_valid_i && rsp_op_i != RIN_DONE_ACK;
+  // Only an agent that was sent a forward answers with forward-done
+  assign stray_forward = rsp_valid_i && rsp_op_i == RIN_FWD_DONE && !forwarded_q[rsp_agent_i];
+  assign answer_rsp = rsp_valid_i && rsp_op_i != RIN_DONE_ACK && !stray_forward;
   assign read_busy = read_out_q || rd_req_i;
   assign io = req_q.op inside {HOP_IO_READ, HOP_IO_WRITE};
 
@@ -350,6 +354,7 @@ module sph_tb_tracker_check
       // The stray agent's answers that are not owed are excused, and so are
       // two of its answers in one cycle, of which at most one is owed.
       broken[R_ANSWER] = answer_rsp && !rsp_owed && !rsp_stray ||
+          stray_forward && !rsp_stray ||
           snoop_data_valid_i && !data_owed && !data_stray ||
           answer_rsp && snoop_data_valid_i && rsp_agent_i == snoop_data_agent_i && !rsp_stray;
       if (answers_open) begin
@@ -425,6 +430,7 @@ module sph_tb_tracker_check
       release_age_q <= '0;
       handoff_age_q <= '0;
       owing_q <= '0;
+      forwarded_q <= '0;
       answer_age_q <= '{default: '0};
       snoop_op_q <= '{default: SNP_FWD_SHARED};
       planned_q <= '0;
@@ -545,6 +551,7 @@ module sph_tb_tracker_check
           if (job_accept_i && job_targets[a]) begin
             planned_q[a] <= 1'b0;
             snoop_op_q[a] <= job_op;
+            forwarded_q[a] <= forward_taken;
             if (strays_i && (answered_early_q[a] || answered_planned[a])) begin
               answered_early_q[a] <= 1'b0;
             end else begin

@@ -354,7 +354,7 @@ module sph_tracker_sim_tb;
           data_used = 1'b1;
         end else if (!rsp_used) begin
           rsp_valid = 1'b1;
-          rsp_op = chance(50) ? RIN_FWD_DONE : RIN_SNOOP_ACK;
+          rsp_op = (u_harness.u_check.forwarded_q[a] && chance(50)) ? RIN_FWD_DONE : RIN_SNOOP_ACK;
           rsp_agent = agent_t'(a);
           rsp_state = chance(50) ? ST_I : ST_S;
           rsp_used = 1'b1;

@@ -155,6 +155,9 @@ module sph_tracker_plan
   agent_vec_t owed;
   agent_vec_t data_from;
   agent_vec_t data_owed_q, data_owed_d;
+  agent_vec_t forward_from;
+  agent_vec_t forward_owed_q, forward_owed_d;
+  logic       forward_stray;
   logic       rsp_error;
   logic       data_error;
   logic       owner_clear;
@@ -185,7 +188,10 @@ module sph_tracker_plan
   assign held_recover = job_a_valid_q && (job_a_op_q == SNP_RECOVER);
   assign collect_load = (load && !victim_i) || go_i;
   assign collect_owed = go_i ? (held_recover ? '1 : '0) : decision_i.owed;
-  assign rsp_answer = rsp_valid && (rsp_op_i inside {RIN_SNOOP_ACK, RIN_FWD_DONE});
+  // A forward-done is an answer only from a forward target
+  assign forward_stray = rsp_valid && (rsp_op_i == RIN_FWD_DONE) && !forward_owed_q[rsp_agent_i];
+  assign rsp_answer = rsp_valid &&
+      ((rsp_op_i == RIN_SNOOP_ACK) || (rsp_op_i == RIN_FWD_DONE && forward_owed_q[rsp_agent_i]));
 
   // Only a tracker past its decision and its victim's go has a snooped owner,
   // so the owner's answer is checked against the held owed vector, and the
@@ -241,6 +247,7 @@ module sph_tracker_plan
   // reached the agent, so it always clears.
   always_comb begin
     data_from = '0;
+    forward_from = '0;
     if (decision_i.job_a_valid &&
         decision_i.job_a_op inside {SNP_RECALL, SNP_COPY, SNP_RECOVER}) begin
       data_from = data_from | decision_i.job_a_targets;
@@ -248,6 +255,12 @@ module sph_tracker_plan
     if (decision_i.job_b_valid &&
         decision_i.job_b_op inside {SNP_RECALL, SNP_COPY, SNP_RECOVER}) begin
       data_from = data_from | decision_i.job_b_targets;
+    end
+    if (decision_i.job_a_valid && decision_i.job_a_op inside {SNP_FWD_SHARED, SNP_FWD_OWNED}) begin
+      forward_from = forward_from | decision_i.job_a_targets;
+    end
+    if (decision_i.job_b_valid && decision_i.job_b_op inside {SNP_FWD_SHARED, SNP_FWD_OWNED}) begin
+      forward_from = forward_from | decision_i.job_b_targets;
     end
 
     if (go_i) begin
@@ -266,13 +279,23 @@ module sph_tracker_plan
     if (absorb_valid_i && !owner_keeps_q) begin
       data_owed_d[absorb_agent_i] = 1'b0;
     end
+
+    // The owed vector retires a forward target's bit at its answer
+    forward_owed_d = forward_owed_q;
+    if (load) begin
+      forward_owed_d = decision_i.owed & forward_from;
+    end else if (clear_i) begin
+      forward_owed_d = '0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       data_owed_q <= '0;
+      forward_owed_q <= '0;
     end else begin
       data_owed_q <= data_owed_d;
+      forward_owed_q <= forward_owed_d;
     end
   end
 
@@ -436,7 +459,8 @@ module sph_tracker_plan
 
     // Snoop answers
     // A stash accept reaches us only when no stash snoop asked for it
-    if ((rsp_answer && !rsp_expected) || (rsp_valid && rsp_op_i == RIN_STASH_ACCEPT)) begin
+    if ((rsp_answer && !rsp_expected) || forward_stray ||
+        (rsp_valid && rsp_op_i == RIN_STASH_ACCEPT)) begin
       rsp_error = 1'b1;
     end
     if (owner_answer) begin
