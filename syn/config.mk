@@ -32,6 +32,15 @@ export TNS_END_PERCENT = 100
 # 20 ps of hold at the slow corner between repair and the routed extraction
 export HOLD_SLACK_MARGIN = 20
 
+# The input ports' capture flops sit up to 60 ps behind the port reference at
+# the slow corner, so their hold is the slow corner's lowest, and routing took
+# up to 5 ps from it. After the repair on global routes we repair them, and any
+# other path, to 38 ps at that corner alone. A margin that large at both
+# corners pads most fast-corner paths and slows the input paths there.
+export SLOW_CORNER = WC
+export SLOW_CORNER_HOLD_MARGIN = 38
+export POST_GLOBAL_ROUTE_TCL = $(SPH_ROOT)/syn/slow_corner_hold.tcl
+
 export NUM_CORES = 4
 
 # Slack per corner and unrouted nets for the layout report check
