@@ -177,12 +177,14 @@ measured it.
        each time. One intermediate tree without the later stray-data mends
        met all four figures (+13.6 ps small). The tree given keeps every
        mend and meets the other three.
-   * - The small build's layout keeps 12.4 ps of hold at the fast corner on
-       revision 2fd6c93, against 17.4 ps on the stash revision b399316
+   * - The small build's layout keeps 17.0 ps of hold at the fast corner on
+       revision a8ac9fd, against 17.4 ps on the stash revision b399316
        (``make pnr``).
-     - The worst hold path is the ingress's link write data into a register
-       file of the data buffer. The hold repair works to a 20 ps margin and
-       routing took the rest, as in earlier layouts.
+     - The worst hold path is the atomic ALU's hit select into its hit add
+       flag, and the ingress's link write data into a register file of the
+       data buffer follows at 17.3 ps. The hold repair works to a 20 ps
+       margin at that corner and routing took the rest, as in earlier
+       layouts.
    * - Faults M51 and M60 survive their tests and are listed in
        ``dv/known_failures.txt`` (``make mutants``).
      - Both are equivalent by reading. M51 sets a stash flag at a tracker's
