@@ -342,6 +342,7 @@ module sph_tb_fabric
       int seen_dat[NUM_PORTS];
       int delete_list[$];
       int d;
+      bit beat_now;
 
       cycle++;
 
@@ -506,7 +507,9 @@ module sph_tb_fabric
           end
         end
         if (home_beat1_pending) begin
-          if (home_beat_gap != 0 ? cycle >= home_beat1_due : !chance(knobs.beat_gap_pct)) begin
+          if (home_beat_gap != 0) beat_now = cycle >= home_beat1_due;
+          else beat_now = !chance(knobs.beat_gap_pct);
+          if (beat_now) begin
             dat_in_valid_q <= 1'b1;
             dat_in_flit_q <= home_beat1;
             home_beat1_pending = 1'b0;
@@ -630,10 +633,16 @@ module sph_tb_fabric
 
       // Agent-side accepts for the next cycle
       for (int a = 0; a < NUM_PORTS; a++) begin
-        agent_req_ready_o[a] <= link_up_q && chance(knobs.ready_pct);
-        agent_rsp_ready_o[a] <= link_up_q && chance(knobs.ready_pct);
-        agent_dat_ready_o[a] <= link_up_q && chance(knobs.ready_pct);
-        agent_fwd_ready_o[a] <= link_up_q && chance(knobs.ready_pct);
+        agent_req_ready_o[a] <= 1'b0;
+        agent_rsp_ready_o[a] <= 1'b0;
+        agent_dat_ready_o[a] <= 1'b0;
+        agent_fwd_ready_o[a] <= 1'b0;
+        if (link_up_q) begin
+          agent_req_ready_o[a] <= chance(knobs.ready_pct);
+          agent_rsp_ready_o[a] <= chance(knobs.ready_pct);
+          agent_dat_ready_o[a] <= chance(knobs.ready_pct);
+          agent_fwd_ready_o[a] <= chance(knobs.ready_pct);
+        end
       end
     end
   end

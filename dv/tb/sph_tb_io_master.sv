@@ -320,9 +320,11 @@ module sph_tb_io_master
     longint unsigned mask = chance(30) ? '1 : {$urandom, $urandom};
     if (chance(pct_refused)) refused_shape(line, addr, len, size, burst);
     else random_shape(line, addr, len, size);
-    if (len == 0 && burst == BURST_INCR && chance(10)) burst = chance(50) ? BURST_FIXED : BURST_WRAP;
-    if (write && stash_pct != 0 && chance(stash_pct)) begin
-      return post_write(id, addr, len, size, burst, image, mask, 1'b1, random_target());
+    if (len == 0 && burst == BURST_INCR) begin
+      if (chance(10)) burst = chance(50) ? BURST_FIXED : BURST_WRAP;
+    end
+    if (write && stash_pct != 0) begin
+      if (chance(stash_pct)) return post_write(id, addr, len, size, burst, image, mask, 1'b1, random_target());
     end
     if (write) return post_write(id, addr, len, size, burst, image, mask);
     return post_read(id, addr, len, size, burst);
@@ -332,8 +334,8 @@ module sph_tb_io_master
   // the hints where the build leaves target numbers unused
   function automatic int unsigned random_target();
     int unsigned choices[$];
-    if (sph_cfg_pkg::NUM_AGENTS < (1 << STASH_TARGET_W) && chance(stash_bad_pct)) begin
-      return $urandom_range((1 << STASH_TARGET_W) - 1, sph_cfg_pkg::NUM_AGENTS);
+    if (sph_cfg_pkg::NUM_AGENTS < (1 << STASH_TARGET_W)) begin
+      if (chance(stash_bad_pct)) return $urandom_range((1 << STASH_TARGET_W) - 1, sph_cfg_pkg::NUM_AGENTS);
     end
     for (int unsigned a = 0; a < sph_cfg_pkg::NUM_AGENTS; a++) begin
       if (stash_targets[a]) choices.push_back(a);
@@ -671,25 +673,33 @@ module sph_tb_io_master
       end else begin
         if (!awvalid_o || aw_done) begin
           aw_valid_q <= 1'b0;
-          if (aw_queue.size() != 0 && link_up_i && !chance(gap_pct)) present_aw();
+          if (aw_queue.size() != 0 && link_up_i) begin
+            if (!chance(gap_pct)) present_aw();
+          end
         end
         if (!arvalid_o || ar_done) begin
           ar_valid_q <= 1'b0;
-          if (ar_queue.size() != 0 && link_up_i && !chance(gap_pct)) present_ar();
+          if (ar_queue.size() != 0 && link_up_i) begin
+            if (!chance(gap_pct)) present_ar();
+          end
         end
       end
       if (!wvalid_o || w_done) begin
         w_valid_q <= 1'b0;
-        if (w_queue.size() != 0 && !chance(gap_pct)) begin
-          w_current = accesses[w_queue[0]];
-          w_valid_q <= 1'b1;
-          w_data_q <= w_current.wdata[w_beat];
-          w_strb_q <= w_current.wstrb[w_beat];
-          w_last_q <= w_beat == w_current.len;
+        if (w_queue.size() != 0) begin
+          if (!chance(gap_pct)) begin
+            w_current = accesses[w_queue[0]];
+            w_valid_q <= 1'b1;
+            w_data_q <= w_current.wdata[w_beat];
+            w_strb_q <= w_current.wstrb[w_beat];
+            w_last_q <= w_beat == w_current.len;
+          end
         end
       end
-      bready_q <= !hold_b && chance(bready_pct);
-      rready_q <= !hold_r && chance(rready_pct);
+      bready_q <= 1'b0;
+      rready_q <= 1'b0;
+      if (!hold_b) bready_q <= chance(bready_pct);
+      if (!hold_r) rready_q <= chance(rready_pct);
 
       // A CTRL write of this edge counts from the next AW on, as the bridge
       // takes the enable from the register

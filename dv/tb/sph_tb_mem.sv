@@ -189,7 +189,8 @@ module sph_tb_mem
 
   function automatic int unsigned latency(longint line);
     int unsigned cycles;
-    cycles = knobs.fixed ? knobs.fixed_latency : urange(knobs.latency_min, knobs.latency_max);
+    if (knobs.fixed) cycles = knobs.fixed_latency;
+    else cycles = urange(knobs.latency_min, knobs.latency_max);
     if (extra_latency.exists(line)) cycles += extra_latency[line];
     return cycles < 1 ? 1 : cycles;
   endfunction
@@ -326,7 +327,8 @@ module sph_tb_mem
         read.due = cycle - 1 + longint'(latency(line));
         read.data = read_line(line);
         read.beat = 0;
-        read.resp = (chance(knobs.read_error_pct) || error_lines.exists(line)) ? error_response() : RESP_OKAY;
+        read.resp = RESP_OKAY;
+        if (chance(knobs.read_error_pct) || error_lines.exists(line)) read.resp = error_response();
         if (trace) $display("%0d arh  id %0d line 0x%0h", cycle - 1, arid_i, line);
         reads.push_back(read);
         reads_accepted++;
@@ -378,8 +380,8 @@ module sph_tb_mem
         rsp.id = address.id;
         rsp.line = address.line;
         rsp.due = cycle - 1 + longint'(latency(address.line)) + longint'(write_extra);
-        rsp.resp = (chance(knobs.write_error_pct) || error_lines.exists(address.line)) ?
-            error_response() : RESP_OKAY;
+        rsp.resp = RESP_OKAY;
+        if (chance(knobs.write_error_pct) || error_lines.exists(address.line)) rsp.resp = error_response();
         write_rsps.push_back(rsp);
       end
 
@@ -437,8 +439,10 @@ module sph_tb_mem
         end
       end
 
-      arready_o <= !ar_hold && chance(knobs.fixed ? 100 : knobs.ready_pct);
-      awready_o <= !aw_hold && chance(knobs.fixed ? 100 : knobs.ready_pct);
+      arready_o <= 1'b0;
+      awready_o <= 1'b0;
+      if (!ar_hold) arready_o <= chance(knobs.fixed ? 100 : knobs.ready_pct);
+      if (!aw_hold) awready_o <= chance(knobs.fixed ? 100 : knobs.ready_pct);
       wready_o <= chance(knobs.fixed ? 100 : knobs.ready_pct);
     end
   end

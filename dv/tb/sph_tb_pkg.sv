@@ -93,6 +93,12 @@ package sph_tb_pkg;
     return knobs;
   endfunction
 
+  // Random draws
+  // A call that draws (these two, or a function built on them) goes in a
+  // statement of its own or first in a condition, never on the right of && or
+  // || or in an arm of ?:. Verilator can run such a call even where the left
+  // operand decides, and a build with coverage counters does not, so the two
+  // builds would draw different numbers from one seed.
   function automatic int unsigned urange(int unsigned low, int unsigned high);
     if (high <= low) return low;
     return low + ($urandom % (high - low + 1));

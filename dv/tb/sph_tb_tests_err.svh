@@ -1306,7 +1306,9 @@ class ErrorTests extends TopTests;
       logic [31:0] value;
       bit error;
       int pick = $urandom % map.size();
-      if (map[pick].access == ACCESS_RW && map[pick].name != "INJECT_CTRL" && chance(50)) begin
+      bit write_access = 1'b0;
+      if (map[pick].access == ACCESS_RW && map[pick].name != "INJECT_CTRL") write_access = chance(50);
+      if (write_access) begin
         u_apb.write(APB_ADDR_W'(map[pick].offset), $urandom, error);
       end else begin
         u_apb.read(APB_ADDR_W'(map[pick].offset), value, error);

@@ -1134,7 +1134,9 @@ class StashTests extends ModelRaceTests;
     while (running) begin
       if (u_io.outstanding() < limit) begin
         longint line = line_of(region, $urandom_range(pool - 1, 0));
-        if (chance(pct_write) && chance(pct_stash)) begin
+        bit stashed = 1'b0;
+        if (chance(pct_write)) stashed = chance(pct_stash);
+        if (stashed) begin
           longint unsigned addr;
           int unsigned len;
           int unsigned size;
