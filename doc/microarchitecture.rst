@@ -283,6 +283,8 @@ Signal (at ``sph_ingress``)                 Direction  Meaning
                                                        data slot or the slot's write-back entry, or
                                                        were dropped (taken slot data not in M or O).
                                                        Refused answers are not passed on.
+``snoop_slot_line_o``                       out        With ``snoop_data_valid_o``, the line of the
+                                                       packet's slot when the packet started.
 ==========================================  =========  ==============================================
 
 Lane R picks a woken waiter first, then the park head or the I/O bridge, then
@@ -728,9 +730,14 @@ own write-back entry.
 
 A snoop-ack, forward-done, done-ack or snoop-data naming a slot that does not
 expect it is dropped and reported as a protocol error (class 3) with the
-slot's line, way and the agent. One error is reported per cycle. If responses
-and snoop data both bring such an answer in one cycle, the response is reported
-first and the data one a cycle later. A data error waits as long as response
+slot's line, way and the agent. A response's record reads the slot's line in
+the cycle the response leaves the ingress. Snoop data reaches the slot three
+cycles after the ingress started it, and by then the slot may have ended and
+even been taken again, so the ingress registers the slot's line at the
+packet's start and passes it along with the packet (``snoop_slot_line_o``),
+and the record takes that line with ``way`` zero. One error is reported per
+cycle. If responses and snoop data both bring such an answer in one cycle, the
+response is reported first and the data one a cycle later. A data error waits as long as response
 errors keep coming, and a second data error in that time replaces it.
 
 Timing

@@ -69,6 +69,7 @@ module sph_bi_engine
     input rsp_in_flit_t rsp_in_i,
     input logic         snoop_data_valid_i,
     input snoop_data_t  snoop_data_i,
+    input line_addr_t   snoop_data_line_i,
     input logic         absorb_valid_i,
     // A flush absorbed by a slot goes to memory through its own entry
     /* verilator lint_off UNUSEDSIGNAL */
@@ -442,8 +443,8 @@ module sph_bi_engine
   logic data_error;
   err_event_t rsp_event;
   err_event_t data_event;
-  line_addr_t rsp_line, data_line;
-  way_t rsp_way, data_way;
+  line_addr_t rsp_line;
+  way_t rsp_way;
   logic rsp_pending_q;
   logic data_pending_q, data_pending_d;
   err_event_t rsp_event_q;
@@ -453,16 +454,14 @@ module sph_bi_engine
 
   // Slot of each answer, picked by its one-hot hit to keep an encode and
   // decode off the path from the answer ports. A free slot has no line.
+  // Snoop data reaches us three cycles after the ingress took it, so its
+  // record takes the line that the ingress read then.
   always_comb begin
-    rsp_line  = '0;
-    rsp_way   = '0;
-    data_line = '0;
-    data_way  = '0;
+    rsp_line = '0;
+    rsp_way  = '0;
     for (int s = 0; s < N; s++) begin
-      rsp_line  = rsp_line | (rsp_hit[s] ? slot_line_o[s] : '0);
-      rsp_way   = rsp_way | ((rsp_hit[s] && !free[s]) ? way[s] : '0);
-      data_line = data_line | (data_hit[s] ? slot_line_o[s] : '0);
-      data_way  = data_way | ((data_hit[s] && !free[s]) ? way[s] : '0);
+      rsp_line = rsp_line | (rsp_hit[s] ? slot_line_o[s] : '0);
+      rsp_way  = rsp_way | ((rsp_hit[s] && !free[s]) ? way[s] : '0);
     end
   end
 
@@ -479,9 +478,9 @@ module sph_bi_engine
       };
   assign data_event = '{
           class_: ERR_PROTOCOL,
-          set: line_index(data_line),
-          way: data_way,
-          line: data_line,
+          set: line_index(snoop_data_line_i),
+          way: '0,
+          line: snoop_data_line_i,
           agent: snoop_data_i.agent
       };
 

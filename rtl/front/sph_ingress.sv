@@ -49,6 +49,8 @@ module sph_ingress
     output logic                            snoop_data_valid_o,
     output snoop_data_t                     snoop_data_o,
     output logic         [NUM_TRACKERS-1:0] snoop_data_trackers_o,
+    // Line of the packet's back-invalidation slot when the packet started
+    output line_addr_t                      snoop_slot_line_o,
 
     // Line of each done-ack entry, zero while the entry is free
     input line_addr_t [NUM_DONE_ACKS-1:0] done_ack_line_i,
@@ -187,6 +189,7 @@ module sph_ingress
   logic snp_to_wb_q;
   wb_t snp_wb_entry_q;
   snoop_data_t snp_header_q;
+  line_addr_t snp_slot_line_q;
   logic snp_done_q;
   logic stray_beat;
   logic snp_error;
@@ -526,6 +529,7 @@ module sph_ingress
       snp_wb_entry_q <= snp_wb_entry;
     end
     snoop_data_o <= snp_header_q;
+    snoop_slot_line_o <= snp_slot_line_q;
     if (slot_wr_valid) begin
       link_wr_slot_o <= slot_wr_tracker;
       link_wr_beat_o <= slot_wr_beat;
@@ -534,6 +538,15 @@ module sph_ingress
       link_wr_slot_o <= tracker_t'(snp_start ? dat_head.hid : snp_header_q.hid);
       link_wr_beat_o <= snp_beat1_q;
       link_wr_data_o <= dat_head.data;
+    end
+  end
+
+  // A slot can end, and be taken again, before the packet reaches it, so its
+  // line goes along with the packet for the engine's record. It is loaded in
+  // every cycle that can start a packet, which keeps the start off its enable.
+  always_ff @(posedge clk_i) begin
+    if (!snp_beat1_q) begin
+      snp_slot_line_q <= slot_line_i[snp_slot];
     end
   end
 

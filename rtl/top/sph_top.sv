@@ -141,6 +141,7 @@ module sph_top
   logic [NUM_TRACKERS-1:0] snoop_data_trackers;
   logic snoop_data_valid;
   snoop_data_t snoop_data;
+  line_addr_t snoop_slot_line;
 
   // Request and eviction lanes to the snoop filter
   logic lane_ready;
@@ -378,6 +379,7 @@ module sph_top
       .snoop_data_valid_o   (snoop_data_valid),
       .snoop_data_o         (snoop_data),
       .snoop_data_trackers_o(snoop_data_trackers),
+      .snoop_slot_line_o    (snoop_slot_line),
       .lane_ready_i         (lane_ready),
       .lane_lk_valid_o      (lane_lk_valid),
       .lane_lk_o            (lane_lk),
@@ -635,6 +637,7 @@ module sph_top
       .rsp_in_i            (rsp_in),
       .snoop_data_valid_i  (snoop_data_valid),
       .snoop_data_i        (snoop_data),
+      .snoop_data_line_i   (snoop_slot_line),
       .absorb_valid_i      (absorb_valid),
       .absorb_i            (absorb),
       .err_valid_o         (err_valid[4]),

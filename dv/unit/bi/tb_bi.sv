@@ -199,6 +199,7 @@ module tb_bi;
   rsp_in_flit_t rsp_in;
   logic snoop_data_valid;
   snoop_data_t snoop_data;
+  line_addr_t snoop_data_line;
   logic absorb_valid;
   absorb_t absorb;
   logic err_valid;
@@ -247,6 +248,7 @@ module tb_bi;
       .rsp_in_i            (rsp_in),
       .snoop_data_valid_i  (snoop_data_valid),
       .snoop_data_i        (snoop_data),
+      .snoop_data_line_i   (snoop_data_line),
       .absorb_valid_i      (absorb_valid),
       .absorb_i            (absorb),
       .err_valid_o         (err_valid),
@@ -530,6 +532,7 @@ module tb_bi;
     rsp_in = '0;
     snoop_data_valid = 1'b0;
     snoop_data = '0;
+    snoop_data_line = '0;
     absorb_valid = 1'b0;
     absorb = '0;
   endtask
@@ -1070,6 +1073,7 @@ module tb_bi;
       snoop_data.hid = slot_hid(v.slot);
       snoop_data.agent = answers[pick_data].agent;
       snoop_data.state = answers[pick_data].state;
+      snoop_data_line = v.line;
       if (slot_data_owed[v.slot][answers[pick_data].agent] !== 1'b1) begin
         fail($sformatf("slot %0d does not take the snoop data that agent %0d owes it", v.slot,
                        answers[pick_data].agent));
@@ -1114,6 +1118,7 @@ module tb_bi;
     snoop_data.hid = slot_hid(v.slot);
     snoop_data.agent = agent;
     snoop_data.state = ST_M;
+    snoop_data_line = v.line;
     errors_expected.push_back('{deadline: cycle + ERROR_DEADLINE, agent: agent, check_line: 1'b1,
                                 line: v.line});
     n_stray_data++;

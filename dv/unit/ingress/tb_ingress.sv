@@ -68,6 +68,7 @@ module tb_ingress;
     data_t  beat0;
     data_t  beat1;
     wb_t    wb_entry;
+    line_addr_t slot_line;
   } snoop_rec_t;
 
   // Snoop data packet to a tracker or slot in the link buffer, decided when it
@@ -119,6 +120,7 @@ module tb_ingress;
   rsp_in_flit_t rsp_out;
   logic snoop_data_valid;
   snoop_data_t snoop_data;
+  line_addr_t snoop_data_slot_line;
 
   // Snoop filter, memory, data buffer
   logic lane_ready;
@@ -214,6 +216,7 @@ module tb_ingress;
       .rsp_in_o             (rsp_out),
       .snoop_data_valid_o   (snoop_data_valid),
       .snoop_data_o         (snoop_data),
+      .snoop_slot_line_o(snoop_data_slot_line),
       .lane_ready_i         (lane_ready),
       .lane_lk_valid_o      (lane_lk_valid),
       .lane_lk_o            (lane_lk),
@@ -527,7 +530,7 @@ module tb_ingress;
           beat.hid = $urandom_range(1) ? hid_t'(DONE_ACK_HID_BASE) :
               hid_t'($urandom_range(DONE_ACK_HID_BASE, (1 << HID_W) - 1));
         end
-        rec = '{hid: beat.hid, state: beat.state, beat0: beat.data, beat1: ~beat.data, wb_entry: '0};
+        rec = '{hid: beat.hid, state: beat.state, beat0: beat.data, beat1: ~beat.data, wb_entry: '0, slot_line: '0};
         if (hid_is_tracker(beat.hid)) begin
           queue_snoop_packet(beat, rec);
         end else if (hid_is_slot(beat.hid)) begin
@@ -583,6 +586,7 @@ module tb_ingress;
       slot[i].owed++;
       slot[i].pending[beat.src] = 1'b1;
       rec.wb_entry = slot[i].wb_entry;
+      rec.slot_line = slot[i].full_line;
       if (beat.state inside {ST_M, ST_O}) slot_wb_expect_q.push_back(rec);
       snoop_expect_q.push_back(rec);
       n_slot_snoop++;
@@ -1155,6 +1159,11 @@ module tb_ingress;
           fail("snoop data header");
         end else begin
           if (hid_is_slot(snoop_data.hid)) begin
+            if (snoop_data_slot_line != snoop_expect_q[0].slot_line) begin
+              fail($sformatf("snoop data to slot %0d carries line %h, expected %h taken at its start",
+                             snoop_data.hid - SLOT_HID_BASE, snoop_data_slot_line,
+                             snoop_expect_q[0].slot_line));
+            end
             slot[snoop_data.hid-SLOT_HID_BASE].owed--;
             slot[snoop_data.hid-SLOT_HID_BASE].owes[snoop_data.agent] = 1'b0;
             slot[snoop_data.hid-SLOT_HID_BASE].pending[snoop_data.agent] = 1'b0;
@@ -1595,7 +1604,7 @@ module tb_ingress;
     beat.hid = hid_t'(SLOT_HID_BASE + slot_index);
     beat.state = state;
     queue_snoop_packet(beat, '{hid: beat.hid, state: state, beat0: beat.data, beat1: ~beat.data,
-                               wb_entry: '0});
+                               wb_entry: '0, slot_line: '0});
     dat_send_q.push_back(beat);
     beat.beat = 1'b1;
     beat.data = ~beat.data;
@@ -1687,7 +1696,7 @@ module tb_ingress;
     beat.hid = hid_t'(tracker);
     beat.state = state;
     queue_snoop_packet(beat, '{hid: beat.hid, state: state, beat0: beat.data, beat1: ~beat.data,
-                               wb_entry: '0});
+                               wb_entry: '0, slot_line: '0});
     dat_send_q.push_back(beat);
     beat.beat = 1'b1;
     beat.data = ~beat.data;
