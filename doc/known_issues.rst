@@ -294,13 +294,6 @@ measured it.
        tracker to take the packet as the agent's answer. Until the eviction
        is absorbed the slice cannot tell the packet from a real answer, and
        a copy target may lawfully flush right after its copy data.
-   * - A tracker's protocol-error record reads the tracker's line when the
-       engine takes the record, not when the answer arrived. If the record
-       waits behind other errors while the tracker frees and takes a new
-       request, it gives the new request's line.
-     - Keeping a line per pending record costs a register of the line's
-       width in every tracker, and the wait needs a burst of errors from
-       agents that break the rules.
    * - The testbench's tracker check judges the kind of a snoop answer only
        for the stray agent that a test names, and it does not flag a
        done-ack from an agent other than the one that owes it. A recover

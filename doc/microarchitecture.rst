@@ -1865,7 +1865,15 @@ Protocol errors from the trackers and the done-ack table carry the agent and
 the line, with ``way`` zero. An answer to a free tracker or to a done-ack entry
 that is not bound has no line, and its record gives line and set zero. The
 done-ack table also takes every answer whose home id lies past its last entry
-(``NUM_HOME_IDS`` and up), which names nothing, and logs it in the same way. A drop
+(``NUM_HOME_IDS`` and up), which names nothing, and logs it in the same way.
+The table builds its record in the cycle the answer leaves the ingress. A
+tracker's record can wait for the engine's error port behind the table's
+records and other trackers' records, and the tracker may free and take a new
+request meanwhile, so the record keeps its own copy of the line. The copy is
+loaded a cycle after the cause, which is still the cause's line because only
+a free tracker takes a request. Snoop data reaches a tracker three cycles
+after its start, and the tracker owed the agent's data at the start, so it
+cannot have freed in between. A drop
 or flush absorbed from an unlisted agent after the plan is logged, including
 one during an atomic or I/O write, whose entry lists nobody. A release or
 hand-off that meets such an eviction is asked for again, and nothing waits on

@@ -27,21 +27,25 @@ module sph_tracker_err
 
   `include "sph_assert.svh"
 
-  // Causes are registered and the record is built a cycle later
+  // Causes are registered and the record is built a cycle later. The record
+  // keeps its own copy of the line, because the tracker can free and take a
+  // new request while the record waits for the engine. The copy is made a
+  // cycle after the cause, when the line is still the cause's, since only a
+  // free tracker takes a request and a free tracker's records give line zero.
   logic err_rsp_q, err_data_q, err_absorb_q, err_decide_q;
   agent_t err_rsp_agent_q, err_data_agent_q, err_absorb_agent_q;
   logic err_known_q;
   logic err_pending_q, err_pending_d;
   agent_t err_agent_q, err_agent_d;
-  logic err_line_known_q, err_line_known_d;
+  line_addr_t err_line_q, err_line_d;
 
   always_comb begin
     err_pending_d = err_pending_q && !accept_i;
     err_agent_d = err_agent_q;
-    err_line_known_d = err_line_known_q;
+    err_line_d = err_line_q;
     if ((err_rsp_q || err_data_q || err_absorb_q || err_decide_q) && !err_pending_q) begin
       err_pending_d = 1'b1;
-      err_line_known_d = err_known_q;
+      err_line_d = err_known_q ? line_i : '0;
       err_agent_d = err_rsp_q ? err_rsp_agent_q :
                     err_data_q ? err_data_agent_q :
                     err_absorb_q ? err_absorb_agent_q : agent_i;
@@ -60,7 +64,7 @@ module sph_tracker_err
       err_known_q <= 1'b0;
       err_pending_q <= 1'b0;
       err_agent_q <= '0;
-      err_line_known_q <= 1'b0;
+      err_line_q <= '0;
     end else begin
       err_rsp_q <= rsp_error_i;
       err_data_q <= data_error_i;
@@ -72,16 +76,16 @@ module sph_tracker_err
       err_known_q <= busy_i;
       err_pending_q <= err_pending_d;
       err_agent_q <= err_agent_d;
-      err_line_known_q <= err_line_known_d;
+      err_line_q <= err_line_d;
     end
   end
 
   assign req_o = err_pending_q;
   assign err_o = '{
           class_: ERR_PROTOCOL,
-          set: err_line_known_q ? line_index(line_i) : '0,
+          set: line_index(err_line_q),
           way: '0,
-          line: err_line_known_q ? line_i : '0,
+          line: err_line_q,
           agent: err_agent_q
       };
 
