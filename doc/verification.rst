@@ -849,9 +849,12 @@ level for each flit that breaks the protocol on purpose.
        snoop-ack I. It also sends snoop-data M with an older version of the
        line, 1, 4 or 5 cycles before the snoop-ack or with it, and the
        sharer's snoop-ack comes 300 cycles later. The owner owes no data
-       once its flush is absorbed, so the packet gives one class 3 record
-       and is never written. Memory sees one write, of the flushed data, and
-       the fetch that waited behind the slot gets it.
+       once its flush is absorbed, so the packet gives one class 3 record,
+       with the victim's line, and is never written. Memory sees one write,
+       of the flushed data, and the fetch that waited behind the slot gets
+       it. With ``+SHARER_FIRST=1`` the sharer answers first, so the owner's
+       snoop-ack 1 cycle after the packet ends the slot before the packet
+       reaches it.
    * - ``stray_recall_data_tracker``
      - An atomic recalls an O owner and kills the sharer. The owner evicts
        while the recall waits in the fabric, so the tracker takes the
@@ -886,6 +889,15 @@ level for each flit that breaks the protocol on purpose.
        request for the line waits. Each gives one class 3 record with the
        line the home id holds, and the line is not handed on before the
        requester's own done-ack.
+   * - ``stray_answer_tracker_reused``
+     - At an idle slice agent 1 fetches a line from memory, and the last
+       agent sends a snoop-ack naming its tracker 1 to 4 cycles before the
+       fill leaves, then snoop-acks naming seven unused home ids in the next
+       seven cycles. Agent 2's fetch of another line follows the fill and
+       takes the same tracker. The log must hold eight records, seven with
+       line zero and the tracker's with the first line. At least one round
+       must see the tracker taken again before its record leaves for the
+       log, which the test reads from the tracker array.
 
 Atomics and the I/O bridge
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

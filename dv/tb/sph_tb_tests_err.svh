@@ -2113,12 +2113,15 @@ class ErrorTests extends TopTests;
   // snoop-data M carrying an older version of the line, naming the slot,
   // ACK_GAP cycles before that snoop-ack (first beats at the slice; a
   // negative gap puts the packet after it). The sharer's snoop-ack follows
-  // 300 cycles later. An agent whose eviction the slot absorbed owes no data,
-  // so the packet is dropped with one record whatever its timing, the slot
-  // ends on the sharer's snoop-ack, and memory gets the flushed data in one
-  // write, which the fetch that waited behind the slot returns.
+  // 300 cycles later. With +SHARER_FIRST=1 the sharer answers before the owner
+  // instead, so the owner's snoop-ack ends the slot while the packet is still
+  // on its way in. An agent whose eviction the slot absorbed owes no data, so
+  // the packet is dropped with one record, with the victim's line, whatever
+  // its timing. The slot ends on its last answer, and memory gets the flushed
+  // data in one write, which the fetch that waited behind the slot returns.
   static task test_stray_recall_target_data();
     int gap = plusarg_int("ACK_GAP", 2);
+    bit sharer_first = plusarg_int("SHARER_FIRST", 0) != 0;
     int set = 'h3b6;
     int requester = 0;
     logic [AXI_DATA_W*BEATS_PER_LINE-1:0] older;
@@ -2129,6 +2132,7 @@ class ErrorTests extends TopTests;
     longint version;
     longint waiter_version;
     longint sharer_ack;
+    longint last_answer;
     int way = -1;
     int owner = -1;
     int hid = -1;
@@ -2181,6 +2185,11 @@ class ErrorTests extends TopTests;
                      gap);
     $display("%s: slot %0d took victim 0x%0h, owner %0d in O at version %0d, sharer %0d", test_name, hid, victim,
              owner, version, sharer);
+    if (sharer_first) begin
+      u_fabric.release_hold(CH_RSP_IN, sharer);
+      wait_snoop_ack(sharer, hid, "snoop-ack of the kill target");
+      sharer_ack = snoop_ack_cycle[sharer*1024+hid];
+    end
 
     // A fetch of the victim waits behind the slot
     waiter = (owner + 2) % NUM_PORTS;
@@ -2221,11 +2230,17 @@ class ErrorTests extends TopTests;
                     snoop_data_cycle[key], snoop_ack_cycle[key]));
     expect_one_protocol_record(what, owner, victim);
 
-    // The slot ends on the sharer's snoop-ack
-    repeat (300) @(posedge clk);
-    check(completions_to(waiter) == 0, $sformatf("%s: the fetch of the victim was served before the slot ended", what));
-    sharer_ack = cycle;
-    u_fabric.release_hold(CH_RSP_IN, sharer);
+    // The slot ends on the last answer, the sharer's snoop-ack unless it came first
+    if (sharer_first) begin
+      last_answer = snoop_ack_cycle[key];
+    end else begin
+      repeat (300) @(posedge clk);
+      check(completions_to(waiter) == 0, $sformatf("%s: the fetch of the victim was served before the slot ended",
+                                                   what));
+      sharer_ack = cycle;
+      last_answer = sharer_ack;
+      u_fabric.release_hold(CH_RSP_IN, sharer);
+    end
     wait_quiet();
     u_home_check.stray_agent = -1;
 
@@ -2236,10 +2251,10 @@ class ErrorTests extends TopTests;
     check(memory_line == flushed,
           $sformatf("%s: memory holds word 0 0x%0h of victim 0x%0h, expected the flushed version %0d", what,
                     memory_line[63:0], victim, version));
-    check(completion_cycle.exists(victim * 64 + waiter) && completion_cycle[victim*64+waiter] > sharer_ack,
-          $sformatf("%s: the fetch that waited for the slot completed at cycle %0d, the sharer's snoop-ack left at %0d",
+    check(completion_cycle.exists(victim * 64 + waiter) && completion_cycle[victim*64+waiter] > last_answer,
+          $sformatf("%s: the fetch that waited for the slot completed at cycle %0d, the last answer came at %0d",
                     what, completion_cycle.exists(victim * 64 + waiter) ? completion_cycle[victim*64+waiter] : -1,
-                    sharer_ack));
+                    last_answer));
     get_version(waiter, victim, waiter_version);
     check(waiter_version == version,
           $sformatf("%s: the next fetch of victim 0x%0h got version %0d, expected the flushed %0d", what, victim,

@@ -54,6 +54,26 @@ always @(posedge clk) begin
   end
 end
 
+// Tracker picks and the engine's takes of tracker records, for the test of a
+// record that waits while its tracker is taken again
+longint reuse_alloc_cycle[longint];
+int     reuse_alloc_tracker[longint];
+longint reuse_take_cycle[int];
+
+`ifndef SPH_NETLIST
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (u_dut.u_ingress.alloc_valid_o === 1'b1) begin
+      reuse_alloc_cycle[longint'(u_dut.u_ingress.alloc_req_o.line)] = cycle;
+      reuse_alloc_tracker[longint'(u_dut.u_ingress.alloc_req_o.line)] = int'(u_dut.u_ingress.alloc_tracker_o);
+    end
+    for (int t = 0; t < int'(sph_cfg_pkg::NUM_TRACKERS); t++) begin
+      if (u_dut.u_tracker_array.err_accept[t] === 1'b1) reuse_take_cycle[t] = cycle;
+    end
+  end
+end
+`endif
+
 class StrayTests extends SetTests;
 
   static function string timing_name(stray_timing_e timing);
@@ -977,8 +997,156 @@ class StrayTests extends SetTests;
     drain_caches();
   endtask
 
+  // A stray snoop-ack names the tracker of a fetch just before its fill
+  // leaves, and snoop-acks naming unused home ids follow it in every cycle,
+  // so the done-ack table's records go ahead of the tracker's. Meanwhile the
+  // tracker hands its line to a done-ack entry, frees, and takes a fetch of
+  // another line. The tracker's record must give the line that the tracker
+  // held when the stray snoop-ack arrived. Each round moves the stray
+  // snoop-ack one cycle earlier, and at least one round must see the record
+  // taken after the tracker was taken again.
+  static task test_stray_answer_tracker_reused();
+    int requester = 1;
+    int next_requester = 2;
+    int sender = NUM_PORTS - 1;
+    int blockers = 7;
+    int rounds = 4;
+    int unused_hid = int'(NUM_HOME_IDS);
+    int met = 0;
+    int tracker;
+    int key;
+    int zero_records;
+    int line_records;
+    int level;
+    int overflow;
+    longint released;
+    longint fill_delay = -1;
+    longint stray_at;
+    longint fill_at;
+    longint line;
+    longint next_line;
+    mem_knobs_t memory = mem_default_knobs();
+    bit valid;
+    error_record_t record;
+    string what;
+
+`ifdef SPH_NETLIST
+    $fatal(1, "%s needs the RTL's tracker signals", test_name);
+`endif
+    stray_setup();
+    u_fabric.configure(fabric_default_knobs());
+    memory.fixed = 1'b1;
+    memory.fixed_latency = 20;
+    u_mem.configure(memory);
+
+    // Round 0 sends no stray answer and measures the fill's delay from the
+    // fetch's release into the fabric. The done-acks wait in the fabric, so
+    // the response link carries only the stray answers.
+    for (int round = 0; round <= rounds; round++) begin
+      line = line_of(200 + round, 1);
+      next_line = line_of(220 + round, 1);
+      clear_watch(line);
+      clear_watch(next_line);
+      u_fabric.hold(CH_RSP_IN, requester);
+      u_fabric.hold(CH_RSP_IN, next_requester);
+      u_fabric.hold(CH_REQ, requester);
+      u_fabric.hold(CH_REQ, next_requester);
+      command(requester, CMD_START_LOAD, line);
+      command(next_requester, CMD_START_LOAD, next_line);
+      wait_pending(CH_REQ, requester, line, -1, "fetch of the first line");
+      wait_pending(CH_REQ, next_requester, next_line, -1, "fetch of the second line");
+      repeat (20) @(posedge clk);
+      #1;
+      released = cycle;
+      u_fabric.release_hold(CH_REQ, requester);
+
+      if (round == 0) begin
+        while (!completion_cycle.exists(line * 64 + requester)) @(posedge clk);
+        fill_delay = completion_cycle[line*64+requester] - released;
+        $display("%s: fill of line 0x%0h leaves %0d cycles after its fetch", test_name, line, fill_delay);
+        @(posedge clk);
+        #1;
+        u_fabric.release_hold(CH_REQ, next_requester);
+      end else begin
+        while (!reuse_alloc_tracker.exists(line)) @(posedge clk);
+        tracker = reuse_alloc_tracker[line];
+        watch_sender(sender);
+
+        // The stray snoop-ack round + 1 cycles ahead of the fill, then the
+        // unused ids, each handed over between edges
+        while (cycle < released + fill_delay - round - 2) @(posedge clk);
+        #1;
+        u_monitor.expect_stray(sender, tracker);
+        send_response_flit(sender, RIN_SNOOP_ACK, tracker, ST_I);
+        for (int b = 0; b < blockers; b++) begin
+          @(posedge clk);
+          #1;
+          u_monitor.expect_stray(sender, unused_hid + b);
+          send_response_flit(sender, RIN_SNOOP_ACK, unused_hid + b, ST_I);
+        end
+
+        // The second fetch follows the fill
+        while (!completion_cycle.exists(line * 64 + requester)) @(posedge clk);
+        #1;
+        u_fabric.release_hold(CH_REQ, next_requester);
+        repeat (60) @(posedge clk);
+
+        key = sender * 1024 + tracker;
+        stray_at = snoop_ack_cycle.exists(key) ? snoop_ack_cycle[key] : -1;
+        fill_at = completion_cycle[line*64+requester];
+        what = $sformatf("round %0d: stray snoop-ack to tracker %0d of line 0x%0h at cycle %0d, fill at %0d", round,
+                         tracker, line, stray_at, fill_at);
+        check(stray_at >= 0 && stray_at < fill_at, $sformatf("%s, expected the snoop-ack first", what));
+        if (reuse_alloc_tracker.exists(next_line) && reuse_alloc_tracker[next_line] == tracker &&
+            reuse_take_cycle.exists(tracker) && reuse_take_cycle[tracker] > reuse_alloc_cycle[next_line]) begin
+          met++;
+        end
+        $display("%s: %s, tracker of line 0x%0h %0d taken at %0d, record taken at %0d", test_name, what, next_line,
+                 reuse_alloc_tracker.exists(next_line) ? reuse_alloc_tracker[next_line] : -1,
+                 reuse_alloc_cycle.exists(next_line) ? reuse_alloc_cycle[next_line] : -1,
+                 reuse_take_cycle.exists(tracker) ? reuse_take_cycle[tracker] : -1);
+
+        // One record per stray answer, the tracker's with the first line
+        log_status(level, overflow);
+        check(level == blockers + 1 && overflow == 0,
+              $sformatf("%s: the log holds %0d records and lost %0d, expected %0d", what, level, overflow,
+                        blockers + 1));
+        zero_records = 0;
+        line_records = 0;
+        for (int r = 0; r <= blockers; r++) begin
+          log_head(valid, record);
+          check(valid && record.error_class == 3 && record.agent == sender && record.way == 0,
+                $sformatf("%s: record %s", what, record_text(record)));
+          if (record.line == 0 && record.set == 0) begin
+            zero_records++;
+          end else begin
+            check(record.line == line && record.set == set_of_line(line),
+                  $sformatf("%s: record %s, expected line 0x%0h", what, record_text(record), line));
+            line_records++;
+          end
+          log_pop();
+        end
+        check(zero_records == blockers && line_records == 1,
+              $sformatf("%s: %0d records with line zero and %0d with the line, expected %0d and one", what,
+                        zero_records, line_records, blockers));
+        register_write("INT_STATUS", class_bit(3));
+        stop_watching();
+      end
+
+      u_fabric.release_hold(CH_RSP_IN, requester);
+      u_fabric.release_hold(CH_RSP_IN, next_requester);
+      wait_quiet();
+      expect_state(requester, line, ST_E);
+      expect_state(next_requester, next_line, ST_E);
+    end
+    check(met > 0, $sformatf("in no round was the tracker taken again before its record (%0d rounds)", rounds));
+    expect_log_empty("at the end");
+    drain_caches();
+  endtask
+
 endclass
 
+`SPH_TB_TEST("stray_answer_tracker_reused", StrayTests::test_stray_answer_tracker_reused())
 `SPH_TB_TEST("stray_data_tracker_targets", StrayTests::test_stray_data_tracker_targets())
 `SPH_TB_TEST("stray_data_count_targets", StrayTests::test_stray_data_count_targets())
 `SPH_TB_TEST("stray_forward_done_targets", StrayTests::test_stray_forward_done_targets())
