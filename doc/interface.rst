@@ -2237,7 +2237,10 @@ snoop filter classes and ``AGENT`` outside protocol errors. The line address
 reads zero when it is unknown, as after a tag double-bit error, whose record
 still gives the set and way. For a protocol error the line is the flit's, or
 the home id's line for an unexpected answer, which is zero when the home id
-holds no line (a free tracker, slot or done-ack entry, or an unused id).
+holds no line (a free tracker, slot or done-ack entry, or an unused id). That
+line is the one the home id held when the slice took the answer from its
+link, even if the home id frees or takes another line before the record
+reaches the log.
 
 Events of one cycle enter the log in source order (ingress, snoop filter,
 engine, memory master, back-invalidation engine, I/O bridge). The record that
