@@ -1206,6 +1206,7 @@ module tb_bi;
     snoop_data.hid = slot_hid(lowest_free_slot());
     snoop_data.agent = agent;
     snoop_data.state = ST_E;
+    snoop_data_line = '0;
     if (rsp_in_valid && errors_expected.size() != 0 &&
         errors_expected[$].deadline == cycle + ERROR_DEADLINE) begin
       n_paired_errors++;
