@@ -112,14 +112,16 @@ measured it.
        reset, while the init sweep keeps every bank off the lookup port, and
        no miter can be built around the directory arrays. ``ID`` sets
        constant output fields alone, so the other instances are alike.
-   * - ``sph_top`` has 821 lines that are neither comments nor blank, past
-       the guide of about 600 lines of logic, and ``sph_tracker`` has 605.
+   * - ``sph_top`` has 857 lines that are neither comments nor blank, past
+       the guide of about 600 lines of logic, ``sph_sf_pipe`` has 657 and
+       ``sph_tracker`` 623.
      - Nearly all of the top's lines are instance connections, one port a
        line. The tracker's stash phase went into ``sph_tracker_stash``, and
        ``sph_tracker_absorb`` and ``sph_tracker_stash`` sit inside
        ``sph_tracker_plan``, which left the tracker's own state machine and
-       ports. Every other module is under 600 (``sph_sf_pipe`` 589,
-       ``sph_sf_bank`` 557, ``sph_io_bridge`` 556, ``sph_mem_wb`` 547).
+       ports. The snoop filter pipeline grew with the hang and timing mends
+       and was not split again. Every other module is under 600
+       (``sph_tracker_plan`` 578, ``sph_mem_wb`` 573, ``sph_ingress`` 572).
    * - ``throughput_uniform`` has no margin. At 0.5 requests a cycle the
        outbound data link and AXI read data carry two beats a request, which
        is their whole capacity, so every lost cycle shows in the rate.
