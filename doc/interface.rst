@@ -1527,11 +1527,11 @@ waits behind the slot, then misses and gets a fill in M with the written-back
 data.
 
 A recall or recover target that breaks the agent rules by sending both
-snoop-data in M or O and a snoop-ack for one slot gets one of the two logged
-as unexpected (class 3). Its data goes to memory through the slot's entry,
-once, when the slice takes the packet before the snoop-ack, which is the case
-when its first beat arrives a cycle or more ahead of the snoop-ack at an idle
-data link. Otherwise the packet is dropped. Either way the write, if any, is
+snoop-data in M or O and a snoop-ack for one slot has the first of the two
+that the slice takes counted as its answer, and the other is dropped and
+logged as unexpected (class 3). The slice takes the packet first when its
+first beat arrives a cycle or more ahead of the snoop-ack at an idle data link,
+and its data then goes to memory through the slot's entry, once. The write is
 of the victim line only, and it is ordered like owner data with every other
 write-back and read of that line. A target whose eviction the slot absorbed
 owes no data, so its packet is always dropped.
