@@ -835,14 +835,24 @@ level for each flit that breaks the protocol on purpose.
      - Every way of a set holds a line in O by one agent and S by another,
        and a 17th line (9th in the small build) takes a slot, which recalls
        the victim's owner and kills its sharer. The kill target sends
-       snoop-data M with other data and then its snoop-ack, 5, 2 or 1 cycles
-       after the packet's first beat or with it, and once 80 cycles after
-       the owner's data. The packet gives one class 3 record, the slot ends
-       on the snoop-ack, memory sees exactly one write of the victim with
-       the owner's data, and a waiting fetch of the victim gets that data.
+       snoop-data M with other data. Its snoop-ack comes 200, 5, 2 or 1
+       cycles after the packet's first beat, with it, or 1 or 3 cycles ahead
+       of it. The owner's data comes 2 or 80 cycles ahead of the packet, or
+       2 or 40 cycles after it, and always after a snoop-ack that precedes
+       the packet. The packet gives exactly one class 3 record with the
+       victim's line, the fetch that waits behind the slot completes only
+       after the slot's last answer, memory sees exactly one write of the
+       victim with the owner's data, and the fetch gets that data.
    * - ``stray_kill_all_data_slot``
      - The same in count mode (large build), with a kill-all target sending
-       the packet.
+       the packet, at a snoop-ack 5 or 200 cycles after it, with it, or 1
+       cycle ahead of it, and with the owner's data 2 cycles after it.
+   * - ``stray_kill_data_slot_unheld``
+     - As in ``stray_kill_data_slot`` with every fabric delay one cycle and
+       only the kill target's snoop-ack held, so the slot's recall and kill
+       go out at once and the owner answers at its own pace. The packet
+       follows as soon as the snoop-ack is in the fabric, and the snoop-ack
+       comes 5 cycles after it or with it.
    * - ``stray_recall_data_slot``
      - As in ``stray_kill_data_slot``, but the owner evicts the victim while
        the slot's recall waits in the fabric and then answers it with

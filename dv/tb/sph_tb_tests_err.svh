@@ -1928,6 +1928,13 @@ class ErrorTests extends TopTests;
     return text;
   endfunction
 
+  // "3 cycles after", "1 cycle before" or "with", for a signed distance
+  static function string cycles_text(int cycles, string positive, string negative);
+    int size = cycles < 0 ? -cycles : cycles;
+    if (cycles == 0) return "with";
+    return $sformatf("%0d cycle%s %s", size, size == 1 ? "" : "s", cycles > 0 ? positive : negative);
+  endfunction
+
   static task wait_snoop_data(int agent_id, int hid, string what);
     int waited = 0;
     while (!snoop_data_cycle.exists(agent_id * 1024 + hid)) begin
@@ -1948,12 +1955,14 @@ class ErrorTests extends TopTests;
 
   // A miss in a full set takes a slot, which recalls the owner of a victim
   // held in O and kills its sharer (count mode: kill-all to every agent but
-  // the owner). OWNER_LEAD cycles after the owner's data, a sharer sends
-  // snoop-data in M with other data, naming the slot, and then its
-  // snoop-ack, ACK_GAP cycles after the packet (first beats at the slice). A
-  // kill target owes no data, so the packet must be dropped with one record,
-  // the slot must end on the snoop-ack, and the owner's data must reach
-  // memory in one write and the fetch that waited behind the slot.
+  // the owner). A sharer sends snoop-data in M with other data, naming the
+  // slot, OWNER_LEAD cycles after the owner's data, and its snoop-ack
+  // ACK_GAP cycles after the packet (first beats at the slice). A negative
+  // lead puts the owner's data after the packet, and a negative gap puts the
+  // snoop-ack ahead of it. A kill target owes no data, so the packet must be
+  // dropped with one record giving the victim, the slot must end on the
+  // last of the two answers, and the owner's data must reach memory in one
+  // write and the fetch that waited behind the slot.
   static task test_stray_kill_target_data(bit count_mode);
     int lead = plusarg_int("OWNER_LEAD", 2);
     int gap = plusarg_int("ACK_GAP", 5);
@@ -1969,6 +1978,11 @@ class ErrorTests extends TopTests;
     longint version;
     longint waiter_version;
     longint ack_cycle;
+    longint last_answer;
+    int owner_at;
+    int packet_at;
+    int ack_at;
+    int first;
     int way = -1;
     int owner = -1;
     int hid = -1;
@@ -1981,7 +1995,8 @@ class ErrorTests extends TopTests;
     string what;
 
     if (count_mode && !sph_cfg_pkg::SF_POINTER_MODE) $fatal(1, "%s needs the large build", test_name);
-    if (lead < 2 || gap < 0) $fatal(1, "%s: OWNER_LEAD %0d or ACK_GAP %0d out of range", test_name, lead, gap);
+    // The two packets share the slice's data link, so they must not overlap
+    if (lead > -2 && lead < 2) $fatal(1, "%s: OWNER_LEAD %0d out of range", test_name, lead);
 
     // Every fabric delay one cycle, every partner ready, memory 20 cycles
     u_fabric.configure(fabric_default_knobs());
@@ -2038,8 +2053,9 @@ class ErrorTests extends TopTests;
                     kill_op.name(), hid, count_mode ? NUM_PORTS - 1 : 1, target));
     get_version(owner, victim, version);
     owner_data = version_data(victim, version);
-    what = $sformatf("snoop-data from %s target %0d to slot %0d, %0d cycles after the owner's and %0d before the snoop-ack",
-                     kill_op.name(), target, hid, lead, gap);
+    what = $sformatf("snoop-data from %s target %0d to slot %0d, %s the owner's data and %s its snoop-ack",
+                     kill_op.name(), target, hid, cycles_text(lead, "after", "before"),
+                     cycles_text(gap, "before", "after"));
     $display("%s: slot %0d took victim 0x%0h, owner %0d in O at version %0d, %s target %0d", test_name, hid, victim,
              owner, version, kill_op.name(), target);
 
@@ -2056,29 +2072,44 @@ class ErrorTests extends TopTests;
     repeat (60) @(posedge clk);
     check(completions_to(waiter) == 0, "the fetch of the victim was served while the slot waited for answers");
 
-    // The owner's data, the stray packet lead cycles after it and the
-    // snoop-ack gap cycles after that, counted from first beats at the slice.
-    // A packet leaves the fabric at the first edge after it is due, so each
-    // is handed over between edges.
-    u_monitor.expect_stray(target, hid);
+    // The owner's data, the stray packet and the snoop-ack, in the order the
+    // lead and gap give, counted from first beats at the slice. A packet
+    // leaves the fabric at the first edge after it is due, so each is handed
+    // over between edges. The monitor counts a snoop-ack at the edge that
+    // shows it, so the stray is announced just before its packet goes.
+    owner_at = 0;
+    packet_at = lead;
+    ack_at = lead + gap;
+    first = owner_at < packet_at ? owner_at : packet_at;
+    if (ack_at < first) first = ack_at;
+    owner_at -= first;
+    packet_at -= first;
+    ack_at -= first;
     u_home_check.stray_agent = target;
     @(posedge clk);
-    #1;
-    u_fabric.release_hold(CH_DAT_IN, owner);
-    repeat (lead) @(posedge clk);
-    #1;
-    send_data_packet(target, DIN_SNOOP_DATA, 0, hid, ST_M, victim, bogus);
-    repeat (gap) @(posedge clk);
-    #1;
-    u_fabric.release_hold(CH_RSP_IN, target);
+    for (int step = 0; step <= owner_at || step <= packet_at || step <= ack_at; step++) begin
+      if (step != 0) @(posedge clk);
+      #1;
+      if (step == owner_at) u_fabric.release_hold(CH_DAT_IN, owner);
+      if (step == packet_at) begin
+        u_monitor.expect_stray(target, hid);
+        send_data_packet(target, DIN_SNOOP_DATA, 0, hid, ST_M, victim, bogus);
+      end
+      if (step == ack_at) u_fabric.release_hold(CH_RSP_IN, target);
+    end
     wait_snoop_ack(target, hid, "snoop-ack of the kill target");
+    wait_snoop_data(owner, hid, "snoop-data of the victim's owner");
+    wait_snoop_data(target, hid, "snoop-data of the kill target");
     check(snoop_data_cycle.exists(owner_key) && snoop_data_cycle.exists(key) &&
               snoop_data_cycle[key] - snoop_data_cycle[owner_key] == longint'(lead) &&
               snoop_ack_cycle[key] - snoop_data_cycle[key] == longint'(gap),
           $sformatf("%s: the owner's data, the packet and the snoop-ack reached the slice at cycles %0d, %0d and %0d",
                     what, snoop_data_cycle.exists(owner_key) ? snoop_data_cycle[owner_key] : -1,
                     snoop_data_cycle.exists(key) ? snoop_data_cycle[key] : -1, snoop_ack_cycle[key]));
+    $display("%s: %s: owner's data at cycle %0d, packet at %0d, snoop-ack at %0d", test_name, what,
+             snoop_data_cycle[owner_key], snoop_data_cycle[key], snoop_ack_cycle[key]);
     ack_cycle = snoop_ack_cycle[key];
+    last_answer = ack_cycle > snoop_data_cycle[owner_key] ? ack_cycle : snoop_data_cycle[owner_key];
     expect_one_protocol_record(what, target, victim);
     wait_quiet();
     u_home_check.stray_agent = -1;
@@ -2091,10 +2122,134 @@ class ErrorTests extends TopTests;
     check(memory_line == owner_data,
           $sformatf("%s: memory holds word 0 0x%0h of victim 0x%0h, expected the owner's version %0d", what,
                     memory_line[63:0], victim, version));
-    check(completion_cycle.exists(victim * 64 + waiter) && completion_cycle[victim*64+waiter] > ack_cycle,
-          $sformatf("%s: the fetch that waited for the slot completed at cycle %0d, the snoop-ack arrived at %0d",
+    check(completion_cycle.exists(victim * 64 + waiter) && completion_cycle[victim*64+waiter] > last_answer,
+          $sformatf("%s: the fetch that waited for the slot completed at cycle %0d, the slot's last answer arrived at %0d",
                     what, completion_cycle.exists(victim * 64 + waiter) ? completion_cycle[victim*64+waiter] : -1,
-                    ack_cycle));
+                    last_answer));
+    get_version(waiter, victim, waiter_version);
+    check(waiter_version == version,
+          $sformatf("%s: the next fetch of victim 0x%0h got version %0d, expected the owner's %0d", what, victim,
+                    waiter_version, version));
+    expect_state(waiter, victim, ST_E);
+    expect_state(owner, victim, ST_I);
+    expect_state(target, victim, ST_I);
+    expect_log_empty("at the end");
+    drain_caches();
+  endtask
+
+  // The same with nothing held but the kill target's snoop-ack: the slot's
+  // recall and kill go out at once and the owner answers in its own time.
+  // Once the kill target's snoop-ack has come to the fabric, the packet
+  // follows and the snoop-ack is let go ACK_GAP cycles after it.
+  static task test_stray_kill_target_data_unheld();
+    int gap = plusarg_int("ACK_GAP", 5);
+    int set = 'h3a6;
+    int requester = 0;
+    logic [AXI_DATA_W*BEATS_PER_LINE-1:0] bogus = {16{32'hBAD0_DA7A}};
+    logic [AXI_DATA_W*BEATS_PER_LINE-1:0] owner_data;
+    logic [AXI_DATA_W*BEATS_PER_LINE-1:0] memory_line;
+    mem_knobs_t memory = mem_default_knobs();
+    longint victim = -1;
+    longint version;
+    longint waiter_version;
+    longint kill_cycle;
+    longint last_answer;
+    int way = -1;
+    int hid;
+    int owner;
+    int target;
+    int waiter;
+    int key;
+    int owner_key;
+    int waited = 0;
+    string what;
+
+    if (gap < 0) $fatal(1, "%s: ACK_GAP %0d out of range", test_name, gap);
+
+    // Every fabric delay one cycle, every partner ready, memory 20 cycles
+    u_fabric.configure(fabric_default_knobs());
+    memory.fixed = 1'b1;
+    memory.fixed_latency = 20;
+    u_mem.configure(memory);
+
+    for (int k = 0; k < SET_WAYS; k++) begin
+      agent_op(stray_owner(k), CMD_STORE, set_line(set, k + 1));
+      agent_op(stray_sharer(k, 0), CMD_LOAD, set_line(set, k + 1));
+      expect_state(stray_owner(k), set_line(set, k + 1), ST_O);
+    end
+    wait_quiet();
+
+    // The answers of every agent that can be the victim's sharer stay in the fabric
+    for (int k = 0; k < SET_WAYS; k++) u_fabric.hold(CH_RSP_IN, stray_sharer(k, 0));
+    command(requester, CMD_START_LOAD, set_line(set, SET_WAYS + 1));
+    forever begin
+      @(posedge clk);
+      if (snp_valid && snp_flit.op == SNP_KILL && hid_is_slot(snp_flit.hid)) break;
+      waited++;
+      if (waited > 4000) $fatal(1, "%s: no kill from a slot after %0d cycles", test_name, waited);
+    end
+    kill_cycle = cycle;
+    target = int'(snp_flit.dst);
+    victim = longint'(snp_flit.line);
+    hid = int'(snp_flit.hid);
+    #1;
+    u_monitor.expect_stray(target, hid);
+    u_home_check.stray_agent = target;
+
+    for (int k = 0; k < SET_WAYS; k++) if (set_line(set, k + 1) == victim) way = k;
+    check(way >= 0 && target == stray_sharer(way, 0),
+          $sformatf("slot %0d killed agent %0d on line 0x%0h, expected the sharer of a line of the set", hid, target,
+                    victim));
+    owner = stray_owner(way);
+    version = sph_model_current(victim);
+    owner_data = version_data(victim, version);
+    key = target * 1024 + hid;
+    owner_key = owner * 1024 + hid;
+    for (int k = 0; k < SET_WAYS; k++) begin
+      if (stray_sharer(k, 0) != target) u_fabric.release_hold(CH_RSP_IN, stray_sharer(k, 0));
+    end
+
+    // A fetch of the victim waits behind the slot
+    waiter = (owner + 2) % NUM_PORTS;
+    if (waiter == requester) waiter = (owner + 4) % NUM_PORTS;
+    command(waiter, CMD_START_LOAD, victim);
+    what = $sformatf("snoop-data from kill target %0d to slot %0d, %s its snoop-ack, owner %0d answering unheld",
+                     target, hid, cycles_text(gap, "before", "after"), owner);
+
+    // The packet, and the snoop-ack gap cycles after it
+    wait_pending(CH_RSP_IN, target, -1, int'(RIN_SNOOP_ACK), "snoop-ack of the kill target");
+    @(posedge clk);
+    #1;
+    send_data_packet(target, DIN_SNOOP_DATA, 0, hid, ST_M, victim, bogus);
+    repeat (gap) @(posedge clk);
+    #1;
+    u_fabric.release_hold(CH_RSP_IN, target);
+    wait_snoop_ack(target, hid, "snoop-ack of the kill target");
+    wait_snoop_data(target, hid, "snoop-data of the kill target");
+    wait_snoop_data(owner, hid, "snoop-data of the victim's owner");
+    $display("%s: %s: kill sent at cycle %0d, owner's data at %0d, packet at %0d, snoop-ack at %0d", test_name, what,
+             kill_cycle, snoop_data_cycle[owner_key], snoop_data_cycle[key], snoop_ack_cycle[key]);
+    check(snoop_ack_cycle[key] - snoop_data_cycle[key] == longint'(gap),
+          $sformatf("%s: the kill left at cycle %0d, the packet and the snoop-ack reached the slice at cycles %0d and %0d",
+                    what, kill_cycle, snoop_data_cycle[key], snoop_ack_cycle[key]));
+    last_answer = snoop_ack_cycle[key] > snoop_data_cycle[owner_key] ? snoop_ack_cycle[key] :
+        snoop_data_cycle[owner_key];
+    expect_one_protocol_record(what, target, victim);
+    wait_quiet();
+    u_home_check.stray_agent = -1;
+
+    // The owner's data, written once, and fetched after the slot's last answer
+    check(line_writes.exists(victim) && line_writes[victim].size() == 1 && line_writes[victim][0].data == owner_data,
+          $sformatf("%s: memory writes of victim 0x%0h: %s, expected one with the owner's version %0d", what, victim,
+                    writes_text(victim), version));
+    memory_line = u_mem.read_line(victim);
+    check(memory_line == owner_data,
+          $sformatf("%s: memory holds word 0 0x%0h of victim 0x%0h, expected the owner's version %0d", what,
+                    memory_line[63:0], victim, version));
+    check(completion_cycle.exists(victim * 64 + waiter) && completion_cycle[victim*64+waiter] > last_answer,
+          $sformatf("%s: the fetch that waited for the slot completed at cycle %0d, the slot's last answer arrived at %0d",
+                    what, completion_cycle.exists(victim * 64 + waiter) ? completion_cycle[victim*64+waiter] : -1,
+                    last_answer));
     get_version(waiter, victim, waiter_version);
     check(waiter_version == version,
           $sformatf("%s: the next fetch of victim 0x%0h got version %0d, expected the owner's %0d", what, victim,
@@ -2348,6 +2503,7 @@ endclass
 `SPH_TB_TEST("stray_snoop_data_unused_slot", ErrorTests::test_stray_snoop_data_idle_slot(1'b0))
 `SPH_TB_TEST("stray_kill_data_slot", ErrorTests::test_stray_kill_target_data(1'b0))
 `SPH_TB_TEST("stray_kill_all_data_slot", ErrorTests::test_stray_kill_target_data(1'b1))
+`SPH_TB_TEST("stray_kill_data_slot_unheld", ErrorTests::test_stray_kill_target_data_unheld())
 `SPH_TB_TEST("stray_recall_data_slot", ErrorTests::test_stray_recall_target_data())
 `SPH_TB_TEST("stray_snoop_data_free_hids", ErrorTests::test_stray_snoop_data_free_hids())
 `SPH_TB_TEST("stray_snoop_data_done_ack_entry", ErrorTests::test_stray_snoop_data_done_ack_entry())
