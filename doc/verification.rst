@@ -831,6 +831,18 @@ level for each flit that breaks the protocol on purpose.
      - A fill names a done-ack entry whose done-ack is held in the fabric,
        and another agent sends snoop-data M naming that entry. The record
        gives the entry's line and set.
+   * - ``stray_answers_free_hids``
+     - At an idle slice agent 5 sends a snoop-ack, a forward-done, a done-ack
+       and a stash-accept naming each done-ack entry and each unused home
+       id. Each gives exactly one class 3 record with line zero and set
+       zero.
+   * - ``stray_answers_every_done_ack_entry``
+     - Every done-ack entry holds a line, because each fill's done-ack is
+       held in the fabric. The last agent sends snoop-data M carrying a line
+       of another set, and each kind of answer, naming every entry. Each
+       gives exactly one class 3 record with the entry's line and set. After
+       the done-acks are in, the same packets (the snoop-data now carrying
+       the entry's former line) give line zero.
    * - ``stray_kill_data_slot``
      - Every way of a set holds a line in O by one agent and S by another,
        and a 17th line (9th in the small build) takes a slot, which recalls

@@ -2481,6 +2481,98 @@ class ErrorTests extends TopTests;
     expect_log_empty("at the end");
   endtask
 
+  // Every kind of answer at an idle slice naming each done-ack entry and
+  // each unused home id. None of them holds a line, so every record gives
+  // line zero and set zero.
+  static task test_stray_answers_free_hids();
+    int sender = 5;
+    rin_op_e ops[4] = '{RIN_SNOOP_ACK, RIN_FWD_DONE, RIN_DONE_ACK, RIN_STASH_ACCEPT};
+    state_e states[4] = '{ST_I, ST_S, ST_I, ST_I};
+    longint line = set_line('h3c6, 5);
+
+    expect_log_empty("after link-up");
+    expect_register("INT_STATUS", 32'h0);
+    u_home_check.stray_agent = sender;
+    for (int hid = int'(DONE_ACK_HID_BASE); hid < (1 << HID_W); hid++) begin
+      foreach (ops[o]) begin
+        string what = $sformatf("%s naming %s %0d", ops[o].name(), hid_is_done_ack(hid_t'(hid)) ?
+                                "free done-ack entry" : "unused home id", hid);
+        u_monitor.expect_stray(sender, hid);
+        send_response_flit(sender, ops[o], hid, states[o]);
+        expect_one_protocol_record(what, sender, 0);
+      end
+    end
+    wait_link_quiet();
+    u_home_check.stray_agent = -1;
+
+    // The slice keeps working, for the sender too
+    agent_op(sender, CMD_LOAD, line);
+    expect_state(sender, line, ST_E);
+    expect_log_empty("at the end");
+  endtask
+
+  // Snoop-data (carrying a line of another set) and every kind of answer
+  // naming one done-ack entry, from an agent that owes it nothing
+  static task stray_round_to_entry(string holder, int sender, int hid, longint flit_line, longint record_line);
+    rin_op_e ops[4] = '{RIN_SNOOP_ACK, RIN_FWD_DONE, RIN_DONE_ACK, RIN_STASH_ACCEPT};
+    state_e states[4] = '{ST_I, ST_S, ST_I, ST_I};
+    stray_snoop_data($sformatf("snoop-data M naming done-ack entry %0d, %s", hid, holder), sender, hid, ST_M,
+                     flit_line, record_line);
+    u_home_check.stray_agent = sender;
+    foreach (ops[o]) begin
+      u_monitor.expect_stray(sender, hid);
+      send_response_flit(sender, ops[o], hid, states[o]);
+      expect_one_protocol_record($sformatf("%s naming done-ack entry %0d, %s", ops[o].name(), hid, holder), sender,
+                                 record_line);
+    end
+    u_home_check.stray_agent = -1;
+  endtask
+
+  // Every done-ack entry holds a line while its requester keeps the done-ack
+  // back, and each gets stray answers, whose records give the entry's line.
+  // Once the done-acks are in, every entry is free and the same answers give
+  // line zero.
+  static task test_stray_answers_every_done_ack_entry();
+    int sender = NUM_PORTS - 1;
+    longint flit_line = set_line('h3c7, 9);
+    longint held[int];
+
+    expect_log_empty("after link-up");
+    for (int k = 0; k < DONE_ACKS; k++) u_fabric.hold(CH_RSP_IN, k);
+    for (int k = 0; k < DONE_ACKS; k++) begin
+      longint line = line_of(195, k + 1);
+      int hid = -1;
+      agent_op(k, CMD_LOAD, line);
+      wait_pending(CH_RSP_IN, k, -1, int'(RIN_DONE_ACK), "done-ack of the fill");
+      foreach (u_fabric.pool[CH_RSP_IN][i]) begin
+        if (u_fabric.pool[CH_RSP_IN][i].src == k && u_fabric.pool[CH_RSP_IN][i].op == int'(RIN_DONE_ACK)) begin
+          hid = int'(u_fabric.pool[CH_RSP_IN][i].rsp_in.hid);
+        end
+      end
+      check(hid_is_done_ack(hid_t'(hid)) && !held.exists(hid),
+            $sformatf("fill %0d of line 0x%0h named home id %0d, expected a done-ack entry not yet named", k, line,
+                      hid));
+      held[hid] = line;
+    end
+
+    // The tracker hands each line to its entry once its write is in and the fill has left
+    repeat (100) @(posedge clk);
+    foreach (held[hid]) begin
+      stray_round_to_entry($sformatf("which holds line 0x%0h", held[hid]), sender, hid, flit_line, held[hid]);
+    end
+
+    // The entries let their lines go
+    for (int k = 0; k < DONE_ACKS; k++) u_fabric.release_hold(CH_RSP_IN, k);
+    wait_quiet();
+    foreach (held[hid]) stray_round_to_entry("which is free again", sender, hid, held[hid], 0);
+    wait_link_quiet();
+    for (int k = 0; k < DONE_ACKS; k++) expect_state(k, line_of(195, k + 1), ST_E);
+    agent_op(sender, CMD_LOAD, line_of(195, 1));
+    expect_state(sender, line_of(195, 1), ST_S);
+    expect_log_empty("at the end");
+    drain_caches();
+  endtask
+
 endclass
 
 // Test selection
@@ -2507,3 +2599,5 @@ endclass
 `SPH_TB_TEST("stray_recall_data_slot", ErrorTests::test_stray_recall_target_data())
 `SPH_TB_TEST("stray_snoop_data_free_hids", ErrorTests::test_stray_snoop_data_free_hids())
 `SPH_TB_TEST("stray_snoop_data_done_ack_entry", ErrorTests::test_stray_snoop_data_done_ack_entry())
+`SPH_TB_TEST("stray_answers_free_hids", ErrorTests::test_stray_answers_free_hids())
+`SPH_TB_TEST("stray_answers_every_done_ack_entry", ErrorTests::test_stray_answers_every_done_ack_entry())
