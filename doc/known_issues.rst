@@ -322,10 +322,31 @@ measured it.
        every register is clocked and every command matches. The DRC count of
        the layout's metrics is still required.
    * - Every process of the testbench draws from one random stream, so adding
-       a test or the coverage counters gives a seed another stimulus.
+       a test gives a seed another stimulus. The top-level testbench keeps
+       its draws out of short-circuit operands, so a build with coverage
+       counters runs the stimulus of a plain one, but the unit testbenches of
+       the back-invalidation engine and the memory master's slave model do
+       not, and their coverage runs can differ from plain ones.
      - ``stash_random_mix`` fell below its own minimum this way, and it now
        tops itself up at the quiet slice. Other random tests check no
-       minimum of their own.
+       minimum of their own. A few ``$urandom`` calls inside ``&&`` are
+       compiled alike in both builds but not short-circuited as the
+       language requires, so another simulator could draw differently.
+   * - The round robin's prefix fill and lowest-bit pick are written out in
+       ``sph_rr_arb``, ``sph_engine_arb``, ``sph_ingress_grant``,
+       ``sph_sf_victim``, ``sph_sf_lookup`` and ``sph_bi_engine``.
+     - ``sph_engine_arb`` keeps its own copy so that its held grant and mask
+       stay off the late ready. A shared package function was not written.
+   * - The kill-target rows of ``stray_kill_data_slot`` with the first beat
+       at the snoop-ack pass on the RTL from before the slot mend, so they
+       are not shown to catch that case. The memory model checks a second
+       write per line, not a reused AWID across lines.
+       ``stray_answer_tracker_reused`` meets its race in exactly one cycle
+       and reads signals inside the design.
+     - Before the mend the other kill-target rows fail, first on the
+       write-back buffer's own assertion. A timing change in the design
+       makes ``stray_answer_tracker_reused`` fail on its race check rather
+       than pass without the race, and it cannot run on the netlist.
    * - Before the mend, ``victim_set_overflow`` hung the small build only
        with exactly 20 fetches to the set (17 to 40 were tried), and random
        traffic on hot sets never reached the hang (``make test``).
