@@ -229,7 +229,7 @@ measured it.
    * - Under a flood of one set the park fills and requests are refused
        with retry while trackers are free. With 160 fetches to one set, one a
        cycle, the large build refuses 15 requests, the first after 147
-       arrivals with 39 trackers free. The small build refuses none of its 40
+       arrivals with 40 trackers free. The small build refuses none of its 40
        (``make test``, ``park_hot_set_no_retry``).
      - Lookups, completion writes, victim reads and relookups of one set
        share one bank, which does one operation a cycle, and the request
