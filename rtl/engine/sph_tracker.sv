@@ -208,6 +208,8 @@ module sph_tracker
   logic       comp_ready;
   logic       mem_wanted;
   logic       finished;
+  logic       run_done;
+  logic       ack_in;
   logic       done_ack_now;
   logic       self_ack_owed;
   hid_t       ack_hid;
@@ -217,6 +219,7 @@ module sph_tracker
   logic       go_now;
   logic       refused_now;
   logic       write_now;
+  logic       write_ask;
   logic       rsp_error;
   logic       data_error;
   logic       absorb_error;
@@ -403,11 +406,16 @@ module sph_tracker
   // Flush beats reach the slot two cycles after their absorb. An I/O read owes
   // no done-ack, so we keep its line until the bridge has the data. Otherwise a
   // later request on the line can be served first and overtake it.
-  assign finished = in_state_q[TRK_RUN] && !job_valid && all_in &&
-      (!comp_needed || comp_sent_q) && !comp_pending_q &&
-      (!self_ack_owed || done_ack_seen || done_ack_now) && !flush_busy &&
+  assign run_done = in_state_q[TRK_RUN] && !job_valid && all_in &&
+      (!comp_needed || comp_sent_q) && !comp_pending_q && !flush_busy &&
       !(comp_kind == COMP_IO_READ && fill_pending_q);
+  assign ack_in = !self_ack_owed || done_ack_seen;
+  assign finished = run_done && (ack_in || done_ack_now);
   assign write_now = finished && !mw_needed && victim_clear;
+
+  // A tracker that named itself asks for its entry write from TRK_WRITE, a
+  // cycle after its done-ack, so the response decode stays off the write arbiter
+  assign write_ask = run_done && ack_in && !mw_needed && victim_clear;
 
   always_comb begin
     state_d = state_q;
@@ -670,7 +678,7 @@ module sph_tracker
 
   assign relk_req_o = in_state_q[TRK_RELOOK];
   assign wr_req_o = in_state_q[TRK_GIVE_BACK] ||
-      (in_state_q[TRK_WRITE] && victim_clear && !sf_skip) || (write_now && !sf_skip);
+      (in_state_q[TRK_WRITE] && victim_clear && !sf_skip) || (write_ask && !sf_skip);
   assign wr_write_o = !in_state_q[TRK_GIVE_BACK] && write_entry;
   assign wr_handoff_o = entry_valid && wr_write_o;
   assign way_valid_o = way_valid;
