@@ -1446,7 +1446,8 @@ free and once without it, and the start picks the result. A message that has no 
 its link's offer as it starts (``dat_name_send``, ``rsp_name_send`` and the
 snoop unit's own send), and the tracker learns the name in that cycle. With no
 offer, the message names the tracker, which keeps the line until its own
-done-ack arrives. The router keeps the name of a data packet in a register for
+done-ack arrives. Such a tracker asks for its snoop filter write in the cycle
+after that done-ack, which keeps the response decode off the write arbiter. The router keeps the name of a data packet in a register for
 both beats, and a forward has a single target, so its one flit carries it.
 
 Every later message of the transaction carries the same name. For example, a
