@@ -10,18 +10,6 @@ measured it.
    :header-rows: 1
    :widths: 45 55
 
-   * - Before repair, synthesis misses 2083 ps by 75.0 ps on the large
-       build (the decision's terms into a tracker's owed-answer set) and by
-       126.9 ps on the small one (the snoop queue's count into the snoop
-       unit's head), on revision 73be461 (``make synth``). The estimates after
-       repair meet the clock on both builds (+22.1 ps and +24.3 ps), and the
-       small build's layout meets setup and hold (``make pnr``).
-     - Every path that missed by more than 100 ps on revision a1f4341 got an
-       RTL change and left the list. Each change draws the cell mapping
-       anew, and the paths above took their place: the best small-build
-       figure of two rounds was -66.9 ps (revision 7d5e58b). After two
-       attempts these stand, with their history in the synthesis and layout
-       document (Synthesis and layout, "Worst paths before repair").
    * - The equivalence proof of the routed netlist matches registers freely
        and runs with the checker's control rule off (``make pnr``).
      - With the rule on, the checker gave no answer, because the reset
@@ -165,20 +153,20 @@ measured it.
      - Both come from storing each read's write-back compare in the AR queue
        to shorten the read port's first cycle. ``throughput_uniform`` still
        reaches 0.500 a cycle with AXI R busy in every cycle.
-   * - Before repair, synthesis misses 2083 ps by 58.1 ps on the large
-       build (the error log's valid flags into its overflow count) and by
-       14.4 ps on the small one (the response buffer's head into a tracker's
-       state), on revision 4978c74 (``make synth``). After repair both builds
-       meet the clock, but the small build's estimate fell from +8.6 ps on
-       revision 2fd6c93 to +3.0 ps (+4.1 ps large, against +3.3 ps).
+   * - Before repair, synthesis misses 2083 ps by 2.9 ps on the large build
+       (the release stage's home id into a slot's data-takes register) on
+       revision a653de2, and the small build meets it with 1.5 ps to spare
+       (``make synth``). After repair both builds meet the clock, the small
+       build by +11.7 ps and the large one by +3.0 ps, which is below the
+       +3.3 ps of revision 2fd6c93 and the +4.1 ps of revision 4978c74.
      - Synthesis repairs until its estimate is just met, so the figure after
        repair lands a few picoseconds above zero wherever the worst path
-       ends. Two rounds of RTL changes on the paths listed on 2fd6c93 and on
-       the merged tree gave small-build estimates between +1.0 ps and
-       +18.2 ps from run to run, with the worst path in a different unit
-       each time. One intermediate tree without the later stray-data mends
-       met all four figures (+13.6 ps small). The tree given keeps every
-       mend and meets the other three.
+       ends, and each RTL change draws the cell mapping anew. Of the two
+       trees measured for this revision's timing cuts, the other met the
+       large build by +27.7 ps after repair but left the small build at
+       +1.8 ps and -13.9 ps before repair. The history is in the synthesis
+       and layout document (Synthesis and layout, "Worst paths before
+       repair").
    * - The small build's layout keeps 17.0 ps of hold at the fast corner on
        revision a8ac9fd, against 17.4 ps on the stash revision b399316
        (``make pnr``).
