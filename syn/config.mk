@@ -25,7 +25,7 @@ export MACRO_PLACE_HALO = 2 2
 
 # Floorplan and placement
 export CORE_UTILIZATION = 65
-export PLACE_DENSITY = 0.60
+export PLACE_DENSITY = 0.58
 export TNS_END_PERCENT = 100
 
 # Hold is repaired to 20 ps above zero, because the first layout lost up to
