@@ -167,14 +167,16 @@ measured it.
        +1.8 ps and -13.9 ps before repair. The history is in the synthesis
        and layout document (Synthesis and layout, "Worst paths before
        repair").
-   * - The small build's layout keeps 17.0 ps of hold at the fast corner on
-       revision a8ac9fd, against 17.4 ps on the stash revision b399316
+   * - The small build's layout on revision a653de2 keeps 811.2 ps of setup
+       at the fast corner, against 882.0 ps on revision 2fd6c93, and 12.8 ps
+       of hold there, against 17.4 ps on the stash revision b399316
        (``make pnr``).
-     - The worst hold path is the atomic ALU's hit select into its hit add
-       flag, and the ingress's link write data into a register file of the
-       data buffer follows at 17.3 ps. The hold repair works to a 20 ps
-       margin at that corner and routing took the rest, as in earlier
-       layouts.
+     - At the default placement density of 0.60 the layout missed setup at
+       the slow corner by 38.2 ps on the snoop filter's busy record. Of the
+       two densities tried next, 0.62 kept +183.1 ps at the slow corner and
+       0.58 gives the figures above with the slow corner's stated figures
+       met (+218.8 ps setup, +35.0 ps hold). The fast corner's hold path
+       loses a few picoseconds in routing from the repair's 20 ps margin.
    * - Faults M51 and M60 survive their tests and are listed in
        ``dv/known_failures.txt`` (``make mutants``).
      - Both are equivalent by reading. M51 sets a stash flag at a tracker's
@@ -227,13 +229,12 @@ measured it.
        relookups that have waited 16 cycles claim their queue places ahead
        of the lane, and other relookups leave room for it.
    * - ``hot_sets_mix`` on four sets with memory 100 cycles away
-       (``four_sets_memory_100_a``) stops at the tracker check's
-       ``done_ack_a`` and is listed in ``dv/known_failures.txt`` (``make
-       test``).
-     - A done-ack entry waits past the check's done-ack term. Seeds 10 and 14
-       of this traffic fail, the data checks pass and nothing hangs when the
-       run is let go on. Whether the term is too tight or the slice holds the
-       done-ack was not traced.
+       (``four_sets_memory_100_a``), which stopped at the tracker check's
+       ``done_ack_a``, passes on revision a653de2 (``make coverage``,
+       ``make test``).
+     - Which change of the tracker check or the RTL cured it was not traced,
+       and seeds 10 and 14 of this traffic, which failed the same way, were
+       not run again.
    * - The design's own hold assertion (``frees_in_bound_a`` in
        ``sph_tracker``) counts only the cycles in which every wait of the
        tracker is on the slice alone.
