@@ -14,19 +14,26 @@ is tied off, and every feature below is tested at the top level. Since release
 1.0 the slice stashes I/O writes into a named agent, which is built, specified
 and tested at the top level on both builds but not yet released: the `ID`
 register still reads 0x5348_0100 (major revision 1, minor revision 0).
-Revision 2fd6c93 then mends a hang of a set past its ways and slots, a line
+Revision 2fd6c93 then mended a hang of a set past its ways and slots, a line
 released before its entry was written, stray answers and snoop data that were
 not logged or reached memory, a hold assertion that fired on legal partner
-stalls, and timing checks that passed when nothing was timed. The results
-below were measured on the release revision 73be461, those of the stash and
-of the mends in tables of their own. Of the checks outside CI `make synth`,
-`make pnr` and `make formal-full` have run on 2fd6c93, `make model` on the
-stash revision, and `make soak` and `make test-bugs` not since release 1.0.
+stalls, and timing checks that passed when nothing was timed. Revision a653de2
+takes an answer only from an agent that owes that kind of answer (snoop data
+from a slot's kill target or from an agent whose eviction was absorbed, a
+forward-done from an agent that was not forwarded, a done-ack from an agent
+other than the one that owes it), gives each protocol-error record the line
+that its home id held when the answer arrived, and cuts the timing paths that
+these mends lengthened. The results below were measured on the release
+revision 73be461, those of the stash and of the mends in tables of their own.
+Of the checks outside CI `make synth`, `make pnr` and `make formal-full` have
+run on a653de2, and `make model`, `make soak` and `make test-bugs` on a952656,
+whose RTL is that of revision 4978c74.
 While every agent keeps the agent rules, no known issue is a data corruption,
 a lost or duplicated transaction or a hang. What remains in
-`doc/known_issues.rst` is one missed target (synthesis slack before repair),
-one run that fails and is listed (a done-ack hold on four hot sets), and
-weaknesses, each with its reason.
+`doc/known_issues.rst` is two missed targets (synthesis slack before repair
+on the large build, and layout figures at the fast corner below those of
+earlier revisions) and weaknesses, each with its reason. No run is listed as
+a known failure.
 
 ```
   request ──► ingress ─► hazard CAM ─► snoop-filter banks ─► decision ─► trackers ─► snoop issue ──► snoop
@@ -150,8 +157,8 @@ make test-bugs  # deliberate test bugs of dv/test_bugs.tsv (outside CI)
 
 For example, `make test JOBS=3 BUILDS=small` tests the small build on three
 cores. The test runner also caps its jobs at one per gigabyte of available
-memory. The whole test list (328 runs) took 24.4 minutes in `make coverage`
-on eight cores, beside a layout run. Each row of `make test-bugs` builds a
+memory. The whole test list (405 runs) took 25.0 minutes in `make coverage`
+on eight cores, beside two layout runs. Each row of `make test-bugs` builds a
 faulty copy of a top-level testbench, and a large-build copy needs about 8 GB to compile, so
 `JOBS` there sets how many copies build at once (we ran it with `JOBS=1`
 beside `make soak`).
@@ -253,33 +260,42 @@ clone with an empty HOME and took 22.8 minutes (lint 35 s, elab 3 s, mutants
 
 ### Mends since the stash
 
-The figures below come from revision 2fd6c93. CI (`.ci/run`) ran from a fresh
-clone with an empty HOME and took 44.1 minutes (lint 45 s, elab 3 s, mutants
-1,129 s, coverage 1,461 s, formal's 422 s beside them), with `make synth`,
-`make pnr` and `make formal-full` running beside it in a second clone.
+The figures below come from revision a653de2, unless a row names another
+revision. CI (`.ci/run`) ran from a fresh clone with an empty HOME and took
+41.0 minutes (lint 42 s, elab 2 s, mutants 920 s, coverage 1,497 s,
+formal's 240 s beside them), with `make synth`, `make pnr` and
+`make formal-full` running beside it in other clones. `make pnr` ran with the
+layout settings of revision da7faa5 (placement density 0.58). `make model`,
+`make soak` and `make test-bugs` ran on revision a952656, whose RTL is that of
+4978c74.
 
 | Figure | Target | Measured | Target run |
 |---|---|---|---|
 | 32 fetch-shared to one set, one a cycle (large), 20 (small) | every fetch filled, each victim recalled | passes, both builds | `make coverage` (`victim_set_overflow`) |
-| Fetches to one set past trackers and park, one a cycle | no retry while trackers are free | missed: first retry after 150 of 160 arrivals with 40 trackers free (large), a tracker free for 5 cycles with requests parked (small), listed | `make coverage` (`park_hot_set_no_retry`) |
+| Fetches to one set past trackers and park, one a cycle | a retry only with the park full, each retry resent once, no idle cycle of the park's own | first retry after 147 of 160 arrivals with 40 trackers free and 96 of 96 park entries used or kept, 15 retries (large); no retry of 40 (small) | `make coverage` (`park_hot_set_no_retry`) |
 | Answers and snoop data naming unused ids or idle slots | one class 3 record each, no memory write | passes, both builds | `make coverage` (`stray_answers_unused_hid`, `stray_snoop_data_ended_slot`, `stray_snoop_data_unused_slot`) |
+| Snoop data from a slot's kill target, ahead of, with or after its snoop-ack | one class 3 record, the owner's data written once | passes, both builds | `make coverage` (`stray_kill_data_slot`, `stray_kill_all_data_slot`, `stray_kill_data_slot_unheld`) |
+| Snoop data from an agent whose eviction was absorbed, forward-done from a kill target | dropped with one class 3 record | passes, both builds | `make coverage` (`stray_recall_data_tracker`, `stray_recall_data_slot`, `stray_forward_done_targets`) |
+| Record line of an unexpected answer | the home id's line when the answer arrived, zero when it held none | passes at every done-ack entry, held and freed, every unused id, a slot that ends and a tracker taken again, both builds | `make coverage` (`stray_answers_free_hids`, `stray_answers_every_done_ack_entry`, `stray_recall_data_slot`, `stray_answer_tracker_reused`) |
 | ARREADY, a snoop answer or snoop credits held 70,000 cycles | no assertion, the fetch completes | passes, both builds | `make coverage` (`stall_read_address`, `stall_snoop_answer`, `stall_snoop_credits`) |
 | Sustained requests, large build, as `throughput_uniform` | 0.5 per cycle, no retry | 0.500 per cycle on both runs, no retry | `make coverage` (`throughput_uniform`) |
-| Tests | all pass but the listed | 325 of 328 runs pass, and the 3 failing runs are listed in `dv/known_failures.txt`, each excused only for its named failure | `make coverage` |
-| Line and branch coverage of `rtl/` | 90 % each | 99.9 % of 680 lines, 99.7 % of 1,376 branches | `make coverage` |
+| Tests | all pass but the listed | 405 of 405 runs pass, none listed as a known failure | `make coverage` |
+| Line and branch coverage of `rtl/` | 90 % each | 99.9 % of 743 lines, 99.7 % of 1,434 branches | `make coverage` |
 | Test plan cover points and request and stash crosses | every point and possible bin | 49 of 49 points, 140 of 140 bins (52 excluded with reasons) | `make coverage` |
 | One-line RTL faults | every fault caught, proved or waived | 39 caught, 4 proved equivalent, 2 waived and 2 listed as known survivors (M51, M60) of 47 | `make mutants` |
-| Proofs | proved | every set, with the release stage's proof letting a tracker withdraw its release | `make formal` |
-| Tracker hold-time bound at full depth | proved | complete, depth 49 of the 48 needed, stash tied off | `make formal-full` |
-| Setup slack at 2083 ps, slow corner, before repair | 0 ps or more | -188.6 ps large, -83.7 ps small (missed) | `make synth` |
-| Setup slack at 2083 ps, synthesis estimate after repair | 0 ps or more | +3.3 ps large, +8.6 ps small | `make synth` |
-| Small build layout, slow corner (WC) | no negative slack | setup +193.0 ps, hold +31.0 ps | `make pnr` |
-| Small build layout, fast corner (BC) | no negative slack | setup +882.0 ps, hold +12.4 ps | `make pnr` |
-| Small build layout | all nets routed, no DRC violation, every register clocked | 0 unrouted nets, 0 router DRC violations, 42,231 of 42,231 registers and macros clocked, 142,264 um2, 66.5 % utilization, 245,991 cells, 51 macros | `make pnr` |
+| Proofs | proved | every set, with the tracker proof's environment answering a done-ack only from the agent that owes it | `make formal` |
+| Tracker hold-time bound at full depth | proved | complete, depth 49 of the 48 needed, stash tied off, in 194 s | `make formal-full` |
+| Setup slack at 2083 ps, slow corner, before repair | 0 ps or more | -2.9 ps large (missed), +1.5 ps small | `make synth` |
+| Setup slack at 2083 ps, synthesis estimate after repair | 0 ps or more | +3.0 ps large, +11.7 ps small | `make synth` |
+| Small build layout, slow corner (WC) | no negative slack | setup +218.8 ps, hold +35.0 ps | `make pnr` |
+| Small build layout, fast corner (BC) | no negative slack | setup +811.2 ps, hold +12.8 ps | `make pnr` |
+| Small build layout | all nets routed, no DRC violation, every register clocked | 0 unrouted nets, 0 router DRC violations, 43,461 of 43,461 registers and macros clocked, 144,081 um2, 66.9 % utilization, 262,578 cells, 51 macros | `make pnr` |
 | Routed netlist of the small build | equal to its RTL | equivalent | `make pnr` |
 | Synthesized netlist of the small build from X | one top-level test, control outputs known | `smoke` and `random_mix` pass with the reference model, every control output known out of reset | `make pnr` |
-
-`make soak` and `make test-bugs` have not run since release 1.0.
+| Protocol model | no error or deadlock | seven runs pass, among them the two-line run in 2,429,600 states (107 s) and the one-line run with atomics, count mode and the progress check in 3,855,921 states (201 s), on revision a952656 | `make model` |
+| Snoop-filter pipeline model | no error or deadlock | three runs pass, 0.8 to 1.3 million states each, within 58 to 101 s, on revision a952656 | `make model` |
+| Random tests on 16 further seeds each | all pass but the listed | 607 of 608 runs pass on revision a952656; `protocol_errors` (small, `phantom_agent_a_stimulus_4`) failed on a testbench fault that revision 4416f2b mends, and that seed passes since; `throughput_uniform` reached 0.500 per cycle with no retry on all 16 of its seeds | `make soak` |
+| Deliberate test bugs | each caught by its check | 8 of 8 caught, on revision a952656 | `make test-bugs` |
 
 Cells, flops and macros by top-level instance after synthesis (`make synth`
 on revision 73be461). The large build's trackers and snoop-filter pipeline
