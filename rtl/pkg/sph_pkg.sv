@@ -454,6 +454,11 @@ package sph_pkg;
     agent_t     agent;
   } err_event_t;
 
+  // Error log sources. Units whose causes can meet in one cycle offer one
+  // record per cause, so no cause waits behind another.
+  localparam int unsigned ENGINE_ERR_SOURCES = 5;
+  localparam int unsigned BI_ERR_SOURCES = 2;
+
   // Unused speculative reads can end on a release and a hand-off in one cycle
   localparam int SPEC_DROP_COUNT_W = 2;
 
