@@ -76,8 +76,9 @@ module sph_bi_engine
     input absorb_t      absorb_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output logic       err_valid_o,
-    output err_event_t err_o
+    // Protocol error records, one source for answers and one for snoop data
+    output logic       [BI_ERR_SOURCES-1:0] err_valid_o,
+    output err_event_t [BI_ERR_SOURCES-1:0] err_o
 );
 
   `include "sph_assert.svh"
@@ -437,20 +438,19 @@ module sph_bi_engine
   assign wb_cancel_entry_o = cancel_entry_q;
   assign slot_end_o = slot_end_q;
 
-  // Unexpected answers. A response error goes out first, and a data error of
-  // the same cycle follows it.
+  // Unexpected answers. Responses and snoop data each have their own source
+  // at the log, so errors of both in one cycle are offered together.
+  localparam int unsigned ERR_SOURCE_ANSWER = 0;
+  localparam int unsigned ERR_SOURCE_DATA = 1;
+
   logic rsp_error;
   logic data_error;
   err_event_t rsp_event;
   err_event_t data_event;
   line_addr_t rsp_line;
   way_t rsp_way;
-  logic rsp_pending_q;
-  logic data_pending_q, data_pending_d;
-  err_event_t rsp_event_q;
-  err_event_t data_event_q;
-  logic err_valid_q;
-  err_event_t err_q;
+  logic [BI_ERR_SOURCES-1:0] err_valid_q;
+  err_event_t [BI_ERR_SOURCES-1:0] err_q;
 
   // Slot of each answer, picked by its one-hot hit to keep an encode and
   // decode off the path from the answer ports. A free slot has no line.
@@ -484,28 +484,19 @@ module sph_bi_engine
           agent: snoop_data_i.agent
       };
 
-  assign data_pending_d = data_error || (data_pending_q && rsp_pending_q);
-
+  // Records
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rsp_pending_q <= 1'b0;
-      data_pending_q <= 1'b0;
-      err_valid_q <= 1'b0;
+      err_valid_q <= '0;
     end else begin
-      rsp_pending_q <= rsp_error;
-      data_pending_q <= data_pending_d;
-      err_valid_q <= rsp_pending_q || data_pending_q;
+      err_valid_q[ERR_SOURCE_ANSWER] <= rsp_error;
+      err_valid_q[ERR_SOURCE_DATA]   <= data_error;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rsp_error) begin
-      rsp_event_q <= rsp_event;
-    end
-    if (data_error) begin
-      data_event_q <= data_event;
-    end
-    err_q <= rsp_pending_q ? rsp_event_q : data_event_q;
+    err_q[ERR_SOURCE_ANSWER] <= rsp_event;
+    err_q[ERR_SOURCE_DATA]   <= data_event;
   end
 
   assign err_valid_o = err_valid_q;

@@ -315,7 +315,7 @@ module sph_top
   io_line_t io_line;
 
   // Registers, error events and counters
-  localparam int unsigned NUM_ERR_SOURCES = 6;
+  localparam int unsigned NUM_ERR_SOURCES = 7;
   logic [NUM_ERR_SOURCES-1:0] err_valid;
   err_event_t [NUM_ERR_SOURCES-1:0] err;
   logic spec_enable;
@@ -640,8 +640,8 @@ module sph_top
       .snoop_data_line_i   (snoop_slot_line),
       .absorb_valid_i      (absorb_valid),
       .absorb_i            (absorb),
-      .err_valid_o         (err_valid[4]),
-      .err_o               (err[4])
+      .err_valid_o         (err_valid[5:4]),
+      .err_o               (err[5:4])
   );
 
   // Memory master
@@ -871,8 +871,8 @@ module sph_top
       .done_txn_i     (io_done_txn),
       .line_txn_i     (io_line_txn),
       .line_o         (io_line),
-      .err_valid_o    (err_valid[5]),
-      .err_o          (err[5])
+      .err_valid_o    (err_valid[6]),
+      .err_o          (err[6])
   );
 
   // Event counter increments

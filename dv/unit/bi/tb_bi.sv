@@ -7,7 +7,12 @@ module tb_bi;
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
   localparam int unsigned IDLE_LIMIT = 4000;
   localparam int unsigned ERROR_DEADLINE = 4;
+  localparam int unsigned ERROR_BURST_CYCLES = 24;
   localparam int unsigned MAX_SHARER_POINTERS = SF_POINTER_MODE ? MAX_POINTERS : NUM_AGENTS;
+
+  // Error sources of the engine
+  localparam int unsigned ERR_ANSWER = 0;
+  localparam int unsigned ERR_DATA = 1;
 
   typedef enum int {
     FORM_EMPTIED       = 0,
@@ -120,8 +125,9 @@ module tb_bi;
   typedef struct {
     int deadline;
     agent_t agent;
-    bit check_line;
     line_addr_t line;
+    way_t way;
+    bit free_slot;
   } error_expect_t;
 
   // Knobs, in percent unless named otherwise
@@ -202,8 +208,8 @@ module tb_bi;
   line_addr_t snoop_data_line;
   logic absorb_valid;
   absorb_t absorb;
-  logic err_valid;
-  err_event_t err;
+  logic [BI_ERR_SOURCES-1:0] err_valid;
+  err_event_t [BI_ERR_SOURCES-1:0] err;
 
   sph_bi_engine u_dut (
       .clk_i               (clk),
@@ -262,7 +268,8 @@ module tb_bi;
   int slot_victim[NUM_BI_SLOTS];
   arrival_t arrivals[$];
   answer_t answers[$];
-  error_expect_t errors_expected[$];
+  error_expect_t errors_expected[BI_ERR_SOURCES][$];
+  int error_burst_step;
   bit wb_busy[WB_ENTRIES];
   int wb_free_due[WB_ENTRIES];
   int next_id;
@@ -307,7 +314,8 @@ module tb_bi;
   int unsigned n_reset_first_cycle;
   int unsigned n_owed_wrong_op;
   int unsigned n_paired_errors;
-  int unsigned n_free_slot_errors, n_free_slot_line_wrong, n_data_owed_seen;
+  int unsigned n_free_slot_errors, n_data_owed_seen;
+  int unsigned n_error_pairs_seen, n_burst_records;
   int unsigned n_directed;
   int unsigned n_stray_data, n_stray_kill_all, n_stray_directed;
 
@@ -542,7 +550,7 @@ module tb_bi;
     waiting.delete();
     arrivals.delete();
     answers.delete();
-    errors_expected.delete();
+    foreach (errors_expected[source]) errors_expected[source].delete();
     foreach (slot_victim[s]) slot_victim[s] = -1;
     foreach (wb_busy[e]) begin
       wb_busy[e] = 1'b0;
@@ -558,6 +566,68 @@ module tb_bi;
     held_vic = 1'b0;
     held_wb = 1'b0;
     held_job = 1'b0;
+    error_burst_step = -1;
+  endfunction
+
+  function automatic bit errors_outstanding();
+    foreach (errors_expected[source]) begin
+      if (errors_expected[source].size() != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A response's record carries the line and way of the slot it names
+  function automatic void expect_answer_error(agent_t agent, int slot);
+    victim_c v;
+    v = (slot_victim[slot] < 0) ? null : victims[slot_victim[slot]];
+    errors_expected[ERR_ANSWER].push_back('{deadline: cycle + ERROR_DEADLINE, agent: agent,
+                                            line: (v == null) ? '0 : v.line,
+                                            way: (v == null) ? '0 : v.way, free_slot: v == null});
+  endfunction
+
+  // Snoop data's record carries the line that came with the packet
+  function automatic void expect_data_error(agent_t agent, line_addr_t line, bit free_slot);
+    errors_expected[ERR_DATA].push_back('{deadline: cycle + ERROR_DEADLINE, agent: agent,
+                                          line: line, way: '0, free_slot: free_slot});
+  endfunction
+
+  // Each source's records in order, each one by its deadline
+  function automatic void check_errors(int source);
+    error_expect_t want;
+    err_event_t got;
+    got = err[source];
+    if (err_valid[source] === 1'b1) begin
+      n_errors_seen++;
+      if (errors_expected[source].size() == 0) begin
+        fail($sformatf("unexpected error on source %0d, class %0d agent %0d", source, got.class_,
+                       got.agent));
+      end else begin
+        want = errors_expected[source].pop_front();
+        if (got.class_ !== ERR_PROTOCOL || got.agent !== want.agent || got.line !== want.line ||
+            got.set !== line_index(want.line) || got.way !== want.way) begin
+          fail($sformatf(
+               "source %0d error class %0d agent %0d line %h set %h way %0d, expected agent %0d line %h way %0d",
+               source,
+               got.class_,
+               got.agent,
+               got.line,
+               got.set,
+               got.way,
+               want.agent,
+               want.line,
+               want.way
+               ));
+        end
+        if (want.free_slot) n_free_slot_errors++;
+      end
+    end else if (err_valid[source] !== 1'b0) begin
+      fail($sformatf("error flag of source %0d unknown", source));
+    end
+    if (errors_expected[source].size() != 0 && errors_expected[source][0].deadline < cycle) begin
+      fail($sformatf("an unexpected answer from agent %0d was not reported on source %0d",
+                     errors_expected[source][0].agent, source));
+      void'(errors_expected[source].pop_front());
+    end
   endfunction
 
   // Registered outputs of this cycle
@@ -654,35 +724,8 @@ module tb_bi;
       fail($sformatf("slot end %b, expected %b", slot_end, end_expected));
     end
 
-    if (err_valid === 1'b1) begin
-      n_errors_seen++;
-      if (errors_expected.size() == 0) begin
-        fail($sformatf("unexpected error class %0d agent %0d", err.class_, err.agent));
-      end else begin
-        if (err.class_ !== ERR_PROTOCOL || err.agent !== errors_expected[0].agent) begin
-          fail($sformatf(
-               "error class %0d agent %0d, expected protocol error from agent %0d",
-               err.class_,
-               err.agent,
-               errors_expected[0].agent
-               ));
-        end
-        if (errors_expected[0].check_line && (err.line !== errors_expected[0].line ||
-                                              err.set !== line_index(errors_expected[0].line))) begin
-          fail($sformatf("error from agent %0d with line %h set %h, expected line %h", err.agent,
-                         err.line, err.set, errors_expected[0].line));
-          n_free_slot_line_wrong++;
-        end
-        if (errors_expected[0].check_line && errors_expected[0].line == '0) n_free_slot_errors++;
-        void'(errors_expected.pop_front());
-      end
-    end else if (err_valid !== 1'b0) begin
-      fail("error flag unknown");
-    end
-    if (errors_expected.size() != 0 && errors_expected[0].deadline < cycle) begin
-      fail("an unexpected answer was not reported");
-      void'(errors_expected.pop_front());
-    end
+    foreach (errors_expected[source]) check_errors(source);
+    if (err_valid == '1) n_error_pairs_seen++;
 
     // The ingress's view of each slot: no line and no data taken while free,
     // and data only from the slot's recall and recover targets once it holds
@@ -1119,8 +1162,7 @@ module tb_bi;
     snoop_data.agent = agent;
     snoop_data.state = ST_M;
     snoop_data_line = v.line;
-    errors_expected.push_back('{deadline: cycle + ERROR_DEADLINE, agent: agent, check_line: 1'b1,
-                                line: v.line});
+    expect_data_error(agent, v.line, 1'b0);
     n_stray_data++;
     if (v.other_op == SNP_KILL_ALL) n_stray_kill_all++;
     if (v.stray_data[agent]) n_stray_directed++;
@@ -1192,8 +1234,7 @@ module tb_bi;
         return;
       end
     endcase
-    errors_expected.push_back('{deadline: cycle + ERROR_DEADLINE, agent: agent,
-                                check_line: kind == INJECT_ACK_FREE_SLOT, line: '0});
+    expect_answer_error(agent, hid_slot(rsp_in.hid));
     n_injected++;
   endtask
 
@@ -1207,13 +1248,69 @@ module tb_bi;
     snoop_data.agent = agent;
     snoop_data.state = ST_E;
     snoop_data_line = '0;
-    if (rsp_in_valid && errors_expected.size() != 0 &&
-        errors_expected[$].deadline == cycle + ERROR_DEADLINE) begin
+    if (rsp_in_valid && errors_expected[ERR_ANSWER].size() != 0 &&
+        errors_expected[ERR_ANSWER][$].deadline == cycle + ERROR_DEADLINE) begin
       n_paired_errors++;
     end
-    errors_expected.push_back('{deadline: cycle + ERROR_DEADLINE, agent: agent, check_line: 1'b1,
-                                line: '0});
+    expect_data_error(agent, '0, 1'b1);
     n_injected++;
+  endtask
+
+  // Unexpected answers on both ports. For eight cycles a response error comes
+  // every cycle and a data error every third, then both come every cycle for
+  // eight, then they take turns. A response to a held slot is a forward-done
+  // or done-ack, and snoop data for it comes from an agent that it takes no
+  // data from, so neither counts as an answer.
+  task automatic drive_error_burst();
+    bit want_rsp;
+    bit want_data;
+    int slot;
+    agent_t agent;
+    agent_t candidates[$];
+    victim_c v;
+    if (error_burst_step < 0) return;
+    want_rsp = error_burst_step < 16 || error_burst_step % 2 == 0;
+    want_data = (error_burst_step < 8) ? (error_burst_step % 3 == 0) :
+        (error_burst_step < 16 || error_burst_step % 2 == 1);
+    if ((want_rsp && rsp_in_valid) || (want_data && snoop_data_valid)) begin
+      fail("an answer took a port in the error burst");
+    end
+
+    if (want_rsp && !rsp_in_valid) begin
+      slot = $urandom_range(NUM_BI_SLOTS - 1);
+      agent = agent_t'($urandom_range(NUM_AGENTS - 1));
+      rsp_in_valid = 1'b1;
+      rsp_in.hid = slot_hid(slot);
+      rsp_in.src = agent;
+      rsp_in.state = ST_I;
+      if (slot_victim[slot] < 0) rsp_in.op = rin_op_e'($urandom_range(2));
+      else rsp_in.op = chance(50) ? RIN_FWD_DONE : RIN_DONE_ACK;
+      expect_answer_error(agent, slot);
+      n_injected++;
+      n_burst_records++;
+    end
+
+    if (want_data && !snoop_data_valid) begin
+      slot = $urandom_range(NUM_BI_SLOTS - 1);
+      v = (slot_victim[slot] < 0) ? null : victims[slot_victim[slot]];
+      candidates.delete();
+      for (int a = 0; a < NUM_AGENTS; a++) begin
+        if (v == null || !data_targets(v)[a]) candidates.push_back(agent_t'(a));
+      end
+      if (v != null && !v.plan_ready) fail("error burst before a slot's plan");
+      agent = candidates[$urandom_range(candidates.size()-1)];
+      snoop_data_valid = 1'b1;
+      snoop_data.hid = slot_hid(slot);
+      snoop_data.agent = agent;
+      snoop_data.state = ST_M;
+      snoop_data_line = (v == null) ? '0 : v.line;
+      expect_data_error(agent, snoop_data_line, v == null);
+      n_injected++;
+      n_burst_records++;
+    end
+
+    error_burst_step++;
+    if (error_burst_step == ERROR_BURST_CYCLES) error_burst_step = -1;
   endtask
 
   // Traffic for trackers that must be ignored, and answers that no snoop asked for
@@ -1308,7 +1405,7 @@ module tb_bi;
       if (claim_valid !== 1'b0 || vic_valid !== 1'b0 || wb_rsv_valid !== 1'b0 ||
           snp_job_valid !== 1'b0 || go_valid !== 1'b0 || done_valid !== 1'b0 ||
           slot_release_valid !== 1'b0 || wb_cancel_valid !== 1'b0 || slot_end !== 1'b0 ||
-          err_valid !== 1'b0) begin
+          err_valid !== '0) begin
         fail("an output is active in reset");
       end
       quiet_inputs();
@@ -1321,6 +1418,7 @@ module tb_bi;
     agents_answer();
     drive_absorb();
     drive_answers();
+    drive_error_burst();
     drive_noise();
     drive_lookup();
     foreach (victims[id]) begin
@@ -1339,7 +1437,7 @@ module tb_bi;
   task automatic wait_idle(string phase);
     int start;
     start = cycle;
-    while (victims.num() != 0 || waiting.size() != 0 || errors_expected.size() != 0) begin
+    while (victims.num() != 0 || waiting.size() != 0 || errors_outstanding()) begin
       @(posedge clk);
       if (cycle - start > IDLE_LIMIT) begin
         fail($sformatf("%s: %0d victims still open", phase, victims.num()));
@@ -1531,6 +1629,28 @@ module tb_bi;
     end
   endtask
 
+  // The error burst with every slot but one holding a victim. The held slots
+  // keep their snoop jobs waiting, so no real answer reaches the ports.
+  task automatic run_error_burst(string phase);
+    int start;
+    bit planned;
+    knobs.p_job_ready = 0;
+    for (int i = 0; i < NUM_BI_SLOTS - 1; i++) waiting.push_back(make_victim(FORM_OWNER));
+    start = cycle;
+    do begin
+      @(posedge clk);
+      planned = (waiting.size() == 0) && (victims.num() == NUM_BI_SLOTS - 1);
+      foreach (victims[id]) begin
+        if (!victims[id].plan_ready || victims[id].vic_answer_cycle >= cycle) planned = 1'b0;
+      end
+      if (cycle - start > IDLE_LIMIT) $fatal(1, "%s: the victims never reached their plans", phase);
+    end while (!planned);
+    error_burst_step = 0;
+    wait (error_burst_step < 0);
+    knobs.p_job_ready = 70;
+    wait_idle(phase);
+  endtask
+
   // The main thread moves just after a rising edge, so it never races the model
   task automatic apply_reset(int cycles);
     @(posedge clk);
@@ -1625,6 +1745,16 @@ module tb_bi;
       fail($sformatf("%0d answers injected, %0d errors reported", n_injected, n_errors_seen));
     end
 
+    // Response and data errors back to back and in the same cycles
+    saved_knobs = knobs;
+    default_knobs();
+    run_error_burst("error burst");
+    knobs = saved_knobs;
+    if (n_errors_seen != n_injected) begin
+      fail($sformatf("%0d answers injected with the burst, %0d errors reported", n_injected,
+                     n_errors_seen));
+    end
+
     // Snoop data from kill and kill-all targets, each followed by its snoop-ack
     saved_knobs = knobs;
     default_knobs();
@@ -1673,8 +1803,10 @@ module tb_bi;
     $display("wrong answers from owing agents %0d, response and data errors in one cycle %0d",
              n_owed_wrong_op, n_paired_errors);
     $display("directed drops before the snoops %0d", n_directed);
-    $display("errors for free slots %0d (line wrong %0d), cycles with slot data owed %0d",
-             n_free_slot_errors, n_free_slot_line_wrong, n_data_owed_seen);
+    $display("errors for free slots %0d, cycles with slot data owed %0d", n_free_slot_errors,
+             n_data_owed_seen);
+    $display("error burst records %0d, cycles with records on both sources %0d", n_burst_records,
+             n_error_pairs_seen);
     $display("snoop data from kill targets %0d (kill-all %0d, directed %0d)", n_stray_data,
              n_stray_kill_all, n_stray_directed);
 
@@ -1685,6 +1817,7 @@ module tb_bi;
         n_dirty == 0 || n_clean_owner_data == 0 || n_cancels == 0 || n_recover == 0 ||
         n_four_active == 0 || n_reset_first_cycle == 0 || n_owed_wrong_op == 0 ||
         n_paired_errors == 0 || n_free_slot_errors == 0 || n_data_owed_seen == 0 ||
+        n_burst_records == 0 || n_error_pairs_seen == 0 ||
         n_stray_data == 0 || (SF_POINTER_MODE && n_stray_kill_all == 0)) begin
       fail("a cover point was not reached");
     end
