@@ -735,10 +735,16 @@ the cycle the response leaves the ingress. Snoop data reaches the slot three
 cycles after the ingress started it, and by then the slot may have ended and
 even been taken again, so the ingress registers the slot's line at the
 packet's start and passes it along with the packet (``snoop_slot_line_o``),
-and the record takes that line with ``way`` zero. One error is reported per
-cycle. If responses and snoop data both bring such an answer in one cycle, the
-response is reported first and the data one a cycle later. A data error waits as long as response
-errors keep coming, and a second data error in that time replaces it.
+and the record takes that line with ``way`` zero.
+
+The engine offers these records to the log on two sources of its own, one for
+responses and one for snoop data. The response link and the snoop data path
+each bring at most one answer a cycle, so each source has at most one record a
+cycle. Each record is registered and leaves the engine in the cycle after its
+answer, and nothing is held. For example, a forward-done for a slot in every
+cycle from N to N+7 and snoop data for a free slot in cycle N+3 give eight
+response records in cycles N+1 to N+8 and the data record in cycle N+4, which
+the log ranks after that cycle's response record.
 
 Timing
 ~~~~~~
@@ -836,9 +842,10 @@ cycle N+3.
    * - ``absorb_valid_i``, ``absorb_i``
      - in
      - Eviction absorbed by the line's active entry
-   * - ``err_valid_o``, ``err_o``
+   * - ``err_valid_o[BI_ERR_SOURCES]``, ``err_o[BI_ERR_SOURCES]``
      - out
-     - Registered protocol error event (``err_event_t``)
+     - Registered protocol error events (``err_event_t``), index 0 for
+       responses and 1 for snoop data, one cycle after the answer
 
 The unit testbench (``dv/unit/bi``) surrounds the engine with models of the
 hazard unit, the snoop filter, the memory master and the agents, and works out
@@ -848,7 +855,9 @@ payload of every refused handshake and the error reports. Besides a random
 phase with back-pressure on every port, it runs each directory form alone,
 refused claims, evictions absorbed before and after the victim read, four busy
 slots, unexpected answers and a reset in mid-traffic followed by a victim in
-the first cycle after it.
+the first cycle after it. In a burst of 24 cycles it sends response errors
+back to back over data errors and both in the same cycles, and every record of
+each source must arrive in order with its agent, line, set and way.
 
 .. list-table:: Unit testbench results
    :header-rows: 1
@@ -861,8 +870,8 @@ the first cycle after it.
      - 3 of 3 pass
      - 3 of 3 pass
    * - Slots ended (claims refused) per seed
-     - about 2,000 (360)
-     - about 3,700 (650)
+     - about 2,300 (400)
+     - about 4,150 (720)
 
 The six runs together cover every line of ``rtl/bi``.
 
@@ -2409,7 +2418,7 @@ block's ports. Software cannot see that cycle.
      - One pulse per retired snoop filter way
    * - ``err_valid_i``, ``err_i``
      - in
-     - One ``err_event_t`` per source (``NUM_ERR_SOURCES``, 6), packed with
+     - One ``err_event_t`` per source (``NUM_ERR_SOURCES``, 7), packed with
        index 0 for the ingress. No ready.
    * - ``event_i``
      - in
@@ -2432,10 +2441,11 @@ Error log
 
 ``sph_err_log`` is a FIFO of 8 records in flops that takes up to one record
 per source in a cycle. The records of one cycle are ranked in source order
-(ingress, snoop filter, engine, memory master, back-invalidation engine, I/O
-bridge) and written to consecutive entries from the write pointer. Records
-that find no free entry are counted, and that count goes into ``OVERFLOW``
-and raises ``LOG_OVERFLOW``. A pop removes the head that software read, and
+(ingress, snoop filter, engine, memory master, back-invalidation engine
+responses, back-invalidation engine snoop data, I/O bridge) and written to
+consecutive entries from the write pointer. Records that find no free entry
+are counted, and that count goes into ``OVERFLOW`` and raises
+``LOG_OVERFLOW``. A pop removes the head that software read, and
 the records of its own cycle do not use the entry it frees. That keeps the
 APB decode out of the paths into the overflow count. For example, with 6
 records in the log and events from the ingress, the snoop filter and the
