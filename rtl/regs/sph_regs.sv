@@ -12,7 +12,7 @@ module sph_regs
   import sph_sf_pkg::*;
   import sph_regs_pkg::*;
 #(
-    parameter int unsigned NUM_ERR_SOURCES = 6
+    parameter int unsigned NUM_ERR_SOURCES = 11
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -114,15 +114,13 @@ module sph_regs
   logic [SINGLE_HIGH_W-1:0] single_high;
   logic single_high_full;
   logic [SOURCE_CNT_W-1:0] single_events;
-  logic [ERR_LOG_OVERFLOW_W-1:0] overflow_q, overflow_d;
-  logic [ERR_LOG_OVERFLOW_W-1:SOURCE_CNT_W] overflow_high_next;
-  logic overflow_high_full;
 
   // Error log
   logic log_empty;
   err_event_t log_head;
   logic [ERR_LOG_LEVEL_W-1:0] log_level;
-  logic [SOURCE_CNT_W-1:0] log_lost;
+  logic log_lost;
+  logic [ERR_LOG_OVERFLOW_W-1:0] log_overflow;
 
   // Injection
   logic inject_arm_q, inject_arm_d;
@@ -254,7 +252,7 @@ module sph_regs
         int_raise[err_q[s].class_] = 1'b1;
       end
     end
-    int_raise[INT_LOG_OVERFLOW_BIT] = log_lost != '0;
+    int_raise[INT_LOG_OVERFLOW_BIT] = log_lost;
   end
 
   always_comb begin
@@ -270,7 +268,7 @@ module sph_regs
     int_status_d = int_status_d | int_raise;
   end
 
-  // Retired ways, corrected errors and lost records, all saturating
+  // Retired ways and corrected errors, both saturating
   always_comb begin
     logic [RETIRED_WAYS_W:0] retired_sum;
 
@@ -278,13 +276,13 @@ module sph_regs
     retired_d   = retired_sum[RETIRED_WAYS_W] ? '1 : retired_sum[RETIRED_WAYS_W-1:0];
   end
 
-  // The event counts arrive late, after the class decode and the log ranks,
-  // so only the low bits of each count add them. The corrected-error count
-  // keeps the carry out of its low bits in single_carry_q and adds it to the
-  // high bits in the next cycle, so its value is {single_high, single_low_q}.
-  // Saturation is decided from the flops alone. The clears come late from the
-  // APB inputs, so they only pick between the sum and this cycle's events,
-  // which never saturate on their own.
+  // The corrected errors of a cycle arrive late, after the class decode, so
+  // only the low bits of the count add them. The count keeps the carry out of
+  // its low bits in single_carry_q and adds it to the high bits in the next
+  // cycle, so its value is {single_high, single_low_q}. Saturation is decided
+  // from the flops alone. The clear comes late from the APB inputs, so it only
+  // picks between the sum and this cycle's events, which never saturate on
+  // their own. The error log keeps OVERFLOW in the same way.
   assign {single_high_q, single_low_q} = single_count_q;
   assign single_high = single_high_q + SINGLE_HIGH_W'(single_carry_q);
   assign single_high_full = single_carry_q ? single_high_q == SINGLE_HIGH_W'('1) - 1'b1 :
@@ -305,29 +303,6 @@ module sph_regs
       single_carry_d = 1'b0;
     end
   end
-
-  // The lost-record count adds its late carry through an increment of the
-  // high bits prepared from the register
-  always_comb begin
-    logic [SOURCE_CNT_W:0] low_sum;
-    logic carry;
-
-    low_sum = {1'b0, overflow_q[SOURCE_CNT_W-1:0]} + {1'b0, log_lost};
-    carry = low_sum[SOURCE_CNT_W];
-    overflow_d = {overflow_q[ERR_LOG_OVERFLOW_W-1:SOURCE_CNT_W], low_sum[SOURCE_CNT_W-1:0]};
-    if (carry) begin
-      overflow_d[ERR_LOG_OVERFLOW_W-1:SOURCE_CNT_W] = overflow_high_next;
-    end
-    if (carry && overflow_high_full) begin
-      overflow_d = '1;
-    end
-    if (overflow_clear) begin
-      overflow_d = ERR_LOG_OVERFLOW_W'(log_lost);
-    end
-  end
-
-  assign overflow_high_next = overflow_q[ERR_LOG_OVERFLOW_W-1:SOURCE_CNT_W] + 1'b1;
-  assign overflow_high_full = &overflow_q[ERR_LOG_OVERFLOW_W-1:SOURCE_CNT_W];
 
   // Injection target and masks
   always_comb begin
@@ -381,7 +356,6 @@ module sph_regs
       retired_q <= '0;
       single_count_q <= '0;
       single_carry_q <= 1'b0;
-      overflow_q <= '0;
       inject_arm_q <= 1'b0;
       inject_set_q <= '0;
       inject_way_q <= '0;
@@ -396,7 +370,6 @@ module sph_regs
       retired_q <= retired_d;
       single_count_q <= single_count_d;
       single_carry_q <= single_carry_d;
-      overflow_q <= overflow_d;
       inject_arm_q <= inject_arm_d;
       inject_set_q <= inject_set_d;
       inject_way_q <= inject_way_d;
@@ -436,17 +409,20 @@ module sph_regs
   // Error log
   sph_err_log #(
       .NUM_SOURCES(NUM_ERR_SOURCES),
-      .DEPTH      (ERR_LOG_DEPTH)
+      .DEPTH      (ERR_LOG_DEPTH),
+      .OVERFLOW_W (ERR_LOG_OVERFLOW_W)
   ) u_err_log (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (err_valid_q),
-      .record_i(err_masked),
-      .pop_i   (log_pop),
-      .empty_o (log_empty),
-      .head_o  (log_head),
-      .level_o (log_level),
-      .lost_o  (log_lost)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .valid_i         (err_valid_q),
+      .record_i        (err_masked),
+      .pop_i           (log_pop),
+      .clear_overflow_i(overflow_clear),
+      .empty_o         (log_empty),
+      .head_o          (log_head),
+      .level_o         (log_level),
+      .lost_o          (log_lost),
+      .overflow_o      (log_overflow)
   );
 
   // Read data, zero for ERR_LOG_CTRL and unlisted offsets
@@ -468,7 +444,7 @@ module sph_regs
       OFFSET_INT_STATUS: read_data[INT_W-1:0] = int_status_q;
       OFFSET_ERR_LOG_STATUS: begin
         read_data[ERR_LOG_LEVEL_W-1:0] = log_level;
-        read_data[ERR_LOG_OVERFLOW_LSB+:ERR_LOG_OVERFLOW_W] = overflow_q;
+        read_data[ERR_LOG_OVERFLOW_LSB+:ERR_LOG_OVERFLOW_W] = log_overflow;
       end
       OFFSET_ERR_REC0: begin
         if (!log_empty) begin
@@ -574,7 +550,6 @@ module sph_regs
   // Interrupt and error log
   `SPH_ASSERT(irq_follows_causes_a, irq_o == ((int_status_q & int_enable_q) != '0), clk_i, rst_ni)
   `SPH_ASSERT(level_matches_empty_a, log_empty == (log_level == '0), clk_i, rst_ni)
-  `SPH_ASSERT(lost_sets_overflow_a, log_lost != '0 |=> int_status_q[INT_LOG_OVERFLOW_BIT], clk_i,
-              rst_ni)
+  `SPH_ASSERT(lost_sets_overflow_a, log_lost |=> int_status_q[INT_LOG_OVERFLOW_BIT], clk_i, rst_ni)
 
 endmodule
