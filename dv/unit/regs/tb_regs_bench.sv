@@ -1,12 +1,18 @@
-// Register block testbench against a register model written from the register map
-module tb_regs;
+// Register block testbench at one number of error sources, against a register
+// model written from the register map
+module tb_regs_bench #(
+    parameter int unsigned NUM_SOURCES = 6
+) (
+    output bit done_o,
+    output int unsigned errors_o
+);
 
   import sph_cfg_pkg::*;
   import sph_pkg::*;
   import sph_sf_pkg::*;
 
-  localparam int unsigned NUM_SOURCES = 6;
   localparam int unsigned LOG_DEPTH = 8;
+  localparam int unsigned FIRST_CYCLE_KEPT = (NUM_SOURCES < LOG_DEPTH) ? NUM_SOURCES : LOG_DEPTH;
   localparam int unsigned NUM_CLASSES = 7;
   localparam int unsigned MAX_CYCLES = 400_000;
   localparam int unsigned RANDOM_CYCLES = 60_000;
@@ -234,6 +240,8 @@ module tb_regs;
   int unsigned inj_wait;
   bit init_done_value;
   bit directed_pending;
+  bit tag_events;
+  int unsigned offered_total;
   bit [NUM_SOURCES-1:0] directed_valid;
   err_event_t [NUM_SOURCES-1:0] directed_err;
   bit preload_request;
@@ -263,7 +271,7 @@ module tb_regs;
 
   function automatic void fail(string what);
     errors++;
-    $error("cycle %0d: %s", cycle, what);
+    $error("%0d sources, cycle %0d: %s", NUM_SOURCES, cycle, what);
   endfunction
 
   // Model
@@ -740,7 +748,11 @@ module tb_regs;
       for (int s = 0; s < NUM_SOURCES; s++) begin
         err_valid[s] = $urandom_range(99) < err_rate;
         err[s] = random_event();
+        if (tag_events) err[s].line = {32'(cycle), 6'b0, 4'(s)};
       end
+    end
+    if (rst_n) begin
+      for (int s = 0; s < NUM_SOURCES; s++) offered_total += int'(err_valid[s]);
     end
     perf_event = '0;
     for (int c = 0; c < $bits(perf_event_t); c++) begin
@@ -1066,50 +1078,60 @@ module tb_regs;
     read_expect(REG_CNT_STASH_DROPPED, 32'h0, "CNT_STASH_DROPPED after reset");
   endtask
 
+  // Reads the head record, checks it against an event and pops it
+  task automatic pop_expect(err_event_t expected, string what);
+    record_t record;
+    record = to_record(expected);
+    read_expect(REG_ERR_REC0, {1'b1, 6'b0, record.agent, record.way, record.set, record.class_},
+                {what, ", ERR_REC0"});
+    read_expect(REG_ERR_REC1, record.line[31:0], {what, ", ERR_REC1"});
+    read_expect(REG_ERR_REC2, {22'b0, record.line[41:32]}, {what, ", ERR_REC2"});
+    write_reg(REG_ERR_LOG_CTRL, 32'h1);
+  endtask
+
   task automatic test_log_order();
     err_event_t [NUM_SOURCES-1:0] events;
-    record_t record;
     logic [31:0] data;
-    err_class_e classes[NUM_SOURCES] = '{
-        ERR_PROTOCOL,
-        ERR_SF_TAG_DOUBLE,
-        ERR_IO_UNSUPPORTED,
-        ERR_AXI_READ,
-        ERR_SF_SINGLE,
-        ERR_AXI_WRITE
-    };
+    logic [31:0] classes_seen;
+    int unsigned singles;
+    int unsigned lost;
 
-    // Every source in one cycle, logged in source order
+    // Every source in one cycle, logged in source order, and the sources past
+    // the log's depth counted in OVERFLOW
     write_reg(REG_INT_STATUS, 32'hFFFF_FFFF);
+    classes_seen = '0;
+    singles = 0;
     for (int s = 0; s < NUM_SOURCES; s++) begin
       events[s] = random_event();
-      events[s].class_ = classes[s];
+      events[s].class_ = err_class_e'((s * 3 + 1) % NUM_CLASSES);
+      classes_seen[events[s].class_] = 1'b1;
+      singles += int'(events[s].class_ == ERR_SF_SINGLE);
     end
+    lost = NUM_SOURCES - FIRST_CYCLE_KEPT;
+    if (lost != 0) classes_seen[LOG_OVERFLOW_BIT] = 1'b1;
     fire('1, events);
     wait_cycles(2);
-    read_expect(REG_ERR_LOG_STATUS, 32'h0000_0006, "six records in the log");
-    read_expect(REG_INT_STATUS, 32'h0000_007D, "INT_STATUS after six classes");
-    read_expect(REG_SF_SINGLE_COUNT, 32'h1, "SF_SINGLE_COUNT after one single-bit error");
-    for (int s = 0; s < NUM_SOURCES; s++) begin
-      record = to_record(events[s]);
-      read_expect(REG_ERR_REC0, {1'b1, 6'b0, record.agent, record.way, events[s].set, 4'(classes[s])
-                  }, "ERR_REC0 in source order");
-      read_expect(REG_ERR_REC1, events[s].line[31:0], "ERR_REC1 in source order");
-      read_expect(REG_ERR_REC2, {22'b0, events[s].line[41:32]}, "ERR_REC2 in source order");
-      write_reg(REG_ERR_LOG_CTRL, 32'h1);
+    read_expect(REG_ERR_LOG_STATUS, {16'(lost), 16'(FIRST_CYCLE_KEPT)},
+                "every source in one cycle");
+    read_expect(REG_INT_STATUS, classes_seen, "INT_STATUS after every source");
+    read_expect(REG_SF_SINGLE_COUNT, singles, "SF_SINGLE_COUNT after every source");
+    for (int s = 0; s < FIRST_CYCLE_KEPT; s++) begin
+      pop_expect(events[s], $sformatf("record of source %0d", s));
     end
     read_expect(REG_ERR_REC0, 32'h0, "ERR_REC0 with the log empty");
     write_reg(REG_ERR_LOG_CTRL, 32'h1);
-    read_expect(REG_ERR_LOG_STATUS, 32'h0, "pop of an empty log");
+    read_expect(REG_ERR_LOG_STATUS, {16'(lost), 16'h0}, "pop of an empty log");
+    write_reg(REG_ERR_LOG_CTRL, 32'h2);
 
-    // Three cycles of six records: eight kept, ten lost
+    // Three cycles of every source: eight kept, the rest lost
     write_reg(REG_INT_STATUS, 32'hFFFF_FFFF);
     for (int round = 0; round < 3; round++) begin
       for (int s = 0; s < NUM_SOURCES; s++) events[s] = random_event();
       fire('1, events);
     end
     wait_cycles(2);
-    read_expect(REG_ERR_LOG_STATUS, 32'h000A_0008, "log full with ten lost");
+    read_expect(REG_ERR_LOG_STATUS, {16'(3 * NUM_SOURCES - LOG_DEPTH), 16'(LOG_DEPTH)},
+                "log full after three cycles of every source");
     read_reg(REG_INT_STATUS, data);
     if (!data[LOG_OVERFLOW_BIT]) fail("LOG_OVERFLOW not set");
     pop_all_expect(8);
@@ -1121,13 +1143,156 @@ module tb_regs;
     write_reg(REG_INT_STATUS, 32'hFFFF_FFFF);
   endtask
 
+  // Fills the log with records of source 0, one cycle each
+  task automatic fill_log(int unsigned count, output err_event_t filled[$]);
+    err_event_t [NUM_SOURCES-1:0] events;
+    filled.delete();
+    for (int n = 0; n < count; n++) begin
+      for (int s = 0; s < NUM_SOURCES; s++) events[s] = random_event();
+      filled.push_back(events[0]);
+      fire(NUM_SOURCES'(1), events);
+    end
+    wait_cycles(2);
+  endtask
+
+  // Events that reach the log in the cycle in which a write of ERR_LOG_CTRL
+  // takes effect: they are driven in the write's setup phase
+  task automatic fire_with_log_ctrl(bit [NUM_SOURCES-1:0] valid,
+                                    err_event_t [NUM_SOURCES-1:0] events, logic [31:0] data);
+    int unsigned tag;
+    wait (phase == PHASE_IDLE && apb_queue.size() == 0);
+    @(posedge clk);
+    tag = apb_issued++;
+    apb_queue.push_back('{write: 1, addr: REG_ERR_LOG_CTRL, data: data, strb: 4'hF, prot: 3'b000,
+                          wait_release: 0, tag: tag});
+    directed_valid = valid;
+    directed_err = events;
+    directed_pending = 1;
+    wait (apb_completed > tag);
+    apb_result.delete(tag);
+  endtask
+
+  // Records of one cycle against a nearly full log, and pops and
+  // CLEAR_OVERFLOW in the cycle of the records. The expected values come
+  // from the rules of the register map, not from the model.
+  task automatic test_log_nearly_full();
+    err_event_t [NUM_SOURCES-1:0] events;
+    err_event_t filled[$];
+    bit [NUM_SOURCES-1:0] valid;
+    int unsigned picked[$];
+
+    write_reg(REG_ERR_LOG_CTRL, 32'h2);
+
+    // Six records held, then source 1 and the three last sources: the first
+    // two in source order are kept and the other two lost
+    fill_log(6, filled);
+    for (int s = 0; s < NUM_SOURCES; s++) events[s] = random_event();
+    valid = '0;
+    valid[1] = 1'b1;
+    for (int s = NUM_SOURCES - 3; s < NUM_SOURCES; s++) valid[s] = 1'b1;
+    picked.delete();
+    for (int s = 0; s < NUM_SOURCES; s++) if (valid[s]) picked.push_back(s);
+    fire(valid, events);
+    wait_cycles(2);
+    read_expect(REG_ERR_LOG_STATUS, 32'h0002_0008, "two of four kept in a log of six");
+    foreach (filled[n]) pop_expect(filled[n], "record held before the cycle");
+    pop_expect(events[picked[0]], "first source of the cycle");
+    pop_expect(events[picked[1]], "second source of the cycle");
+    read_expect(REG_ERR_LOG_STATUS, 32'h0002_0000, "log empty after the pops");
+
+    // Full log: a pop and CLEAR_OVERFLOW in the cycle of every source. The
+    // freed entry is not used in that cycle, so every record is lost and
+    // OVERFLOW restarts from them.
+    fill_log(8, filled);
+    for (int s = 0; s < NUM_SOURCES; s++) events[s] = random_event();
+    fire_with_log_ctrl('1, events, 32'h3);
+    wait_cycles(2);
+    read_expect(REG_ERR_LOG_STATUS, {16'(NUM_SOURCES), 16'h7},
+                "pop and clear in the cycle of every source");
+
+    // One entry free and a pop: source 0 is kept and the rest counted
+    fire_with_log_ctrl('1, events, 32'h1);
+    wait_cycles(2);
+    read_expect(REG_ERR_LOG_STATUS, {16'(2 * NUM_SOURCES - 1), 16'h7},
+                "pop in the cycle of every source with one entry free");
+
+    // CLEAR_OVERFLOW alone in the cycle of every source, one entry free
+    fire_with_log_ctrl('1, events, 32'h2);
+    wait_cycles(2);
+    read_expect(REG_ERR_LOG_STATUS, {16'(NUM_SOURCES - 1), 16'h8},
+                "clear in the cycle of every source with one entry free");
+    for (int n = 2; n < 8; n++) pop_expect(filled[n], "record held before the pops");
+    pop_expect(events[0], "source 0 after the pop");
+    pop_expect(events[0], "source 0 after the clear");
+    write_reg(REG_ERR_LOG_CTRL, 32'h2);
+    read_expect(REG_ERR_LOG_STATUS, 32'h0, "log empty and OVERFLOW cleared");
+    write_reg(REG_INT_STATUS, 32'hFFFF_FFFF);
+  endtask
+
+  // Sustained events with software popping: every event offered is either
+  // popped, still held or counted in OVERFLOW, and the records leave in the
+  // order of their cycles and, within a cycle, of their sources. Each record
+  // carries its cycle and source in its line field. The counts come from the
+  // stimulus and the pops, not from the model.
+  task automatic test_log_accounting();
+    logic [31:0] data;
+    logic [41:0] line;
+    logic [41:0] last_line;
+    bit first;
+    int unsigned popped;
+    int unsigned held;
+    int unsigned overflow;
+    int unsigned rates[6] = '{20, 0, 1, 60, 0, 3};
+
+    write_reg(REG_ERR_LOG_CTRL, 32'h2);
+    read_expect(REG_ERR_LOG_STATUS, 32'h0, "log empty before the accounting");
+    offered_total = 0;
+    popped = 0;
+    first = 1;
+    tag_events = 1;
+    for (int segment = 0; segment < 48; segment++) begin
+      err_rate = rates[segment%6];
+      for (int n = 0; n < 12; n++) begin
+        read_reg(REG_ERR_REC0, data);
+        if (!data[31]) continue;
+        read_reg(REG_ERR_REC1, data);
+        line[31:0] = data;
+        read_reg(REG_ERR_REC2, data);
+        line[41:32] = data[9:0];
+        write_reg(REG_ERR_LOG_CTRL, 32'h1);
+        popped++;
+        if (!first && line <= last_line) begin
+          fail($sformatf("record %h left the log after %h", line, last_line));
+        end
+        last_line = line;
+        first = 0;
+      end
+    end
+    err_rate = 0;
+    tag_events = 0;
+    wait_cycles(4);
+    read_reg(REG_ERR_LOG_STATUS, data);
+    held = data[3:0];
+    overflow = data[31:16];
+    $display("%0d sources: %0d offered, %0d popped, %0d held, %0d lost", NUM_SOURCES,
+             offered_total, popped, held, overflow);
+    if (overflow == 0 || overflow == 32'hFFFF) fail("accounting did not overflow unsaturated");
+    if (popped + held + overflow != offered_total) begin
+      fail($sformatf("%0d offered, but %0d popped, %0d held and %0d lost", offered_total, popped,
+                     held, overflow));
+    end
+    pop_all_expect(held);
+    write_reg(REG_ERR_LOG_CTRL, 32'h2);
+    write_reg(REG_INT_STATUS, 32'hFFFF_FFFF);
+  endtask
+
   task automatic test_interrupt();
     err_event_t [NUM_SOURCES-1:0] events;
 
     for (int s = 0; s < NUM_SOURCES; s++) events[s] = random_event();
     write_reg(REG_INT_ENABLE, 32'h0);
     events[2].class_ = ERR_PROTOCOL;
-    fire(6'b000100, events);
+    fire(NUM_SOURCES'(4), events);
     wait_cycles(3);
     if (irq !== 1'b0) fail("irq_o high with every cause disabled");
     read_expect(REG_INT_STATUS, 32'h0000_0008, "INT_STATUS class 3");
@@ -1143,7 +1308,7 @@ module tb_regs;
     // Single-bit errors are not enabled by default
     write_reg(REG_INT_ENABLE, INT_ENABLE_RESET);
     events[0].class_ = ERR_SF_SINGLE;
-    fire(6'b000001, events);
+    fire(NUM_SOURCES'(1), events);
     wait_cycles(3);
     if (irq !== 1'b0) fail("irq_o raised by a single-bit error with the reset enables");
     write_reg(REG_INT_STATUS, 32'hFFFF_FFFF);
@@ -1224,7 +1389,7 @@ module tb_regs;
     wait_cycles(4);
     event_rate = 0;
     wait_cycles(3);
-    pop_all_expect(6);
+    pop_all_expect(FIRST_CYCLE_KEPT);
     write_reg(REG_INT_STATUS, 32'hFFFF_FFFF);
     write_reg(REG_CTRL, 32'h0000_0003);
     read_expect(REG_SF_SINGLE_COUNT, 32'h0, "SF_SINGLE_COUNT after COUNTER_CLEAR");
@@ -1257,7 +1422,7 @@ module tb_regs;
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
-    $display("tb_regs: seed %0d, build %0d", seed, BUILD_ID);
+    $display("tb_regs: seed %0d, build %0d, %0d error sources", seed, BUILD_ID, NUM_SOURCES);
 
     errors = 0;
     cycle = 0;
@@ -1285,6 +1450,8 @@ module tb_regs;
     inj_wait = 0;
     init_done_value = 0;
     directed_pending = 0;
+    tag_events = 0;
+    offered_total = 0;
     preload_request = 0;
     directed_event_pending = 0;
     err_valid = '0;
@@ -1300,6 +1467,8 @@ module tb_regs;
     test_access_errors();
     test_strobes();
     test_log_order();
+    test_log_nearly_full();
+    test_log_accounting();
     test_interrupt();
     test_injection();
     test_saturation();
@@ -1330,10 +1499,9 @@ module tb_regs;
         cover_single_saturated == 0 || cover_counter_wrapped == 0 || cover_irq_rise == 0) begin
       fail("a cover point was not reached");
     end
-    if (errors != 0) $fatal(1, "%0d errors", errors);
-    $display("%0d cycles", cycle);
-    $display("TEST PASSED");
-    $finish;
+    $display("%0d sources: %0d cycles, %0d errors", NUM_SOURCES, cycle, errors);
+    errors_o = errors;
+    done_o = 1;
   end
 
 endmodule
