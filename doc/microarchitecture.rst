@@ -2193,15 +2193,15 @@ worst paths. To get there we took logic out of the paths that start late:
 * The register block registers error events as they arrive and decodes them
   afterwards. Before, the field masking and the corrected-error count sat in
   front of the input flops, behind the engine's error arbiter.
-* The error log picks the entry for each record by comparing the record's rank
-  with the entry's distance from the write pointer, which comes from flops.
-  Before, every rank was added to the write pointer first, and the write
-  enables that fan out to all 67 bits of a record waited for those adders.
-* ``SF_SINGLE_COUNT`` keeps the carry out of its three low bits in a flop and
-  adds it to the high bits one cycle later, so the 32-bit saturating add is no
-  longer behind the class decode. ``OVERFLOW`` adds the late lost-record count
-  to its low bits only and takes an increment of its high bits that is
-  prepared from the register. Software sees the same values in the same
+* The error log picks the record of each entry by the entry's distance from
+  the write pointer and by the free entries, both from flops, and writes every
+  free entry (Register block, "Error log"). Before, every rank was added to the
+  write pointer first, and the write enables that fan out to all 67 bits of a
+  record waited for those adders.
+* ``SF_SINGLE_COUNT`` and ``OVERFLOW`` keep the carry out of their low bits
+  (four bits with eleven error sources) in a flop and add it to the high bits
+  one cycle later, so the saturating adds are no longer behind the class
+  decode and the log's counts. Software sees the same values in the same
   cycles as before.
 * The bridge decides whether an access is supported when it accepts the
   address, so the span adder is no longer on the path from the entry states
@@ -2418,8 +2418,8 @@ block's ports. Software cannot see that cycle.
      - One pulse per retired snoop filter way
    * - ``err_valid_i``, ``err_i``
      - in
-     - One ``err_event_t`` per source (``NUM_ERR_SOURCES``, 7), packed with
-       index 0 for the ingress. No ready.
+     - One ``err_event_t`` per source (``NUM_ERR_SOURCES``, 11), packed in
+       the order of the error log's sources. No ready.
    * - ``event_i``
      - in
      - ``perf_event_t``, one bit per event counter per cycle
@@ -2440,18 +2440,61 @@ Error log
 ~~~~~~~~~
 
 ``sph_err_log`` is a FIFO of 8 records in flops that takes up to one record
-per source in a cycle. The records of one cycle are ranked in source order
-(ingress, snoop filter, engine, memory master, back-invalidation engine
-responses, back-invalidation engine snoop data, I/O bridge) and written to
+per source in a cycle. A unit whose error causes can meet in one cycle has a
+source for each cause, so the top level has eleven sources:
+
+.. list-table:: Error log sources, in source order
+   :header-rows: 1
+   :widths: 15 35 50
+
+   * - Index
+     - Unit
+     - Source
+   * - 0
+     - Ingress
+     - Lanes R and E and the snoop data path, one event at a time
+   * - 1
+     - Snoop filter
+     - ECC errors (classes 0 to 2) and drops or flushes from unlisted agents
+       (class 3)
+   * - 2 to 6
+     - Engine
+     - Done-ack table, answer (snoop-ack, forward-done and any other
+       response-lane error of a tracker), tracker snoop data, eviction
+       absorbed by a tracker, decision
+   * - 7
+     - Memory master
+     - AXI error responses (classes 4 and 5)
+   * - 8, 9
+     - Back-invalidation engine
+     - Answer, snoop data
+   * - 10
+     - I/O bridge
+     - Unsupported accesses and stash targets (class 6)
+
+The records of one cycle are ranked in source order and written to
 consecutive entries from the write pointer. Records that find no free entry
 are counted, and that count goes into ``OVERFLOW`` and raises
-``LOG_OVERFLOW``. A pop removes the head that software read, and
-the records of its own cycle do not use the entry it frees. That keeps the
-APB decode out of the paths into the overflow count. For example, with 6
-records in the log and events from the ingress, the snoop filter and the
-engine in the cycle of a pop, the ingress and snoop filter records are kept,
-the engine's is lost, ``OVERFLOW`` goes up by one and the log holds 7
-records afterwards.
+``LOG_OVERFLOW``. A pop removes the head that software read, and the records
+of its own cycle do not use the entry it frees. That keeps the APB decode out
+of the paths into the overflow count. For example, with 6 records in the log
+and events from the ingress, the snoop filter and the engine's answer source
+in the cycle of a pop, the ingress and snoop filter records are kept, the
+engine's is lost, ``OVERFLOW`` goes up by one and the log holds 7 records
+afterwards. When all eleven sources fire into an empty log, sources 0 to 7
+are kept and ``OVERFLOW`` goes up by three.
+
+The ranks are thermometer codes, in which bit *k* is set when more than *k*
+of the sources below offer a record. Each source adds one gate to the chain
+that builds them, where binary ranks would each need an adder. The log keeps
+its write pointer one-hot and its free entries as a thermometer code, so the
+record of an entry is picked by AND-OR terms of the ranks and of flop
+outputs. Every free entry is written in every cycle, with zero where no
+record goes to it, so the write enables that fan out to every bit of a record
+come from flops as well. The offered total is counted apart from the ranks.
+``OVERFLOW`` is kept in the log. Its losses and the sums with its low bits
+are prepared from the flops for every offered count, and the count picks one
+of them.
 
 Each record is the ``err_event_t`` of its event, with ``way`` cleared outside
 the snoop filter classes and ``agent`` cleared outside protocol errors as it is
