@@ -913,12 +913,14 @@ level for each flit that breaks the protocol on purpose.
        requester's own done-ack.
    * - ``stray_answer_tracker_reused``
      - At an idle slice agent 1 fetches a line from memory, and the last
-       agent sends a snoop-ack naming its tracker 1 to 4 cycles before the
-       fill leaves, then snoop-acks naming seven unused home ids in the next
-       seven cycles. Agent 2's fetch of another line follows the fill and
-       takes the same tracker. The log must hold eight records, seven with
-       line zero and the tracker's with the first line. At least one round
-       must see the tracker taken again before its record leaves for the
+       agent sends a snoop-ack naming its tracker, then snoop-acks naming
+       seven unused home ids in the next seven cycles. In rounds 1 to 4 the
+       stray snoop-ack comes 1 to 4 cycles before the fill leaves and agent
+       2's fetch of another line follows the fill. In rounds 5 to 10 it
+       reaches the tracker in its last busy cycle and agent 2's fetch goes 0
+       to 5 cycles after the fill. The log must hold eight records, seven
+       with line zero and the tracker's with the first line. At least one
+       round must see the tracker taken again before its record is in the
        log, which the test reads from the tracker array.
 
 Atomics and the I/O bridge
@@ -3152,8 +3154,6 @@ receives them.
      - Evictions reach the tracker only while it holds its line, at most one
        from each agent, because an agent that dropped its copy cannot get
        another while the line is busy.
-   * - ``error_port_a``
-     - An error record is taken only when offered.
    * - ``frees_in_bound_a``
      - The tracker is free by its allocation plus the tracker bound, with
        the number of its parks and refusals so far.
@@ -3188,7 +3188,7 @@ for only in the relook state, that a free tracker's control state is its
 reset state and the
 check owes it nothing, that at every relook nothing is planned, snooped,
 named, completed or written, and that the check's request and read agree with
-the tracker's. Requests, ways, plan fields, answer counts and the error record
+the tracker's. Requests, ways, plan fields, answer counts and the error causes
 are left out, because each is loaded before it is used or does not act on the
 tracker's progress. The ``bound`` set (smtbmc with yices) then starts from any
 state that these invariants allow in the first cycle of a segment, with every

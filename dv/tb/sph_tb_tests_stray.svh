@@ -54,8 +54,11 @@ always @(posedge clk) begin
   end
 end
 
-// Tracker picks and the engine's takes of tracker records, for the test of a
-// record that waits while its tracker is taken again
+// Tracker picks, and the first cycle in which each tracker's answer record is
+// in the log, for the test of a record on its way to the log while its
+// tracker is taken again. The engine reads the tracker's line in the cycle
+// after the tracker registers the cause, and the record passes the engine's
+// output register and the log's input register before it is written.
 longint reuse_alloc_cycle[longint];
 int     reuse_alloc_tracker[longint];
 longint reuse_take_cycle[int];
@@ -68,7 +71,7 @@ always @(posedge clk) begin
       reuse_alloc_tracker[longint'(u_dut.u_ingress.alloc_req_o.line)] = int'(u_dut.u_ingress.alloc_tracker_o);
     end
     for (int t = 0; t < int'(sph_cfg_pkg::NUM_TRACKERS); t++) begin
-      if (u_dut.u_tracker_array.err_accept[t] === 1'b1) reuse_take_cycle[t] = cycle;
+      if (u_dut.u_tracker_array.err_cause[t].answer === 1'b1) reuse_take_cycle[t] = cycle + 3;
     end
   end
 end
@@ -997,20 +1000,26 @@ class StrayTests extends SetTests;
     drain_caches();
   endtask
 
-  // A stray snoop-ack names the tracker of a fetch just before its fill
-  // leaves, and snoop-acks naming unused home ids follow it in every cycle,
-  // so the done-ack table's records go ahead of the tracker's. Meanwhile the
-  // tracker hands its line to a done-ack entry, frees, and takes a fetch of
-  // another line. The tracker's record must give the line that the tracker
-  // held when the stray snoop-ack arrived. Each round moves the stray
-  // snoop-ack one cycle earlier, and at least one round must see the record
-  // taken after the tracker was taken again.
+  // A stray snoop-ack names the tracker of a fetch around the time its fill
+  // leaves, and snoop-acks naming unused home ids follow it in every cycle.
+  // Meanwhile the tracker hands its line to a done-ack entry, frees, and takes
+  // a fetch of another line. The tracker's record must give the line that the
+  // tracker held when the stray snoop-ack arrived. Rounds 1 to 4 move the
+  // stray snoop-ack one cycle earlier each, from one cycle before the fill,
+  // and the second fetch follows the fill. Rounds 5 to 10 send the stray
+  // snoop-ack so that it reaches the tracker in its last busy cycle, and let
+  // the second fetch go 0 to 5 cycles after the fill, so that in some round
+  // it takes the tracker as soon as the tracker is free. At least one round
+  // must see the tracker taken again before its record is in the log.
   static task test_stray_answer_tracker_reused();
     int requester = 1;
     int next_requester = 2;
     int sender = NUM_PORTS - 1;
     int blockers = 7;
-    int rounds = 4;
+    int rounds = 10;
+    int lead;
+    longint fetch_at;
+    bit fetch_released;
     int unused_hid = int'(NUM_HOME_IDS);
     int met = 0;
     int tracker;
@@ -1072,15 +1081,24 @@ class StrayTests extends SetTests;
         tracker = reuse_alloc_tracker[line];
         watch_sender(sender);
 
-        // The stray snoop-ack round + 1 cycles ahead of the fill, then the
-        // unused ids, each handed over between edges
-        while (cycle < released + fill_delay - round - 2) @(posedge clk);
+        // The stray snoop-ack lead + 1 cycles ahead of the fill, then the
+        // unused ids, each handed over between edges. The tracker frees three
+        // cycles after its fill leaves, so a lead of -1 reaches it in its last
+        // busy cycle.
+        lead = (round <= 4) ? round : -1;
+        fetch_at = (round <= 4) ? -1 : released + fill_delay + round - 5;
+        fetch_released = 1'b0;
+        while (cycle < released + fill_delay - lead - 2) @(posedge clk);
         #1;
         u_monitor.expect_stray(sender, tracker);
         send_response_flit(sender, RIN_SNOOP_ACK, tracker, ST_I);
         for (int b = 0; b < blockers; b++) begin
           @(posedge clk);
           #1;
+          if (!fetch_released && fetch_at >= 0 && cycle >= fetch_at) begin
+            u_fabric.release_hold(CH_REQ, next_requester);
+            fetch_released = 1'b1;
+          end
           u_monitor.expect_stray(sender, unused_hid + b);
           send_response_flit(sender, RIN_SNOOP_ACK, unused_hid + b, ST_I);
         end
@@ -1088,7 +1106,7 @@ class StrayTests extends SetTests;
         // The second fetch follows the fill
         while (!completion_cycle.exists(line * 64 + requester)) @(posedge clk);
         #1;
-        u_fabric.release_hold(CH_REQ, next_requester);
+        if (!fetch_released) u_fabric.release_hold(CH_REQ, next_requester);
         repeat (60) @(posedge clk);
 
         key = sender * 1024 + tracker;
@@ -1096,12 +1114,17 @@ class StrayTests extends SetTests;
         fill_at = completion_cycle[line*64+requester];
         what = $sformatf("round %0d: stray snoop-ack to tracker %0d of line 0x%0h at cycle %0d, fill at %0d", round,
                          tracker, line, stray_at, fill_at);
-        check(stray_at >= 0 && stray_at < fill_at, $sformatf("%s, expected the snoop-ack first", what));
+        if (lead > 0) begin
+          check(stray_at >= 0 && stray_at < fill_at, $sformatf("%s, expected the snoop-ack first", what));
+        end else begin
+          check(stray_at == fill_at - lead,
+                $sformatf("%s, expected the snoop-ack %0d cycles after the fill", what, -lead));
+        end
         if (reuse_alloc_tracker.exists(next_line) && reuse_alloc_tracker[next_line] == tracker &&
             reuse_take_cycle.exists(tracker) && reuse_take_cycle[tracker] > reuse_alloc_cycle[next_line]) begin
           met++;
         end
-        $display("%s: %s, tracker of line 0x%0h %0d taken at %0d, record taken at %0d", test_name, what, next_line,
+        $display("%s: %s, tracker of line 0x%0h %0d taken at %0d, record in the log at %0d", test_name, what, next_line,
                  reuse_alloc_tracker.exists(next_line) ? reuse_alloc_tracker[next_line] : -1,
                  reuse_alloc_cycle.exists(next_line) ? reuse_alloc_cycle[next_line] : -1,
                  reuse_take_cycle.exists(tracker) ? reuse_take_cycle[tracker] : -1);
@@ -1139,7 +1162,8 @@ class StrayTests extends SetTests;
       expect_state(requester, line, ST_E);
       expect_state(next_requester, next_line, ST_E);
     end
-    check(met > 0, $sformatf("in no round was the tracker taken again before its record (%0d rounds)", rounds));
+    check(met > 0, $sformatf("in no round was the tracker taken again before its record was in the log (%0d rounds)",
+                             rounds));
     expect_log_empty("at the end");
     drain_caches();
   endtask

@@ -49,8 +49,6 @@ bind sph_tracker sph_tb_tracker_check u_tracker_check (
     .comp_req_i        (comp_req_o),
     .comp_i            (comp_o),
     .comp_accept_i     (comp_accept_i),
-    .err_req_i         (err_req_o),
-    .err_accept_i      (err_accept_i),
     .free_i            (free_o),
     .let_go_i          (let_go),
     .broken_o          (),

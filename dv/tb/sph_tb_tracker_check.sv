@@ -61,8 +61,6 @@ module sph_tb_tracker_check
     input logic comp_req_i,
     input comp_req_t comp_i,
     input logic comp_accept_i,
-    input logic err_req_i,
-    input logic err_accept_i,
     input logic free_i,
     // The line was let go this cycle, after which nothing is absorbed
     input logic let_go_i,
@@ -107,8 +105,7 @@ module sph_tb_tracker_check
     R_SF_WRITE_DONE,
     R_RELEASE,
     R_HANDOFF,
-    R_EVICT,
-    R_ERROR
+    R_EVICT
   } rule_e;
 
   function automatic age_t older(age_t age, logic counted);
@@ -315,7 +312,7 @@ module sph_tb_tracker_check
       rsp_valid_i || snoop_data_valid_i || rd_done_i || fill_done_i || victim_go_i ||
       victim_refused_i || victim_done_i || relk_accept_i || wr_accept_i || wr_done_i ||
       release_accept_i || name_send_i || bind_valid_i || handoff_accept_i || rd_accept_i ||
-      mw_accept_i || mw_done_i || job_accept_i || comp_accept_i || err_accept_i);
+      mw_accept_i || mw_done_i || job_accept_i || comp_accept_i);
 `endif
 
   always_comb begin
@@ -398,7 +395,6 @@ module sph_tb_tracker_check
       // Evictions reach the line's active entry, one per agent while the line is
       // busy, because an agent that has dropped its copy cannot get another
       broken[R_EVICT] = absorb_valid_i && (free_i || let_go_q || evicted_q[absorb_agent_i]);
-      broken[R_ERROR] = err_accept_i && !err_req_i;
     end
   end
 
@@ -801,7 +797,6 @@ module sph_tb_tracker_check
   `SPH_ASSERT(release_a, !broken[R_RELEASE], clk_i, rst_ni)
   `SPH_ASSERT(handoff_a, !broken[R_HANDOFF], clk_i, rst_ni)
   `SPH_ASSERT(eviction_a, !broken[R_EVICT], clk_i, rst_ni)
-  `SPH_ASSERT(error_port_a, !broken[R_ERROR], clk_i, rst_ni)
   `SPH_ASSERT(frees_in_bound_a, !late_o, clk_i, rst_ni)
 
   // A rule of the tracker itself, kept out of the rule bits because the

@@ -9,7 +9,6 @@ rtl/engine/sph_tracker_slot.sv
 rtl/engine/sph_tracker_name.sv
 rtl/engine/sph_tracker_plan.sv
 rtl/engine/sph_tracker_absorb.sv
-rtl/engine/sph_tracker_err.sv
 rtl/engine/sph_tracker_victim.sv
 rtl/engine/sph_tracker_stash.sv
 rtl/engine/sph_tracker.sv

@@ -44,8 +44,7 @@ module sph_tracker_formal
     input logic                     mw_done_i,
     input wb_t                      mw_done_entry_i,
     input logic                     job_accept_i,
-    input logic                     comp_accept_i,
-    input logic                     err_accept_i
+    input logic                     comp_accept_i
 );
 
   `include "sph_assert.svh"
@@ -80,8 +79,7 @@ module sph_tracker_formal
   snp_job_t     job;
   logic         comp_req;
   comp_req_t    comp;
-  logic         err_req;
-  err_event_t   err;
+  trk_err_t     err;
   line_addr_t   line;
   txn_t         txn;
   logic         free;
@@ -156,9 +154,7 @@ module sph_tracker_formal
       .comp_req_o        (comp_req),
       .comp_o            (comp),
       .comp_accept_i     (comp_accept_i),
-      .err_req_o         (err_req),
       .err_o             (err),
-      .err_accept_i      (err_accept_i),
       .data_owed_o       (),
       .line_o            (line),
       .txn_o             (txn),
@@ -223,8 +219,6 @@ module sph_tracker_formal
       .comp_req_i        (comp_req),
       .comp_i            (comp),
       .comp_accept_i     (comp_accept_i),
-      .err_req_i         (err_req),
-      .err_accept_i      (err_accept_i),
       .free_i            (free),
       .let_go_i          (u_dut.let_go),
       .broken_o          (broken),
@@ -252,7 +246,7 @@ module sph_tracker_formal
       int'(decision_i.live.owner) < NUM_AGENTS;
 
   // A free tracker's control state is its reset state, and nothing is owed to
-  // it. Requests, ways, plans and the error record are left out, because each
+  // it. Requests, ways, plans and the error causes are left out, because each
   // is loaded before it is used or does not act on the tracker's progress.
   logic clean;
   logic idle;

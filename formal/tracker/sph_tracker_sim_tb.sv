@@ -46,7 +46,6 @@ module sph_tracker_sim_tb;
   logic                     mw_done;
   logic                     job_accept;
   logic                     comp_accept;
-  logic                     err_accept;
 
   always #5 clk = ~clk;
 
@@ -88,8 +87,7 @@ module sph_tracker_sim_tb;
       .mw_done_i         (mw_done),
       .mw_done_entry_i   (wb_t'(3)),
       .job_accept_i      (job_accept),
-      .comp_accept_i     (comp_accept),
-      .err_accept_i      (err_accept)
+      .comp_accept_i     (comp_accept)
   );
 
   function automatic logic chance(int unsigned percent);
@@ -413,7 +411,6 @@ module sph_tracker_sim_tb;
     mw_accept = u_harness.mw_req && (chance(50) || at(u_harness.u_check.mw_age_q, t.accept + 1));
     job_accept = job_accept || u_harness.job_req && (chance(50) || at(u_harness.u_check.job_age_q, t.accept + 1));
     comp_accept = u_harness.comp_req && (chance(50) || at(u_harness.u_check.comp_age_q, t.accept + 1));
-    err_accept = u_harness.err_req && chance(50);
   endtask
 
   task automatic quiet_tracker_events();
@@ -460,7 +457,6 @@ module sph_tracker_sim_tb;
     handoff_accept = 1'b0;
     mw_accept = 1'b0;
     comp_accept = 1'b0;
-    err_accept = 1'b0;
   endtask
 
   task automatic lighten();

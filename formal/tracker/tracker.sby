@@ -20,10 +20,10 @@ invariant: abc pdr
 ~invariant: smtbmc yices
 
 [script]
-bounded: read_slang -DFORMAL -DSYNTHESIS -DTRACKER_BOUND -I rtl/include -I formal/include formal/tracker/sph_cfg_formal_pkg.sv rtl/pkg/sph_pkg.sv rtl/engine/sph_engine_pkg.sv dv/tb/sph_tb_bound_pkg.sv rtl/engine/sph_snoop_collect.sv rtl/engine/sph_tracker_slot.sv rtl/engine/sph_tracker_name.sv rtl/engine/sph_tracker_plan.sv rtl/engine/sph_tracker_absorb.sv rtl/engine/sph_tracker_err.sv rtl/engine/sph_tracker_victim.sv rtl/engine/sph_tracker_stash.sv rtl/engine/sph_tracker.sv dv/tb/sph_tb_tracker_check.sv formal/tracker/sph_tracker_formal.sv --top sph_tracker_formal
-bound: read_slang -DFORMAL -DSYNTHESIS -DTRACKER_BOUND -I rtl/include -I formal/include formal/tracker/sph_cfg_formal_pkg.sv rtl/pkg/sph_pkg.sv rtl/engine/sph_engine_pkg.sv dv/tb/sph_tb_bound_pkg.sv rtl/engine/sph_snoop_collect.sv rtl/engine/sph_tracker_slot.sv rtl/engine/sph_tracker_name.sv rtl/engine/sph_tracker_plan.sv rtl/engine/sph_tracker_absorb.sv rtl/engine/sph_tracker_err.sv rtl/engine/sph_tracker_victim.sv rtl/engine/sph_tracker_stash.sv rtl/engine/sph_tracker.sv dv/tb/sph_tb_tracker_check.sv formal/tracker/sph_tracker_formal.sv --top sph_tracker_formal
-reach: read_slang -DFORMAL -DSYNTHESIS -DTRACKER_BOUND -DTRACKER_REACH -I rtl/include -I formal/include formal/tracker/sph_cfg_formal_pkg.sv rtl/pkg/sph_pkg.sv rtl/engine/sph_engine_pkg.sv dv/tb/sph_tb_bound_pkg.sv rtl/engine/sph_snoop_collect.sv rtl/engine/sph_tracker_slot.sv rtl/engine/sph_tracker_name.sv rtl/engine/sph_tracker_plan.sv rtl/engine/sph_tracker_absorb.sv rtl/engine/sph_tracker_err.sv rtl/engine/sph_tracker_victim.sv rtl/engine/sph_tracker_stash.sv rtl/engine/sph_tracker.sv dv/tb/sph_tb_tracker_check.sv formal/tracker/sph_tracker_formal.sv --top sph_tracker_formal
-invariant: read_slang -DFORMAL -DSYNTHESIS -I rtl/include -I formal/include formal/tracker/sph_cfg_formal_pkg.sv rtl/pkg/sph_pkg.sv rtl/engine/sph_engine_pkg.sv dv/tb/sph_tb_bound_pkg.sv rtl/engine/sph_snoop_collect.sv rtl/engine/sph_tracker_slot.sv rtl/engine/sph_tracker_name.sv rtl/engine/sph_tracker_plan.sv rtl/engine/sph_tracker_absorb.sv rtl/engine/sph_tracker_err.sv rtl/engine/sph_tracker_victim.sv rtl/engine/sph_tracker_stash.sv rtl/engine/sph_tracker.sv dv/tb/sph_tb_tracker_check.sv formal/tracker/sph_tracker_formal.sv --top sph_tracker_formal
+bounded: read_slang -DFORMAL -DSYNTHESIS -DTRACKER_BOUND -I rtl/include -I formal/include formal/tracker/sph_cfg_formal_pkg.sv rtl/pkg/sph_pkg.sv rtl/engine/sph_engine_pkg.sv dv/tb/sph_tb_bound_pkg.sv rtl/engine/sph_snoop_collect.sv rtl/engine/sph_tracker_slot.sv rtl/engine/sph_tracker_name.sv rtl/engine/sph_tracker_plan.sv rtl/engine/sph_tracker_absorb.sv rtl/engine/sph_tracker_victim.sv rtl/engine/sph_tracker_stash.sv rtl/engine/sph_tracker.sv dv/tb/sph_tb_tracker_check.sv formal/tracker/sph_tracker_formal.sv --top sph_tracker_formal
+bound: read_slang -DFORMAL -DSYNTHESIS -DTRACKER_BOUND -I rtl/include -I formal/include formal/tracker/sph_cfg_formal_pkg.sv rtl/pkg/sph_pkg.sv rtl/engine/sph_engine_pkg.sv dv/tb/sph_tb_bound_pkg.sv rtl/engine/sph_snoop_collect.sv rtl/engine/sph_tracker_slot.sv rtl/engine/sph_tracker_name.sv rtl/engine/sph_tracker_plan.sv rtl/engine/sph_tracker_absorb.sv rtl/engine/sph_tracker_victim.sv rtl/engine/sph_tracker_stash.sv rtl/engine/sph_tracker.sv dv/tb/sph_tb_tracker_check.sv formal/tracker/sph_tracker_formal.sv --top sph_tracker_formal
+reach: read_slang -DFORMAL -DSYNTHESIS -DTRACKER_BOUND -DTRACKER_REACH -I rtl/include -I formal/include formal/tracker/sph_cfg_formal_pkg.sv rtl/pkg/sph_pkg.sv rtl/engine/sph_engine_pkg.sv dv/tb/sph_tb_bound_pkg.sv rtl/engine/sph_snoop_collect.sv rtl/engine/sph_tracker_slot.sv rtl/engine/sph_tracker_name.sv rtl/engine/sph_tracker_plan.sv rtl/engine/sph_tracker_absorb.sv rtl/engine/sph_tracker_victim.sv rtl/engine/sph_tracker_stash.sv rtl/engine/sph_tracker.sv dv/tb/sph_tb_tracker_check.sv formal/tracker/sph_tracker_formal.sv --top sph_tracker_formal
+invariant: read_slang -DFORMAL -DSYNTHESIS -I rtl/include -I formal/include formal/tracker/sph_cfg_formal_pkg.sv rtl/pkg/sph_pkg.sv rtl/engine/sph_engine_pkg.sv dv/tb/sph_tb_bound_pkg.sv rtl/engine/sph_snoop_collect.sv rtl/engine/sph_tracker_slot.sv rtl/engine/sph_tracker_name.sv rtl/engine/sph_tracker_plan.sv rtl/engine/sph_tracker_absorb.sv rtl/engine/sph_tracker_victim.sv rtl/engine/sph_tracker_stash.sv rtl/engine/sph_tracker.sv dv/tb/sph_tb_tracker_check.sv formal/tracker/sph_tracker_formal.sv --top sph_tracker_formal
 prep -top sph_tracker_formal
 
 [files]
@@ -38,7 +38,6 @@ rtl/engine/sph_tracker_slot.sv ../../rtl/engine/sph_tracker_slot.sv
 rtl/engine/sph_tracker_name.sv ../../rtl/engine/sph_tracker_name.sv
 rtl/engine/sph_tracker_plan.sv ../../rtl/engine/sph_tracker_plan.sv
 rtl/engine/sph_tracker_absorb.sv ../../rtl/engine/sph_tracker_absorb.sv
-rtl/engine/sph_tracker_err.sv ../../rtl/engine/sph_tracker_err.sv
 rtl/engine/sph_tracker_victim.sv ../../rtl/engine/sph_tracker_victim.sv
 rtl/engine/sph_tracker_stash.sv ../../rtl/engine/sph_tracker_stash.sv
 rtl/engine/sph_tracker.sv ../../rtl/engine/sph_tracker.sv

@@ -72,6 +72,23 @@ package sph_engine_pkg;
     agent_t       stash_target;
   } decision_t;
 
+  // Error log sources of the engine, in the log's order
+  localparam int unsigned ERR_SOURCE_TABLE = 0;
+  localparam int unsigned ERR_SOURCE_ANSWER = 1;
+  localparam int unsigned ERR_SOURCE_SNOOP_DATA = 2;
+  localparam int unsigned ERR_SOURCE_ABSORB = 3;
+  localparam int unsigned ERR_SOURCE_DECISION = 4;
+
+  // A tracker's protocol error causes of one cycle, registered. held is set
+  // when the tracker held a line in the cycle of the causes.
+  typedef struct packed {
+    logic answer;
+    logic snoop_data;
+    logic absorb;
+    logic decision;
+    logic held;
+  } trk_err_t;
+
 `ifndef SYNTHESIS
   // The directory encoder as first written, with a pointer carried from agent
   // to agent. Kept for the assertion that dir_encode still matches it.

@@ -89,15 +89,6 @@ module sph_engine_ports
     output logic              comp_named_o,
     output logic      [N-1:0] comp_trackers_o,
 
-    // Error events, the done-ack table's first
-    input  logic       [N-1:0] err_req_i,
-    input  err_event_t         err_i            [N],
-    output logic       [N-1:0] err_accept_o,
-    input  logic               table_err_valid_i,
-    input  err_event_t         table_err_i,
-    output logic               err_valid_o,
-    output err_event_t         err_o,
-
     // Speculative reads left unused
     input  logic [                N-1:0] spec_dropped_i,
     input  logic [                N-1:0] release_accept_i,
@@ -133,14 +124,11 @@ module sph_engine_ports
   logic     [N-1:0] comp_pick;
   logic     [N-1:0] handoff_pick;
   logic     [N-1:0] stash_end_pick;
-  logic     [N-1:0] err_pick;
   // Payloads go by the one-hot picks
   /* verilator lint_off UNUSEDSIGNAL */
   tracker_t         comp_index;
-  tracker_t         err_index;
   tracker_t         stash_end_index;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             err_grant_valid;
   logic             handoff_grant_valid;
   tracker_t         handoff_index;
 
@@ -425,49 +413,6 @@ module sph_engine_ports
 
   assign comp_named_o = (comp_pick & ack_named_i) != '0;
   assign comp_trackers_o = comp_pick;
-
-  // Error events. The table's are rare and go first.
-  sph_engine_arb #(
-      .N(N)
-  ) u_err_arb (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .request_i       (err_req_i),
-      .priority_valid_i(1'b0),
-      .priority_index_i('0),
-      .ready_i         (!table_err_valid_i),
-      .valid_o         (err_grant_valid),
-      .index_o         (err_index),
-      .pick_o          (err_pick),
-      .accept_o        (err_accept_o)
-  );
-
-  // Registered on the way out, because the arbiter's pick and record mux leave
-  // no time for the log's own input stage. The record is picked by the one-hot
-  // pick rather than the index, to keep the encode and decode off the path.
-  logic       err_valid_q;
-  err_event_t err_q;
-  err_event_t err_picked;
-
-  always_comb begin
-    err_picked = '0;
-    for (int t = 0; t < N; t++) begin
-      err_picked = err_picked | (err_pick[t] ? err_i[t] : '0);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_valid_q <= 1'b0;
-      err_q <= '0;
-    end else begin
-      err_valid_q <= err_grant_valid || table_err_valid_i;
-      err_q <= table_err_valid_i ? table_err_i : err_picked;
-    end
-  end
-
-  assign err_valid_o = err_valid_q;
-  assign err_o = err_q;
 
   // Speculative reads left unused. A tracker lets its line go only on a
   // release or hand-off grant, and each port grants one tracker a cycle.

@@ -91,16 +91,14 @@ module sph_tracker
     output logic stash_accepted_o,
     output logic stash_declined_o,
 
-    // Snoops, completion and errors
-    output logic       job_req_o,
-    output snp_job_t   job_o,
-    input  logic       job_accept_i,
-    output logic       comp_req_o,
-    output comp_req_t  comp_o,
-    input  logic       comp_accept_i,
-    output logic       err_req_o,
-    output err_event_t err_o,
-    input  logic       err_accept_i,
+    // Snoops, completion and error causes
+    output logic      job_req_o,
+    output snp_job_t  job_o,
+    input  logic      job_accept_i,
+    output logic      comp_req_o,
+    output comp_req_t comp_o,
+    input  logic      comp_accept_i,
+    output trk_err_t  err_o,
 
     // Agents whose snoop-data the data slot takes
     output agent_vec_t data_owed_o,
@@ -644,23 +642,27 @@ module sph_tracker
     end
   end
 
-  sph_tracker_err u_err (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .rsp_error_i   (rsp_error),
-      .rsp_agent_i   (rsp_agent_i),
-      .data_error_i  (data_error),
-      .data_agent_i  (snoop_data_agent_i),
-      .absorb_error_i(absorb_error),
-      .absorb_agent_i(absorb_agent_i),
-      .decide_error_i(deciding && decision_i.error),
-      .busy_i        (!in_state_q[TRK_FREE]),
-      .line_i        (req_q.line),
-      .agent_i       (req_q.agent),
-      .req_o         (err_req_o),
-      .err_o         (err_o),
-      .accept_i      (err_accept_i)
-  );
+  // Error causes, registered for the engine's error stage, which reads our
+  // line a cycle later. A tracker that held a line at the cause still has it
+  // in req_q then, because req_q is loaded only by an allocation of a free
+  // tracker, which shows in the cycle after that.
+  trk_err_t err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else begin
+      err_q <= '{
+          answer: rsp_error,
+          snoop_data: data_error,
+          absorb: absorb_error,
+          decision: deciding && decision_i.error,
+          held: !in_state_q[TRK_FREE]
+      };
+    end
+  end
+
+  assign err_o = err_q;
 
   // Requests to the shared ports
   assign decide_o = '{
@@ -743,6 +745,10 @@ module sph_tracker
               clk_i, rst_ni)
   `SPH_ASSERT(victim_write_after_read_a, (wr_accept_i && wr_write_o) |-> victim_clear, clk_i,
               rst_ni)
+  `SPH_ASSERT(rsp_error_on_answer_a, rsp_error |-> rsp_valid_i, clk_i, rst_ni)
+  `SPH_ASSERT(data_error_on_data_a, data_error |-> snoop_data_valid_i, clk_i, rst_ni)
+  `SPH_ASSERT(absorb_error_on_absorb_a, absorb_error |-> absorb_valid_i, clk_i, rst_ni)
+  `SPH_ASSERT(err_line_kept_a, err_q.held |-> $stable(req_q.line), clk_i, rst_ni)
   `SPH_ASSERT(owed_only_after_plan_a,
               (owed_now != '0) |-> state_q inside {TRK_LOOKUP, TRK_RUN, TRK_VICTIM}, clk_i, rst_ni)
 

@@ -1,8 +1,8 @@
 // Protocol engine: the trackers, their decision stage, their ports, the done-ack
 // table and the snoop unit. Events from the front end, snoop filter and memory
 // master are steered to the tracker or done-ack entry named by their id. The
-// decision stage is in sph_engine_decide and the arbiters of the outbound ports
-// in sph_engine_ports.
+// decision stage is in sph_engine_decide, the arbiters of the outbound ports in
+// sph_engine_ports and the protocol error records in sph_engine_err.
 module sph_tracker_array
   import sph_cfg_pkg::*;
   import sph_pkg::*;
@@ -119,8 +119,9 @@ module sph_tracker_array
     output snp_flit_t snp_flit_o,
     input  logic      snp_credit_i,
 
-    output logic       err_valid_o,
-    output err_event_t err_o,
+    // Protocol errors, one log source per cause
+    output logic       [ENGINE_ERR_SOURCES-1:0] err_valid_o,
+    output err_event_t [ENGINE_ERR_SOURCES-1:0] err_o,
 
     output logic [SPEC_DROP_COUNT_W-1:0] spec_dropped_count_o,
     output logic                         stash_accepted_o,
@@ -139,7 +140,7 @@ module sph_tracker_array
   way_t                 way              [N];
   snp_job_t             job              [N];
   comp_req_t            comp             [N];
-  err_event_t           err              [N];
+  trk_err_t             err_cause        [N];
   txn_t                 txn              [N];
   agent_t               owing_agent      [N];
   line_modify_e         mw_modify        [N];
@@ -181,7 +182,6 @@ module sph_tracker_array
   logic [N-1:0] mw_req, mw_accept;
   logic [N-1:0] job_req, job_accept;
   logic [N-1:0] comp_req, comp_accept;
-  logic [N-1:0] err_req, err_accept;
   logic [N-1:0] handoff_req, handoff_accept;
 
   logic                           job_valid;
@@ -361,9 +361,7 @@ module sph_tracker_array
         .comp_req_o        (comp_req[t]),
         .comp_o            (comp[t]),
         .comp_accept_i     (comp_accept[t]),
-        .err_req_o         (err_req[t]),
-        .err_o             (err[t]),
-        .err_accept_i      (err_accept[t]),
+        .err_o             (err_cause[t]),
         .line_o            (line[t]),
         .txn_o             (txn[t]),
         .owing_agent_o     (owing_agent[t]),
@@ -531,13 +529,6 @@ module sph_tracker_array
       .comp_o              (comp_o),
       .comp_named_o        (comp_named_o),
       .comp_trackers_o     (comp_trackers_o),
-      .err_req_i           (err_req),
-      .err_i               (err),
-      .err_accept_o        (err_accept),
-      .table_err_valid_i   (table_err_valid),
-      .table_err_i         (table_err),
-      .err_valid_o         (err_valid_o),
-      .err_o               (err_o),
       .spec_dropped_i      (spec_dropped),
       .release_accept_i    (release_accept),
       .spec_dropped_count_o(spec_dropped_count_o),
@@ -557,6 +548,30 @@ module sph_tracker_array
   assign handoff_valid_o = handoff_valid_q;
   assign handoff_hid_o = hid_t'(handoff_tracker_q);
   assign handoff_to_o = done_ack_hid(handoff_entry_q);
+
+  // Protocol error records
+  agent_t requester[N];
+
+  always_comb begin
+    for (int t = 0; t < N; t++) begin
+      requester[t] = decide_in[t].agent;
+    end
+  end
+
+  sph_engine_err u_err (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .rsp_agent_i       (rsp_in_i.src),
+      .snoop_data_agent_i(snoop_data_i.agent),
+      .absorb_agent_i    (absorb_i.agent),
+      .cause_i           (err_cause),
+      .line_i            (line),
+      .agent_i           (requester),
+      .table_err_valid_i (table_err_valid),
+      .table_err_i       (table_err),
+      .err_valid_o       (err_valid_o),
+      .err_o             (err_o)
+  );
 
   // Snoop jobs. A forward from a tracker that has not yet named its done-ack
   // target names a free entry as it is sent, or the tracker when none is free.

@@ -314,8 +314,15 @@ module sph_top
   logic [IO_TXN_W-1:0] io_line_txn;
   io_line_t io_line;
 
-  // Registers, error events and counters
-  localparam int unsigned NUM_ERR_SOURCES = 7;
+  // Registers, error events and counters. The error log ranks the records of
+  // a cycle by source, in this order.
+  localparam int unsigned ERR_INGRESS = 0;
+  localparam int unsigned ERR_SF = 1;
+  localparam int unsigned ERR_ENGINE = 2;
+  localparam int unsigned ERR_MEMORY = ERR_ENGINE + ENGINE_ERR_SOURCES;
+  localparam int unsigned ERR_BI = ERR_MEMORY + 1;
+  localparam int unsigned ERR_IO = ERR_BI + BI_ERR_SOURCES;
+  localparam int unsigned NUM_ERR_SOURCES = ERR_IO + 1;
   logic [NUM_ERR_SOURCES-1:0] err_valid;
   err_event_t [NUM_ERR_SOURCES-1:0] err;
   logic spec_enable;
@@ -422,8 +429,8 @@ module sph_top
       .ctl_valid_o          (ctl_valid),
       .ctl_ready_i          (ctl_ready),
       .ctl_o                (ctl),
-      .err_valid_o          (err_valid[0]),
-      .err_o                (err[0]),
+      .err_valid_o          (err_valid[ERR_INGRESS]),
+      .err_o                (err[ERR_INGRESS]),
       // The park counts are for the testbench's occupancy probe
       /* verilator lint_off PINCONNECTEMPTY */
       .park_used_o          (),
@@ -494,8 +501,8 @@ module sph_top
       .slot_end_i           (slot_end),
       .init_done_o          (link_up),
       .retire_o             (sf_retire),
-      .err_valid_o          (err_valid[1]),
-      .err_o                (err[1]),
+      .err_valid_o          (err_valid[ERR_SF]),
+      .err_o                (err[ERR_SF]),
       .inj_valid_i          (inj_valid),
       .inj_ready_o          (inj_ready),
       .inj_i                (inj)
@@ -585,8 +592,8 @@ module sph_top
       .snp_credit_i         (snp_credit_i),
       .io_done_valid_o      (io_done_valid),
       .io_done_txn_o        (io_done_txn),
-      .err_valid_o          (err_valid[2]),
-      .err_o                (err[2]),
+      .err_valid_o          (err_valid[ERR_ENGINE+:ENGINE_ERR_SOURCES]),
+      .err_o                (err[ERR_ENGINE+:ENGINE_ERR_SOURCES]),
       .spec_dropped_count_o (spec_dropped_count),
       .stash_accepted_o     (stash_accepted),
       .stash_declined_o     (stash_declined),
@@ -640,8 +647,8 @@ module sph_top
       .snoop_data_line_i   (snoop_slot_line),
       .absorb_valid_i      (absorb_valid),
       .absorb_i            (absorb),
-      .err_valid_o         (err_valid[5:4]),
-      .err_o               (err[5:4])
+      .err_valid_o         (err_valid[ERR_BI+:BI_ERR_SOURCES]),
+      .err_o               (err[ERR_BI+:BI_ERR_SOURCES])
   );
 
   // Memory master
@@ -689,8 +696,8 @@ module sph_top
       .wb_rsv_entry_o      (wb_rsv_entry),
       .wb_cancel_valid_i   (wb_cancel_valid),
       .wb_cancel_entry_i   (wb_cancel_entry),
-      .err_valid_o         (err_valid[3]),
-      .err_o               (err[3]),
+      .err_valid_o         (err_valid[ERR_MEMORY]),
+      .err_o               (err[ERR_MEMORY]),
       .alloc_valid_i       (alloc_valid),
       .alloc_tracker_i     (alloc_tracker),
       .alloc_op_i          (alloc_req.op),
@@ -871,8 +878,8 @@ module sph_top
       .done_txn_i     (io_done_txn),
       .line_txn_i     (io_line_txn),
       .line_o         (io_line),
-      .err_valid_o    (err_valid[6]),
-      .err_o          (err[6])
+      .err_valid_o    (err_valid[ERR_IO]),
+      .err_o          (err[ERR_IO])
   );
 
   // Event counter increments

@@ -107,8 +107,8 @@ module tb_engine;
   logic snp_valid;
   snp_flit_t snp_flit;
   logic snp_credit;
-  logic err_valid;
-  err_event_t err;
+  logic [ENGINE_ERR_SOURCES-1:0] err_valid;
+  err_event_t [ENGINE_ERR_SOURCES-1:0] err;
 
   // Home ids decoded to the trackers, as the front end passes them
   function automatic logic [NUM_TRACKERS-1:0] tracker_bits(hid_t hid);
@@ -271,6 +271,15 @@ module tb_engine;
   int unsigned     fill_done_cycles[$];
   sf_lookup_t      relooks   [$];
   err_event_t      errors    [$];
+
+  // Every record with its source and cycle, cleared only with the rest
+  typedef struct {
+    int unsigned cycle;
+    int unsigned source;
+    err_event_t  record;
+  } error_seen_t;
+
+  error_seen_t     error_log [$];
   io_done_seen_t   io_dones  [$];
   int unsigned     mw_done_cycles[$];
   wb_t             mw_done_entries[$];
@@ -329,7 +338,19 @@ module tb_engine;
       if (handoff_valid) handoffs.push_back('{cycle, handoff_hid, handoff_to});
       if (fill_done_valid) fill_done_cycles.push_back(cycle);
       if (relk_valid && relk_ready) relooks.push_back(relk);
-      if (err_valid) errors.push_back(err);
+      for (int s = 0; s < ENGINE_ERR_SOURCES; s++) begin
+        if (err_valid[s]) begin
+          errors.push_back(err[s]);
+          error_log.push_back('{cycle, s, err[s]});
+          // Every record of the engine is a protocol error of its line's set
+          if (err[s].class_ != ERR_PROTOCOL || err[s].way != '0 ||
+              err[s].set != line_index(err[s].line)) begin
+            failures++;
+            $error("cycle %0d: source %0d record class %0d set %h way %0d line %h", cycle, s,
+                   err[s].class_, err[s].set, err[s].way, err[s].line);
+          end
+        end
+      end
       if (io_done_valid) io_dones.push_back('{cycle, io_done_txn});
       if (mw_done_valid) begin
         mw_done_cycles.push_back(cycle);
@@ -723,6 +744,7 @@ module tb_engine;
       fill_done_cycles.delete();
       relooks.delete();
       errors.delete();
+      error_log.delete();
       io_dones.delete();
       mw_done_cycles.delete();
       mw_done_entries.delete();
@@ -1772,8 +1794,8 @@ module tb_engine;
     endtask
 
     // Answers of every kind naming home ids past the done-ack table, back to
-    // back behind an answer to a free tracker, whose record must wait for them
-    // and not be lost. Each is logged once with its agent and line zero.
+    // back behind an answer to a free tracker. Each is logged once with its
+    // agent and line zero.
     static task test_unused_hid_answers();
       rin_op_e ops[4] = '{RIN_SNOOP_ACK, RIN_FWD_DONE, RIN_DONE_ACK, RIN_STASH_ACCEPT};
       int unsigned hids[2] = '{NUM_HOME_IDS, (1 << HID_W) - 1};
