@@ -1655,6 +1655,20 @@ itself because the table was full. Each must be logged once as class 3 with
 the sender and the line, and the line must stay busy until the owing agent's
 own done-ack.
 
+The testbench takes every record from each of the engine's five error
+sources and checks that each is class 3 with way zero and the set of its line.
+``test_error_causes_meet`` gives one tracker a stray snoop-ack, stray snoop
+data and a drop from an unlisted agent in one cycle, then a stray
+forward-done and more stray data in the next, while its forward is out. It
+then gives a fetch-owned from the entry's owner a stray snoop-ack, stray
+snoop data and such a drop in its deciding cycle, which is also a decision
+error. Every cause must give its own record on its own source, the records of
+one cycle together, with the tracker's line and the sender, the evicting
+agent or the requester. ``test_error_tracker_taken_again`` sends stray
+snoop-acks to a tracker in every cycle up to its last busy cycle and
+allocates the tracker with another line in the next cycle. Each stray gives
+one record with the first line.
+
 Every tracker also carries its own bound assertion, ``frees_in_bound_a`` in
 ``sph_tracker``, which is not the tracker check's rule of that name. Its bound
 is a parameter (50,000 cycles in the slice, 5,000 in this testbench), and it

@@ -1109,6 +1109,152 @@ module tb_engine;
       errors.delete();
     endtask
 
+    // Error causes of several sources at one tracker in one cycle, and again
+    // in the next cycle. Each cause gives its own record on its own source,
+    // all of one cycle together, with the tracker's line and the agent of
+    // the cause's lane, or the requester for a decision.
+    typedef struct {
+      int unsigned source;
+      int unsigned agent;
+    } record_wanted_t;
+
+    static task expect_records_by_cycle(record_wanted_t wanted[$], int unsigned per_cycle[$],
+                                        line_addr_t line, string what);
+      int unsigned first;
+      int unsigned index;
+      step(4);
+      check(error_log.size() == wanted.size(),
+            $sformatf("%s: %0d records, expected %0d", what, error_log.size(), wanted.size()));
+      if (error_log.size() != wanted.size()) return;
+      first = error_log[0].cycle;
+      index = 0;
+      foreach (per_cycle[c]) begin
+        for (int r = 0; r < int'(per_cycle[c]); r++) begin
+          check(error_log[index].cycle == first + c && error_log[index].source == wanted[index].source &&
+                    error_log[index].record.agent == agent_t'(wanted[index].agent) &&
+                    error_log[index].record.line == line,
+                $sformatf("%s: record %0d in cycle +%0d source %0d agent %0d line %h, expected cycle +%0d source %0d agent %0d line %h",
+                          what, index, error_log[index].cycle - first, error_log[index].source,
+                          error_log[index].record.agent, error_log[index].record.line, c,
+                          wanted[index].source, wanted[index].agent, line));
+          index++;
+        end
+      end
+      errors.delete();
+      error_log.delete();
+    endtask
+
+    static task test_error_causes_meet();
+      line_addr_t line = make_line(320);
+      line_addr_t owned_line = make_line(321);
+      record_wanted_t wanted[$];
+      $display("test: error causes of one tracker meet in one cycle and the next");
+      clear_seen();
+
+      // A stray snoop-ack, stray snoop data and a drop from an unlisted agent
+      // while the owner's forward is out, then a stray forward-done and more
+      // stray data in the next cycle
+      allocate(12, HOP_FETCH_SHARED, 2, line, 1'b0);
+      lookup(12, 1'b1, make_dir(1'b1, 7, '0));
+      wait_for(SEEN_SNOOPS, 1, "forward snoop");
+      rsp_in_valid = 1'b1;
+      rsp_in = '{op: RIN_SNOOP_ACK, src: agent_t'(4), hid: hid_t'(12), state: ST_I};
+      snoop_data_valid = 1'b1;
+      snoop_data = '{hid: hid_t'(12), agent: agent_t'(5), state: ST_M};
+      absorb_valid = 1'b1;
+      absorb = '0;
+      absorb.hid = hid_t'(12);
+      absorb.agent = agent_t'(6);
+      absorb.state = ST_S;
+      step();
+      absorb_valid = 1'b0;
+      rsp_in = '{op: RIN_FWD_DONE, src: agent_t'(3), hid: hid_t'(12), state: ST_I};
+      snoop_data = '{hid: hid_t'(12), agent: agent_t'(1), state: ST_E};
+      step();
+      rsp_in_valid = 1'b0;
+      snoop_data_valid = 1'b0;
+      wanted = '{'{sph_engine_pkg::ERR_SOURCE_ANSWER, 4}, '{sph_engine_pkg::ERR_SOURCE_SNOOP_DATA, 5},
+                 '{sph_engine_pkg::ERR_SOURCE_ABSORB, 6}, '{sph_engine_pkg::ERR_SOURCE_ANSWER, 3},
+                 '{sph_engine_pkg::ERR_SOURCE_SNOOP_DATA, 1}};
+      expect_records_by_cycle(wanted, '{3, 2}, line, "causes while the forward is out");
+      answer(12, RIN_FWD_DONE, 7, ST_S);
+      done_ack(2);
+      expect_finish(12, make_dir(1'b0, 0, (agent_vec_t'(1) << 2) | (agent_vec_t'(1) << 7)));
+
+      // All four tracker causes in the deciding cycle of a fetch-owned from
+      // the agent that the entry names as owner
+      clear_seen();
+      allocate(13, HOP_FETCH_OWNED, 3, owned_line, 1'b0);
+      lookup(13, 1'b1, make_dir(1'b1, 3, '0));
+      rsp_in_valid = 1'b1;
+      rsp_in = '{op: RIN_SNOOP_ACK, src: agent_t'(5), hid: hid_t'(13), state: ST_I};
+      snoop_data_valid = 1'b1;
+      snoop_data = '{hid: hid_t'(13), agent: agent_t'(6), state: ST_M};
+      absorb_valid = 1'b1;
+      absorb = '0;
+      absorb.hid = hid_t'(13);
+      absorb.agent = agent_t'(4);
+      absorb.state = ST_S;
+      step();
+      rsp_in_valid = 1'b0;
+      snoop_data_valid = 1'b0;
+      absorb_valid = 1'b0;
+      wanted = '{'{sph_engine_pkg::ERR_SOURCE_ANSWER, 5}, '{sph_engine_pkg::ERR_SOURCE_SNOOP_DATA, 6},
+                 '{sph_engine_pkg::ERR_SOURCE_ABSORB, 4}, '{sph_engine_pkg::ERR_SOURCE_DECISION, 3}};
+      expect_records_by_cycle(wanted, '{4}, owned_line, "causes in the deciding cycle");
+      expect_comp(13, COMP_FILL, 3, ST_M);
+      done_ack(3);
+      expect_finish(13, make_dir(1'b1, 3, '0));
+    endtask
+
+    // Stray snoop-acks in every cycle up to a tracker's last busy cycle, and
+    // the tracker taken again with another line in the next cycle. Every
+    // record gives the first line.
+    static task test_error_tracker_taken_again();
+      line_addr_t line = make_line(322);
+      line_addr_t next_line = make_line(323);
+      hid_t name;
+      int unsigned sent;
+      $display("test: stray answers until a tracker frees, tracker taken again in the next cycle");
+      clear_seen();
+      fill_hold = 1'b1;
+      allocate(14, HOP_FETCH_SHARED, 2, line, 1'b0);
+      lookup(14, 1'b0, '0);
+      expect_comp(14, COMP_FILL, 2, ST_E);
+      sent_ack_name(14, name);
+      check(hid_is_done_ack(name), "the fill named no done-ack entry");
+      fill_hold = 1'b0;
+      sent = 0;
+      while (!trk_free[14] && sent < 64) begin
+        rsp_in_valid = 1'b1;
+        rsp_in = '{op: RIN_SNOOP_ACK, src: agent_t'(6), hid: hid_t'(14), state: ST_I};
+        step();
+        rsp_in_valid = 1'b0;
+        sent++;
+      end
+      check(trk_free[14], "tracker did not free");
+      allocate(14, HOP_FETCH_SHARED, 5, next_line, 1'b0);
+      step(4);
+      check(sent != 0 && error_log.size() == sent,
+            $sformatf("%0d records for %0d stray answers", error_log.size(), sent));
+      foreach (error_log[i]) begin
+        check(error_log[i].source == sph_engine_pkg::ERR_SOURCE_ANSWER &&
+                  error_log[i].record.agent == agent_t'(6) && error_log[i].record.line == line,
+              $sformatf("record %0d of %0d from source %0d agent %0d line %h", i, error_log.size(),
+                        error_log[i].source, error_log[i].record.agent, error_log[i].record.line));
+      end
+      errors.delete();
+      error_log.delete();
+      done_ack(2);
+      wait_for(SEEN_RELEASES, 1, "release of the first line");
+      step(2);
+      clear_seen();
+      lookup(14, 1'b0, '0);
+      expect_comp(14, COMP_FILL, 5, ST_E);
+      done_ack(5);
+      expect_finish(14, make_dir(1'b1, 5, '0));
+    endtask
+
     static task test_owned_forward();
       $display("test: fetch-owned forwarded by a lone owner, memory read still in flight");
       clear_seen();
@@ -2197,6 +2343,8 @@ module tb_engine;
       test_drop_at_release();
       test_park_and_relook();
       test_unowed_answer();
+      test_error_causes_meet();
+      test_error_tracker_taken_again();
       test_owned_forward();
       test_recall_clean_owner();
       test_upgrade_not_listed();
