@@ -1411,6 +1411,8 @@ Signal (at ``sph_tracker_array``)  Direction                                    
 ``snp_job_valid/ready``            internal                                                   Snoop job to ``sph_snoop``, ``snp_job_t``. A job accepted
                                    in cycle N from an idle snoop unit with a credit puts its
                                    first flit on the link in cycle N+1.
+``err_valid_o[5]``, ``err_o[5]``   out                                                        Registered. Protocol error records, one source per
+                                   cause (`Errors`_).
 =================================  =========================================================  =========================================================
 
 
@@ -1876,18 +1878,59 @@ the line, with ``way`` zero. An answer to a free tracker or to a done-ack entry
 that is not bound has no line, and its record gives line and set zero. The
 done-ack table also takes every answer whose home id lies past its last entry
 (``NUM_HOME_IDS`` and up), which names nothing, and logs it in the same way.
-The table builds its record in the cycle the answer leaves the ingress. A
-tracker's record can wait for the engine's error port behind the table's
-records and other trackers' records, and the tracker may free and take a new
-request meanwhile, so the record keeps its own copy of the line. The copy is
-loaded a cycle after the cause, which is still the cause's line because only
-a free tracker takes a request. Snoop data reaches a tracker three cycles
-after its start, and the tracker owed the agent's data at the start, so it
-cannot have freed in between. A drop
-or flush absorbed from an unlisted agent after the plan is logged, including
-one during an atomic or I/O write, whose entry lists nobody. A release or
-hand-off that meets such an eviction is asked for again, and nothing waits on
-the error.
+A drop or flush absorbed from an unlisted agent after the plan is logged,
+including one during an atomic or I/O write, whose entry lists nobody. A
+release or hand-off that meets such an eviction is asked for again.
+
+The engine offers the log one record per cause in every cycle, on five
+sources of its own, so that no record waits and none is lost. Nothing in a
+tracker waits on the error path.
+
+.. list-table:: Error sources of the engine, in the log's order
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Source
+     - Cause
+     - Agent
+   * - 0
+     - Answer that the done-ack table logs
+     - Sender
+   * - 1
+     - Response-lane answer that a tracker logs, its stash phase included
+     - Sender
+   * - 2
+     - Snoop data that a tracker did not expect
+     - Sender
+   * - 3
+     - Eviction absorbed by a tracker from an unlisted agent
+     - Evicting agent
+   * - 4
+     - Decision error
+     - Requester
+
+Each cycle brings at most one answer, one snoop-data packet, one absorbed
+eviction and one decision to the trackers, so each of sources 1 to 4 has at
+most one tracker with a cause. Every tracker registers its cause bits
+(``trk_err_t``) together with a flag that it held a line. In the next cycle
+``sph_engine_err`` ORs the bits of each cause over the trackers, picks the
+line of the tracker with the cause by an AND-OR of the one-hot bits, takes
+the agent from the lane, which it registered alongside, and registers the
+record on its way out. A tracker that did not hold a line gives line zero. For
+example, if a stray snoop-ack from agent 5 and snoop data from agent 6 both
+reach tracker 3 in cycle *c*, sources 1 and 2 each give a record with tracker
+3's line in cycle *c* + 2, and a second stray snoop-ack in cycle *c* + 1 gives
+another record on source 1 in cycle *c* + 3.
+
+The line is read one cycle after the cause, and it is still the cause's line.
+A tracker that held a line at the cause cannot have taken another by then,
+because its request register is loaded only by an allocation of a free
+tracker, which shows a cycle later (``err_line_kept_a``). Snoop data reaches a
+tracker three cycles after its start, and the tracker owed the agent's data at
+the start, so it cannot have freed in between. The done-ack table builds its
+record in the cycle the answer leaves the ingress and registers it, and that
+record goes to source 0 as it is, one cycle ahead of a tracker's record for an
+answer of the same cycle.
 
 Hold time
 ^^^^^^^^^
@@ -1926,7 +1969,6 @@ Module                    Contents
                           the end of a declined stash.
 ``sph_tracker_victim``    Go or refusal of the victim claim for a held miss, and the end of the
                           victim read.
-``sph_tracker_err``       The protocol error record, built from registered causes.
 ``sph_tracker_slot``      Data slot and memory read state (flush seen, link data, read outstanding
                           or tainted, memory data valid, the read request and the drop flag).
 ``sph_tracker_name``      The done-ack name that the tracker's messages carry.
@@ -1940,10 +1982,10 @@ arbiter and encoder, and the line release port. ``sph_engine_decide``
 (``u_decide_stage``) holds the decision stage, which is ``sph_decide`` behind
 the filter of the lookup results for trackers. ``sph_engine_ports`` (``u_ports``) holds the
 arbiters of the other outbound ports (lookup again, hand-off, memory read and
-write, snoop job, completion, error, stash end), the mux of each granted
+write, snoop job, completion, stash end), the mux of each granted
 tracker's request, the direct path of the decision's first job and read, and
-the registers behind the hand-off, error, I/O-done, stash-end and stash count
-outputs.
+the registers behind the hand-off, I/O-done, stash-end and stash count
+outputs. ``sph_engine_err`` (``u_err``) builds the protocol error records.
 
 Timing and arbitration
 ----------------------
@@ -2192,7 +2234,7 @@ worst paths. To get there we took logic out of the paths that start late:
 
 * The register block registers error events as they arrive and decodes them
   afterwards. Before, the field masking and the corrected-error count sat in
-  front of the input flops, behind the engine's error arbiter.
+  front of the input flops.
 * The error log picks the record of each entry by the entry's distance from
   the write pointer and by the free entries, both from flops, and writes every
   free entry (Register block, "Error log"). Before, every rank was added to the
