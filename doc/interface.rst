@@ -2243,7 +2243,12 @@ link, even if the home id frees or takes another line before the record
 reaches the log.
 
 Events of one cycle enter the log in source order (ingress, snoop filter,
-engine, memory master, back-invalidation engine, I/O bridge). The record that
+engine, memory master, back-invalidation engine, I/O bridge). The engine
+offers one event of each of its causes in a cycle, in the order done-ack
+table, answers to trackers, snoop-data to trackers, evictions absorbed by
+trackers and decisions, and the back-invalidation engine offers answers to
+slots ahead of snoop-data to slots. Events that meet at one tracker or slot,
+in one cycle or in cycles that follow, are each offered. The record that
 a pop removes is free for the events of later cycles, not for those of the
 pop's own cycle. While the log is empty,
 ``ERR_REC0`` to ``ERR_REC2`` read zero. A clear loses no event of its own

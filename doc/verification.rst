@@ -1936,7 +1936,9 @@ the known issues). A row is caught when its
 test fails a check on the faulty copy (the testbench's cycle watchdog
 included). A copy that does not build, or a run stopped by the runner's
 900 s wall-clock limit, is not a catch and fails the target. A proof row
-counts one miter for each instance that it proves.
+counts one miter for each instance that it proves. Rows M34 and M52 left the
+table with the lines they named, when the back-invalidation engine and the
+engine stopped holding error records.
 
 .. table:: Fault results (``make mutants``, revision 73be461)
 
@@ -1966,7 +1968,6 @@ counts one miter for each instance that it proves.
    M31  bi      sph_bi_slot.sv:349         ``unit_bi_small``                             caught
    M32  bi      sph_bi_engine.sv:349       ``unit_bi_small``                             caught
    M33  bi      sph_bi_slot.sv:261         miter of sph_bi_engine                        proved equivalent
-   M34  bi      sph_bi_engine.sv:435       ``unit_bi_small``                             caught
    M35  regs    sph_regs.sv:246            ``unit_regs_small``                           caught
    M36  regs    sph_regs.sv:247            ``unit_regs_small``                           caught
    M37  io      sph_io_bridge_addr.sv:103  ``unit_io_small``                             caught
@@ -1981,7 +1982,6 @@ counts one miter for each instance that it proves.
    M49  sf      sph_sf_pipe.sv:332         ``unit_sf_small``                             survived, waived
    M50  engine  sph_tracker_victim.sv:43   ``top_small.victim_under_load.two_sets_a``    caught
    M51  engine  sph_tracker_stash.sv:130   ``unit_engine_small``                         survived, known
-   M52  engine  sph_engine_ports.sv:413    ``unit_engine_small``                         caught
    M53  engine  sph_engine_ports.sv:429    ``top_small.smoke.first``                     caught
    M54  engine  sph_tracker.sv:323         ``unit_engine_small``                         caught
    M55  engine  sph_tracker_stash.sv:121   ``unit_engine_small``                         caught
