@@ -286,7 +286,7 @@ measured it.
        is absorbed the slice cannot tell the packet from a real answer, and
        a copy target may lawfully flush right after its copy data.
    * - The testbench's tracker check judges the kind of a snoop answer only
-       for the stray agent that a test names, and it does not flag a
+       for the stray agents that a test names, and it does not flag a
        done-ack from an agent other than the one that owes it. A recover
        target's stray data before or with its own answer is not tested, and
        neither are a tracker's recover or copy targets, nor a stray answer

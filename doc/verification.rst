@@ -3103,7 +3103,7 @@ The proof assumes that agents keep the protocol. ``protocol_errors``,
 snoop answers and done-acks that nobody asked for, on the response link and
 as snoop-data on the data link. The tracker drops them and logs an error, but
 the answer and done-ack rules would fire, so these tests name the sending
-agent to the check. Of that agent the check lets through only what the
+agents to the check. Of those agents the check lets through only what the
 tracker does not owe: an answer while the agent owes none, an answer of a
 kind that its snoop does not ask for in the agent rules' table (snoop-data
 to anything but a recall, copy or recover, forward-done to anything but a

@@ -328,17 +328,25 @@ module sph_tb_home_check
   endfunction
 
   // Read by the tracker check bound into every tracker. A test that sends
-  // unasked answers on purpose names their agent in stray_agent, because the
-  // tracker drops them and logs an error where the proof assumes none arrive.
-  terms_t tracker_terms[NUM_TRACKERS];
-  logic   held_now;
-  int     stray_agent = -1;
-  longint last_fabric_delay = 0;
-  longint last_memory_latency = 0;
-  longint last_snoop_credits = 0;
-  bit     terms_valid = 1'b0;
+  // unasked answers on purpose names their agent in stray_agent, or several
+  // agents in stray_set, because the tracker drops them and logs an error
+  // where the proof assumes none arrive.
+  terms_t     tracker_terms[NUM_TRACKERS];
+  logic       held_now;
+  int         stray_agent = -1;
+  agent_vec_t stray_set = '0;
+  agent_vec_t stray_agents;
+  longint     last_fabric_delay = 0;
+  longint     last_memory_latency = 0;
+  longint     last_snoop_credits = 0;
+  bit         terms_valid = 1'b0;
 
   always_comb held_now = fabric_held();
+
+  always_comb begin
+    stray_agents = stray_set;
+    if (stray_agent >= 0 && stray_agent < int'(NUM_AGENTS)) stray_agents[stray_agent] = 1'b1;
+  end
 
   typedef struct {
     bit     busy;

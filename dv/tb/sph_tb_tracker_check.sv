@@ -13,9 +13,8 @@ module sph_tb_tracker_check
     // Cycles that count toward the latencies and the hold, and the latencies
     input logic   count_i,
     input terms_t terms_i,
-    // A test names one agent that may answer or done-ack unasked
-    input logic   strays_i,
-    input agent_t stray_agent_i,
+    // Agents that a test lets answer or done-ack unasked
+    input agent_vec_t stray_agents_i,
 
     input logic      alloc_valid_i,
     input trk_req_t  alloc_req_i,
@@ -264,12 +263,12 @@ module sph_tb_tracker_check
   assign read_busy = read_out_q || rd_req_i;
   assign io = req_q.op inside {HOP_IO_READ, HOP_IO_WRITE};
 
-  // Stray agent's answers
-  assign rsp_stray = strays_i && rsp_valid_i && rsp_agent_i == stray_agent_i;
-  assign data_stray = strays_i && snoop_data_valid_i && snoop_data_agent_i == stray_agent_i;
+  // Stray agents' answers
+  assign rsp_stray = rsp_valid_i && stray_agents_i[rsp_agent_i];
+  assign data_stray = snoop_data_valid_i && stray_agents_i[snoop_data_agent_i];
 
   // An answer counts when its agent owes one and it is a kind that the snoop
-  // asks for. Only the stray agent's kind is judged, because the proofs offer
+  // asks for. Only a stray agent's kind is judged, because the proofs offer
   // any kind from an owing agent. An agent owes from the decision, so the
   // stray agent's answer also counts before the snoop is sent, and the snoop
   // then owes nothing.
@@ -348,7 +347,7 @@ module sph_tb_tracker_check
           job_req_i && !job_accept_i && due(job_age_q, terms_i.accept);
 
       // Every snooped agent answers once, on the response or the data link.
-      // The stray agent's answers that are not owed are excused, and so are
+      // Stray agents' answers that are not owed are excused, and so are
       // two of its answers in one cycle, of which at most one is owed.
       broken[R_ANSWER] = answer_rsp && !rsp_owed && !rsp_stray ||
           stray_forward && !rsp_stray ||
@@ -548,7 +547,7 @@ module sph_tb_tracker_check
             planned_q[a] <= 1'b0;
             snoop_op_q[a] <= job_op;
             forwarded_q[a] <= forward_taken;
-            if (strays_i && (answered_early_q[a] || answered_planned[a])) begin
+            if (stray_agents_i != '0 && (answered_early_q[a] || answered_planned[a])) begin
               answered_early_q[a] <= 1'b0;
             end else begin
               owing_q[a] <= 1'b1;
