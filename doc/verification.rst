@@ -922,6 +922,38 @@ level for each flit that breaks the protocol on purpose.
        with line zero and the tracker's with the first line. At least one
        round must see the tracker taken again before its record is in the
        log, which the test reads from the tracker array.
+   * - ``stray_tracker_second_answer``
+     - Every fabric delay is one cycle and memory answers after 20 cycles.
+       Agent 1 owns a line in M, agent 3 sends fetch-shared, and the forward
+       to agent 1 is held in the fabric. Agents 5 and 6, which hold no copy,
+       answer the forward's tracker with snoop-ack I or forward-done I, the
+       first 3 cycles after the forward left the slice and the second 1, 2
+       or 3 cycles after the first. The log must count two class 3 events,
+       kept in arrival order with each sender and the line or counted in
+       ``OVERFLOW``, and the fetch must complete on agent 1's forward with
+       its data.
+   * - ``stray_tracker_answer_burst``
+     - The same held forward (or, with ``+KILL=1``, the kills of a
+       fetch-owned over two sharers), and ``+ANSWERS`` agents without a copy
+       answer its tracker in consecutive cycles, snoop-ack I and
+       forward-done I by turns, in an order drawn from the seed. The large
+       build sends 3, 5, 8 and 12 answers (8 with kills), the small build 3
+       and 6 (5 with kills, every agent it has to spare).
+       Round 0 leaves the log alone and in round 1 software pops it while
+       the answers arrive. Kept records and ``OVERFLOW`` must add up to the
+       answers, the kept ones in arrival order with each sender and the
+       line, and ``INT_STATUS.LOG_OVERFLOW`` must be set only with a count.
+   * - ``stray_tracker_same_cycle``
+     - The same held forward, with a snoop-ack I from agent 5 at a fixed
+       cycle and, from agents that hold no copy, snoop-data M from agent 6
+       and a drop or a flush of the line from agent 7. Because the
+       specification does not give the cycle in which the slice takes each,
+       the rounds sweep the data's first beat from 0 to 6 cycles ahead of
+       the snoop-ack, or the eviction from 2 cycles behind to 8 ahead (with
+       the data 4 cycles ahead when both are sent). Each cause must give one
+       class 3 event with its sender and the line, in any order, the
+       eviction must be acknowledged, and the fetch must complete as without
+       them.
 
 Atomics and the I/O bridge
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

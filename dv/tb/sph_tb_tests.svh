@@ -2289,6 +2289,7 @@ bit   test_known;
 `include "sph_tb_tests_stash.svh"
 `include "sph_tb_tests_sets.svh"
 `include "sph_tb_tests_stray.svh"
+`include "sph_tb_tests_stray_tracker.svh"
 `include "sph_tb_tests_hold.svh"
 
 initial begin
