@@ -258,13 +258,12 @@ measured it.
        than the RTL's and was not updated with it.
    * - Only the arbiter's assertions check that a requester does not withdraw
        a held request at the ports that rely on it (the release stage's write
-       port, the error port and the slots' reservation port have no
-       handshake assertion).
+       port and the slots' reservation port have no handshake assertion).
      - Every requester was read and none withdraws there. The engine unit
        test of a withdrawn release depends on exact timing, and it fails when
        its case is not reached.
-   * - An unexpected answer can still corrupt a line or lose a record when
-       an agent breaks the rules in a burst. A recall, copy or recover
+   * - An unexpected answer can still corrupt a line when an agent breaks
+       the rules in a burst. A recall, copy or recover
        target of a tracker whose snoop-data has its first beat three or four
        cycles ahead of its snoop-ack at an idle data link gets the packet
        into the tracker's data slot, and the transaction uses it although
@@ -273,9 +272,7 @@ measured it.
        is taken as the agent's answer, and so is snoop-data from a copy
        target after its flush, so an I/O read can return the packet's data.
        In a slot's recover, the first M or O packet that the entry takes can
-       shut out the owner's data. Back-to-back response errors for slots can
-       overwrite a held data error, and a second bad answer to a tracker
-       whose error is still pending is not logged.
+       shut out the owner's data.
      - Each needs an agent that breaks the agent rules twice within a few
        cycles. The ingress refuses the packet when the snoop-ack leaves the
        response buffer in the packet's start cycle or the next, which is as
