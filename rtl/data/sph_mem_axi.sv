@@ -380,5 +380,8 @@ module sph_mem_axi
   end
 
   `SPH_ASSERT_KNOWN(err_valid_known_a, err_valid_o, clk_i, rst_ni)
+  `SPH_ASSERT(one_err_taken_a, err_valid_o |-> $onehot({rd_err_valid && rd_err_ready,
+                                                        wb_err_valid && wb_err_ready}), clk_i,
+              rst_ni)
 
 endmodule

@@ -509,6 +509,9 @@ module sph_mem_rd
   `SPH_ASSERT_STABLE(ar_stable_a, m_axi_arvalid_o, m_axi_arready_i, {m_axi_arid_o, m_axi_araddr_o},
                      clk_i, rst_ni)
   `SPH_ASSERT_STABLE(err_stable_a, err_valid_o, err_ready_i, err_o, clk_i, rst_ni)
+  // A last beat waits while the event before it waits, so no event is overwritten
+  `SPH_ASSERT(err_not_overwritten_a, (r_pop && r_done) |-> (!err_valid_q || err_ready_i), clk_i,
+              rst_ni)
   `SPH_ASSERT(release_parked_a, release_valid_q |-> !parked_q[release_tracker_q], clk_i, rst_ni)
   `SPH_ASSERT(ar_queue_packed_a, ar_valid_q[AR_DEPTH-1] |-> ar_valid_q[0], clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(spec_valid_known_a, spec_valid_i, clk_i, rst_ni)

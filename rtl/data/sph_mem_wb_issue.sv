@@ -388,6 +388,8 @@ module sph_mem_wb_issue
   `SPH_ASSERT_STABLE(w_stable_a, m_axi_wvalid_o, m_axi_wready_i, {m_axi_wdata_o, m_axi_wstrb_o,
                                                                   m_axi_wlast_o}, clk_i, rst_ni)
   `SPH_ASSERT_STABLE(err_stable_a, err_valid_o, err_ready_i, err_o, clk_i, rst_ni)
+  // BREADY stays low while an event waits, so no event is overwritten
+  `SPH_ASSERT(err_not_overwritten_a, (b_valid_q && b_error_q) |-> !err_valid_q, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(bvalid_known_a, m_axi_bvalid_i, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(fill_rd_valid_known_a, fill_rd_valid_i, clk_i, rst_ni)
 

@@ -704,6 +704,12 @@ module sph_ingress
   `SPH_ASSERT_STABLE(ctl_stable_a, ctl_valid_o, ctl_ready_i, ctl_o, clk_i, rst_ni)
   `SPH_ASSERT(no_error_overwritten_a, (err_new_valid & err_pending_q & ~err_drain) == '0, clk_i,
               rst_ni)
+  // Lane R and the snoop data path hold their erring flit while their event waits
+  `SPH_ASSERT(lane_r_error_not_held_a, r_err_valid |-> !err_pending_q[0], clk_i, rst_ni)
+  `SPH_ASSERT(snoop_error_not_held_a, snp_error |-> !err_pending_q[2], clk_i, rst_ni)
+  // Lane E drains first and logs at most every other cycle, so it never waits
+  `SPH_ASSERT(lane_e_error_drained_a, err_pending_q[1] |-> err_drain[1], clk_i, rst_ni)
+  `SPH_ASSERT(lane_e_error_spaced_a, e_err_valid |=> !e_err_valid, clk_i, rst_ni)
   `SPH_ASSERT(one_evict_event_a, !(absorb_valid_o && lane_rmw_valid_o), clk_i, rst_ni)
 
 endmodule

@@ -633,6 +633,8 @@ module sph_io_bridge
   `SPH_ASSERT(home_end_expected_a, (home_end & ~home_active) == '0, clk_i, rst_ni)
   `SPH_ASSERT(stash_on_write_a, alloc_stash |-> aw_take && !alloc_refused, clk_i, rst_ni)
   `SPH_ASSERT(stash_or_error_a, !(alloc_stash && alloc_stash_error), clk_i, rst_ni)
+  // One access a cycle and one cause each, so every event is registered straight through
+  `SPH_ASSERT(one_error_per_access_a, !(alloc && alloc_refused && alloc_stash_error), clk_i, rst_ni)
   `SPH_ASSERT(stash_target_in_range_a,
               req_valid_o && req_o.stash |-> int'(req_o.stash_target) < NUM_AGENTS, clk_i, rst_ni)
 

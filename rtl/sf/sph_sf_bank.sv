@@ -657,9 +657,12 @@ module sph_sf_bank
               rst_ni)
   `SPH_ASSERT(no_read_in_init_a, !(init_active_i && read_enable), clk_i, rst_ni)
   `SPH_ASSERT(read_address_a, !read_enable || ram_addr == read_set, clk_i, rst_ni)
+  // Evictions issue only while the queue has room for those in flight
   `SPH_ASSERT(proto_no_overflow_a, !(proto_push && int'(proto_count) == ERR_QUEUE_DEPTH), clk_i,
               rst_ni)
   `SPH_ASSERT(fault_load_when_clear_a, !correct_done || !fault_pending, clk_i, rst_ni)
+  // Replays, and with them every correcting pass, wait while an event is held
+  `SPH_ASSERT(no_replay_while_faulty_a, replay_issue |-> !fault_pending, clk_i, rst_ni)
   `SPH_ASSERT(no_fix_outside_correct_a, correct || (fix_tag_q == '0 && fix_dir_q == '0), clk_i,
               rst_ni)
   `SPH_ASSERT(no_write_in_freeze_a, !(frozen && (write_issue || s5_valid_q)), clk_i, rst_ni)

@@ -653,6 +653,9 @@ module sph_sf_pipe
   `SPH_ASSERT_STABLE(inj_stable_a, inj_valid_i, inj_ready_o, inj_i, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(rsp_valid_known_a, lk_rsp_valid_o, clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(err_valid_known_a, err_valid_o, clk_i, rst_ni)
+  // A bank keeps each event until its grant, and every grant reaches the port
+  `SPH_ASSERT(err_grant_requested_a, (err_grant & ~err_request) == '0, clk_i, rst_ni)
+  `SPH_ASSERT(err_grant_sent_a, err_any |=> err_valid_o, clk_i, rst_ni)
   `SPH_ASSERT(retire_with_event_a, !retire_o || (err_valid_o && err_o.class_ == ERR_SF_TAG_DOUBLE),
               clk_i, rst_ni)
   `SPH_ASSERT_KNOWN(vic_rsp_valid_known_a, vic_rsp_valid_o, clk_i, rst_ni)
