@@ -573,6 +573,16 @@ module tb_mem;
   err_event_t err_exp[$];
   err_event_t err_seen[$];
 
+  // Last read beats held at the R queue head while a read event waits
+  int held_last_beats;
+
+  always @(posedge clk) begin
+    if (rst_n && !u_mem.u_rd.r_empty && u_mem.u_rd.r_done && u_mem.u_rd.err_valid_o &&
+        !u_mem.u_rd.err_ready_i) begin
+      held_last_beats++;
+    end
+  end
+
   // Credits the link partners have handed out and owe
   int rsp_credit_init;
   int dat_credit_init;
@@ -3313,6 +3323,30 @@ module tb_mem;
     check_phase("errors");
   endtask
 
+  // Every read and write answered with an error and responses back to back, so
+  // read and write events meet at the error output and last read beats wait
+  // behind a read event. Every event must still come out once.
+  task automatic run_error_storm();
+    default_knobs();
+    set_pool(POOL_MAX);
+    u_slave.read_error_pct = 100;
+    u_slave.write_error_pct = 100;
+    u_slave.r_valid_pct = 100;
+    u_slave.b_valid_pct = 100;
+    u_slave.latency_min = 20;
+    u_slave.latency_max = 40;
+    start_pct = 300;
+    read_pct = 90;
+    flush_pct = 200;
+    held_last_beats = 0;
+    traffic = 1'b1;
+    repeat (4000) @(negedge clk);
+    drain("error storm");
+    check_phase("error storm");
+    $display("error storm: %0d cycles with a last read beat held", held_last_beats);
+    if (held_last_beats == 0) fail("error storm: no last read beat waited for its event");
+  endtask
+
   // Reset in mid-traffic, then a read offered in the first cycle after it
   task automatic test_reset();
     default_knobs();
@@ -3382,6 +3416,7 @@ module tb_mem;
     run_random("random with stashes", 30_000, 8, 25);
     run_errors();
     test_reset();
+    run_error_storm();
 
     $display("stashes: %0d fills, %0d declines", stash_fills, stash_declines);
     if (stash_fills == 0 || stash_declines == 0) fail("no stash fill or decline");

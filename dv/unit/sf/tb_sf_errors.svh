@@ -24,6 +24,15 @@
     end
   end
 
+  // Highest fill of bank 0's protocol event queue
+  int d_proto_peak;
+
+  always @(posedge clk) begin
+    if (int'(u_dut.g_bank[0].u_bank.proto_count) > d_proto_peak) begin
+      d_proto_peak = int'(u_dut.g_bank[0].u_bank.proto_count);
+    end
+  end
+
   // The cases and their helpers are static methods of a class, because a class
   // method is compiled once where a module task is inlined at every call.
   class ErrorCases;
@@ -529,6 +538,65 @@
       d_expect_errors("after the done-ack ways", no_errors);
     endtask
 
+    // Drops from agents that no entry lists, one a cycle into bank 0, while a
+    // correcting pass of the same bank holds an event for every way of a set.
+    // The error port serves the two queues by turns, so the protocol queue
+    // fills and holds the drops back. Every event must come out once.
+    static task d_protocol_queue_room();
+      localparam int Drops = 4 * SF_WAYS;
+      sf_index_t set;
+      line_addr_t line[SF_WAYS];
+      sf_lookup_rsp_t result;
+      seen_error_t expected[$];
+      int sent;
+      set = sf_index_t'(200);
+      for (int w = 0; w < SF_WAYS; w++) begin
+        line[w] = make_line(set, sf_tag_t'(20 + w));
+        d_lookup(4 + w, line[w], 1'b1, result);
+        if (int'(result.way) != w) fail($sformatf("reserved way %0d for way %0d", result.way, w));
+      end
+      for (int w = 0; w < SF_WAYS; w++) begin
+        d_arm(set, w, flip_bits(COLUMN_W + 4 + w));
+        d_write(4 + w, line[w], w, sharers_dir(w % NUM_AGENTS));
+        d_check_injected("directory single", line_tag(line[w]), sharers_dir(w % NUM_AGENTS));
+        expected.push_back(sf_error(ERR_SF_SINGLE, set, w, line[w]));
+      end
+
+      // A miss in the set finds every way faulty, and the drops follow it
+      d_proto_peak = 0;
+      relk_valid = 1'b1;
+      relk = '{hid: hid_t'(1), line: make_line(set, sf_tag_t'(90)), alloc: 1'b0, stash: 1'b0};
+      while (relk_valid) d_step();
+      sent = 0;
+      while (sent < Drops) begin
+        if (d_lane_ready_prev) begin
+          seen_error_t drop_error;
+          line_addr_t drop_line;
+          drop_line = make_line(sf_index_t'(256 + SF_BANKS * sent), sf_tag_t'(3));
+          lane_rmw_valid = 1'b1;
+          lane_rmw = '{line: drop_line, agent: agent_t'(sent % NUM_AGENTS), flush: 1'b0};
+          drop_error.event_ = '{
+              class_: ERR_PROTOCOL,
+              set: line_index(drop_line),
+              way: '0,
+              line: drop_line,
+              agent: agent_t'(sent % NUM_AGENTS)
+          };
+          drop_error.retire = 1'b0;
+          expected.push_back(drop_error);
+          sent++;
+        end
+        d_step();
+      end
+      d_steps(4 * Drops);
+      d_results.delete();
+      d_expect_errors("drops beside a correcting pass", expected);
+      if (d_proto_peak < 2) begin
+        fail($sformatf("protocol queue peaked at %0d events, so it never held a drop back",
+                       d_proto_peak));
+      end
+    endtask
+
     static task errors_directed();
       reset_model();
       d_results.delete();
@@ -543,6 +611,7 @@
       d_victim_double(1'b1);
       d_victim_double(1'b0);
       d_done_ack_ways();
+      d_protocol_queue_room();
       $display("directed error cases done at cycle %0d", cycle);
     endtask
 
