@@ -3340,10 +3340,10 @@ module tb_mem;
     flush_pct = 200;
     held_last_beats = 0;
     traffic = 1'b1;
-    repeat (4000) @(negedge clk);
+    repeat (12000) @(negedge clk);
     drain("error storm");
     check_phase("error storm");
-    $display("error storm: %0d cycles with a last read beat held", held_last_beats);
+    $display("error storm: cycles with a last read beat held %0d", held_last_beats);
     if (held_last_beats == 0) fail("error storm: no last read beat waited for its event");
   endtask
 
