@@ -1595,6 +1595,10 @@ specification.
      - Atomic arguments are allocated for every tracker, other allocations
        then hit every row, and the copies start later. Three rounds reuse the
        trackers with new arguments.
+   * - error storm
+     - Every read and write answered with an error, responses back to back,
+       for 12,000 cycles. Every event comes out once, and a last read beat is
+       held behind a waiting read event.
    * - I/O merge
      - 64 I/O writes, partial and full, with and without slot data. AXI W
        strobes and data must be ``mw.strobe | bridge strobe`` and the merged
@@ -1820,6 +1824,10 @@ Victim with double error     Tag and directory double put into an eviction updat
 Done-ack ways                Two lost tags and a lost directory field in ways held by
                              done-ack entries, found by one read: two retire pulses and
                              a shared-by-all entry.
+Protocol queue room          Drops from unlisted agents into one bank, one a cycle,
+                             while a correcting pass holds an event for every way of a
+                             set. Every event comes out once, and the bank's protocol
+                             event queue reaches two entries.
 ===========================  ============================================================
 
 A stash phase runs the random traffic with 60 % of the lookups without
