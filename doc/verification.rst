@@ -954,6 +954,49 @@ level for each flit that breaks the protocol on purpose.
        class 3 event with its sender and the line, in any order, the
        eviction must be acknowledged, and the fetch must complete as without
        them.
+   * - ``stray_slot_answers_over_data``
+     - Every fabric delay one cycle and memory 20 cycles. Stray snoop-data
+       naming a busy slot, and ``ACKS`` stray snoop-acks naming it in
+       consecutive cycles, the first ``ACK_OFFSET`` cycles after the
+       packet's first beat (from 3 cycles before it to 6 after it). In the
+       first form every way of a set is held in O by agent 0 or 1 and in S
+       by agent 2 or 3, and a miss takes a slot, which recalls the victim's
+       owner and kills its sharer. The slot waits for the owner's held
+       recall, or with ``+HOLD_KILL=1`` for the sharer's held snoop-ack. The
+       packet (M, other data) comes from an agent that owes the slot
+       nothing, or with ``+KILL_TARGET=1`` from the sharer before its held
+       snoop-ack, and the acks from agents without a copy. In the second
+       form (``+RECOVER=1``) the slot recovers a shared-by-all victim while
+       the anchor's recover is held, and ``DATA_PACKETS`` agents without a
+       copy send snoop-data S back to back, each ``OWN_LAG`` cycles ahead of
+       its own snoop-ack I (behind it when negative), with the acks from
+       agents that have answered. Each stray packet must give one class 3
+       record with its sender and the victim's line, and ``OVERFLOW`` must
+       stay zero. The slot ends on the held answer, memory sees one write of
+       the victim with the owner's data, and the fetch that waited behind
+       the slot gets that data.
+   * - ``stray_slot_burst``
+     - Two misses in a full set of M lines take two slots, whose recalls
+       wait in the fabric. Agents without a copy send ``K`` snoop-acks
+       naming one slot and ``K`` snoop-data packets naming the other (with
+       ``+SAME_SLOT=1`` the same one) over 2\ ``K`` consecutive cycles, a
+       packet every other cycle on the data link and an ack with each
+       packet's first or second beat (``ACK_PHASE``). With ``+RECOVER=1`` a
+       single slot recovers a shared-by-all victim, each packet is
+       snoop-data S from an agent without a copy whose own snoop-ack comes
+       in the other cycle of the packet, and the acks come from agents that
+       have answered. ``K`` is 3 to 6. The records kept, those popped during
+       the burst (``+POPS=1``) included, plus ``OVERFLOW`` must be
+       2\ ``K``, and every record must name its packet's sender and its
+       slot's line. Without pops the log must hold the lesser of 2\ ``K``
+       and 8, and ``INT_STATUS`` must show class 3 and, when a record was
+       lost, the overflow. The slots then end, and memory and the model
+       hold the owners' data.
+   * - ``stray_slot_free_burst``
+     - The same bursts naming the four slots in turn while every slot is
+       free, one of them after it has recalled a dirty victim and ended.
+       The snoop-data carries lines that no cache holds. Every record must
+       give line zero and set zero, and memory must see no write.
 
 Atomics and the I/O bridge
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

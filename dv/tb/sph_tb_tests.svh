@@ -2290,6 +2290,7 @@ bit   test_known;
 `include "sph_tb_tests_sets.svh"
 `include "sph_tb_tests_stray.svh"
 `include "sph_tb_tests_stray_tracker.svh"
+`include "sph_tb_tests_stray_slot.svh"
 `include "sph_tb_tests_hold.svh"
 
 initial begin
