@@ -153,30 +153,35 @@ measured it.
      - Both come from storing each read's write-back compare in the AR queue
        to shorten the read port's first cycle. ``throughput_uniform`` still
        reaches 0.500 a cycle with AXI R busy in every cycle.
-   * - Before repair, synthesis misses 2083 ps by 2.9 ps on the large build
-       (the release stage's home id into a slot's data-takes register) on
-       revision a653de2, and the small build meets it with 1.5 ps to spare
-       (``make synth``). After repair both builds meet the clock, the small
-       build by +11.7 ps and the large one by +3.0 ps, which is below the
-       +3.3 ps of revision 2fd6c93 and the +4.1 ps of revision 4978c74.
-     - Synthesis repairs until its estimate is just met, so the figure after
-       repair lands a few picoseconds above zero wherever the worst path
-       ends, and each RTL change draws the cell mapping anew. Of the two
-       trees measured for this revision's timing cuts, the other met the
-       large build by +27.7 ps after repair but left the small build at
-       +1.8 ps and -13.9 ps before repair. The history is in the synthesis
-       and layout document (Synthesis and layout, "Worst paths before
-       repair").
-   * - The small build's layout on revision a653de2 keeps 811.2 ps of setup
-       at the fast corner, against 882.0 ps on revision 2fd6c93, and 12.8 ps
+   * - Before repair, synthesis misses 2083 ps by 70.3 ps on the large
+       build (the release stage's home id into a back-invalidation slot's
+       data-takes register) on revision ce9fa02, where the -2.9 ps of
+       revision a653de2 was to be kept, and the small build meets it with
+       25.6 ps to spare (``make synth``). After repair both builds meet the
+       clock, the large build by +6.7 ps and the small build by +12.7 ps.
+     - The five worst paths are those of revision a653de2, and none of them
+       passes through the error records. Taking the held record out of every
+       tracker (about 3,500 flops in the large build) drew the cell mapping
+       anew. A second attempt cut all five paths without changing a cycle at
+       the ports (the slot's targets worked out with and without the cycle's
+       absorb, the release given to the hazard unit one-hot from flops, the
+       collector's all-in flags registered, the absorbed agent one-hot, the
+       busy records' ways one-hot). Its three syntheses gave -28.7, -99.3 and
+       -124.8 ps on the large build and -0.0, +13.0 and -83.0 ps on the small
+       one, each time on paths that it had not touched or had already cut, so
+       it was not kept. The history is in the synthesis and layout document
+       (Synthesis and layout, "Worst paths before repair").
+   * - The small build's layout on revision ce9fa02 keeps 863.9 ps of setup
+       at the fast corner, against 882.0 ps on revision 2fd6c93, and 13.2 ps
        of hold there, against 17.4 ps on the stash revision b399316
        (``make pnr``).
-     - At the default placement density of 0.60 the layout missed setup at
-       the slow corner by 38.2 ps on the snoop filter's busy record. Of the
-       two densities tried next, 0.62 kept +183.1 ps at the slow corner and
-       0.58 gives the figures above with the slow corner's stated figures
-       met (+218.8 ps setup, +35.0 ps hold). The fast corner's hold path
-       loses a few picoseconds in routing from the repair's 20 ps margin.
+     - At the default placement density of 0.60 the layout of revision
+       a653de2 missed setup at the slow corner by 38.2 ps on the snoop
+       filter's busy record. Of the two densities tried next, 0.62 kept
+       +183.1 ps at the slow corner and 0.58 was kept, which gives +247.2 ps
+       setup and +38.4 ps hold at the slow corner on revision ce9fa02. The
+       fast corner's hold path loses a few picoseconds in routing from the
+       repair's 20 ps margin.
    * - Faults M51 and M60 survive their tests and are listed in
        ``dv/known_failures.txt`` (``make mutants``).
      - Both are equivalent by reading. M51 sets a stash flag at a tracker's
