@@ -1823,14 +1823,19 @@ edge later as the block does, and checks every APB read, ``apb_pslverr_o``,
 ``apb_pready_o``, ``irq_o``, ``spec_enable_o`` and the injection port in
 every cycle. Directed parts cover the reset value of every register, accesses
 that span a reset or start in the first cycle after it, every refused access,
-byte strobes, W1C, the log order with all six sources in one cycle, overflow
+byte strobes, W1C, the log order with every source in one cycle, four
+sources against a log that holds six, a pop and ``CLEAR_OVERFLOW`` in the
+cycle in which every source fires into a full or nearly full log, overflow
 and its clear, the interrupt against ``INT_ENABLE``, the counters and their
 clear, the injection handshake with writes while armed, and the saturating
 and wrapping counts (the 32-bit ones from preloaded values). A random part
 then mixes APB traffic, error bursts that overflow the log, counter events,
 retire pulses, injection answers and resets for 60,000 cycles, and the run
 fails unless every cover point was reached. Seeds ``regs_mix_a`` and
-``regs_mix_b`` run in both builds.
+``regs_mix_b`` run in both builds, each at the top's eleven error sources
+and at six, and an accounting phase checks that records leave in the order
+of their cycle and source and that popped, held and counted records add up
+to those offered.
 
 The model also checks ``stash_enable_o`` in every cycle. A directed stash
 part sets and clears ``CTRL.STASH_EN`` with and without ``SPEC_READ_EN`` and
