@@ -3190,9 +3190,10 @@ The proof assumes that agents keep the protocol. ``protocol_errors``,
 ``protocol_errors_data_link`` and the stray tests break it on purpose with
 snoop answers and done-acks that nobody asked for, on the response link and
 as snoop-data on the data link. The tracker drops them and logs an error, but
-the answer and done-ack rules would fire, so these tests name the sending
-agents to the check. Of those agents the check lets through only what the
-tracker does not owe: an answer while the agent owes none, an answer of a
+the answer, done-ack and free-tracker rules would fire, so these tests name
+the sending agents to the check. Of those agents the check lets through only
+what the tracker does not owe: an answer while the agent owes none (at a free
+tracker too), an answer of a
 kind that its snoop does not ask for in the agent rules' table (snoop-data
 to anything but a recall, copy or recover, forward-done to anything but a
 forward, stash-accept to anything but a stash), a second answer in the same
@@ -3210,7 +3211,8 @@ receives them.
      - Rule
    * - ``free_quiet_a``, ``alloc_a``
      - A free tracker sees nothing but its next allocation, with a valid
-       operation, and its speculative read.
+       operation, and its speculative read, apart from the answers of a
+       named stray agent.
    * - ``spec_read_a``
      - The speculative read is issued at the allocation or before the first
        lookup result, never while a read is in flight.

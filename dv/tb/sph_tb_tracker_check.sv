@@ -318,12 +318,14 @@ module sph_tb_tracker_check
     broken = '0;
 
     if (!quiet) begin
-      // A free tracker hears of nothing but its next request
+      // A free tracker hears of nothing but its next request and the answers
+      // of stray agents that name it
       broken[R_FREE] = free_i && (spec_issued_i && !alloc_valid_i || lookup_valid_i ||
-          absorb_valid_i || rsp_valid_i || snoop_data_valid_i || rd_done_i || fill_done_i ||
-          victim_go_i || victim_refused_i || victim_done_i || relk_accept_i || wr_accept_i ||
-          wr_done_i || release_accept_i || name_send_i || bind_valid_i || handoff_accept_i ||
-          rd_accept_i || mw_accept_i || mw_done_i || job_accept_i || comp_accept_i);
+          absorb_valid_i || rsp_valid_i && !rsp_stray || snoop_data_valid_i && !data_stray ||
+          rd_done_i || fill_done_i || victim_go_i || victim_refused_i || victim_done_i ||
+          relk_accept_i || wr_accept_i || wr_done_i || release_accept_i || name_send_i ||
+          bind_valid_i || handoff_accept_i || rd_accept_i || mw_accept_i || mw_done_i ||
+          job_accept_i || comp_accept_i);
       broken[R_ALLOC] = alloc_valid_i && (!free_i || alloc_req_i.op > HOP_IO_WRITE);
       broken[R_SPEC] = spec_issued_i && !(alloc_valid_i || first_lookup_q && !lookup_valid_i) ||
           (spec_issued_i && read_out_q);

@@ -23,11 +23,16 @@ from a slot's kill target or from an agent whose eviction was absorbed, a
 forward-done from an agent that was not forwarded, a done-ack from an agent
 other than the one that owes it), gives each protocol-error record the line
 that its home id held when the answer arrived, and cuts the timing paths that
-these mends lengthened. The results below were measured on the release
-revision 73be461, those of the stash and of the mends in tables of their own.
-Of the checks outside CI `make synth`, `make pnr` and `make formal-full` have
-run on a653de2, and `make model`, `make soak` and `make test-bugs` on a952656,
-whose RTL is that of revision 4978c74.
+these mends lengthened. Revision ce9fa02 gives the error log one record for
+every cause in the engine and the back-invalidation engine, so unexpected
+answers that meet at one tracker or slot, in one cycle or in cycles that
+follow, are each logged or counted in `OVERFLOW`. The results below were
+measured on the release revision 73be461, those of the stash and of the
+mends in tables of their own. Of the checks outside CI, `make synth` and
+`make pnr` have run on ce9fa02 and `make formal-full` on 9cbbf4c, whose RTL
+adds only assertions, which synthesis leaves out (`make synth` gives the same
+figures on both). `make model`, `make soak` and `make test-bugs` ran on
+a952656, whose RTL is that of revision 4978c74.
 While every agent keeps the agent rules, no known issue is a data corruption,
 a lost or duplicated transaction or a hang. What remains in
 `doc/known_issues.rst` is two missed targets (synthesis slack before repair
