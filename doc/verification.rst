@@ -997,6 +997,37 @@ level for each flit that breaks the protocol on purpose.
        free, one of them after it has recalled a dirty victim and ended.
        The snoop-data carries lines that no cache holds. Every record must
        give line zero and set zero, and memory must see no write.
+   * - ``stray_storm``
+     - Random traffic from every agent but the top four (two in the small
+       build), which send no requests and hold no line. The other agents
+       work in groups of at most four on lines of their own, and every
+       group's lines lie in the same two sets, so the sets overflow their
+       ways and slots stay busy. No group is large enough for count mode,
+       and nothing is injected, so no snoop ever reaches a top agent, which
+       the test checks. The top agents send snoop-acks, forward-dones and
+       snoop-data naming busy and free trackers and slots, done-ack entries
+       and unused home ids, at random gaps and in bursts of up to eight
+       packets that leave in one cycle and reach the slice on consecutive
+       cycles and on both inbound links at once, mostly naming one home id.
+       Each is one class 3 event. The APB model pops the log in phases of
+       a fast and a slow pace (``+POP_GAP``). Every few thousand cycles the
+       strays pause until every packet has reached the slice, and then the
+       records popped, the records in the log and ``OVERFLOW`` must add up
+       to exactly the packets sent, ``INT_STATUS`` must show class 3 and the
+       overflow as they happened, and ``OVERFLOW`` is mostly cleared and
+       read again. Every record is class 3 from a top agent, and each record
+       with a nonzero line must be matched to its own packet, whose home id
+       held that line at some time from 2 cycles before the packet reached
+       the slice to 16 cycles after, or to 8 cycles after the link credit of
+       its last flit came back if that is later (a packet can wait in the
+       slice's link buffer). For a done-ack entry the window reaches 64
+       cycles further, because the slice names an entry as the completion
+       leaves the engine, which can be well before it shows on a busy
+       outbound link. Records with line zero must each have an earlier
+       packet of their agent left over. No memory write may carry the
+       strays' data, and the model checks every load. ``+AIMS=n`` keeps the
+       kinds of home id whose bits are set in n, from bit 0 (busy trackers)
+       to bit 5 (unused ids).
 
 Atomics and the I/O bridge
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

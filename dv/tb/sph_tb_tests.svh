@@ -2291,6 +2291,7 @@ bit   test_known;
 `include "sph_tb_tests_stray.svh"
 `include "sph_tb_tests_stray_tracker.svh"
 `include "sph_tb_tests_stray_slot.svh"
+`include "sph_tb_tests_stray_storm.svh"
 `include "sph_tb_tests_hold.svh"
 
 initial begin
