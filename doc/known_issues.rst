@@ -328,6 +328,18 @@ measured it.
        ``sph_sf_victim``, ``sph_sf_lookup`` and ``sph_bi_engine``.
      - ``sph_engine_arb`` keeps its own copy so that its held grant and mask
        stay off the late ready. A shared package function was not written.
+   * - The saturating count whose carry out of its low bits waits a cycle
+       is written out twice, for ``OVERFLOW`` in ``sph_err_log`` and for
+       ``SF_SINGLE_COUNT`` in ``sph_regs``.
+     - Each sits on a short path of its own, and a shared module was not
+       written.
+   * - No top-level test reaches the engine's source for snoop-data to a
+       tracker, and no stray-answer test runs beside error injection or
+       count mode (``stray_storm`` keeps its stray agents out of every snoop).
+     - The ingress logs stray snoop-data to a tracker unless the sender owes
+       data, and the one case that reaches the tracker, data ahead of the
+       sender's own snoop-ack, is the data-slot weakness above. The engine's
+       unit testbench drives that source directly.
    * - The kill-target rows of ``stray_kill_data_slot`` with the first beat
        at the snoop-ack pass on the RTL from before the slot mend, so they
        are not shown to catch that case. The memory model checks a second

@@ -302,6 +302,37 @@ layout settings of revision da7faa5 (placement density 0.58). `make model`,
 | Random tests on 16 further seeds each | all pass but the listed | 607 of 608 runs pass on revision a952656; `protocol_errors` (small, `phantom_agent_a_stimulus_4`) failed on a testbench fault that revision 4416f2b mends, and that seed passes since; `throughput_uniform` reached 0.500 per cycle with no retry on all 16 of its seeds | `make soak` |
 | Deliberate test bugs | each caught by its check | 8 of 8 caught, on revision a952656 | `make test-bugs` |
 
+### One error record per cause
+
+The figures below come from revision 9cbbf4c (CI, `make formal-full`) and
+from ce9fa02, whose RTL differs from it only by assertions (`make synth`,
+`make pnr`). CI (`.ci/run`) ran from a fresh clone with an empty HOME and
+took 31.4 minutes (lint 39 s, elab 2 s, mutants 687 s, coverage 1,150 s,
+formal's 214 s beside them). The later test `stray_storm` and the tracker
+check's rule for stray answers at a free tracker were run with
+`dv/bin/run_tests` on revision 89ffe8d.
+
+| Figure | Target | Measured | Target run |
+|---|---|---|---|
+| Unexpected answers to one tracker 1 to 3 cycles apart, in bursts of up to 12, and with an eviction or snoop data in the same cycle | one class 3 record each, or an `OVERFLOW` count | passes, both builds | `make coverage` (`stray_tracker_second_answer`, `stray_tracker_answer_burst`, `stray_tracker_same_cycle`) |
+| Unexpected answers and snoop data to busy and free slots, back to back | one class 3 record each, or an `OVERFLOW` count | passes, both builds | `make coverage` (`stray_slot_answers_over_data`, `stray_slot_burst`, `stray_slot_free_burst`) |
+| Unexpected answers at random home ids under random traffic | records popped and `OVERFLOW` equal the answers sent | passes, both builds, revision 89ffe8d | `dv/bin/run_tests --test stray_storm` |
+| Request to speculative memory read, and to first snoop or memory read, idle slice | 3 and 6 cycles | 3 and 6 cycles, both builds | `make coverage` (`latency_idle`) |
+| Sustained requests, large build, as `throughput_uniform` | 0.5 per cycle, no retry | 0.500 per cycle on both runs, no retry | `make coverage` (`throughput_uniform`) |
+| Tests | all pass but the listed | 487 of 487 runs pass, none listed as a known failure | `make coverage` |
+| Line and branch coverage of `rtl/` | 90 % each | 99.9 % of 771 lines, 99.7 % of 1,422 branches | `make coverage` |
+| Test plan cover points and request and stash crosses | every point and possible bin | 49 of 49 points, 140 of 140 bins (52 excluded with reasons) | `make coverage` |
+| One-line RTL faults | every fault caught, proved or waived | 37 caught, 4 proved equivalent, 2 waived and 2 listed as known survivors (M51, M60) of 45 | `make mutants` |
+| Proofs | proved | every set | `make formal` |
+| Tracker hold-time bound at full depth | proved | complete, depth 49 of the 48 needed, stash tied off, in 341 s | `make formal-full` |
+| Setup slack at 2083 ps, slow corner, before repair | 0 ps or more | -70.3 ps large (missed), +25.6 ps small | `make synth` |
+| Setup slack at 2083 ps, synthesis estimate after repair | 0 ps or more | +6.7 ps large, +12.7 ps small | `make synth` |
+| Small build layout, slow corner (WC) | no negative slack | setup +247.2 ps, hold +38.4 ps | `make pnr` |
+| Small build layout, fast corner (BC) | no negative slack | setup +863.9 ps, hold +13.2 ps | `make pnr` |
+| Small build layout | all nets routed, no DRC violation, every register clocked | 0 unrouted nets, 0 router DRC violations, 42,987 of 42,987 registers and macros clocked, 143,649 um2, 66.7 % utilization, 258,777 cells, 51 macros | `make pnr` |
+| Routed netlist of the small build | equal to its RTL | equivalent | `make pnr` |
+| Synthesized netlist of the small build from X | one top-level test, control outputs known | `smoke` and `random_mix` pass with the reference model, every control output known out of reset | `make pnr` |
+
 Cells, flops and macros by top-level instance after synthesis (`make synth`
 on revision 73be461). The large build's trackers and snoop-filter pipeline
 hold 60 % of its cells, because each of the 64 trackers keeps its request,
